@@ -1,0 +1,225 @@
+===================================
+Alaotra-BF Microarchitecture
+===================================
+
+1. Units
+========
+
+The block is built from the units below. Each is one module named in the
+table, split into submodules past about 600 lines of logic, and each takes
+the parameters ``NUM_RINGS`` and ``SPC`` of the build.
+
+.. table:: Units
+
+   ==================== ===================== ============================================================
+   Unit                 Module                Function
+   ==================== ===================== ============================================================
+   Register file        alb_regfile           APB4 slave, shadow and active tables, commit, counters, irq
+   Scan sequencer       alb_scan_seq          encoder, scan table walk, firing, refusal, zone sequence
+   Transmit generator   alb_tx_gen            pattern playback per ring with transmit delays
+   ADC ingest           alb_adc_ingest        deskew, acquisition alignment, blanking, overrange, ramp check
+   Focus-law engine     alb_focus_law         SPC delays per ring and clock, square-root recurrence
+   Delay memory         alb_delay_mem         512-sample ring buffer per ring, read window, clamp
+   FIR bank             alb_fir_bank          8 taps by 16 phases, SPC lanes per ring
+   Apodization and sum  alb_apod_sum          ramp weights, weighting, ring adder tree, rounding
+   Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, line streaming
+   IQ demodulator       alb_iq_demod          RF bypass in this release
+   Line packer          alb_line_packer       records, dense packing, output FIFO, drops, AXI4-Stream
+   ==================== ===================== ============================================================
+
+RAMs sit behind ``alb_ram_1p`` and ``alb_ram_2p`` and the encoder inputs
+behind ``alb_sync``. The RAM wrappers read with one cycle of latency, and the
+two-port wrapper must never see a read and a write of one address in a cycle.
+
+2. Shared definitions
+=====================
+
+``alb_pkg`` holds the widths, the configuration structs, the firing
+descriptor, the line metadata, the datapath word tag and the timing counts.
+``alb_reg_pkg`` holds the register map. Units import both and define no
+widths of their own that cross a unit boundary.
+
+3. Firing descriptor
+====================
+
+The scan sequencer starts every firing with a one-cycle strobe on ``fire_o``
+(``fire_t``). Every unit latches what it needs from it. The fields are below.
+
+.. table:: Firing descriptor
+
+   ============ ==================================================================
+   Field        Meaning
+   ============ ==================================================================
+   valid        one-cycle strobe at the start of the firing (cycle F)
+   zone         zone index z of the firing
+   first        first firing of the line
+   last         last firing of the line
+   end_sample   E, output samples produced by the firing
+   prev_end     E of the previous firing, 0 for the first firing
+   out_words    O = ceil(E / SPC)
+   ============ ==================================================================
+
+The line metadata (``line_meta_t``) is valid with the strobe of the first
+firing and is held until the next first firing. Lines never overlap, and a
+later firing of a line starts only after the previous firing's last word has
+left the blender, so every unit may hold its descriptor from the strobe until
+its own last word.
+
+4. Receive timeline
+===================
+
+The counts below define the receive chain. F is the cycle of the fire
+strobe, C\ :sub:`T0` = F + ``FIRE_TO_T0`` and
+R = C\ :sub:`T0` + floor(rx_origin / SPC) + ``acq_latency(SPC)``.
+
+.. table:: Unit timing
+
+   ======================= ============================== ================================================
+   Signal                  Producer                       Valid in cycle
+   ======================= ============================== ================================================
+   ``tx_pulse_o`` T0 word  alb_tx_gen                     C\ :sub:`T0`
+   ``acq_tag`` word a      alb_adc_ingest                 R + a, for a = 0 .. O + acq_extra_words - 1
+   ``rx_start``            alb_adc_ingest                 R, one cycle
+   ``delay_tag`` word w    alb_focus_law                  R + delay_lead(SPC) + w, for w = 0 .. O - 1
+   ``win_tag`` word w      alb_delay_mem                  delay_tag + ``DM_LATENCY``
+   ``fir_tag`` word w      alb_fir_bank                   win_tag + ``FIR_LATENCY``
+   ``beam_tag`` word w     alb_apod_sum                   fir_tag + ``APOD_LATENCY``
+   ``line_tag`` word w     alb_zone_blend                 beam_tag + ``BLEND_LATENCY``, last firing only
+   ``firing_done``         alb_zone_blend                 the cycle of the last word at the blender output
+   ``out_tag``             alb_iq_demod                   line_tag + ``IQ_RF_LATENCY`` in RF mode
+   ``line_done``           alb_line_packer                ``LINE_DONE_LATENCY`` after the last out word,
+                                                          with the trailer or drop record in the FIFO
+   ======================= ============================== ================================================
+
+Acquisition word a holds acquisition indices SPC a - 8 to SPC a - 8 + SPC - 1
+in lanes 0 to SPC - 1. The delay memory writes it at address a modulo
+512 / SPC. Output word w needs acquisition indices up to SPC w + SPC - 1 + 256,
+which are in acquisition word w + 264 / SPC, written in cycle
+R + w + 264 / SPC. The delays arrive two cycles before that, so the delay
+memory can start its read of the window's oldest word in time.
+
+Every tag (``word_tag_t``) carries valid, first and last flags and the word
+index. A unit passes the tag through its pipeline with its data, so each
+stage knows which samples it holds. The data of cycles without a valid tag
+are don't-care.
+
+5. Unit boundaries
+==================
+
+5.1 Register file
+-----------------
+
+``alb_regfile`` drives the active set (``line_cfg_o``, ``ring_cfg_o``,
+``zone_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``)
+and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
+``tp_enable_o``, and the one-cycle strobe ``enc_preset_o`` for
+``CMD.ENC_PRESET``). The derived fields ``ring_cfg_o[r].ramp_inc`` and
+``zone_cfg_o[z].blend_inc`` hold floor(32768 / L), and 0 for L = 0.
+
+The scan sequencer reads the active scan half through ``scan_rd_en_i`` and
+``scan_rd_addr_i``. The entry is on ``scan_rd_data_o`` in the next cycle,
+every time, because the sequencer has priority over the refill.
+
+``commit_ready_o`` is high while an armed commit has passed its check and
+holds its derived values. The sequencer raises ``commit_apply_i`` for one
+cycle when the set is to be applied (section 6.6 of the interface
+specification), and only while ``commit_ready_o`` is high. The active values
+change at that clock edge. In the next cycle ``commit_done_o`` pulses, and
+``commit_scan_o`` is high with it if the scan halves swapped.
+
+The event inputs are one-cycle strobes: ``ev_fired_i``, ``ev_refused_i``,
+``ev_illegal_i``, ``ev_focus_i``, ``ev_tp_error_i[r]``, and ``line_done_i``
+with ``line_dropped_i`` and ``line_flags_i`` valid in the same cycle. Status
+inputs are levels.
+
+5.2 Scan sequencer
+------------------
+
+``alb_scan_seq`` synchronizes and filters the encoder inputs, walks the scan
+table, decides every crossing and starts firings. ``credit_i`` from the packer
+is high while the output FIFO has room for a drop record. ``firing_done_i``
+from the blender marks the last word of a firing, and the next firing of the
+line starts ``LINE_DEAD_TIME`` + 1 cycles later. ``line_done_i`` ends the
+line. ``line_in_flight_o`` is high from the cycle after the first fire strobe
+through the cycle of ``line_done_i``. ``ev_fired_o`` pulses with the first fire
+strobe of each line.
+
+5.3 Transmit generator
+----------------------
+
+``alb_tx_gen`` latches the zone's pattern and delays at the fire strobe and
+drives ``tx_pulse_o`` from C\ :sub:`T0` on. It has no other output, because
+the ingest computes the blanking window from the same configuration.
+
+5.4 ADC ingest
+--------------
+
+``alb_adc_ingest`` registers the ADC pins, keeps a history of each ring's
+samples, and from R on presents acquisition words (``acq_tag_o``,
+``acq_data_o``) with blanking applied. ``line_overrange_o`` holds the
+overrange mask of the current line from its first fire strobe until the next
+first fire strobe. The ramp checker raises ``tp_error_o[r]`` for one cycle for
+each word of ring r with a mismatch.
+
+5.5 Focus-law engine
+--------------------
+
+``alb_focus_law`` computes the k = 0 anchors of every ring and lane after the
+fire strobe, waits for ``rx_start_i`` and then delivers one word of delays
+per clock (``delay_tag_o``, ``delay_o[r][lane]``). The anchors of the next
+256-sample interval are computed one interval ahead. ``focus_error_o`` pulses
+when a lane leaves its correction window.
+
+5.6 Delay memory
+----------------
+
+``alb_delay_mem`` writes every acquisition word, and for each word of delays
+delivers, ``DM_LATENCY`` cycles later, each ring's read window of
+``win_samples(SPC)`` = 8 + 2 SPC consecutive acquisition samples
+(``win_data_o[r][i]``, oldest first), and for each lane the position of tap 0
+inside the window (``win_offset_o``), the phase (``win_phase_o``) and whether
+the index was clamped (``win_clamp_o``). The window starts on a word
+boundary and advances by at most one word per clock.
+
+5.7 FIR bank
+------------
+
+``alb_fir_bank`` selects bank z at the fire strobe and computes
+``fir_data_o[r][lane]`` as section 4.7 of the interface specification gives,
+``FIR_LATENCY`` cycles after the window. ``fir_clamp_o`` passes the clamp
+flags along. ``fir_sat_o`` is high with a word in which any lane saturated.
+
+5.8 Apodization and summation
+-----------------------------
+
+``alb_apod_sum`` computes each ring's weight for sample k = SPC w + lane,
+weights, sums and rounds as section 4.8 of the interface specification gives.
+``beam_range_o`` is high with a word in which a clamped lane had a non-zero
+weight, and ``beam_sat_o`` with a word in which the FIR or the sum saturated.
+
+5.9 Zone blender
+----------------
+
+``alb_zone_blend`` blends as section 4.9 of the interface specification
+gives. On the last firing it delivers the line words on ``line_tag_o`` and
+``line_data_o``. ``line_range_o`` and ``line_sat_o`` are high with a line word
+if any word of any firing of the line so far had the flag, so the last word
+carries the line's flags. ``firing_done_o`` pulses with the last word of every
+firing.
+
+5.10 IQ demodulator
+-------------------
+
+``alb_iq_demod`` passes RF words through with ``IQ_RF_LATENCY`` cycles.
+``out_count_o`` gives the number of valid payload words in ``out_data_o``,
+which is SPC in RF mode.
+
+5.11 Line packer
+----------------
+
+``alb_line_packer`` latches ``meta_i`` at the first fire strobe, admits or
+drops the line at its first payload word, packs the payload, writes header,
+payload and trailer beats into the output FIFO and drives the stream. It reads
+``line_overrange_i`` and the last word's flags for the trailer.
+``line_done_o`` pulses once per line with ``line_dropped_o`` and
+``line_flags_o``.

@@ -1,0 +1,654 @@
+=====================================
+Alaotra-BF Interface Specification
+=====================================
+
+1. Design
+=========
+
+Alaotra-BF is the transmit and receive beamformer of an annular-array
+skin-imaging probe. A line is fired at an encoder position and is made of one
+to four firings, one per transmit zone. Each firing sends a tri-level pulse
+pattern on every ring with the zone's own transmit delays, acquires the echoes
+of every ring, focuses them with a delay recomputed for every output sample,
+weights and sums the rings and blends the result into the line. The finished
+line leaves on a 64-bit AXI4-Stream as a record.
+
+Two builds share one RTL and are selected by the top-level parameter
+``BUILD``. No other build exists, and an elaboration check refuses any other
+combination of ring count and samples per clock (SPC).
+
+.. table:: Builds
+
+   ========== ======= ===== =========== ============
+   ``BUILD``  Rings   SPC   Sample rate Sample unit
+   ========== ======= ===== =========== ============
+   LARGE      8       4     256 MS/s    3.9 ns
+   SMALL      5       2     128 MS/s    7.8 ns
+   ========== ======= ===== =========== ============
+
+All geometry and depth values are in samples of the build's own rate. Output
+sample k is depth k in round-trip samples.
+
+2. Ports
+========
+
+The block has one clock and one reset. Every input is sampled and every output
+is driven on the rising edge of ``clk_i``, except the encoder inputs, which are
+asynchronous. The ports are listed below.
+
+.. table:: Ports
+
+   ==================== ===== ================================ ==============================================
+   Port                 Dir   Width                            Function
+   ==================== ===== ================================ ==============================================
+   clk_i                in    1                                clock, 64 MHz
+   rst_ni               in    1                                asynchronous reset, active low
+   paddr_i              in    16                               APB4 address (byte address, bits 1:0 ignored)
+   psel_i               in    1                                APB4 select
+   penable_i            in    1                                APB4 enable
+   pwrite_i             in    1                                APB4 write
+   pwdata_i             in    32                               APB4 write data
+   pstrb_i              in    4                                APB4 byte strobes
+   pprot_i              in    3                                APB4 protection, ignored
+   pready_o             out   1                                APB4 ready
+   prdata_o             out   32                               APB4 read data
+   pslverr_o            out   1                                APB4 error
+   enc_a_i              in    1                                encoder channel A, asynchronous
+   enc_b_i              in    1                                encoder channel B, asynchronous
+   enc_index_i          in    1                                encoder index, asynchronous
+   adc_data_i           in    rings x SPC x 12                 ADC samples, two's complement
+   adc_ovr_i            in    rings x SPC                      ADC overrange flag of each sample
+   tx_pulse_o           out   rings x SPC x 2                  tri-level pulser code of each sample
+   m_axis_tdata_o       out   64                               stream data
+   m_axis_tvalid_o      out   1                                stream valid
+   m_axis_tready_i      in    1                                stream ready
+   m_axis_tlast_o       out   1                                last beat of a record
+   irq_o                out   1                                level interrupt
+   ==================== ===== ================================ ==============================================
+
+The sample arrays are packed as ``[ring][lane][bit]``. Lane 0 of a word is the
+earliest sample. A word presented or driven at rising edge c carries the
+samples of absolute sample times SPC c + lane, for the ADC inputs and for the
+pulser outputs alike. The front end's own latencies are absorbed by the zone's
+receive origin and the per-ring deskew.
+
+The pulser codes are given below.
+
+.. table:: Pulser codes
+
+   ====== =============
+   Code   Output
+   ====== =============
+   00     off
+   01     positive
+   11     negative
+   10     off
+   ====== =============
+
+3. Clock and reset
+==================
+
+The block has one clock domain. ``rst_ni`` is asserted asynchronously and must
+be released synchronously to ``clk_i``. A reset returns every register and
+table to the value of section 10, empties the output FIFO, ends any line in
+flight without a record and clears every counter and flag. The RAM contents are
+not reset, and no result depends on them.
+
+While ``rst_ni`` is low no port accepts a transfer: ``pready_o``,
+``pslverr_o``, ``m_axis_tvalid_o`` and ``irq_o`` are low, ``tx_pulse_o`` is
+all off, and the encoder and ADC inputs are ignored. The first APB access may
+start in the first cycle after reset is released and completes normally. A
+record cut by a reset is never resumed, so a stream consumer must discard a
+partial record when the block is reset.
+
+4. Line and firing sequence
+===========================
+
+4.1 Zones of a line
+-------------------
+
+A line fires the zones set in ``LINE_ZONE_MASK`` in ascending order
+z\ :sub:`0` < z\ :sub:`1` < ... < z\ :sub:`m-1`, with m from 1 to 4. Let N be
+``LINE_SAMPLES``, S\ :sub:`j` the ``start_depth`` and B\ :sub:`j` the
+``blend_len`` of zone z\ :sub:`j`. The first zone covers depth from 0, and
+zone z\ :sub:`j` (j >= 1) takes over from the zone before it at S\ :sub:`j`
+with a crossfade over B\ :sub:`j` samples.
+
+Each firing j produces output samples 0 to E\ :sub:`j` - 1, where E\ :sub:`j` is
+N for the last firing and min(S\ :sub:`j+1` + B\ :sub:`j+1`, N) otherwise. The
+firing is processed in O\ :sub:`j` = ceil(E\ :sub:`j` / SPC) output words of
+SPC samples, and output word w holds samples SPC w to SPC w + SPC - 1. Samples
+of the last word at or beyond E\ :sub:`j` are computed and discarded.
+
+4.2 Firing times
+----------------
+
+The first firing starts when a crossing fires the line (section 6). A later
+firing starts ``LINE_DEAD_TIME`` + 1 cycles after the previous firing has
+produced its last output word. Every unit times itself from the start of the
+firing, with the fixed counts of section 9. A line is in flight from the start
+of its first firing until its record or drop record has been written into the
+output FIFO, and lines never overlap.
+
+4.3 Transmit
+------------
+
+T0 is the time origin of a firing, the first sample of the pulser word driven
+from rising edge C\ :sub:`T0` (section 9). Ring r of zone z plays the pattern
+``ZONE[z].PATTERN`` starting at sample T0 + ``tx_delay[r]``, one code per
+sample at the full sample rate. Pattern sample i (0 <= i < ``LENGTH``) is
+driven at absolute sample time SPC C\ :sub:`T0` + ``tx_delay[r]`` + i, and
+every other sample is off. A pattern of length 0 transmits nothing. A firing
+that starts while a pattern of the previous firing is still playing cuts that
+pattern short.
+
+4.4 Acquisition
+---------------
+
+Acquisition index a of ring r in a firing of zone z is the ADC sample of ring r
+at absolute sample time
+
+   SPC C\ :sub:`T0` + ``rx_origin`` + a + ``DESKEW[r]``.
+
+The acquisition of a firing covers indices -8 (the pre-roll) to
+SPC O\ :sub:`j` + 255, that is O\ :sub:`j` + (264 / SPC) acquisition words.
+
+A sample is blanked, and acquired as 0, when
+
+   ``tx_delay[r]`` <= ``rx_origin`` + a < ``tx_delay[r]`` + ``LENGTH`` + ``LINE_BLANK_GUARD``
+
+with the firing zone's values for ring r and its pattern's ``LENGTH``. The
+overrange flag of an acquired sample that is not blanked sets the ring's bit in
+the line's overrange mask. A line whose mask is non-zero counts once in
+``CNT_OVERRANGE`` and sets ``ERROR.OVERRANGE``.
+
+4.5 Focus law
+-------------
+
+Each ring r has ``rho_sq`` (R, in units of 1/256 sample squared) and ``sag``
+(S, signed, in units of 1/16 sample). For output sample k the delay, in units
+of 1/16 sample, is
+
+   N\ :sub:`r`\ (k) = 8 k + round( sqrt( R + (8 k - S)\ :sup:`2` ) ),
+
+with the square root taken exactly. It has no ties, because the square root of
+an integer is never half-way between integers. The integer index is
+n = N >> 4 and the FIR phase is p = N mod 16. The law is defined on the
+programmed values, not on the geometry they approximate, and it is the same for
+every zone.
+
+The legal geometry of a ring is -4096 <= S <= 4095 together with either
+R = 0 and S <= 0, or R >= 2\ :sup:`20`. A commit with an illegal geometry on
+any ring of the build is refused (section 7.3). Inside the legal range the
+applied delay equals the law on every sample. The engine has an internal
+window of step corrections, and a lane that leaves it holds its value until
+the next anchor and sets ``ERROR.FOCUS``. Only an illegal geometry can cause
+that.
+
+4.6 Coarse delay window
+-----------------------
+
+The taps of output sample k are the acquisition samples n - 3 to n + 4. They
+are in range when
+
+   n - 3 >= k - 224   and   n + 4 <= k + 256.
+
+Out of range, the index is clamped to n' = max(min(n, k + 252), k - 221) with
+the phase unchanged, and the taps n' - 3 to n' + 4 are used. A clamp on a ring
+whose apodization weight (section 4.8) is non-zero for that sample sets the
+line's delay-range flag and ``ERROR.DELAY_RANGE``. Because n >= 0, indices
+below -8 are never read.
+
+4.7 Fractional-delay FIR
+------------------------
+
+Ring r's focused sample for output sample k of a firing of zone z is
+
+   acc = sum over t = 0..7 of c[z][p][t] x[n' + t - 3]
+
+   y = sat16( (acc + 2\ :sup:`10`) >> 11 )
+
+where x are the acquired 12-bit samples, c[b][p][t] is the Q1.15 coefficient
+of bank b, phase p and tap t, the shift is arithmetic and sat16 limits to
+-32768 .. 32767. A saturation sets the line's saturation flag.
+
+4.8 Apodization and ring summation
+----------------------------------
+
+The ramp weight with start A and length L, for sample k, is
+
+   ramp(k; A, L) = 0 for k < A, 32768 for k >= A + L, and (k - A) floor(32768 / L) otherwise.
+
+Ring r's weight is a\ :sub:`r`\ (k) = ramp(k; ``join_depth``, ``ramp_len``).
+The beam sample is
+
+   beam = sat18( (sum over rings of y\ :sub:`r` a\ :sub:`r` + 2\ :sup:`15`) >> 16 )
+
+where sat18 limits to -131072 .. 131071. A saturation sets the line's
+saturation flag.
+
+4.9 Zone blending
+-----------------
+
+The line is built in a buffer of 20-bit values with two fractional bits. Let x
+be the beam sample of firing j at output sample k and v = 4 x. The first firing
+stores v for k < E\ :sub:`0`. Firing j >= 1 uses its weight
+w = ramp(k; S\ :sub:`j`, B\ :sub:`j`) and the stored value b, and for
+k < E\ :sub:`j` stores
+
+   b' = b + ( (v - b) w + 2\ :sup:`14` ) >> 15        for k < E\ :sub:`j-1`,
+
+   b' = v                                              for k >= E\ :sub:`j-1`.
+
+The value at or beyond E\ :sub:`j-1` never reads the buffer, because it holds
+data of an earlier line there. After the last firing the line sample is
+
+   out = sat18( (b + 2) >> 2 ).
+
+A single-zone line therefore carries the beam samples unchanged. A saturation
+sets the line's saturation flag. Crossfades never overlap and never run past
+the line, because the commit checks of section 7.3 refuse such a set.
+
+4.10 IQ mode
+------------
+
+IQ mode is not built in this release, and a commit that selects it is refused
+(``CONFIG_CAUSE.MODE``). Its rules are fixed already. The NCO phase starts at 0
+for each line and advances by ``LINE_NCO`` per sample. Decimation D is 2, 4 or
+8, with one odd-length symmetric low-pass filter per factor. Pair m is centred
+on depth m D, samples before 0 and after N - 1 are taken as 0, and a line gives
+N / D pairs, each sent as the I word then the Q word.
+
+5. Records
+==========
+
+5.1 Format
+----------
+
+Every fired line yields exactly one record on the stream, a line record or a
+drop record, in firing order. Beats carry 64 bits, and ``m_axis_tlast_o`` marks
+the last beat of a record. A line record is two header beats, the payload and
+one trailer beat. A drop record is the two header beats with the drop type and
+a payload word count of 0.
+
+The header and trailer fields are listed below. Unlisted bits are 0.
+
+.. table:: Header and trailer
+
+   ====== ======= ==========================================================
+   Beat   Bits    Field
+   ====== ======= ==========================================================
+   0      3:0     record type, 1 line, 2 drop
+   0      4       mode, 0 RF, 1 IQ
+   0      11:8    zone mask of the line
+   0      12      direction of the crossing, 1 reverse
+   0      31:16   payload word count (N in RF mode)
+   0      63:32   line number
+   1      23:0    encoder position of the crossing (the scan entry value)
+   1      31:24   sign extension of the position
+   1      63:32   timestamp
+   last   7:0     overrange ring mask, bit r for ring r
+   last   8       delay-range flag
+   last   9       saturation flag
+   last   63:32   line number
+   ====== ======= ==========================================================
+
+The payload is a dense little-endian bit stream of 18-bit two's-complement
+words. Word i occupies stream bits 18 i to 18 i + 17, and payload beat b
+carries stream bits 64 b to 64 b + 63, so 32 words fill 9 beats. The last
+payload beat is padded with zeros. In RF mode word i is output sample i.
+
+The line number counts fired lines from 0 after reset and is used by line and
+drop records alike. Refused crossings take no number. The timestamp is the
+value of the ``TIMESTAMP`` counter at the start of the line's first firing.
+
+5.2 Output FIFO and drops
+-------------------------
+
+Records pass through an output FIFO of 2,048 beats. A line is admitted when its
+first payload word reaches the FIFO, and only if the FIFO then has room for the
+whole record. Otherwise its drop record is written instead, the line is counted
+in ``CNT_DROPPED`` and ``ERROR.DROPPED`` is set. A line is never truncated.
+The scan sequencer fires a line only while the FIFO has room for a drop record,
+and refuses the crossing otherwise. ``m_axis_tvalid_o`` stays high and the data
+stay stable until ``m_axis_tready_i`` is seen high.
+
+6. Scan sequencing
+==================
+
+6.1 Encoder
+-----------
+
+The encoder inputs pass through a two-stage synchronizer and a glitch filter.
+With ``ENC_FILTER`` = F, a new level is accepted only after it has been
+sampled on F + 1 consecutive clocks, and a shorter pulse is ignored. An
+accepted level reaches the decoder exactly 16 clocks after its first sampling
+edge, whatever F is, so F never changes the transmit latency.
+
+The decoder counts in x4 mode. With the state written as {A, B}, the forward
+order is 00, 10, 11, 01, 00, and each forward step adds 1 to the count and each
+reverse step subtracts 1. A change of A and B in the same cycle is an illegal
+transition, which leaves the count unchanged and counts in ``CNT_ILLEGAL``.
+The count is a 24-bit two's-complement value.
+
+A rising edge of the filtered index input copies the count into
+``ENC_INDEX_POSITION``. With ``CTRL.INDEX_PRESET`` set, it also loads the count
+from ``ENC_PRESET``. ``CMD.ENC_PRESET`` loads the count from ``ENC_PRESET`` as
+well. A load disarms the scan (section 6.4).
+
+6.2 Crossings
+-------------
+
+The active scan table holds n = ``SCAN_CONFIG.COUNT`` strictly ascending
+entries e\ :sub:`0` .. e\ :sub:`n-1`. Entry i is crossed at the step between
+counts e\ :sub:`i` - 1 and e\ :sub:`i`: forward when the count steps from
+e\ :sub:`i` - 1 to e\ :sub:`i`, in reverse when it steps from e\ :sub:`i` to
+e\ :sub:`i` - 1. It is the same physical edge in both directions. The
+sequencer keeps the number of entries at or below the count and moves it by
+one at each crossing, so it never searches the table.
+
+6.3 Direction and frames
+------------------------
+
+The sequencer keeps a direction of travel, forward after reset, and the
+extreme count reached in that direction. The direction turns to reverse when
+the count falls ``ENC_REVERSE`` counts below the highest count of the forward
+travel, and back to forward when it rises ``ENC_REVERSE`` counts above the
+lowest count of the reverse travel (a value of 0 acts as 1). Smaller back-steps
+are dither and never change the direction.
+
+A frame ends at a change of direction, and when the last entry in the current
+direction has been crossed (e\ :sub:`n-1` forward, e\ :sub:`0` in reverse).
+A sweep is the travel between two changes of direction.
+
+6.4 Arming
+----------
+
+After reset, when scanning is enabled, after a load of the count and after a
+commit that swapped the scan table, the position in the table is unknown and
+the scan is disarmed. A disarmed scan fires nothing. It arms in the first cycle
+in which the count is below e\ :sub:`0` or at or above e\ :sub:`n-1`, and the
+crossing of that cycle does not fire. From then on lines fire once the sweep
+enters the table from its end. Disabling scanning disarms the scan. A table
+with no entries never fires.
+
+6.5 Firing and refusal
+----------------------
+
+A crossing is a candidate when scanning is enabled, the scan is armed, the
+crossing is in the current direction of travel, it is forward or
+``SCAN_CONFIG.BIDIRECTIONAL`` is set, and the entry has not been a candidate
+before in the current sweep. A dithering encoder therefore fires each entry at
+most once per sweep. A candidate is refused when a line is in flight, when
+fewer than ``LINE_MIN_PERIOD`` cycles have passed since the crossing of the
+previous fired line, or when the output FIFO has no room for a drop record. A
+refused candidate fires nothing, yields no record, counts in ``CNT_REFUSED``
+and sets ``ERROR.REFUSED``. Any other candidate fires a line.
+
+6.6 Order within one step
+-------------------------
+
+A count step is evaluated in this order:
+
+1. the direction is updated, which may end a frame;
+2. an armed commit that is ready is applied if a frame has ended since the last
+   fired line and no line is in flight (section 7.2);
+3. the crossing, if any, is evaluated with the configuration now active, and a
+   scan table swapped in step 2 disarms the scan first;
+4. a crossing of the last entry in the current direction ends the frame.
+
+A crossing at a reversal therefore belongs to the new configuration.
+
+7. Configuration and commit
+===========================
+
+7.1 Shadow and active sets
+--------------------------
+
+Every register from ``LINE_SAMPLES`` up, and every table, is written to a
+shadow copy, which is what a read returns. The units use the active copy. The
+scan table is kept in two SRAM halves, one active and one shadow. The other
+registers act at once.
+
+7.2 Commit
+----------
+
+A write of 1 to ``CMD.COMMIT`` arms a commit. From then until it is applied or
+refused, every shadow write is answered with PSLVERR and has no effect
+(``ERROR.LOCKED`` is set), so the set that is applied is exactly the set that
+was committed. A write to ``CMD.COMMIT`` while a commit is armed has no effect
+and no error.
+
+The armed set is first checked and its derived values (the ramp increments
+floor(32768 / L) of the rings and zones) are computed, which takes at most
+1,024 cycles. An invalid set is refused: ``ERROR.CONFIG`` is set,
+``CONFIG_CAUSE`` shows every failed check, the commit is disarmed and the
+active set is unchanged. A valid set is ready. With scanning enabled, a ready
+set is applied in the first cycle in which a frame has ended since the last
+fired line and no line is in flight, so a frame is never split. With scanning
+disabled it is applied as soon as it is ready and no line is in flight.
+Disabling scanning stops new crossings only, and a line in flight completes
+with the set it started with.
+
+All active values change in one cycle. The scan halves swap only if a scan
+entry was written since the previous commit. After a swap the new shadow half
+is refilled from the active half in the background, which takes at most 600
+cycles. During that time an APB access to the scan table is held with
+``pready_o`` low, and a commit that is armed waits for the refill to end
+before its check starts. ``STATUS.BUSY`` is set while a commit is armed or a
+refill runs.
+
+7.3 Checks
+----------
+
+A commit is refused for each cause below, and ``CONFIG_CAUSE`` shows each one
+that fails.
+
+.. table:: Commit checks
+
+   ============ ====================================================================================
+   Cause        Refused when
+   ============ ====================================================================================
+   EMPTY_MASK   ``LINE_ZONE_MASK`` is 0
+   ZONE_ORDER   a fired zone after the first has S = 0, S >= N, or S not above the previous fired zone's S
+   OVERLAP      a fired zone after the second has S < S\ :sub:`prev` + B\ :sub:`prev` of the zone fired before it
+   LENGTH       N < 64, N > 4096, or N not a multiple of 16
+   MODE         IQ mode (not built), or decimation code 3
+   SCAN         ``SCAN_CONFIG.COUNT`` > 512, or entries 0 .. count - 1 not strictly ascending
+   GEOMETRY     a ring of the build outside the legal geometry of section 4.5
+   ============ ====================================================================================
+
+8. Registers
+============
+
+8.1 Access rules
+----------------
+
+Registers are 32 bits wide at word addresses. ``pstrb_i`` selects the bytes
+that a write changes, and unused bits read as 0. An access to an unmapped
+address, a write to a read-only register and a shadow write while a commit is
+armed complete with PSLVERR and no effect. Reads of write-only registers
+return 0. Ring and deskew entries of rings the build does not have, and
+transmit delays of those rings, are unmapped. Register accesses complete with
+no wait state, scan-table accesses with one, and a scan-table access during a
+refill is held until the refill ends.
+
+8.2 Map
+-------
+
+The register map is given below. Access types are RW (read and write), RO,
+WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
+
+.. table:: Register map
+
+   ========== =================== ====== ============================================================
+   Offset     Name                Access Fields
+   ========== =================== ====== ============================================================
+   0x0000     ID                  RO     0x414C4246
+   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:16 version (1)
+   0x0008     CTRL                RW     0 SCAN_ENABLE, 1 INDEX_PRESET, 2 TP_ENABLE
+   0x000C     CMD                 WO     0 COMMIT, 1 ENC_PRESET
+   0x0010     STATUS              RO     0 BUSY, 1 ARMED, 2 REFILL, 3 IN_FLIGHT, 4 SCAN_ARMED, 5 REVERSE
+   0x0014     ERROR               W1C    0 CONFIG, 1 DELAY_RANGE, 2 OVERRANGE, 3 SATURATION,
+                                         4 TP_MISMATCH, 5 ILLEGAL, 6 REFUSED, 7 DROPPED, 8 LOCKED,
+                                         9 FOCUS
+   0x0018     IRQ_ENABLE          RW     9:0, one bit for each ERROR bit
+   0x001C     CONFIG_CAUSE        RO     0 EMPTY_MASK, 1 ZONE_ORDER, 2 OVERLAP, 3 LENGTH, 4 MODE,
+                                         5 SCAN, 6 GEOMETRY
+   0x0020     ENC_POSITION        RO     31:0 count, sign-extended
+   0x0024     ENC_PRESET          RW     23:0
+   0x0028     ENC_INDEX_POSITION  RO     31:0 count at the last index edge, sign-extended
+   0x002C     ENC_FILTER          RW     3:0
+   0x0030     ENC_REVERSE         RW     7:0
+   0x0034     TIMESTAMP           RO     31:0 cycles since reset, wrapping
+   0x0038     LINE_NUMBER         RO     31:0 number of the next line
+   0x0040     CNT_FIRED           RO     31:0
+   0x0044     CNT_REFUSED         RO     31:0
+   0x0048     CNT_DROPPED         RO     31:0
+   0x004C     CNT_OVERRANGE       RO     31:0
+   0x0050     CNT_ILLEGAL         RO     31:0
+   0x0054     CNT_CLEAR           WO     0 FIRED, 1 REFUSED, 2 DROPPED, 3 OVERRANGE, 4 ILLEGAL, 5 TP
+   0x0060+4r  TP_ERRORS[r]        RO     15:0
+   0x0100     LINE_SAMPLES        SH     12:0 N
+   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8)
+   0x0108     LINE_NCO            SH     15:0
+   0x010C     LINE_ZONE_MASK      SH     3:0
+   0x0110     LINE_MIN_PERIOD     SH     19:0 cycles
+   0x0114     LINE_DEAD_TIME      SH     15:0 cycles
+   0x0118     LINE_BLANK_GUARD    SH     7:0 samples
+   0x011C     SCAN_CONFIG         SH     9:0 COUNT, 16 BIDIRECTIONAL
+   0x0140+4r  DESKEW[r]           SH     4:0 samples
+   0x0200+16r RING[r].RHO_SQ      SH     23:0
+   +0x4       RING[r].SAG         SH     15:0, two's complement
+   +0x8       RING[r].JOIN        SH     11:0 join_depth
+   +0xC       RING[r].RAMP        SH     11:0 ramp_len
+   0x0300+64z ZONE[z].PATTERN     SH     2:0
+   +0x04      ZONE[z].START       SH     11:0 start_depth
+   +0x08      ZONE[z].BLEND       SH     11:0 blend_len
+   +0x0C      ZONE[z].RX_ORIGIN   SH     11:0 samples
+   +0x20+4r   ZONE[z].TX_DELAY[r] SH     9:0 samples
+   0x0400+32p PATTERN[p].LENGTH   SH     6:0, 0 to 64
+   +0x10+4w   PATTERN[p].CODE[w]  SH     31:0, code of sample 16 w + i in bits 2 i + 1 : 2 i
+   0x1000     FIR[b][p][t]        SH     15:0 at 0x1000 + 4 (128 b + 8 p + t)
+   0x2000     SCAN[i]             SH     23:0 at 0x2000 + 4 i, two's complement
+   ========== =================== ====== ============================================================
+
+A pattern length above 64 is stored as written and plays 64 samples.
+
+8.3 Counters and flags
+----------------------
+
+The counters saturate at their maximum. A write of 1 to a ``CNT_CLEAR`` bit
+clears that counter (bit TP clears every ``TP_ERRORS`` entry). An event in the
+cycle of its clear is counted after the clear, so the counter reads 1. The
+``ERROR`` bits are sticky until written with 1, and an event in the cycle of
+that write leaves the bit set. ``CONFIG_CAUSE`` holds the causes of the last
+refused commit until the next commit is armed. ``irq_o`` is high while any
+``ERROR`` bit is set whose ``IRQ_ENABLE`` bit is set.
+
+8.4 Ramp test pattern
+---------------------
+
+With ``CTRL.TP_ENABLE`` set, the front end sends a ramp on every ring, each
+sample one above the previous sample modulo 4,096, in pin order and across
+words. The checker compares every sample with its predecessor from the second
+word after the enable on, and a word of ring r with any mismatch adds 1 to
+``TP_ERRORS[r]`` and sets ``ERROR.TP_MISMATCH``. The deskew and the
+acquisition are not involved.
+
+9. Timing counts
+================
+
+The counts below fix when things happen. Nothing but a reset changes them:
+stream stalls, APB traffic, commits, refusals and every register setting,
+the encoder filter included, leave them as they are. Cycle numbers count rising
+edges of ``clk_i``.
+
+.. table:: Timing counts
+
+   ======================== ======================================================= ===================
+   Count                    From, to                                                Cycles
+   ======================== ======================================================= ===================
+   Transmit latency         first edge that samples an encoder level that makes a   26
+                            fired crossing, to C\ :sub:`T0` of the line
+   Firing to T0             start of a firing, to its C\ :sub:`T0`                  4
+   Acquisition latency      C\ :sub:`T0` + floor(``rx_origin`` / SPC), to           LARGE 10, SMALL 15
+                            acquisition word 0 at the delay memory
+   Delay lead               acquisition word 0, to the delays of output word 0      LARGE 64, SMALL 130
+   Receive chain            delays of output word w, to output word w at the        21
+                            blender output
+   Next firing              last output word of a firing, to the start of the       ``LINE_DEAD_TIME`` + 1
+                            next firing of the line
+   ======================== ======================================================= ===================
+
+Output word w of a firing therefore leaves the blender in cycle
+C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 95 + w in the large build and
+C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 166 + w in the small build. The
+transmit latency is the same for forward and reverse crossings.
+
+10. Reset values
+================
+
+Every register resets to 0 except those below. The FIR coefficients, ring,
+zone, pattern and scan tables reset to 0 in both copies, so the reset set is
+valid and a line fired with it transmits nothing.
+
+.. table:: Non-zero reset values
+
+   ==================== ===========
+   Register             Value
+   ==================== ===========
+   ID                   0x414C4246
+   BUILD                per build
+   LINE_SAMPLES         1024
+   LINE_ZONE_MASK       0x1
+   ENC_REVERSE          1
+   ==================== ===========
+
+11. Errors
+==========
+
+Each error case has one outcome, listed below.
+
+.. table:: Error outcomes
+
+   ============================================== ===============================================
+   Case                                           Outcome
+   ============================================== ===============================================
+   APB access to an unmapped or read-only address PSLVERR, no effect
+   Shadow write while a commit is armed           PSLVERR, no effect, ERROR.LOCKED
+   Crossing too early, during a line or without   refused, CNT_REFUSED, ERROR.REFUSED, no record
+   room for a drop record
+   Consumer too slow for a whole line             drop record, CNT_DROPPED, ERROR.DROPPED
+   ADC overrange                                  trailer mask, CNT_OVERRANGE, ERROR.OVERRANGE
+   Delay out of the memory window, weight not 0   trailer flag, ERROR.DELAY_RANGE
+   Ramp test pattern mismatch                     TP_ERRORS[r], ERROR.TP_MISMATCH
+   Illegal encoder transition                     count unchanged, CNT_ILLEGAL, ERROR.ILLEGAL
+   Invalid configuration at commit                refused, CONFIG_CAUSE, ERROR.CONFIG
+   FIR, sum or blend overflow                     saturation, trailer flag, ERROR.SATURATION
+   Focus-law correction window left               lane held to the anchor, ERROR.FOCUS
+   ============================================== ===============================================
+
+12. Requests that meet
+======================
+
+Where two requests meet on one register or resource, the outcome is fixed as
+below.
+
+.. table:: Concurrent requests
+
+   ================================================ ==========================================================
+   Case                                             Outcome
+   ================================================ ==========================================================
+   Shadow write while a commit is armed             refused with PSLVERR, the armed set is applied unchanged
+   Second ``CMD.COMMIT`` while armed                no effect, no error
+   Commit armed while a line is in flight           applied at the first later frame end with no line in flight
+   Commit armed during a scan refill                check starts when the refill ends
+   Frame end and crossing in the same step          the commit is applied first, the crossing uses the new set
+   Scan-table access during a refill                held with ``pready_o`` low until the refill ends
+   Counter event in the cycle of its clear          counter reads 1
+   Error event in the cycle of its W1C              bit stays set
+   Index edge and ``CMD.ENC_PRESET`` in one cycle   the count is loaded from ``ENC_PRESET`` once
+   Encoder step and a load of the count in one cycle the load wins and the step is lost
+   ``ENC_FILTER`` written during a scan             takes effect at once, latency unchanged
+   ================================================ ==========================================================

@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/apod/alb_apod_sum.sv

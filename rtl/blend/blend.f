@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/blend/alb_zone_blend.sv

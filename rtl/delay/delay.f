@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/delay/alb_delay_mem.sv

@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/fir/alb_fir_bank.sv

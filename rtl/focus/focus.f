@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/focus/alb_focus_law.sv

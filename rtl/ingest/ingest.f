@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/ingest/alb_adc_ingest.sv

@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/iq/alb_iq_demod.sv

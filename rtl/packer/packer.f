@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/packer/alb_line_packer.sv

@@ -1,0 +1,131 @@
+// =============================================================================
+// alb_reg_pkg.sv : register map offsets and field positions
+// =============================================================================
+
+package alb_reg_pkg;
+
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+
+  localparam logic [31:0] ID_VALUE      = 32'h414C_4246;
+  localparam int          BLOCK_VERSION = 1;
+
+  // ---------------------------------------------------------------------------
+  // Control, status and counters
+  // ---------------------------------------------------------------------------
+  localparam logic [APB_ADDR_W-1:0] REG_ID            = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD         = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL          = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_CMD           = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS        = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_ERROR         = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE    = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG_CAUSE  = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] REG_ENC_POSITION  = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_ENC_PRESET    = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] REG_ENC_INDEX_POS = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] REG_ENC_FILTER    = 16'h002C;
+  localparam logic [APB_ADDR_W-1:0] REG_ENC_REVERSE   = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] REG_TIMESTAMP     = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_NUMBER   = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_FIRED     = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_REFUSED   = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_DROPPED   = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_OVERRANGE = 16'h004C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ILLEGAL   = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLEAR     = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] REG_TP_ERRORS     = 16'h0060;  // + 4 r
+
+  // ---------------------------------------------------------------------------
+  // Shadowed line configuration
+  // ---------------------------------------------------------------------------
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_SAMPLES    = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_MODE       = 16'h0104;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_NCO        = 16'h0108;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_ZONE_MASK  = 16'h010C;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_MIN_PERIOD = 16'h0110;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_DEAD_TIME  = 16'h0114;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_BLANK      = 16'h0118;
+  localparam logic [APB_ADDR_W-1:0] REG_SCAN_CONFIG     = 16'h011C;
+  localparam logic [APB_ADDR_W-1:0] REG_DESKEW          = 16'h0140;  // + 4 r
+
+  // ---------------------------------------------------------------------------
+  // Shadowed tables
+  // ---------------------------------------------------------------------------
+  localparam logic [APB_ADDR_W-1:0] TBL_RING    = 16'h0200;  // + 16 r
+  localparam logic [APB_ADDR_W-1:0] TBL_ZONE    = 16'h0300;  // + 64 z
+  localparam logic [APB_ADDR_W-1:0] TBL_PATTERN = 16'h0400;  // + 32 p
+  localparam logic [APB_ADDR_W-1:0] TBL_FIR     = 16'h1000;  // + 4 (128 bank + 8 phase + tap)
+  localparam logic [APB_ADDR_W-1:0] TBL_SCAN    = 16'h2000;  // + 4 i
+
+  localparam int RING_STRIDE    = 16;
+  localparam int ZONE_STRIDE    = 64;
+  localparam int PATTERN_STRIDE = 32;
+
+  // offsets inside one ring entry
+  localparam int RING_RHO_SQ = 'h0;
+  localparam int RING_SAG    = 'h4;
+  localparam int RING_JOIN   = 'h8;
+  localparam int RING_RAMP   = 'hC;
+
+  // offsets inside one zone entry
+  localparam int ZONE_PATTERN   = 'h00;
+  localparam int ZONE_START     = 'h04;
+  localparam int ZONE_BLEND     = 'h08;
+  localparam int ZONE_RX_ORIGIN = 'h0C;
+  localparam int ZONE_TX_DELAY  = 'h20;  // + 4 r
+
+  // offsets inside one pattern entry
+  localparam int PATTERN_LENGTH = 'h00;
+  localparam int PATTERN_CODE   = 'h10;  // + 4 w, 16 samples a word
+
+  // ---------------------------------------------------------------------------
+  // Field positions
+  // ---------------------------------------------------------------------------
+  localparam int CTRL_SCAN_ENABLE  = 0;
+  localparam int CTRL_INDEX_PRESET = 1;
+  localparam int CTRL_TP_ENABLE    = 2;
+
+  localparam int CMD_COMMIT     = 0;
+  localparam int CMD_ENC_PRESET = 1;
+
+  localparam int STATUS_BUSY        = 0;
+  localparam int STATUS_ARMED       = 1;
+  localparam int STATUS_RESYNC      = 2;
+  localparam int STATUS_IN_FLIGHT   = 3;
+  localparam int STATUS_SCAN_ARMED  = 4;
+  localparam int STATUS_REVERSE     = 5;
+
+  localparam int ERR_CONFIG      = 0;
+  localparam int ERR_DELAY_RANGE = 1;
+  localparam int ERR_OVERRANGE   = 2;
+  localparam int ERR_SATURATION  = 3;
+  localparam int ERR_TP_MISMATCH = 4;
+  localparam int ERR_ILLEGAL     = 5;
+  localparam int ERR_REFUSED     = 6;
+  localparam int ERR_DROPPED     = 7;
+  localparam int ERR_LOCKED      = 8;
+  localparam int ERR_FOCUS       = 9;
+  localparam int ERR_BITS        = 10;
+
+  localparam int CAUSE_EMPTY_MASK = 0;
+  localparam int CAUSE_ZONE_ORDER = 1;
+  localparam int CAUSE_OVERLAP    = 2;
+  localparam int CAUSE_LENGTH     = 3;
+  localparam int CAUSE_MODE       = 4;
+  localparam int CAUSE_SCAN       = 5;
+  localparam int CAUSE_GEOMETRY   = 6;
+  localparam int CAUSE_BITS       = 7;
+
+  localparam int CLEAR_FIRED     = 0;
+  localparam int CLEAR_REFUSED   = 1;
+  localparam int CLEAR_DROPPED   = 2;
+  localparam int CLEAR_OVERRANGE = 3;
+  localparam int CLEAR_ILLEGAL   = 4;
+  localparam int CLEAR_TP        = 5;
+
+  localparam int MODE_BIT    = 0;
+  localparam int DECIM_LSB   = 4;
+  localparam int SCAN_BIDIR  = 16;
+
+endpackage

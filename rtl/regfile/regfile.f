@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/regfile/alb_regfile.sv

@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/scan/alb_scan_seq.sv

@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/tx/alb_tx_gen.sv
