@@ -575,15 +575,15 @@ edges of ``clk_i``.
    Acquisition latency      C\ :sub:`T0` + floor(``rx_origin`` / SPC), to           LARGE 10, SMALL 15
                             acquisition word 0 at the delay memory
    Delay lead               acquisition word 0, to the delays of output word 0      LARGE 64, SMALL 130
-   Receive chain            delays of output word w, to output word w at the        21
+   Receive chain            delays of output word w, to output word w at the        23
                             blender output
    Next firing              last output word of a firing, to the start of the       ``LINE_DEAD_TIME`` + 1
                             next firing of the line
    ======================== ======================================================= ===================
 
 Output word w of a firing therefore leaves the blender in cycle
-C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 95 + w in the large build and
-C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 166 + w in the small build. The
+C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 97 + w in the large build and
+C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 168 + w in the small build. The
 transmit latency is the same for forward and reverse crossings.
 
 10. Reset values

@@ -151,7 +151,7 @@ package alb_pkg;
   endfunction
 
   // unit latencies of the receive chain, delays of a word to its blended value
-  localparam int DM_LATENCY        = 4;
+  localparam int DM_LATENCY        = 6;
   localparam int FIR_LATENCY       = 6;
   localparam int APOD_LATENCY      = 6;
   localparam int BLEND_LATENCY     = 5;
