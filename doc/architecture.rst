@@ -159,7 +159,7 @@ samples, and from R on presents acquisition words (``acq_tag_o``,
 ``acq_data_o``) with blanking applied. ``line_overrange_o`` holds the
 overrange mask of the current line from its first fire strobe until the next
 first fire strobe. The ramp checker raises ``tp_error_o[r]`` for one cycle for
-each word of ring r with a mismatch.
+each word of ring r with a mismatch. It is driven from the edge after the one that samples the word.
 
 5.5 Focus-law engine
 --------------------
@@ -179,7 +179,7 @@ delivers, ``DM_LATENCY`` cycles later, each ring's read window of
 (``win_data_o[r][i]``, oldest first), and for each lane the position of tap 0
 inside the window (``win_offset_o``), the phase (``win_phase_o``) and whether
 the index was clamped (``win_clamp_o``). The window starts on a word
-boundary and advances by at most one word per clock.
+boundary and advances by at most one word per clock. Window samples that hold no tap of any lane are don't-care.
 
 5.7 FIR bank
 ------------

@@ -67,9 +67,8 @@ asynchronous. The ports are listed below.
    ==================== ===== ================================ ==============================================
 
 The sample arrays are packed as ``[ring][lane][bit]``. Lane 0 of a word is the
-earliest sample. A word presented or driven at rising edge c carries the
-samples of absolute sample times SPC c + lane, for the ADC inputs and for the
-pulser outputs alike. The front end's own latencies are absorbed by the zone's
+earliest sample. An ADC word sampled at rising edge c, and a pulser word driven
+from rising edge c, carry the samples of absolute sample times SPC c + lane. The front end's own latencies are absorbed by the zone's
 receive origin and the per-ring deskew.
 
 The pulser codes are given below.
@@ -157,7 +156,8 @@ A sample is blanked, and acquired as 0, when
 
    ``tx_delay[r]`` <= ``rx_origin`` + a < ``tx_delay[r]`` + ``LENGTH`` + ``LINE_BLANK_GUARD``
 
-with the firing zone's values for ring r and its pattern's ``LENGTH``. The
+with the firing zone's values for ring r and its pattern's ``LENGTH``, limited
+to 64 as in section 8.2. The
 overrange flag of an acquired sample that is not blanked sets the ring's bit in
 the line's overrange mask. A line whose mask is non-zero counts once in
 ``CNT_OVERRANGE`` and sets ``ERROR.OVERRANGE``.
@@ -551,8 +551,9 @@ refused commit until the next commit is armed. ``irq_o`` is high while any
 
 With ``CTRL.TP_ENABLE`` set, the front end sends a ramp on every ring, each
 sample one above the previous sample modulo 4,096, in pin order and across
-words. The checker compares every sample with its predecessor from the second
-word after the enable on, and a word of ring r with any mismatch adds 1 to
+words. The first word sampled with ``CTRL.TP_ENABLE`` set is not checked. From
+the next word on, the checker compares every sample with its predecessor, and a
+word of ring r with any mismatch adds 1 to
 ``TP_ERRORS[r]`` and sets ``ERROR.TP_MISMATCH``. The deskew and the
 acquisition are not involved.
 

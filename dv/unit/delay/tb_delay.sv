@@ -1,0 +1,378 @@
+// =============================================================================
+// tb_delay.sv : coarse delay memory unit testbench
+// =============================================================================
+
+`include "alb_assert.svh"
+
+module tb_delay;
+  import alb_pkg::*;
+
+  parameter build_e BUILD = BUILD_LARGE;
+
+  localparam int NUM_RINGS = rings_of(BUILD);
+  localparam int SPC = spc_of(BUILD);
+  localparam int WIN = 8 + 2 * SPC;
+  localparam int EXTRA = (256 + 8) / SPC;
+  localparam int LEAD = EXTRA - 2;
+  localparam int LATENCY = 6;
+  localparam int FIRINGS = 10;
+  localparam int MAX_CYCLES = 60000;
+  localparam int RESET_FIRING = FIRINGS - 3;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk_i;
+  logic rst_ni;
+  int   cycle;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  word_tag_t                                         acq_tag;
+  logic      [NUM_RINGS-1:0][SPC-1:0][    ADC_W-1:0] acq_data;
+  word_tag_t                                         delay_tag;
+  delay_t    [NUM_RINGS-1:0][SPC-1:0]                delay;
+  word_tag_t                                         win_tag;
+  logic      [NUM_RINGS-1:0][WIN-1:0][    ADC_W-1:0] win_data;
+  logic      [NUM_RINGS-1:0][SPC-1:0][WIN_OFF_W-1:0] win_offset;
+  logic      [NUM_RINGS-1:0][SPC-1:0][  PHASE_W-1:0] win_phase;
+  logic      [NUM_RINGS-1:0][SPC-1:0]                win_clamp;
+
+  alb_delay_mem #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .acq_tag_i   (acq_tag),
+      .acq_data_i  (acq_data),
+      .delay_tag_i (delay_tag),
+      .delay_i     (delay),
+      .win_tag_o   (win_tag),
+      .win_data_o  (win_data),
+      .win_offset_o(win_offset),
+      .win_phase_o (win_phase),
+      .win_clamp_o (win_clamp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random numbers
+  // ---------------------------------------------------------------------------
+  int unsigned seed;
+  int unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(rand32() % unsigned'(high - low + 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Firing under test
+  // ---------------------------------------------------------------------------
+  // sample[r][j] is acquisition index j - 8, law[r][k] the delay in 1/16
+  // sample of output sample k
+  int             out_words;
+  int             start;
+  int             firing;
+  bit [ADC_W-1:0] sample            [NUM_RINGS] [];
+  int             law               [NUM_RINGS] [];
+  bit             active = 1'b0;
+
+  int             passed = 0;
+  int             failed = 0;
+
+  int             resets_done = 0;
+  int             reset_release = 0;
+  int             clamped_high = 0;
+  int             clamped_low = 0;
+  int             crossings         [      SPC];
+
+  `define CHECK(cond, message) \
+    if (cond) begin \
+      passed++; \
+    end else begin \
+      failed++; \
+      $error message; \
+    end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  function automatic int clamped_index(int index, int k);
+    int result;
+    result = index;
+    if (result > k + 252) result = k + 252;
+    if (result < k - 221) result = k - 221;
+    return result;
+  endfunction
+
+  // Focus law of a legal ring geometry, in 1/16 sample
+  function automatic int focus_law(int rho_sq, int sag, int k);
+    longint term;
+    longint radicand;
+    longint root;
+    term     = 8 * longint'(k) - longint'(sag);
+    radicand = longint'(rho_sq) + term * term;
+    root     = longint'($floor($sqrt(real'(radicand))));
+    while (root * root > radicand) root--;
+    while ((root + 1) * (root + 1) <= radicand) root++;
+    if (radicand - root * root > root) root++;
+    return 8 * k + int'(root);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus choice
+  // ---------------------------------------------------------------------------
+  task automatic new_firing(int first_cycle);
+    int samples;
+    start = first_cycle;
+
+    case ((firing == 1) ? 0 : rand_range(
+        0, 4
+    ))
+      0:       out_words = LINE_MAX / SPC;
+      1:       out_words = LINE_MIN / SPC;
+      default: out_words = rand_range(LINE_MIN / SPC, 200);
+    endcase
+
+    samples = SPC * (out_words + EXTRA);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      int value;
+      int slope;
+      int segment;
+
+      sample[r] = new[samples];
+      for (int j = 0; j < samples; j++) sample[r][j] = ADC_W'(rand32());
+
+      law[r] = new[SPC * out_words];
+
+      // Focus law of a random legal geometry
+      if (rand_range(0, 2) == 0) begin
+        int rho_sq;
+        int sag;
+        if (rand_range(0, 3) == 0) begin
+          rho_sq = 0;
+          sag    = rand_range(SAG_MIN, 0);
+        end else begin
+          rho_sq = rand_range(RHO_SQ_MIN, (1 << RHO_SQ_W) - 1);
+          sag    = rand_range(SAG_MIN, SAG_MAX);
+        end
+        for (int k = 0; k < SPC * out_words; k++) law[r][k] = focus_law(rho_sq, sag, k);
+        continue;
+      end
+
+      // Piecewise law with a slope of 0 to 16 sixteenths per sample
+      case (rand_range(
+          0, 5
+      ))
+        0:       value = rand_range(253 * 16, 400 * 16);
+        1:       value = rand_range(0, 16 * 16);
+        2:       value = rand_range(230 * 16, 260 * 16);
+        default: value = rand_range(0, 252 * 16);
+      endcase
+      segment = 0;
+      slope   = 0;
+      for (int k = 0; k < SPC * out_words; k++) begin
+        if (segment == 0) begin
+          segment = rand_range(1, 40);
+          case (rand_range(
+              0, 4
+          ))
+            0:       slope = 0;
+            1:       slope = 16;
+            2:       slope = rand_range(14, 16);
+            default: slope = rand_range(0, 16);
+          endcase
+        end
+        segment--;
+        law[r][k] = value;
+        value += slope;
+        if (value >= (1 << (DINT_W + PHASE_W))) value = (1 << (DINT_W + PHASE_W)) - 1;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle drive
+  // ---------------------------------------------------------------------------
+  task automatic drive(int c);
+    int a;
+    int w;
+    acq_tag   = '0;
+    delay_tag = '0;
+    acq_data  = 'x;
+    delay     = 'x;
+    if (!active) return;
+
+    a = c - start;
+    if (a >= 0 && a < out_words + EXTRA) begin
+      acq_tag.valid = 1'b1;
+      acq_tag.first = (a == 0);
+      acq_tag.last  = (a == out_words + EXTRA - 1);
+      acq_tag.word  = WORD_W'(a);
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int l = 0; l < SPC; l++) acq_data[r][l] = sample[r][SPC*a+l];
+      end
+    end
+
+    w = c - start - LEAD;
+    if (w >= 0 && w < out_words) begin
+      delay_tag.valid = 1'b1;
+      delay_tag.first = (w == 0);
+      delay_tag.last  = (w == out_words - 1);
+      delay_tag.word  = WORD_W'(w);
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int l = 0; l < SPC; l++) begin
+          delay[r][l].index = DINT_W'(law[r][SPC*w+l] >> PHASE_W);
+          delay[r][l].phase = PHASE_W'(law[r][SPC*w+l]);
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle checks
+  // ---------------------------------------------------------------------------
+  task automatic check_cycle(int c);
+    int w;
+    w = c - start - LEAD - LATENCY;
+
+    if (active && w >= 0 && w < out_words) begin
+      `CHECK(
+          win_tag.valid && win_tag.first == (w == 0) && win_tag.last == (w == out_words - 1) && int'(win_tag.word) == w,
+          ("build %0d seed %0d firing %0d cycle %0d: word %0d expected window tag, seen %p", BUILD, seed, firing, c, w, win_tag))
+
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int l = 0; l < SPC; l++) begin
+          int k;
+          int index;
+          int used;
+          int offset;
+          bit taps_ok;
+          bit [TAPS-1:0][ADC_W-1:0] expected;
+          bit [TAPS-1:0][ADC_W-1:0] seen;
+
+          k       = SPC * w + l;
+          index   = law[r][k] >> PHASE_W;
+          used    = clamped_index(index, k);
+          offset  = int'(win_offset[r][l]);
+          taps_ok = 1'b1;
+          for (int t = 0; t < TAPS; t++) begin
+            expected[t] = sample[r][used-3+t+PRE_ROLL];
+            seen[t]     = (offset + t < WIN) ? win_data[r][offset+t] : 'x;
+            if (offset + t >= WIN || win_data[r][offset+t] !== expected[t]) taps_ok = 1'b0;
+          end
+
+          if (used > index) clamped_low++;
+          if (used < index) clamped_high++;
+          if (k > 0 && ((used + PRE_ROLL - 3) % SPC) == 0 && used != clamped_index(
+                  law[r][k-1] >> PHASE_W, k - 1
+              )) begin
+            crossings[l]++;
+          end
+
+          `CHECK(
+              taps_ok && int'(win_phase[r][l]) == (law[r][k] & 15) &&
+                 win_clamp[r][l] == (used != index),
+              ("build %0d seed %0d firing %0d cycle %0d: word %0d ring %0d lane %0d delay %0d.%0d index used %0d: expected taps %h phase %0d clamp %0d, seen offset %0d taps %h phase %0d clamp %0d",
+                  BUILD, seed, firing, c, w, r, l, index, law[r][k] & 15, used, expected,
+                  law[r][k] & 15, used != index, offset, seen, win_phase[r][l], win_clamp[r][l]))
+        end
+      end
+    end else begin
+      `CHECK(!win_tag.valid,
+             ("build %0d seed %0d firing %0d cycle %0d: no window expected, seen %p", BUILD, seed,
+              firing, c, win_tag))
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int c;
+    int next_start;
+
+    rst_ni = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = seed * 32'h9E37_79B9 + 32'h0BAD_5EED;
+    if (rng_state == 0) rng_state = 1;
+    for (int l = 0; l < SPC; l++) crossings[l] = 0;
+
+    acq_tag   = '0;
+    delay_tag = '0;
+    acq_data  = '0;
+    delay     = '0;
+    firing    = 0;
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    next_start = cycle + 10;
+
+    // The gap after a firing is at least what the receive chain and the
+    // firing start leave between two firings
+    while (firing < FIRINGS) begin
+      @(negedge clk_i);
+      c = cycle;
+      if (c >= MAX_CYCLES) $fatal(1, "tb_delay: watchdog expired at cycle %0d", c);
+
+      if (!active && c >= next_start) begin
+        new_firing(c);
+        active = 1'b1;
+      end
+
+      check_cycle(c);
+
+      if (active && c >= start + LEAD + out_words + LATENCY) begin
+        active = 1'b0;
+        firing++;
+        next_start = c + rand_range(30, 60);
+      end
+
+      // Reset while the windows of one firing are read
+      if (!rst_ni && c >= reset_release) rst_ni = 1'b1;
+      if (active && firing == RESET_FIRING && c == start + LEAD + out_words / 2) begin
+        rst_ni        = 1'b0;
+        reset_release = c + 3;
+        active        = 1'b0;
+        firing++;
+        resets_done++;
+        next_start = c + rand_range(10, 30);
+      end
+
+      drive(c);
+    end
+
+
+    repeat (8) begin
+      @(negedge clk_i);
+      check_cycle(cycle);
+      drive(cycle);
+    end
+
+    for (int l = 0; l < SPC; l++) begin
+      `CHECK(crossings[l] > 0, ("build %0d seed %0d: no word crossing at lane %0d", BUILD, seed, l))
+    end
+    `CHECK(resets_done == 1,
+           ("build %0d seed %0d: the reset during a firing did not run", BUILD, seed))
+    `CHECK(clamped_high > 0 && clamped_low > 0,
+           ("build %0d seed %0d: clamps high %0d low %0d", BUILD, seed, clamped_high, clamped_low))
+
+    $display("tb_delay: %0d firings, clamps high %0d low %0d, crossings by lane %p", firing,
+             clamped_high, clamped_low, crossings);
+    $display("tb_delay: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
