@@ -1,0 +1,52 @@
+// =============================================================================
+// alb_focus_pkg.sv : focus-law engine widths and anchor record
+// =============================================================================
+
+package alb_focus_pkg;
+
+  import alb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Radicand and root
+  // ---------------------------------------------------------------------------
+  localparam int SAMPLE_W = $clog2(LINE_MAX);
+  localparam int DIST_W = SAG_W + 2;
+  localparam int MAG_W = SAG_W;
+  localparam int SQUARE_W = 2 * MAG_W;
+  localparam int RADICAND_W = SQUARE_W + 2;
+  localparam int ROOT_W = RADICAND_W / 2;
+  localparam int RES_W = ROOT_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Recurrence state
+  // ---------------------------------------------------------------------------
+  // The step of a lane over SPC samples never exceeds 8 SPC, and a candidate
+  // may overshoot by two more, so the step keeps one spare bit beyond that.
+  localparam int STEP_W = $clog2(8 * MAX_SPC) + 2;
+  localparam int STEP_SQ_W = 2 * (STEP_W - 1);
+  localparam int MARGIN_W = ROOT_W + 2;
+
+  // Wide enough for the drift of any programmed geometry, legal or not, so the
+  // window check stays truthful and a bad ring is flagged instead of wrapping.
+  localparam int LAW_W = 26;
+
+  // At an anchor the drift is a difference of two residuals
+  localparam int ANCHOR_DRIFT_W = RES_W + 1;
+
+  localparam int SET_W = $clog2(LINE_MAX / ANCHOR_INTERVAL);
+
+  // Anchor of one lane at a 256-sample boundary k
+  //   root    G(k)
+  //   step    G(k + SPC) - G(k)
+  //   step_sq step squared
+  //   margin  Q(k) - G(k)^2 - G(k), inside (-2 G(k), 0]
+  //   drift   residual at k + SPC minus residual at k
+  typedef struct packed {
+    logic [ROOT_W-1:0]                root;
+    logic signed [STEP_W-1:0]         step;
+    logic [STEP_SQ_W-1:0]             step_sq;
+    logic signed [MARGIN_W-1:0]       margin;
+    logic signed [ANCHOR_DRIFT_W-1:0] drift;
+  } anchor_t;
+
+endpackage
