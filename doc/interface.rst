@@ -245,8 +245,10 @@ data of an earlier line there. After the last firing the line sample is
 
    out = sat18( (b + 2) >> 2 ).
 
-A single-zone line therefore carries the beam samples unchanged. A saturation
-sets the line's saturation flag. Crossfades never overlap and never run past
+A single-zone line therefore carries the beam samples unchanged. The stored
+value always lies between b and v, so the saturation of the line sample cannot
+occur. The flag it would set is kept in the trailer for the FIR and sum
+saturations. Crossfades never overlap and never run past
 the line, because the commit checks of section 7.3 refuse such a set.
 
 4.10 IQ mode
@@ -305,7 +307,8 @@ value of the ``TIMESTAMP`` counter at the start of the line's first firing.
 5.2 Output FIFO and drops
 -------------------------
 
-Records pass through an output FIFO of 2,048 beats. A line is admitted when its
+Records pass through an output FIFO of 2,048 beats. A beat occupies the FIFO
+from its write until the consumer accepts it. A line is admitted when its
 first payload word reaches the FIFO, and only if the FIFO then has room for the
 whole record. Otherwise its drop record is written instead, the line is counted
 in ``CNT_DROPPED`` and ``ERROR.DROPPED`` is set. A line is never truncated.

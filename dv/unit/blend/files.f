@@ -1,0 +1,6 @@
++incdir+${ALB_ROOT}/rtl/include
+${ALB_ROOT}/rtl/pkg/alb_pkg.sv
+${ALB_ROOT}/rtl/common/alb_ram_2p.sv
+-F ${ALB_ROOT}/rtl/blend/blend.f
+-F ${ALB_ROOT}/rtl/iq/iq.f
+${ALB_ROOT}/dv/unit/blend/tb_blend.sv

@@ -1,0 +1,527 @@
+// =============================================================================
+// tb_blend.sv : zone blender unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_blend
+  import alb_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+);
+
+  localparam int NUM_RINGS = rings_of(BUILD);
+  localparam int SPC = spc_of(BUILD);
+  localparam int BUF_WORDS = LINE_MAX / SPC;
+  localparam int BUF_W = SPC * BLEND_W;
+  localparam int MAX_CYCLES = 3_000_000;
+  localparam int RANDOM_LINES = 24;
+  localparam longint BEAM_HIGH = (1 << (BEAM_W - 1)) - 1;
+  localparam longint BEAM_LOW = -(1 << (BEAM_W - 1));
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and device
+  // ---------------------------------------------------------------------------
+  logic                                clk_i = 1'b0;
+  logic                                rst_ni = 1'b0;
+  fire_t                               fire_i;
+  zone_cfg_t   [ZONES-1:0]             zone_cfg_i;
+  word_tag_t                           beam_tag_i;
+  logic signed [  SPC-1:0][BEAM_W-1:0] beam_data_i;
+  logic                                beam_range_i;
+  logic                                beam_sat_i;
+  word_tag_t                           line_tag_o;
+  logic signed [  SPC-1:0][BEAM_W-1:0] line_data_o;
+  logic                                line_range_o;
+  logic                                line_sat_o;
+  logic                                firing_done_o;
+
+  always #7.8125 clk_i = ~clk_i;
+
+  alb_zone_blend #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fire_i       (fire_i),
+      .zone_cfg_i   (zone_cfg_i),
+      .beam_tag_i   (beam_tag_i),
+      .beam_data_i  (beam_data_i),
+      .beam_range_i (beam_range_i),
+      .beam_sat_i   (beam_sat_i),
+      .line_tag_o   (line_tag_o),
+      .line_data_o  (line_data_o),
+      .line_range_o (line_range_o),
+      .line_sat_o   (line_sat_o),
+      .firing_done_o(firing_done_o)
+  );
+
+  // The RF bypass of the IQ demodulator follows the blender as in the top level
+  line_cfg_t                         line_cfg_i;
+  word_tag_t                         out_tag_o;
+  logic signed [SPC-1:0][BEAM_W-1:0] out_data_o;
+  logic        [    2:0]             out_count_o;
+  logic                              out_range_o;
+  logic                              out_sat_o;
+
+  alb_iq_demod #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_iq_demod (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .line_cfg_i  (line_cfg_i),
+      .line_tag_i  (line_tag_o),
+      .line_data_i (line_data_o),
+      .line_range_i(line_range_o),
+      .line_sat_i  (line_sat_o),
+      .out_tag_o   (out_tag_o),
+      .out_data_o  (out_data_o),
+      .out_count_o (out_count_o),
+      .out_range_o (out_range_o),
+      .out_sat_o   (out_sat_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random numbers
+  // ---------------------------------------------------------------------------
+  int unsigned seed;
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int rnd_range(int low, int high);
+    return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int samples;
+    int count;
+    int zone[ZONES];
+    int start[ZONES];
+    int blend[ZONES];
+  } line_t;
+
+  typedef struct {
+    int     due;
+    int     word;
+    bit     first;
+    bit     last;
+    longint data[SPC];
+    bit     range;
+    bit     sat;
+  } expect_t;
+
+  longint  model_buffer    [LINE_MAX];
+  expect_t expected_words  [       $];
+  int      expected_done   [       $];
+  int      cycle = 0;
+  bit      firing_first;
+  bit      firing_last;
+  int      firing_prev_end;
+  int      firing_words;
+  int      passed = 0;
+  int      failed = 0;
+  string   line_text;
+
+  function automatic longint ramp(int k, int start, int length);
+    longint increment = (length == 0) ? 0 : longint'(WEIGHT_ONE) / longint'(length);
+    if (k < start) return 0;
+    if (k >= start + length) return longint'(WEIGHT_ONE);
+    return (longint'(k) - longint'(start)) * increment;
+  endfunction
+
+  function automatic longint sat18(longint value);
+    if (value > BEAM_HIGH) return BEAM_HIGH;
+    if (value < BEAM_LOW) return BEAM_LOW;
+    return value;
+  endfunction
+
+  function automatic int firing_end(line_t line, int j);
+    int next_end;
+    if (j == line.count - 1) return line.samples;
+    next_end = line.start[j+1] + line.blend[j+1];
+    return (next_end < line.samples) ? next_end : line.samples;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_blend: %s (cycle %0d, %s)", what, cycle, line_text);
+    end
+  endtask
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  always @(negedge clk_i) begin : monitor
+    expect_t e;
+    bit      data_ok;
+    if (rst_ni) begin
+      if (expected_words.size() != 0 && expected_words[0].due == cycle) begin
+        e = expected_words.pop_front();
+        data_ok = 1'b1;
+        for (int lane = 0; lane < SPC; lane++) begin
+          if (longint'($signed(line_data_o[lane])) != e.data[lane]) begin
+            data_ok = 1'b0;
+            $display("  word %0d lane %0d: expected %0d, seen %0d", e.word, lane, e.data[lane],
+                     $signed(line_data_o[lane]));
+          end
+        end
+        check(line_tag_o.valid, $sformatf("line word %0d missing", e.word));
+        check(
+            line_tag_o.word == WORD_W'(e.word) && line_tag_o.first == e.first &&
+              line_tag_o.last == e.last,
+            $sformatf(
+            "line tag of word %0d: expected first %0d last %0d, seen word %0d first %0d last %0d",
+            e.word,
+            e.first,
+            e.last,
+            line_tag_o.word,
+            line_tag_o.first,
+            line_tag_o.last
+            ));
+        check(data_ok, $sformatf("line data of word %0d", e.word));
+        check(line_range_o == e.range && line_sat_o == e.sat, $sformatf(
+              "flags of word %0d: expected range %0d sat %0d, seen %0d %0d",
+              e.word,
+              e.range,
+              e.sat,
+              line_range_o,
+              line_sat_o
+              ));
+      end else if (line_tag_o.valid) begin
+        check(1'b0, $sformatf("unexpected line word %0d", line_tag_o.word));
+      end
+      if (expected_done.size() != 0 && expected_done[0] == cycle) begin
+        void'(expected_done.pop_front());
+        check(firing_done_o, "firing_done_o missing");
+      end else if (firing_done_o) begin
+        check(1'b0, "unexpected firing_done_o");
+      end
+      if (expected_words.size() != 0 && expected_words[0].due < cycle) begin
+        check(1'b0, "expected line word overdue");
+        void'(expected_words.pop_front());
+      end
+    end
+  end
+
+  // RF bypass, IQ_RF_LATENCY cycles behind the blender
+  typedef struct packed {
+    word_tag_t                         tag;
+    logic signed [SPC-1:0][BEAM_W-1:0] data;
+    logic                              range;
+    logic                              sat;
+  } rf_word_t;
+
+  rf_word_t rf_history[IQ_RF_LATENCY];
+
+  always @(negedge clk_i) begin : bypass_monitor
+    rf_word_t early;
+    early = rf_history[IQ_RF_LATENCY-1];
+    if (rst_ni && early.tag.valid) begin
+      check(
+          out_tag_o == early.tag && out_data_o == early.data && out_range_o == early.range &&
+            out_sat_o == early.sat && out_count_o == 3'(SPC),
+          $sformatf(
+          "RF bypass of word %0d: expected data %h count %0d, seen valid %0d data %h count %0d",
+          early.tag.word,
+          early.data,
+          SPC,
+          out_tag_o.valid,
+          out_data_o,
+          out_count_o
+          ));
+    end else if (rst_ni && out_tag_o.valid) begin
+      check(1'b0, $sformatf("unexpected RF bypass word %0d", out_tag_o.word));
+    end
+    for (int stage = IQ_RF_LATENCY - 1; stage > 0; stage--) begin
+      rf_history[stage] = rf_history[stage-1];
+    end
+    rf_history[0] = '{line_tag_o, line_data_o, line_range_o, line_sat_o};
+    if (!rst_ni) rf_history[0].tag.valid = 1'b0;
+  end
+
+  // Buffer reads stay below the previous end and out of the first firing, and
+  // the last firing writes nothing
+  always @(negedge clk_i) begin
+    if (rst_ni && dut.u_line_buffer.rd_en_i) begin
+      check(!firing_first && SPC * int'(dut.u_line_buffer.rd_addr_i) < firing_prev_end, $sformatf(
+            "buffer read of word %0d with prev_end %0d, first firing %0d",
+            dut.u_line_buffer.rd_addr_i,
+            firing_prev_end,
+            firing_first
+            ));
+    end
+    if (rst_ni && dut.u_line_buffer.wr_en_i) begin
+      check(!firing_last && int'(dut.u_line_buffer.wr_addr_i) < firing_words, $sformatf(
+            "buffer write of word %0d in a firing of %0d words, last firing %0d",
+            dut.u_line_buffer.wr_addr_i,
+            firing_words,
+            firing_last
+            ));
+    end
+  end
+
+  initial begin
+    wait (cycle == MAX_CYCLES);
+    $fatal(1, "tb_blend: watchdog expired after %0d cycles", MAX_CYCLES);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  function automatic longint beam_value();
+    int value = int'(rnd() << (32 - BEAM_W)) >>> (32 - BEAM_W);
+    case (rnd() % 10)
+      0: return BEAM_HIGH;
+      1: return BEAM_LOW;
+      default: return longint'(value);
+    endcase
+  endfunction
+
+  task automatic idle_inputs();
+    fire_i       = '0;
+    beam_tag_i   = '0;
+    beam_data_i  = '0;
+    beam_range_i = 1'b0;
+    beam_sat_i   = 1'b0;
+  endtask
+
+  task automatic load_zones(line_t line);
+    for (int z = 0; z < ZONES; z++) begin
+      zone_cfg_i[z] = '0;
+      zone_cfg_i[z].start_depth = RAMP_W'(rnd());
+      zone_cfg_i[z].blend_len = RAMP_W'(rnd());
+      zone_cfg_i[z].blend_inc = WEIGHT_W'(rnd());
+    end
+    for (int j = 0; j < line.count; j++) begin
+      zone_cfg_i[line.zone[j]].start_depth = RAMP_W'(line.start[j]);
+      zone_cfg_i[line.zone[j]].blend_len = RAMP_W'(line.blend[j]);
+      zone_cfg_i[line.zone[j]].blend_inc =
+          (line.blend[j] == 0) ? '0 : WEIGHT_W'(WEIGHT_ONE / line.blend[j]);
+    end
+  endtask
+
+  task automatic run_firing(line_t line, int j, ref bit range_acc, ref bit sat_acc);
+    int     end_sample = firing_end(line, j);
+    int     prev_end = (j == 0) ? 0 : firing_end(line, j - 1);
+    int     words = (end_sample + SPC - 1) / SPC;
+    bit     first = (j == 0);
+    bit     last = (j == line.count - 1);
+    longint next_buffer                                       [LINE_MAX];
+
+    @(negedge clk_i);
+    firing_first = first;
+    firing_last = last;
+    firing_prev_end = prev_end;
+    firing_words = words;
+    fire_i.valid = 1'b1;
+    fire_i.zone = ZONE_W'(line.zone[j]);
+    fire_i.first = first;
+    fire_i.last = last;
+    fire_i.end_sample = DEPTH_W'(end_sample);
+    fire_i.prev_end = DEPTH_W'(prev_end);
+    fire_i.out_words = WORD_W'(words);
+    @(negedge clk_i);
+    fire_i = '0;
+
+    // The blender must work from what it latched at the strobe
+    zone_cfg_i[line.zone[j]].start_depth = RAMP_W'(rnd());
+    zone_cfg_i[line.zone[j]].blend_inc = WEIGHT_W'(rnd());
+    repeat (rnd_range(0, 12)) @(negedge clk_i);
+
+    next_buffer = model_buffer;
+    for (int w = 0; w < words; w++) begin
+      expect_t e;
+      bit      word_sat = 1'b0;
+      beam_tag_i.valid = 1'b1;
+      beam_tag_i.first = (w == 0);
+      beam_tag_i.last = (w == words - 1);
+      beam_tag_i.word = WORD_W'(w);
+      beam_range_i = (rnd() % 40) == 0;
+      beam_sat_i = (rnd() % 40) == 0;
+      for (int lane = 0; lane < SPC; lane++) begin
+        int     k = SPC * w + lane;
+        longint x = beam_value();
+        longint v = 4 * x;
+        longint b;
+        longint blended;
+        beam_data_i[lane] = BEAM_W'(x);
+        if (k >= end_sample) begin
+          e.data[lane] = 0;
+          continue;
+        end
+        if (j == 0 || k >= prev_end) begin
+          blended = v;
+        end else begin
+          b = model_buffer[k];
+          blended = b + (((v - b) * ramp(k, line.start[j], line.blend[j]) + 16384) >>> 15);
+        end
+        if (!last) next_buffer[k] = blended;
+        e.data[lane] = sat18((blended + 2) >>> 2);
+        if (e.data[lane] != ((blended + 2) >>> 2)) word_sat = 1'b1;
+      end
+      range_acc = range_acc | beam_range_i;
+      sat_acc   = sat_acc | beam_sat_i | (last & word_sat);
+      if (last) begin
+        e.due   = cycle + BLEND_LATENCY;
+        e.word  = w;
+        e.first = (w == 0);
+        e.last  = (w == words - 1);
+        e.range = range_acc;
+        e.sat   = sat_acc;
+        expected_words.push_back(e);
+      end
+      if (w == words - 1) expected_done.push_back(cycle + BLEND_LATENCY);
+      @(negedge clk_i);
+    end
+    model_buffer = next_buffer;
+    idle_inputs();
+
+    zone_cfg_i[line.zone[j]].start_depth = RAMP_W'(line.start[j]);
+    zone_cfg_i[line.zone[j]].blend_inc =
+        (line.blend[j] == 0) ? '0 : WEIGHT_W'(WEIGHT_ONE / line.blend[j]);
+    wait (expected_done.size() == 0);
+    repeat (rnd_range(1, 10)) @(negedge clk_i);
+  endtask
+
+  task automatic run_line(line_t line);
+    bit range_acc = 1'b0;
+    bit sat_acc = 1'b0;
+    line_text =
+        $sformatf("build %s, N %0d", (BUILD == BUILD_LARGE) ? "LARGE" : "SMALL", line.samples);
+    for (int j = 0; j < line.count; j++) begin
+      line_text = {
+        line_text, $sformatf(", zone %0d S %0d B %0d", line.zone[j], line.start[j], line.blend[j])
+      };
+    end
+    load_zones(line);
+    for (int j = 0; j < line.count; j++) begin
+      run_firing(line, j, range_acc, sat_acc);
+    end
+    wait (expected_words.size() == 0);
+  endtask
+
+  // Draws a zone set that passes the commit checks
+  function automatic line_t random_line();
+    line_t line;
+    int    wanted = rnd_range(1, ZONES);
+    int    zones[$];
+    line.samples = LINE_STEP * rnd_range(LINE_MIN / LINE_STEP, LINE_MAX / LINE_STEP);
+    line.start[0] = rnd_range(0, line.samples / 8);
+    line.blend[0] = rnd_range(0, 4095);
+    line.count = 1;
+    for (int j = 1; j < wanted; j++) begin
+      int low = line.start[j-1] + 1;
+      int high;
+      if (j >= 2 && line.start[j-1] + line.blend[j-1] > low)
+        low = line.start[j-1] + line.blend[j-1];
+      if (low >= line.samples) break;
+      high = low + (line.samples - low) / (wanted - j);
+      if (high >= line.samples) high = line.samples - 1;
+      line.start[j] = rnd_range(low, high);
+      case (rnd() % 5)
+        0: line.blend[j] = 0;
+        1: line.blend[j] = 1;
+        2: line.blend[j] = rnd_range(2, 16);
+        3: line.blend[j] = rnd_range(17, 4095);
+        default: line.blend[j] = rnd_range(17, 400);
+      endcase
+      line.count++;
+    end
+    for (int z = 0; z < ZONES; z++) zones.push_back(z);
+    zones.shuffle();
+    zones = zones[0:line.count-1];
+    zones.sort();
+    for (int j = 0; j < line.count; j++) line.zone[j] = zones[j];
+    return line;
+  endfunction
+
+  function automatic line_t make_line(int samples, int count, int z0, int s0, int b0, int z1,
+                                      int s1, int b1, int z2 = 0, int s2 = 0, int b2 = 0,
+                                      int z3 = 0, int s3 = 0, int b3 = 0);
+    line_t line;
+    line.samples = samples;
+    line.count = count;
+    line.zone[0] = z0;
+    line.start[0] = s0;
+    line.blend[0] = b0;
+    line.zone[1] = z1;
+    line.start[1] = s1;
+    line.blend[1] = b1;
+    line.zone[2] = z2;
+    line.start[2] = s2;
+    line.blend[2] = b2;
+    line.zone[3] = z3;
+    line.start[3] = s3;
+    line.blend[3] = b3;
+    return line;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
+    if (rng_state == 0) rng_state = 1;
+    idle_inputs();
+    zone_cfg_i = '0;
+    line_cfg_i = '0;
+    line_cfg_i.mode = MODE_RF;
+    foreach (rf_history[stage]) rf_history[stage] = '0;
+
+    // Unwritten buffer contents, as after power-up
+`ifndef ALB_RAM_MACROS
+    for (int i = 0; i < BUF_WORDS; i++) begin
+      logic [3*32-1:0] garbage;
+      for (int part = 0; part < 3; part++) garbage[part*32+:32] = rnd();
+      dut.u_line_buffer.g_flops.mem[i] = BUF_W'(garbage);
+    end
+`endif
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    repeat (2) @(negedge clk_i);
+
+    // Single zone, buffer untouched
+    run_line(make_line(64, 1, 0, 0, 0, 0, 0, 0));
+    run_line(make_line(LINE_MAX, 1, 2, 100, 50, 0, 0, 0));
+
+    // A deep line leaves data above the end of the shallow line's first zone
+    run_line(make_line(LINE_MAX, 2, 0, 0, 0, 1, 3000, 64));
+    run_line(make_line(LINE_MAX, 2, 0, 0, 0, 1, 1200, 64));
+    run_line(make_line(2048, 3, 0, 10, 0, 1, 1201, 63, 2, 1500, 3));
+
+    // Crossfade cut at the last sample of the line
+    run_line(make_line(1024, 2, 1, 0, 0, 3, 1014, 64));
+    run_line(make_line(1024, 3, 0, 0, 0, 1, 500, 1, 2, 1023, 4095));
+
+    // Four zones with zero, one and long crossfades
+    run_line(make_line(LINE_MAX, 4, 0, 0, 7, 1, 1000, 0, 2, 1001, 1, 3, 1003, 4095));
+    run_line(make_line(800, 4, 0, 3, 0, 1, 99, 37, 2, 137, 100, 3, 237, 600));
+
+    for (int n = 0; n < RANDOM_LINES; n++) begin
+      run_line(random_line());
+    end
+
+    repeat (10) @(negedge clk_i);
+    $display("tb_blend: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,503 @@
+// =============================================================================
+// tb_packer.sv : line packer unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_packer
+  import alb_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+);
+
+  localparam int NUM_RINGS = rings_of(BUILD);
+  localparam int SPC = spc_of(BUILD);
+  localparam int FIFO_BEATS = 2 * FIFO_WORDS;
+  localparam int MAX_CYCLES = 2_000_000;
+  localparam int RANDOM_LINES = 30;
+
+  typedef enum int {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_STOP
+  } ready_e;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and device
+  // ---------------------------------------------------------------------------
+  logic                                    clk_i = 1'b0;
+  logic                                    rst_ni;
+  fire_t                                   fire_i;
+  line_meta_t                              meta_i;
+  word_tag_t                               in_tag_i;
+  logic signed [      SPC-1:0][BEAM_W-1:0] in_data_i;
+  logic        [          2:0]             in_count_i;
+  logic                                    in_range_i;
+  logic                                    in_sat_i;
+  logic        [NUM_RINGS-1:0]             line_overrange_i;
+  logic        [   AXIS_W-1:0]             m_axis_tdata_o;
+  logic                                    m_axis_tvalid_o;
+  logic                                    m_axis_tready_i;
+  logic                                    m_axis_tlast_o;
+  logic                                    credit_o;
+  logic                                    line_done_o;
+  logic                                    line_dropped_o;
+  line_flags_t                             line_flags_o;
+
+  always #5 clk_i = ~clk_i;
+
+  alb_line_packer #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fire_i          (fire_i),
+      .meta_i          (meta_i),
+      .in_tag_i        (in_tag_i),
+      .in_data_i       (in_data_i),
+      .in_count_i      (in_count_i),
+      .in_range_i      (in_range_i),
+      .in_sat_i        (in_sat_i),
+      .line_overrange_i(line_overrange_i),
+      .m_axis_tdata_o  (m_axis_tdata_o),
+      .m_axis_tvalid_o (m_axis_tvalid_o),
+      .m_axis_tready_i (m_axis_tready_i),
+      .m_axis_tlast_o  (m_axis_tlast_o),
+      .credit_o        (credit_o),
+      .line_done_o     (line_done_o),
+      .line_dropped_o  (line_dropped_o),
+      .line_flags_o    (line_flags_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random numbers
+  // ---------------------------------------------------------------------------
+  int unsigned seed;
+  int unsigned rng_state;
+  int unsigned ready_state;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  // The ready pattern has its own sequence, so it does not depend on the order
+  // in which the simulator wakes processes at one edge
+  function automatic int unsigned rnd_ready();
+    ready_state = ready_state ^ (ready_state << 13);
+    ready_state = ready_state ^ (ready_state >> 17);
+    ready_state = ready_state ^ (ready_state << 5);
+    return ready_state;
+  endfunction
+
+  function automatic int rnd_range(int low, int high);
+    return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [AXIS_W-1:0] data;
+    logic              last;
+  } beat_t;
+
+  typedef struct {
+    int          due;
+    bit          dropped;
+    line_flags_t flags;
+  } done_t;
+
+  beat_t  expected_beats                      [$];
+  done_t  expected_done                       [$];
+  int     cycle = 0;
+  int     passed = 0;
+  int     failed = 0;
+  int     consumed = 0;
+  int     promised = 0;
+  int     promised_next = 0;
+  int     lines_admitted = 0;
+  int     lines_dropped = 0;
+  int     credit_low_cycles = 0;
+  ready_e ready_mode = READY_ALWAYS;
+  string  line_text = "before the first line";
+
+  function automatic int record_beats(int samples);
+    return RECORD_HDR + (PAYLOAD_W * samples + AXIS_W - 1) / AXIS_W + 1;
+  endfunction
+
+  // Builds the record as the consumer must see it
+  task automatic push_record(line_meta_t meta, logic [PAYLOAD_W-1:0] words[], bit admitted,
+                             line_flags_t flags);
+    beat_t beat;
+    int    payload_beats = (PAYLOAD_W * meta.samples + AXIS_W - 1) / AXIS_W;
+
+    beat.data = '0;
+    beat.data[3:0] = admitted ? 4'd1 : 4'd2;
+    beat.data[4] = meta.mode;
+    beat.data[11:8] = meta.zone_mask;
+    beat.data[12] = meta.reverse;
+    beat.data[31:16] = admitted ? 16'(meta.samples) : 16'd0;
+    beat.data[63:32] = meta.line_number;
+    beat.last = 1'b0;
+    expected_beats.push_back(beat);
+
+    beat.data = '0;
+    beat.data[23:0] = meta.position;
+    beat.data[31:24] = {8{meta.position[POS_W-1]}};
+    beat.data[63:32] = meta.timestamp;
+    beat.last = !admitted;
+    expected_beats.push_back(beat);
+    if (!admitted) return;
+
+    for (int b = 0; b < payload_beats; b++) begin
+      beat.data = '0;
+      beat.last = 1'b0;
+      for (int bit_index = 0; bit_index < AXIS_W; bit_index++) begin
+        int position = AXIS_W * b + bit_index;
+        int word = position / PAYLOAD_W;
+        if (word < meta.samples) beat.data[bit_index] = words[word][position%PAYLOAD_W];
+      end
+      expected_beats.push_back(beat);
+    end
+
+    beat.data = '0;
+    beat.data[7:0] = flags.overrange;
+    beat.data[8] = flags.delay_range;
+    beat.data[9] = flags.saturation;
+    beat.data[63:32] = meta.line_number;
+    beat.last = 1'b1;
+    expected_beats.push_back(beat);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_packer: %s (cycle %0d, build %s, %s)", what, cycle,
+             (BUILD == BUILD_LARGE) ? "LARGE" : "SMALL", line_text);
+    end
+  endtask
+
+  // Stream, credit and space, sampled at the clock edge
+  logic              stalled_q = 1'b0;
+  logic [AXIS_W-1:0] stalled_data_q;
+  logic              stalled_last_q;
+
+  always @(posedge clk_i) begin : stream_monitor
+    beat_t beat;
+    bit    credit_expected;
+    cycle <= cycle + 1;
+    if (rst_ni) begin
+      credit_expected = (FIFO_BEATS - (promised - consumed)) >= RECORD_HDR;
+      if (credit_o != credit_expected) begin
+        check(1'b0, $sformatf(
+              "credit_o %0d, expected %0d with %0d beats promised, %0d taken",
+              credit_o,
+              credit_expected,
+              promised,
+              consumed
+              ));
+      end
+      if (!credit_o) credit_low_cycles++;
+      if (stalled_q) begin
+        check(
+            m_axis_tvalid_o && m_axis_tdata_o == stalled_data_q && m_axis_tlast_o == stalled_last_q,
+            "stream changed while stalled");
+      end
+      if (m_axis_tvalid_o && m_axis_tready_i) begin
+        if (expected_beats.size() == 0) begin
+          check(1'b0, $sformatf("unexpected beat %h last %0d", m_axis_tdata_o, m_axis_tlast_o));
+        end else begin
+          beat = expected_beats.pop_front();
+          check(m_axis_tdata_o == beat.data && m_axis_tlast_o == beat.last, $sformatf(
+                "beat: expected %h last %0d, seen %h last %0d",
+                beat.data,
+                beat.last,
+                m_axis_tdata_o,
+                m_axis_tlast_o
+                ));
+        end
+        consumed++;
+      end
+      stalled_q      <= m_axis_tvalid_o && !m_axis_tready_i;
+      stalled_data_q <= m_axis_tdata_o;
+      stalled_last_q <= m_axis_tlast_o;
+      promised = promised_next;
+    end else begin
+      check(!m_axis_tvalid_o, "m_axis_tvalid_o high in reset");
+      stalled_q <= 1'b0;
+    end
+  end
+
+  always @(negedge clk_i) begin : done_monitor
+    done_t done;
+    if (rst_ni && expected_done.size() != 0 && expected_done[0].due == cycle) begin
+      done = expected_done.pop_front();
+      check(line_done_o, "line_done_o missing");
+      check(line_dropped_o == done.dropped && line_flags_o == done.flags, $sformatf(
+            "line_done_o: expected dropped %0d flags %h, seen %0d %h",
+            done.dropped,
+            done.flags,
+            line_dropped_o,
+            line_flags_o
+            ));
+    end else if (rst_ni && line_done_o) begin
+      check(1'b0, "unexpected line_done_o");
+    end
+  end
+
+  always @(negedge clk_i) begin : ready_driver
+    case (ready_mode)
+      READY_ALWAYS: m_axis_tready_i = 1'b1;
+      READY_RANDOM: m_axis_tready_i = (rnd_ready() % 100) < 60;
+      default:      m_axis_tready_i = 1'b0;
+    endcase
+  end
+
+  initial begin
+    wait (cycle == MAX_CYCLES);
+    $fatal(1, "tb_packer: watchdog expired after %0d cycles", MAX_CYCLES);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int line_number = 0;
+
+  task automatic idle_inputs();
+    fire_i     = '0;
+    in_tag_i   = '0;
+    in_data_i  = '0;
+    in_count_i = '0;
+    in_range_i = 1'b0;
+    in_sat_i   = 1'b0;
+  endtask
+
+  task automatic apply_reset();
+    rst_ni = 1'b0;
+    idle_inputs();
+    repeat (3) @(negedge clk_i);
+    expected_beats.delete();
+    expected_done.delete();
+    consumed = 0;
+    promised = 0;
+    promised_next = 0;
+    line_number = 0;
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+  endtask
+
+  // One line as the sequencer and the blender present it. A reset_word of 0 or
+  // more resets the block at that word instead.
+  task automatic run_line(int samples, int firings = 1, int reset_word = -1,
+                          bit back_to_back = 1'b0);
+    line_meta_t                  meta;
+    line_flags_t                 flags;
+    int                          words = samples / SPC;
+    logic        [PAYLOAD_W-1:0] payload                      [];
+    bit                          word_range                   [];
+    bit                          word_sat                     [];
+    bit                          admitted;
+    int                          need = record_beats(samples);
+
+    while (!credit_o) @(negedge clk_i);
+
+    meta = '0;
+    meta.line_number = line_number++;
+    meta.position = POS_W'(rnd());
+    meta.reverse = 1'(rnd());
+    meta.zone_mask = ZONES'(rnd() % 15 + 1);
+    meta.timestamp = rnd();
+    meta.mode = MODE_RF;
+    meta.decim = decim_e'(rnd() % 3);
+    meta.samples = DEPTH_W'(samples);
+    line_text = $sformatf("line %0d, N %0d, %0d firings", meta.line_number, samples, firings);
+
+    fire_i = '0;
+    fire_i.valid = 1'b1;
+    fire_i.first = 1'b1;
+    fire_i.last = (firings == 1);
+    meta_i = meta;
+    line_overrange_i = NUM_RINGS'(rnd());
+    @(negedge clk_i);
+    fire_i = '0;
+    meta_i = '0;
+    meta_i.line_number = rnd();
+
+    // Earlier firings of the line produce no words here
+    for (int j = 1; j < firings; j++) begin
+      repeat (rnd_range(1, 40)) @(negedge clk_i);
+      fire_i.valid = 1'b1;
+      fire_i.last  = (j == firings - 1);
+      @(negedge clk_i);
+      fire_i = '0;
+    end
+    repeat (back_to_back ? 1 : rnd_range(1, 30)) @(negedge clk_i);
+
+    payload = new[samples];
+    word_range = new[words];
+    word_sat = new[words];
+    foreach (payload[i]) payload[i] = PAYLOAD_W'(rnd());
+    foreach (word_range[w]) begin
+      word_range[w] = 1'(rnd());
+      word_sat[w]   = 1'(rnd());
+    end
+    flags = '0;
+    flags.overrange = MAX_RINGS'(line_overrange_i);
+    flags.delay_range = word_range[words-1];
+    flags.saturation = word_sat[words-1];
+
+    for (int w = 0; w < words; w++) begin
+      if (w == reset_word) begin
+        apply_reset();
+        return;
+      end
+      in_tag_i.valid = 1'b1;
+      in_tag_i.first = (w == 0);
+      in_tag_i.last = (w == words - 1);
+      in_tag_i.word = WORD_W'(w);
+      in_count_i = 3'(SPC);
+      in_range_i = word_range[w];
+      in_sat_i = word_sat[w];
+      for (int lane = 0; lane < SPC; lane++) in_data_i[lane] = payload[SPC*w+lane];
+      if (w == 0) begin
+        admitted = (FIFO_BEATS - (promised - consumed)) >= need;
+        promised_next = promised + (admitted ? need : RECORD_HDR);
+        if (admitted) lines_admitted++;
+        else lines_dropped++;
+        push_record(meta, payload, admitted, flags);
+      end
+      if (w == words - 1) begin
+        done_t done;
+        done.due = cycle + LINE_DONE_LATENCY;
+        done.dropped = !admitted;
+        done.flags = flags;
+        expected_done.push_back(done);
+      end
+      @(negedge clk_i);
+    end
+    idle_inputs();
+    line_overrange_i = NUM_RINGS'(rnd());
+    wait (expected_done.size() == 0);
+    @(negedge clk_i);
+  endtask
+
+  task automatic drain();
+    ready_mode = READY_RANDOM;
+    while (expected_beats.size() != 0) @(negedge clk_i);
+    repeat (5) @(negedge clk_i);
+  endtask
+
+  function automatic int random_samples();
+    case (rnd() % 4)
+      0: return LINE_MIN;
+      1: return LINE_MAX;
+      default: return LINE_STEP * rnd_range(LINE_MIN / LINE_STEP, LINE_MAX / LINE_STEP);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int samples;
+    int firings;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
+    if (rng_state == 0) rng_state = 1;
+    ready_state = rng_state ^ 32'h5bd1_e995;
+    idle_inputs();
+    meta_i = '0;
+    line_overrange_i = '0;
+    m_axis_tready_i = 1'b0;
+
+    // A falling edge of the reset, so the flops start from it and not from X
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    repeat (2) @(negedge clk_i);
+
+    // Back-to-back lines at full rate
+    ready_mode = READY_ALWAYS;
+    run_line(LINE_MAX, 1, -1, 1'b1);
+    run_line(LINE_MIN, 2, -1, 1'b1);
+    run_line(LINE_MAX - LINE_STEP, 1, -1, 1'b1);
+    run_line(LINE_MIN + LINE_STEP, 4, -1, 1'b1);
+    run_line(1040, 1, -1, 1'b1);
+
+    // 60 percent ready
+    ready_mode = READY_RANDOM;
+    for (int n = 0; n < 8; n++) begin
+      samples = random_samples();
+      firings = rnd_range(1, 4);
+      run_line(samples, firings);
+    end
+    drain();
+
+    // Full stop that fills the FIFO, drops whole lines and runs out of credit
+    ready_mode = READY_STOP;
+    run_line(LINE_MAX);
+    run_line(LINE_MAX);
+    run_line(2048);
+    while (credit_o) run_line(LINE_MIN, 1, -1, 1'b1);
+    repeat (200) @(negedge clk_i);
+    check(!credit_o && FIFO_BEATS - (promised - consumed) < RECORD_HDR,
+          "credit stays low while the stream is stopped");
+    drain();
+
+    // The last line fits with no beat to spare
+    ready_mode = READY_STOP;
+    run_line(LINE_MAX);
+    run_line(LINE_MIN);
+    run_line(3088);
+    check(!credit_o && promised - consumed == FIFO_BEATS, "FIFO filled exactly");
+    drain();
+
+    // Reset in the middle of a line while the stream is stopped
+    ready_mode = READY_STOP;
+    run_line(2048);
+    run_line(LINE_MAX, 1, 37);
+    ready_mode = READY_RANDOM;
+    run_line(LINE_MIN);
+    run_line(LINE_MAX);
+    drain();
+
+    // Random lines with random stops
+    for (int n = 0; n < RANDOM_LINES; n++) begin
+      case (rnd() % 4)
+        0: ready_mode = READY_STOP;
+        1: ready_mode = READY_ALWAYS;
+        default: ready_mode = READY_RANDOM;
+      endcase
+      samples = random_samples();
+      firings = rnd_range(1, 4);
+      run_line(samples, firings, -1, 1'(rnd()));
+      if (rnd() % 6 == 0) begin
+        ready_mode = READY_STOP;
+        repeat (rnd_range(1, 3000)) @(negedge clk_i);
+      end
+    end
+    drain();
+
+    check(lines_admitted > 0 && lines_dropped > 0 && credit_low_cycles > 0, $sformatf(
+          "coverage: %0d admitted, %0d dropped, %0d cycles without credit",
+          lines_admitted,
+          lines_dropped,
+          credit_low_cycles
+          ));
+    $display("tb_packer: %0d lines admitted, %0d dropped", lines_admitted, lines_dropped);
+    $display("tb_packer: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
