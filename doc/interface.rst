@@ -337,7 +337,9 @@ The count is a 24-bit two's-complement value.
 A rising edge of the filtered index input copies the count into
 ``ENC_INDEX_POSITION``. With ``CTRL.INDEX_PRESET`` set, it also loads the count
 from ``ENC_PRESET``. ``CMD.ENC_PRESET`` loads the count from ``ENC_PRESET`` as
-well. A load disarms the scan (section 6.4).
+well. A load disarms the scan (section 6.4). The index copy takes the count
+before a step of the same cycle. During the first 32 cycles after reset the
+decoder adopts the filtered levels without counting.
 
 6.2 Crossings
 -------------
@@ -361,7 +363,8 @@ lowest count of the reverse travel (a value of 0 acts as 1). Smaller back-steps
 are dither and never change the direction.
 
 A frame ends at a change of direction, and when the last entry in the current
-direction has been crossed (e\ :sub:`n-1` forward, e\ :sub:`0` in reverse).
+direction has been crossed (e\ :sub:`n-1` forward, e\ :sub:`0` in reverse)
+while the scan is armed.
 A sweep is the travel between two changes of direction.
 
 6.4 Arming
@@ -369,7 +372,10 @@ A sweep is the travel between two changes of direction.
 
 After reset, when scanning is enabled, after a load of the count and after a
 commit that swapped the scan table, the position in the table is unknown and
-the scan is disarmed. A disarmed scan fires nothing. It arms in the first cycle
+the scan is disarmed. A commit that changes ``SCAN_CONFIG.COUNT`` disarms the
+scan as a swap does. After a swap the scan arms no earlier than 8 cycles after
+the commit is applied, because the new end entries must be read first. A
+disarmed scan fires nothing. It arms in the first cycle
 in which the count is below e\ :sub:`0` or at or above e\ :sub:`n-1`, and the
 crossing of that cycle does not fire. From then on lines fire once the sweep
 enters the table from its end. Disabling scanning disarms the scan. A table
@@ -431,7 +437,8 @@ set is applied in the first cycle in which a frame has ended since the last
 fired line and no line is in flight, so a frame is never split. With scanning
 disabled it is applied as soon as it is ready and no line is in flight.
 Disabling scanning stops new crossings only, and a line in flight completes
-with the set it started with.
+with the set it started with. After reset no line has fired, so a ready
+commit is applied without waiting for a frame end.
 
 All active values change in one cycle. The scan halves swap only if a scan
 entry was written since the previous commit. After a swap the new shadow half
@@ -575,6 +582,9 @@ edges of ``clk_i``.
    ======================== ======================================================= ===================
    Transmit latency         first edge that samples an encoder level that makes a   26
                             fired crossing, to C\ :sub:`T0` of the line
+   Step decision            first edge that samples an encoder level, to the cycle  19
+                            in which its step meets the line state, the credit
+                            and a ready commit
    Firing to T0             start of a firing, to its C\ :sub:`T0`                  4
    Acquisition latency      C\ :sub:`T0` + floor(``rx_origin`` / SPC), to           LARGE 10, SMALL 15
                             acquisition word 0 at the delay memory

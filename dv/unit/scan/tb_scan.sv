@@ -1,0 +1,1044 @@
+// =============================================================================
+// tb_scan.sv : scan sequencer testbench with encoder and sequencing model
+// =============================================================================
+
+module tb_scan
+  import alb_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+);
+
+  localparam int NUM_RINGS = rings_of(BUILD);
+  localparam int SPC = spc_of(BUILD);
+  localparam int WATCHDOG = 3_000_000;
+  localparam int HIST = 64;
+  localparam int FIRE_LATENCY = TX_LATENCY - FIRE_TO_T0;
+  localparam int DONE_EXTRA = 20;
+  localparam int MAX_ERRORS = 50;
+
+  // A step meets the line state, the credit and the commit decision in this
+  // cycle after its first sampling edge.
+  localparam int DECIDE = 19;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic                          enc_a = 1'b0;
+  logic                          enc_b = 1'b0;
+  logic                          enc_index = 1'b0;
+  line_cfg_t                     line_cfg;
+  zone_cfg_t   [      ZONES-1:0] zone_cfg;
+  scan_cfg_t                     scan_cfg;
+  enc_cfg_t                      enc_cfg = '0;
+  logic                          scan_enable = 1'b0;
+  logic                          enc_preset = 1'b0;
+  logic                          scan_rd_en;
+  logic        [SCAN_ADDR_W-1:0] scan_rd_addr;
+  logic signed [      POS_W-1:0] scan_rd_data = '0;
+  logic                          commit_ready = 1'b0;
+  logic                          commit_apply;
+  logic                          commit_done = 1'b0;
+  logic                          commit_scan = 1'b0;
+  logic                          credit = 1'b1;
+  logic                          firing_done = 1'b0;
+  logic                          line_done = 1'b0;
+  fire_t                         fire;
+  line_meta_t                    meta;
+  logic                          ev_fired;
+  logic                          ev_refused;
+  logic                          ev_illegal;
+  logic signed [      POS_W-1:0] enc_position;
+  logic signed [      POS_W-1:0] index_position;
+  logic        [           31:0] line_number;
+  logic        [           31:0] timestamp;
+  logic                          line_in_flight;
+  logic                          scan_armed;
+  logic                          reverse;
+
+  always #8 clk = ~clk;
+
+  alb_scan_seq #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .enc_a_i         (enc_a),
+      .enc_b_i         (enc_b),
+      .enc_index_i     (enc_index),
+      .line_cfg_i      (line_cfg),
+      .zone_cfg_i      (zone_cfg),
+      .scan_cfg_i      (scan_cfg),
+      .enc_cfg_i       (enc_cfg),
+      .scan_enable_i   (scan_enable),
+      .enc_preset_i    (enc_preset),
+      .scan_rd_en_o    (scan_rd_en),
+      .scan_rd_addr_o  (scan_rd_addr),
+      .scan_rd_data_i  (scan_rd_data),
+      .commit_ready_i  (commit_ready),
+      .commit_apply_o  (commit_apply),
+      .commit_done_i   (commit_done),
+      .commit_scan_i   (commit_scan),
+      .credit_i        (credit),
+      .firing_done_i   (firing_done),
+      .line_done_i     (line_done),
+      .fire_o          (fire),
+      .meta_o          (meta),
+      .ev_fired_o      (ev_fired),
+      .ev_refused_o    (ev_refused),
+      .ev_illegal_o    (ev_illegal),
+      .enc_position_o  (enc_position),
+      .index_position_o(index_position),
+      .line_number_o   (line_number),
+      .timestamp_o     (timestamp),
+      .line_in_flight_o(line_in_flight),
+      .scan_armed_o    (scan_armed),
+      .reverse_o       (reverse)
+  );
+
+  // ===========================================================================
+  // Register file stand-in
+  // ===========================================================================
+  typedef struct {
+    line_cfg_t             line;
+    zone_cfg_t [ZONES-1:0] zone;
+    scan_cfg_t             scan;
+    int                    positions[SCAN_ENTRIES];
+  } cfg_set_t;
+
+  cfg_set_t active;
+  cfg_set_t shadow;
+  bit       shadow_dirty = 1'b0;
+  int       ready_countdown = 0;
+  int       commits_applied = 0;
+  int       commits_swapped = 0;
+
+  assign line_cfg = active.line;
+  assign zone_cfg = active.zone;
+  assign scan_cfg = active.scan;
+
+  always @(posedge clk) begin
+    if (scan_rd_en) begin
+      scan_rd_data <= POS_W'(active.positions[scan_rd_addr]);
+    end
+  end
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  int cycle = 0;
+  int reset_cycle = 0;
+  int passed = 0;
+  int failed = 0;
+  int unsigned seed = 1;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_scan: build %0d cycle %0d: %s", BUILD, cycle, what);
+      if (failed >= MAX_ERRORS) begin
+        $display("tb_scan: %0d passed, %0d failed", passed, failed);
+        $fatal(1, "tb_scan: stopped after %0d failures", failed);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+  typedef struct {
+    int         at;
+    fire_t      fire;
+    line_meta_t meta;
+  } expect_t;
+
+  logic       [2:0] pins_at                             [        HIST];
+  int               filter_at                           [        HIST];
+  bit               preset_at                           [        HIST];
+  bit               accepted_a = 1'b0;
+  bit               accepted_b = 1'b0;
+  bit               accepted_index = 1'b0;
+  int               model_count = 0;
+  int               model_index_pos = 0;
+  int               model_extreme = 0;
+  bit               model_reverse = 1'b0;
+  bit               model_armed = 1'b0;
+  bit               model_done                          [SCAN_ENTRIES];
+  bit               model_busy = 1'b0;
+  bit               model_frame = 1'b1;
+  bit               model_out_flight = 1'b0;
+  int               model_last_fire = -100_000_000;
+  int               model_lines = 0;
+  int               model_strobes = 0;
+  int               model_illegal = 0;
+  int               model_refused = 0;
+  cfg_set_t         model_cfg;
+  expect_t          expected                            [           $];
+  fire_t            plan                                [           $];
+  int               plan_dead = 0;
+
+  int               seen_illegal = 0;
+  int               seen_refused = 0;
+  int               seen_fired = 0;
+  int               last_pin_edge = 0;
+  bit               probe_latency = 1'b0;
+  int               latency_probes = 0;
+  line_meta_t       last_meta;
+
+  // datapath stand-in
+  int               done_at                             [           $];
+  bit               done_last                           [           $];
+  int               line_done_at = -1;
+  int               line_done_delay = LINE_DONE_LATENCY;
+
+  function automatic int phase_of(bit a, bit b);
+    logic [1:0] levels;
+    levels = {a, b};
+    case (levels)
+      2'b00:   return 0;
+      2'b10:   return 1;
+      2'b11:   return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // A level is accepted when the F + 1 samples from its first sampling edge on
+  // all agree, F being the filter setting when the decision falls due.
+  function automatic bit accepted_level(int channel, int first_edge, int filter, output bit level);
+    level = pins_at[first_edge%HIST][channel];
+    for (int k = 1; k <= filter; k++) begin
+      if (pins_at[(first_edge+k)%HIST][channel] != level) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int entries_at_or_below(int position);
+    int count;
+    count = 0;
+    for (int i = 0; i < model_cfg.scan.count; i++) begin
+      if (model_cfg.positions[i] <= position) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void plan_line(int crossing_cycle, int entry, bit reverse_crossing);
+    int zones[$];
+    int samples;
+    int end_sample;
+    int prev_end;
+    expect_t first;
+    samples = int'(model_cfg.line.samples);
+    for (int z = 0; z < ZONES; z++) begin
+      if (model_cfg.line.zone_mask[z]) zones.push_back(z);
+    end
+    plan.delete();
+    prev_end = 0;
+    foreach (zones[j]) begin
+      fire_t f;
+      if (j == zones.size() - 1) begin
+        end_sample = samples;
+      end else begin
+        end_sample = int'(model_cfg.zone[zones[j+1]].start_depth) +
+                     int'(model_cfg.zone[zones[j+1]].blend_len);
+        if (end_sample > samples) end_sample = samples;
+      end
+      f            = '0;
+      f.valid      = 1'b1;
+      f.zone       = ZONE_W'(zones[j]);
+      f.first      = (j == 0);
+      f.last       = (j == zones.size() - 1);
+      f.end_sample = DEPTH_W'(end_sample);
+      f.prev_end   = DEPTH_W'(prev_end);
+      f.out_words  = WORD_W'((end_sample + SPC - 1) / SPC);
+      plan.push_back(f);
+      prev_end = end_sample;
+    end
+    plan_dead = int'(model_cfg.line.dead_time);
+    first.at = crossing_cycle + FIRE_LATENCY - DECIDE;
+    first.fire = plan.pop_front();
+    first.meta = '0;
+    first.meta.line_number = 32'(model_lines);
+    first.meta.position = POS_W'(model_cfg.positions[entry]);
+    first.meta.reverse = reverse_crossing;
+    first.meta.zone_mask = model_cfg.line.zone_mask;
+    first.meta.timestamp = 32'(first.at - reset_cycle);
+    first.meta.mode = model_cfg.line.mode;
+    first.meta.decim = model_cfg.line.decim;
+    first.meta.samples = model_cfg.line.samples;
+    expected.push_back(first);
+    model_lines++;
+  endfunction
+
+  task automatic model_cycle(int c);
+    int first_edge;
+    int filter;
+    bit level;
+    bit new_a;
+    bit new_b;
+    bit new_index;
+    int diff;
+    bit up;
+    bit down;
+    bit index_rise;
+    bit load;
+    bit apply;
+    bit swap;
+    int distance;
+    int entries;
+    int crossing;
+    bit along;
+
+    // encoder
+    first_edge = c - DECIDE;
+    filter = filter_at[(first_edge+FILTER_PAD)%HIST];
+    new_a = accepted_a;
+    new_b = accepted_b;
+    new_index = accepted_index;
+    if (accepted_level(1, first_edge, filter, level)) new_a = level;
+    if (accepted_level(0, first_edge, filter, level)) new_b = level;
+    if (accepted_level(2, first_edge, filter, level)) new_index = level;
+    diff = (phase_of(new_a, new_b) - phase_of(accepted_a, accepted_b) + 4) % 4;
+    up   = (diff == 1);
+    down = (diff == 3);
+    if (diff == 2) model_illegal++;
+    index_rise = new_index && !accepted_index;
+    accepted_a = new_a;
+    accepted_b = new_b;
+    accepted_index = new_index;
+    load = preset_at[(c-2)%HIST] || (index_rise && enc_cfg.index_preset);
+    if (index_rise) model_index_pos = model_count;
+
+    // direction
+    if (load) begin
+      model_count = int'(enc_cfg.preset);
+      model_extreme = model_count;
+      up = 1'b0;
+      down = 1'b0;
+    end else if (up || down) begin
+      model_count += up ? 1 : -1;
+      distance = (enc_cfg.reverse_distance == 0) ? 1 : int'(enc_cfg.reverse_distance);
+      if (!model_reverse) begin
+        if (model_count > model_extreme) begin
+          model_extreme = model_count;
+        end else if (model_extreme - model_count >= distance) begin
+          model_reverse = 1'b1;
+          model_extreme = model_count;
+          model_frame   = 1'b1;
+          foreach (model_done[i]) model_done[i] = 1'b0;
+        end
+      end else begin
+        if (model_count < model_extreme) begin
+          model_extreme = model_count;
+        end else if (model_count - model_extreme >= distance) begin
+          model_reverse = 1'b0;
+          model_extreme = model_count;
+          model_frame   = 1'b1;
+          foreach (model_done[i]) model_done[i] = 1'b0;
+        end
+      end
+    end
+
+    // commit
+    apply = commit_ready && !model_busy && (!scan_enable || model_frame);
+    if (apply || commit_apply) begin
+      check(apply == commit_apply, $sformatf(
+            "commit apply expected %0b seen %0b (ready %0b, in flight %0b, enable %0b, frame ended %0b)",
+            apply,
+            commit_apply,
+            commit_ready,
+            model_busy,
+            scan_enable,
+            model_frame
+            ));
+    end
+    swap = 1'b0;
+    if (apply) begin
+      swap = shadow_dirty || (shadow.scan.count != model_cfg.scan.count);
+      model_cfg = shadow;
+    end
+
+    // crossing
+    entries = int'(model_cfg.scan.count);
+    if (swap || !scan_enable || load) model_armed = 1'b0;
+    if (model_armed && (up || down)) begin
+      crossing = -1;
+      for (int i = 0; i < entries; i++) begin
+        if (model_cfg.positions[i] == (up ? model_count : model_count + 1)) crossing = i;
+      end
+      if (crossing >= 0) begin
+        along = up ? !model_reverse : model_reverse;
+        if (along && (up || model_cfg.scan.bidirectional) && !model_done[crossing]) begin
+          model_done[crossing] = 1'b1;
+          if (model_busy || (c - model_last_fire < int'(model_cfg.line.min_period)) || !credit) begin
+            model_refused++;
+          end else begin
+            model_busy = 1'b1;
+            model_frame = 1'b0;
+            model_last_fire = c;
+            plan_line(c, crossing, down);
+          end
+        end
+        if (along && (up ? (crossing == entries - 1) : (crossing == 0))) model_frame = 1'b1;
+      end
+    end
+
+    // arming, with the entries behind the count taken as passed in this sweep
+    if (!model_armed && scan_enable && entries > 0 &&
+        (model_count < model_cfg.positions[0] || model_count >= model_cfg.positions[entries-1])) begin
+      int position_index;
+      position_index = entries_at_or_below(model_count);
+      model_armed = 1'b1;
+      for (int i = 0; i < SCAN_ENTRIES; i++) begin
+        model_done[i] = model_reverse ? (i >= position_index) : (i < position_index);
+      end
+    end
+
+    // later firings and line end
+    if (firing_done && plan.size() != 0) begin
+      expect_t next;
+      next.at   = c + plan_dead + 1;
+      next.fire = plan.pop_front();
+      next.meta = '0;
+      expected.push_back(next);
+    end
+    if (line_done) model_busy = 1'b0;
+  endtask
+
+  task automatic check_outputs(int c);
+    expect_t want;
+    while (expected.size() != 0 && expected[0].at < c) begin
+      want = expected.pop_front();
+      check(1'b0, $sformatf(
+            "fire of zone %0d expected at cycle %0d did not come", want.fire.zone, want.at));
+    end
+    if (expected.size() != 0 && expected[0].at == c) begin
+      want = expected.pop_front();
+      check(fire == want.fire, $sformatf("fire expected %p seen %p", want.fire, fire));
+      check(ev_fired == want.fire.first, "ev_fired must pulse with the first fire strobe");
+      if (want.fire.first) begin
+        model_strobes++;
+        check(meta == want.meta, $sformatf("meta expected %p seen %p", want.meta, meta));
+        check(line_number == 32'(model_strobes), $sformatf(
+              "line number expected %0d seen %0d", model_strobes, line_number));
+        model_out_flight = 1'b1;
+        last_meta = meta;
+        if (probe_latency) begin
+          latency_probes++;
+          check(c - last_pin_edge == FIRE_LATENCY, $sformatf(
+                "pin edge %0d to fire strobe %0d is %0d cycles, expected %0d",
+                last_pin_edge,
+                c,
+                c - last_pin_edge,
+                FIRE_LATENCY
+                ));
+        end
+      end
+    end else if (fire.valid || ev_fired) begin
+      check(1'b0, $sformatf("unexpected fire strobe %p", fire));
+    end
+    if (line_in_flight != (model_out_flight && !(fire.valid && fire.first))) begin
+      check(1'b0, $sformatf("line_in_flight seen %0b", line_in_flight));
+    end
+    if (timestamp != 32'(c - reset_cycle)) begin
+      check(1'b0, $sformatf("timestamp expected %0d seen %0d", c - reset_cycle, timestamp));
+    end
+    if (ev_illegal) seen_illegal++;
+    if (ev_refused) seen_refused++;
+    if (ev_fired) seen_fired++;
+    if (line_done) model_out_flight = 1'b0;
+  endtask
+
+  task automatic stand_in(int c);
+    // commit handshake
+    commit_done <= commit_apply;
+    commit_scan <= commit_apply && shadow_dirty;
+    if (commit_apply) begin
+      active <= shadow;
+      commit_ready <= 1'b0;
+      commits_applied++;
+      if (shadow_dirty) commits_swapped++;
+      shadow_dirty = 1'b0;
+    end
+    if (ready_countdown > 0) begin
+      ready_countdown--;
+      if (ready_countdown == 0) commit_ready <= 1'b1;
+    end
+
+    // datapath
+    if (fire.valid) begin
+      done_at.push_back(c + FIRE_TO_T0 + int'(fire.out_words) + DONE_EXTRA);
+      done_last.push_back(fire.last);
+    end
+    firing_done <= 1'b0;
+    if (done_at.size() != 0 && done_at[0] == c + 1) begin
+      void'(done_at.pop_front());
+      firing_done <= 1'b1;
+      if (done_last.pop_front()) line_done_at = c + 1 + line_done_delay;
+    end
+    line_done <= (line_done_at == c + 1);
+  endtask
+
+  always @(posedge clk) begin
+    int c;
+    c = cycle;
+    pins_at[(c+1)%HIST] = {enc_index, enc_a, enc_b};
+    filter_at[c%HIST] = int'(enc_cfg.filter);
+    preset_at[c%HIST] = enc_preset;
+    if (rst_n) begin
+      check_outputs(c);
+      model_cycle(c);
+      stand_in(c);
+    end
+    cycle = cycle + 1;
+  end
+
+  // ===========================================================================
+  // Encoder
+  // ===========================================================================
+  int enc_phase = 0;
+  int pin_position = 0;
+
+  task automatic tick(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic void drive_phase();
+    case (enc_phase)
+      0: {enc_a, enc_b} = 2'b00;
+      1: {enc_a, enc_b} = 2'b10;
+      2: {enc_a, enc_b} = 2'b11;
+      default: {enc_a, enc_b} = 2'b01;
+    endcase
+    last_pin_edge = cycle + 1;
+  endfunction
+
+  task automatic enc_step(bit up, int hold);
+    enc_phase = (enc_phase + (up ? 1 : 3)) % 4;
+    pin_position += up ? 1 : -1;
+    drive_phase();
+    tick(hold);
+  endtask
+
+  task automatic enc_goto(int target, int hold);
+    while (pin_position != target) enc_step(target > pin_position, hold);
+  endtask
+
+  // both channels at once, which the decoder must count as illegal
+  task automatic enc_illegal(int hold);
+    enc_phase = (enc_phase + 2) % 4;
+    drive_phase();
+    tick(hold);
+  endtask
+
+  task automatic enc_glitch(int channel, int width, int hold);
+    case (channel)
+      0: enc_a = !enc_a;
+      1: enc_b = !enc_b;
+      default: enc_index = !enc_index;
+    endcase
+    tick(width);
+    case (channel)
+      0: enc_a = !enc_a;
+      1: enc_b = !enc_b;
+      default: enc_index = !enc_index;
+    endcase
+    tick(hold);
+  endtask
+
+  task automatic index_pulse(int width, int hold);
+    enc_index = 1'b1;
+    tick(width);
+    enc_index = 1'b0;
+    tick(hold);
+  endtask
+
+  task automatic cmd_preset(int value);
+    enc_cfg.preset = POS_W'(value);
+    tick(2);
+    enc_preset = 1'b1;
+    tick(1);
+    enc_preset   = 1'b0;
+    pin_position = value;
+    tick(30);
+  endtask
+
+  // ===========================================================================
+  // Configuration helpers
+  // ===========================================================================
+  task automatic set_table(int first, int spacing_min, int spacing_max, int entries);
+    int position;
+    position = first;
+    for (int i = 0; i < SCAN_ENTRIES; i++) shadow.positions[i] = 0;
+    for (int i = 0; i < entries; i++) begin
+      shadow.positions[i] = position;
+      position += $urandom_range(spacing_min, spacing_max);
+    end
+    shadow.scan.count = SCAN_COUNT_W'(entries);
+    shadow_dirty = 1'b1;
+  endtask
+
+  // a valid set of zone depths for the current line length
+  task automatic set_zones(logic [ZONES-1:0] mask);
+    int samples;
+    int start;
+    samples = int'(shadow.line.samples);
+    shadow.line.zone_mask = mask;
+    start = 0;
+    for (int z = 0; z < ZONES; z++) begin
+      start += $urandom_range(4, samples / 10);
+      shadow.zone[z].start_depth = RAMP_W'(start);
+      shadow.zone[z].blend_len   = RAMP_W'($urandom_range(0, samples / 10));
+      start += int'(shadow.zone[z].blend_len);
+      shadow.zone[z].pattern   = PATTERN_IDX_W'($urandom);
+      shadow.zone[z].rx_origin = RX_ORIGIN_W'($urandom);
+    end
+  endtask
+
+  task automatic request_commit(int latency);
+    ready_countdown = latency;
+  endtask
+
+  task automatic commit_and_wait();
+    int earlier;
+    earlier = commits_applied;
+    request_commit(3);
+    for (int i = 0; i < 20_000 && commits_applied == earlier; i++) tick(1);
+    check(commits_applied == earlier + 1, $sformatf(
+          "commit was not applied (ready %0b, in flight %0b, frame ended %0b, enable %0b)",
+          commit_ready,
+          model_busy,
+          model_frame,
+          scan_enable
+          ));
+  endtask
+
+  // scanning off applies the set at once, without waiting for a frame end
+  task automatic commit_disabled();
+    scan_enable = 1'b0;
+    commit_and_wait();
+    tick(10);
+    scan_enable = 1'b1;
+    tick(30);
+  endtask
+
+  task automatic wait_idle();
+    for (int i = 0; i < 100_000 && (model_busy || expected.size() != 0 || line_in_flight); i++)
+      tick(1);
+    tick(40);
+  endtask
+
+  task automatic checkpoint(string where);
+    wait_idle();
+    check(enc_position == POS_W'(model_count), $sformatf(
+          "%s: position expected %0d seen %0d", where, model_count, enc_position));
+    check(index_position == POS_W'(model_index_pos), $sformatf(
+          "%s: index position expected %0d seen %0d", where, model_index_pos, index_position));
+    check(reverse == model_reverse, $sformatf(
+          "%s: direction expected %0b seen %0b", where, model_reverse, reverse));
+    check(scan_armed == model_armed, $sformatf(
+          "%s: armed expected %0b seen %0b", where, model_armed, scan_armed));
+    check(seen_illegal == model_illegal, $sformatf(
+          "%s: illegal transitions expected %0d seen %0d", where, model_illegal, seen_illegal));
+    check(seen_refused == model_refused, $sformatf(
+          "%s: refusals expected %0d seen %0d", where, model_refused, seen_refused));
+    check(seen_fired == model_lines, $sformatf(
+          "%s: lines expected %0d seen %0d", where, model_lines, seen_fired));
+  endtask
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+  task automatic case_sweeps();
+    int earlier;
+    $display("tb_scan: bidirectional sweeps");
+    shadow.scan.bidirectional = 1'b1;
+    set_table(20, 6, 10, 10);
+    commit_and_wait();
+    check(commits_swapped == 1, "the first commit must swap the scan table");
+    scan_enable = 1'b1;
+    tick(20);
+    check(scan_armed, "scan must arm below the first entry");
+
+    earlier = model_lines;
+    enc_goto(shadow.positions[9] + 5, 12);
+    checkpoint("forward sweep");
+    check(model_lines - earlier == 10, $sformatf(
+          "forward sweep fired %0d lines, not 10", model_lines - earlier));
+    check(!last_meta.reverse && last_meta.position == POS_W'(shadow.positions[9]),
+          "last forward line must carry the last entry");
+
+    earlier = model_lines;
+    enc_goto(0, 12);
+    checkpoint("reverse sweep");
+    check(model_lines - earlier == 10, $sformatf(
+          "reverse sweep fired %0d lines, not 10", model_lines - earlier));
+    check(last_meta.reverse && last_meta.position == POS_W'(shadow.positions[0]),
+          "last reverse line must carry the first entry");
+  endtask
+
+  task automatic case_latency();
+    int filters[3] = '{0, 7, 15};
+    $display("tb_scan: crossing latency with the filter changed during the scan");
+    probe_latency  = 1'b1;
+    latency_probes = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < 10; i++) begin
+        enc_cfg.filter = FILTER_W'(filters[(i+pass)%3]);
+        while (pin_position != shadow.positions[i]) begin
+          enc_cfg.filter = FILTER_W'($urandom_range(0, 15));
+          enc_step(1'b1, 40);
+        end
+        if (enc_cfg.filter != '0)
+          enc_glitch($urandom_range(0, 2), $urandom_range(1, int'(enc_cfg.filter)), 30);
+      end
+      enc_goto(shadow.positions[9] + 8, 40);
+      for (int i = 9; i >= 0; i--) begin
+        enc_cfg.filter = FILTER_W'(filters[i%3]);
+        while (pin_position != shadow.positions[i] - 1) begin
+          enc_cfg.filter = FILTER_W'($urandom_range(0, 15));
+          enc_step(1'b0, 40);
+        end
+      end
+      enc_goto(0, 40);
+    end
+    checkpoint("latency");
+    probe_latency = 1'b0;
+    check(latency_probes == 40, $sformatf("latency measured on %0d lines, not 40", latency_probes));
+    enc_cfg.filter = FILTER_W'(2);
+  endtask
+
+  task automatic case_refusals();
+    int earlier;
+    $display("tb_scan: refusals");
+    wait_idle();
+    set_table(20, 3, 3, 12);
+    commit_and_wait();
+    tick(20);
+
+    // line in flight
+    line_done_delay = 200;
+    earlier = model_refused;
+    enc_goto(shadow.positions[11] + 2, 8);
+    checkpoint("refused in flight");
+    check(model_refused > earlier, "long lines must refuse crossings");
+    line_done_delay = LINE_DONE_LATENCY;
+
+    // minimum period
+    shadow.line.min_period = PERIOD_W'(150);
+    commit_and_wait();
+    earlier = model_refused;
+    enc_goto(0, 12);
+    checkpoint("refused by period");
+    check(model_refused > earlier, "a minimum period must refuse crossings");
+    shadow.line.min_period = '0;
+    commit_and_wait();
+
+    // no credit
+    earlier = model_refused;
+    enc_goto(shadow.positions[3], 40);
+    credit = 1'b0;
+    enc_goto(shadow.positions[7], 40);
+    credit = 1'b1;
+    enc_goto(shadow.positions[11] + 3, 40);
+    checkpoint("refused without credit");
+    check(model_refused - earlier == 4, $sformatf(
+          "no credit refused %0d crossings, not 4", model_refused - earlier));
+    enc_goto(0, 20);
+    checkpoint("refusals done");
+  endtask
+
+  task automatic case_dither_commit();
+    int applied;
+    $display("tb_scan: dither with a commit armed");
+    enc_cfg.reverse_distance = REV_DIST_W'(5);
+    set_table(20, 8, 8, 8);
+    commit_and_wait();
+    enc_goto(shadow.positions[3] + 1, 12);
+    wait_idle();
+
+    applied = commits_applied;
+    set_zones(4'b0110);
+    request_commit(3);
+    for (int k = 0; k < 6; k++) begin
+      enc_goto(shadow.positions[3] - 3, 12);
+      enc_goto(shadow.positions[3] + 1, 12);
+    end
+    tick(100);
+    check(commits_applied == applied, "a dithering encoder must not end the frame");
+    enc_goto(shadow.positions[7] + 2, 12);
+    wait_idle();
+    check(commits_applied == applied + 1, "the commit must apply at the frame end");
+    enc_goto(shadow.positions[6] - 2, 12);
+    checkpoint("dither");
+    check(last_meta.zone_mask == 4'b0110, "the line after the frame end must use the new set");
+  endtask
+
+  task automatic case_reversal_commit();
+    $display("tb_scan: crossing at a reversal with a commit ready");
+    enc_cfg.reverse_distance = '0;
+    enc_goto(0, 12);
+    wait_idle();
+    set_zones(4'b0001);
+    commit_and_wait();
+    enc_goto(shadow.positions[4], 12);
+    wait_idle();
+    set_zones(4'b1001);
+    request_commit(3);
+    tick(40);
+    check(commit_ready, "the commit must wait middle a frame");
+    enc_step(1'b0, 60);
+    wait_idle();
+    check(!commit_ready, "the reversal must apply the commit");
+    check(last_meta.reverse && last_meta.position == POS_W'(shadow.positions[4]),
+          "the reversal crossing must fire");
+    check(last_meta.zone_mask == 4'b1001, "the reversal crossing must use the new set");
+    enc_goto(0, 12);
+    checkpoint("reversal");
+  endtask
+
+  task automatic case_mid_table();
+    int earlier;
+    int middle;
+    $display("tb_scan: enable in mid-table and a swap at a mid-table reversal");
+    enc_cfg.reverse_distance = REV_DIST_W'(3);
+    scan_enable = 1'b0;
+    set_table(30, 6, 9, 10);
+    commit_and_wait();
+    enc_goto(shadow.positions[4] + 2, 30);
+    scan_enable = 1'b1;
+    tick(40);
+    check(!scan_armed, "enabling middle the table must leave the scan disarmed");
+
+    earlier = model_lines;
+    enc_goto(shadow.positions[8] + 1, 30);
+    enc_goto(shadow.positions[2], 30);
+    wait_idle();
+    check(model_lines == earlier, "a disarmed scan must not fire middle the table");
+    enc_goto(shadow.positions[9] + 4, 30);
+    wait_idle();
+    check(model_lines == earlier && scan_armed, "leaving the table arms without firing");
+    enc_goto(shadow.positions[5] + 2, 30);
+    wait_idle();
+    check(model_lines - earlier == 4, $sformatf(
+          "re-entry from the end fired %0d lines, not 4", model_lines - earlier));
+
+    // new table committed while sweeping, applied at the reversal middle it
+    middle = pin_position;
+    set_table(35, 5, 7, 9);
+    request_commit(3);
+    tick(30);
+    earlier = model_lines;
+    enc_goto(middle + 5, 30);
+    wait_idle();
+    check(commits_swapped > 0 && !commit_ready, "the swap must apply at the reversal");
+    check(!scan_armed, "a swap must disarm the scan");
+    enc_goto(shadow.positions[1], 30);
+    wait_idle();
+    check(model_lines == earlier, "no line earlier the sweep leaves the new table");
+    enc_goto(shadow.positions[0] - 6, 30);
+    enc_goto(shadow.positions[4] + 1, 30);
+    checkpoint("mid-table");
+    check(model_lines - earlier == 5, $sformatf(
+          "entry from the new table's start fired %0d lines, not 5", model_lines - earlier));
+    enc_goto(0, 30);
+    wait_idle();
+  endtask
+
+  task automatic case_zones();
+    int deads[4] = '{0, 1, 7, 33};
+    $display("tb_scan: multi-zone lines and dead time");
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    for (int k = 0; k < 4; k++) begin
+      shadow.line.samples = DEPTH_W'(64 * $urandom_range(1, 4));
+      set_zones(ZONES'($urandom_range(1, 15)));
+      shadow.line.dead_time = DEAD_W'(deads[k]);
+      set_table(10, 40, 60, 4);
+      commit_and_wait();
+      enc_goto(shadow.positions[3] + 2, 6);
+      enc_goto(0, 6);
+      checkpoint("zones");
+    end
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+  endtask
+
+  task automatic case_encoder();
+    int earlier;
+    $display("tb_scan: illegal transitions, index and presets");
+    for (int k = 0; k < 5; k++) begin
+      enc_step(1'b1, 10);
+      enc_illegal(10);
+    end
+    index_pulse(4, 30);
+    enc_goto(pin_position + 7, 10);
+    index_pulse(4, 30);
+    checkpoint("index");
+    check(model_illegal == 5, $sformatf("%0d illegal transitions modelled, not 5", model_illegal));
+    enc_phase = phase_of(accepted_a, accepted_b);
+
+    // index preset loads the count and disarms
+    enc_cfg.preset = POS_W'(-40);
+    enc_cfg.index_preset = 1'b1;
+    index_pulse(4, 30);
+    enc_cfg.index_preset = 1'b0;
+    pin_position = -40;
+    checkpoint("index preset");
+    check(model_count == -40, "index preset must load the count");
+
+    // preset into the table disarms until an end is reached
+    cmd_preset(shadow.positions[1] + 1);
+    checkpoint("command preset");
+    check(!scan_armed, "a preset into the table must disarm");
+    earlier = model_lines;
+    enc_goto(shadow.positions[2] + 1, 10);
+    wait_idle();
+    check(model_lines == earlier, "no line after a preset into the table");
+    cmd_preset(-20);
+    enc_goto(0, 10);
+    checkpoint("presets");
+
+    // a load in the decoder cycle of a step wins and the step is lost
+    enc_cfg.filter = FILTER_W'(3);
+    enc_cfg.preset = POS_W'(-7);
+    tick(30);
+    enc_step(1'b1, 1);
+    tick(FILTER_PAD + 1);
+    enc_preset = 1'b1;
+    tick(1);
+    enc_preset   = 1'b0;
+    pin_position = -7;
+    checkpoint("load against a step");
+    check(enc_position == POS_W'(-7), $sformatf(
+          "a load in the cycle of a step must win, position %0d", enc_position));
+    enc_cfg.filter = FILTER_W'(2);
+    enc_goto(0, 10);
+    checkpoint("after the load");
+  endtask
+
+  // steps in consecutive cycles over consecutive entries
+  task automatic case_fast();
+    int earlier;
+    $display("tb_scan: steps in consecutive cycles");
+    enc_cfg.filter = '0;
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    set_zones(4'b0001);
+    set_table(40, 1, 1, 8);
+    commit_disabled();
+    for (int k = 0; k < 4; k++) begin
+      earlier = model_refused;
+      enc_goto(shadow.positions[7] + 3, 1);
+      tick(200);
+      enc_goto(30, 1);
+      tick(200);
+      check(model_refused - earlier == 14, $sformatf(
+            "fast sweeps refused %0d crossings, not 14", model_refused - earlier));
+    end
+    set_table(40, 1, 3, 30);
+    commit_disabled();
+    for (int k = 0; k < 20; k++) begin
+      enc_goto(shadow.positions[$urandom_range(0, 29)] + $urandom_range(0, 2) - 1, $urandom_range(
+               1, 3));
+    end
+    enc_goto(0, 2);
+    enc_cfg.filter = FILTER_W'(2);
+    checkpoint("fast");
+  endtask
+
+  task automatic case_random(int moves);
+    $display("tb_scan: random walk");
+    set_table(-30, 1, 4, 40);
+    shadow.scan.bidirectional = 1'b1;
+    commit_disabled();
+    for (int k = 0; k < moves; k++) begin
+      int hold;
+      int target;
+      case ($urandom_range(
+          0, 5
+      ))
+        0: hold = 1;
+        1: hold = $urandom_range(2, 5);
+        default: hold = $urandom_range(6, 30);
+      endcase
+      if (hold < 16) enc_cfg.filter = FILTER_W'($urandom_range(0, hold - 1));
+      else enc_cfg.filter = FILTER_W'($urandom_range(0, 15));
+      target = pin_position + $urandom_range(0, 30) - 15;
+      if (target < -60) target = -60;
+      if (target > 160) target = 160;
+      case ($urandom_range(
+          0, 9
+      ))
+        0: credit = !credit;
+        1: line_done_delay = $urandom_range(4, 300);
+        2:
+        if (!commit_ready && ready_countdown == 0) begin
+          set_zones(ZONES'($urandom_range(1, 15)));
+          shadow.line.min_period = PERIOD_W'($urandom_range(0, 200));
+          shadow.scan.bidirectional = 1'($urandom);
+          request_commit($urandom_range(1, 50));
+        end
+        3: enc_glitch($urandom_range(0, 1), $urandom_range(1, 16), 20);
+        default: ;
+      endcase
+      enc_goto(target, hold);
+    end
+    credit = 1'b1;
+    line_done_delay = LINE_DONE_LATENCY;
+    checkpoint("random");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin : main
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    active = '{default: '0};
+    active.line.samples = DEPTH_W'(1024);
+    active.line.zone_mask = 4'b0001;
+    foreach (active.positions[i]) active.positions[i] = 0;
+    shadow = active;
+    model_cfg = active;
+    foreach (model_done[i]) model_done[i] = 1'b0;
+    foreach (pins_at[i]) pins_at[i] = '0;
+    foreach (filter_at[i]) filter_at[i] = 0;
+    foreach (preset_at[i]) preset_at[i] = 1'b0;
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+
+    tick(5);
+    rst_n = 1'b1;
+    reset_cycle = cycle;
+    tick(60);
+
+    shadow.line.samples = DEPTH_W'(64);
+    set_zones(4'b0001);
+    case_sweeps();
+    case_latency();
+    case_refusals();
+    case_dither_commit();
+    case_reversal_commit();
+    case_mid_table();
+    case_zones();
+    case_encoder();
+    case_fast();
+    case_random(400);
+    wait_idle();
+
+    $display("tb_scan: %0d lines, %0d refusals, %0d illegal transitions, %0d commits (%0d swaps)",
+             model_lines, model_refused, model_illegal, commits_applied, commits_swapped);
+    $display("tb_scan: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+  initial begin : watchdog
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "tb_scan: watchdog expired at cycle %0d", cycle);
+  end
+
+endmodule

@@ -1,0 +1,304 @@
+// =============================================================================
+// alb_scan_seq.sv : scan sequencer, encoder to firing descriptors
+// =============================================================================
+
+`include "alb_assert.svh"
+
+module alb_scan_seq
+  import alb_pkg::*;
+#(
+    parameter int NUM_RINGS = 8,
+    parameter int SPC       = 4
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          enc_a_i,
+    input  logic                          enc_b_i,
+    input  logic                          enc_index_i,
+    // The sequencer needs the zone depths only, the rest belongs to the datapath.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  line_cfg_t                     line_cfg_i,
+    input  zone_cfg_t   [      ZONES-1:0] zone_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  scan_cfg_t                     scan_cfg_i,
+    input  enc_cfg_t                      enc_cfg_i,
+    input  logic                          scan_enable_i,
+    input  logic                          enc_preset_i,
+    output logic                          scan_rd_en_o,
+    output logic        [SCAN_ADDR_W-1:0] scan_rd_addr_o,
+    input  logic signed [      POS_W-1:0] scan_rd_data_i,
+    input  logic                          commit_ready_i,
+    output logic                          commit_apply_o,
+    input  logic                          commit_done_i,
+    input  logic                          commit_scan_i,
+    input  logic                          credit_i,
+    input  logic                          firing_done_i,
+    input  logic                          line_done_i,
+    output fire_t                         fire_o,
+    output line_meta_t                    meta_o,
+    output logic                          ev_fired_o,
+    output logic                          ev_refused_o,
+    output logic                          ev_illegal_o,
+    output logic signed [      POS_W-1:0] enc_position_o,
+    output logic signed [      POS_W-1:0] index_position_o,
+    output logic        [           31:0] line_number_o,
+    output logic        [           31:0] timestamp_o,
+    output logic                          line_in_flight_o,
+    output logic                          scan_armed_o,
+    output logic                          reverse_o
+);
+
+  localparam int SPC_SHIFT = $clog2(SPC);
+
+  // filter output, decoder, direction, commit, crossing and descriptor
+  localparam int STAGES = 6;
+
+  typedef logic [DEPTH_W-1:0] depth_t;
+
+  logic                     step;
+  logic                     step_up;
+  logic                     load;
+  logic signed [ POS_W-1:0] count;
+  logic signed [ POS_W-1:0] count_prev;
+  logic                     reverse;
+  logic                     new_sweep;
+
+  logic                     start;
+  logic signed [ POS_W-1:0] start_position;
+  logic                     start_reverse;
+
+  logic        [ ZONES-1:0] next_set;
+  depth_t      [ ZONES-1:0] reach_q;
+  logic        [ ZONES-1:0] has_next_q;
+
+  logic        [ ZONES-1:0] remain_q;
+  logic        [ ZONES-1:0] zones;
+  logic        [ZONE_W-1:0] zone;
+  logic        [ ZONES-1:0] zone_bit;
+  depth_t                   end_sample;
+  depth_t                   prev_end_q;
+  logic                     later;
+  logic        [DEAD_W-1:0] dead_q;
+  logic                     waiting_q;
+  logic                     firing_q;
+
+  fire_t                    fire_q;
+  line_meta_t               meta_q;
+  logic                     ev_fired_q;
+  logic        [      31:0] line_number_q;
+  logic        [      31:0] timestamp_q;
+  logic                     in_flight_q;
+
+  // ---------------------------------------------------------------------------
+  // Encoder
+  // ---------------------------------------------------------------------------
+  alb_scan_encoder u_encoder (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enc_a_i         (enc_a_i),
+      .enc_b_i         (enc_b_i),
+      .enc_index_i     (enc_index_i),
+      .enc_cfg_i       (enc_cfg_i),
+      .enc_preset_i    (enc_preset_i),
+      .step_o          (step),
+      .step_up_o       (step_up),
+      .load_o          (load),
+      .count_o         (count),
+      .count_prev_o    (count_prev),
+      .reverse_o       (reverse),
+      .new_sweep_o     (new_sweep),
+      .illegal_o       (ev_illegal_o),
+      .position_o      (enc_position_o),
+      .index_position_o(index_position_o),
+      .direction_o     (reverse_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Table walk
+  // ---------------------------------------------------------------------------
+  alb_scan_walk u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .step_i         (step),
+      .step_up_i      (step_up),
+      .load_i         (load),
+      .count_i        (count),
+      .count_prev_i   (count_prev),
+      .reverse_i      (reverse),
+      .new_sweep_i    (new_sweep),
+      .min_period_i   (line_cfg_i.min_period),
+      .scan_cfg_i     (scan_cfg_i),
+      .scan_enable_i  (scan_enable_i),
+      .scan_rd_en_o   (scan_rd_en_o),
+      .scan_rd_addr_o (scan_rd_addr_o),
+      .scan_rd_data_i (scan_rd_data_i),
+      .commit_ready_i (commit_ready_i),
+      .commit_apply_o (commit_apply_o),
+      .commit_done_i  (commit_done_i),
+      .commit_scan_i  (commit_scan_i),
+      .credit_i       (credit_i),
+      .line_done_i    (line_done_i),
+      .fire_o         (start),
+      .fire_position_o(start_position),
+      .fire_reverse_o (start_reverse),
+      .refused_o      (ev_refused_o),
+      .armed_o        (scan_armed_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Zone depths
+  // ---------------------------------------------------------------------------
+  // reach_q[z] holds S + B of the next fired zone after z, one cycle behind the
+  // configuration. A commit changes the set at least one cycle before the first
+  // descriptor of a line is built, so the registers are current by then.
+  always_comb begin
+    for (int z = 0; z < ZONES; z++) begin
+      next_set[z] = 1'b0;
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      for (int k = z + 1; k < ZONES; k++) begin
+        if (line_cfg_i.zone_mask[k]) begin
+          next_set[z] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int z = 0; z < ZONES; z++) begin
+      reach_q[z]    <= '0;
+      has_next_q[z] <= next_set[z];
+      for (int k = ZONES - 1; k > z; k--) begin
+        if (line_cfg_i.zone_mask[k]) begin
+          reach_q[z] <= DEPTH_W'(zone_cfg_i[k].start_depth) + DEPTH_W'(zone_cfg_i[k].blend_len);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Firing sequence
+  // ---------------------------------------------------------------------------
+  assign later = firing_done_i ? (remain_q != '0) && (line_cfg_i.dead_time == '0) :
+                 waiting_q && (dead_q == DEAD_W'(1));
+
+  assign zones = start ? line_cfg_i.zone_mask : remain_q;
+
+  always_comb begin
+    zone = '0;
+    for (int z = ZONES - 1; z >= 0; z--) begin
+      if (zones[z]) begin
+        zone = ZONE_W'(z);
+      end
+    end
+  end
+
+  assign zone_bit = ZONES'(1) << zone;
+
+  always_comb begin
+    end_sample = line_cfg_i.samples;
+    if (has_next_q[zone] && (reach_q[zone] < line_cfg_i.samples)) begin
+      end_sample = reach_q[zone];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remain_q   <= '0;
+      prev_end_q <= '0;
+      dead_q     <= '0;
+      waiting_q  <= 1'b0;
+      firing_q   <= 1'b0;
+      fire_q     <= '0;
+    end else begin
+      fire_q.valid <= start || later;
+      if (start || later) begin
+        fire_q.zone       <= zone;
+        fire_q.first      <= start;
+        fire_q.last       <= (zones & ~zone_bit) == '0;
+        fire_q.end_sample <= end_sample;
+        fire_q.prev_end   <= start ? '0 : prev_end_q;
+        fire_q.out_words  <= WORD_W'((end_sample + DEPTH_W'(SPC - 1)) >> SPC_SHIFT);
+        remain_q          <= zones & ~zone_bit;
+        prev_end_q        <= end_sample;
+      end
+
+      // dead time between firings
+      if (firing_done_i) begin
+        firing_q  <= 1'b0;
+        waiting_q <= (remain_q != '0) && (line_cfg_i.dead_time != '0);
+        dead_q    <= line_cfg_i.dead_time;
+      end else if (waiting_q) begin
+        dead_q    <= dead_q - 1'b1;
+        waiting_q <= dead_q != DEAD_W'(1);
+      end
+      if (start || later) begin
+        firing_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line metadata and counters
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q        <= '0;
+      ev_fired_q    <= 1'b0;
+      line_number_q <= '0;
+      timestamp_q   <= '0;
+      in_flight_q   <= 1'b0;
+    end else begin
+      timestamp_q <= timestamp_q + 1'b1;
+      ev_fired_q  <= start;
+      if (start) begin
+        meta_q <= '{
+            line_number: line_number_q,
+            position: start_position,
+            reverse: start_reverse,
+            zone_mask: line_cfg_i.zone_mask,
+            timestamp: timestamp_q + 1'b1,
+            mode: line_cfg_i.mode,
+            decim: line_cfg_i.decim,
+            samples: line_cfg_i.samples
+        };
+        line_number_q <= line_number_q + 1'b1;
+      end
+      if (fire_q.valid && fire_q.first) begin
+        in_flight_q <= 1'b1;
+      end else if (line_done_i) begin
+        in_flight_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fire_o           = fire_q;
+  assign meta_o           = meta_q;
+  assign ev_fired_o       = ev_fired_q;
+  assign line_number_o    = line_number_q;
+  assign timestamp_o      = timestamp_q;
+  assign line_in_flight_o = in_flight_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `ALB_ASSERT_INIT(build_legal_a, build_ok(NUM_RINGS, SPC))
+  `ALB_ASSERT_INIT(latency_a, FILTER_PAD + STAGES + FIRE_TO_T0 == TX_LATENCY)
+  `ALB_ASSERT(first_fire_idle_a, fire_q.valid && fire_q.first |-> !in_flight_q)
+  `ALB_ASSERT(later_fire_in_line_a, fire_q.valid && !fire_q.first |-> in_flight_q)
+  `ALB_ASSERT(start_idle_a, start |-> !firing_q && !waiting_q && remain_q == '0)
+  `ALB_ASSERT(done_per_fire_a, firing_done_i |-> firing_q)
+  `ALB_ASSERT(fire_after_done_a, later |-> !firing_q || firing_done_i)
+  `ALB_ASSERT(mask_set_a, start |-> line_cfg_i.zone_mask != '0)
+  `ALB_ASSERT(end_in_line_a,
+              fire_q.valid |-> fire_q.end_sample != '0 && fire_q.end_sample <= meta_q.samples)
+  `ALB_ASSERT(end_ascending_a, fire_q.valid |-> fire_q.end_sample >= fire_q.prev_end)
+  `ALB_ASSERT(
+      words_cover_end_a,
+      fire_q.valid |-> int'(fire_q.out_words) * SPC >= int'(fire_q.end_sample) && int'(fire_q.out_words) * SPC < int'(fire_q.end_sample) + SPC)
+  `ALB_ASSERT(first_prev_zero_a, fire_q.valid && fire_q.first |-> fire_q.prev_end == '0)
+  `ALB_ASSERT(ev_fired_first_a, ev_fired_q == (fire_q.valid && fire_q.first))
+  `ALB_ASSERT(apply_idle_a, commit_apply_o |-> commit_ready_i && !in_flight_q)
+  `ALB_ASSERT(done_ends_line_a, line_done_i |-> in_flight_q && !firing_q && remain_q == '0)
+
+endmodule
