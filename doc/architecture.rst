@@ -99,7 +99,7 @@ R + w + 264 / SPC. The delays arrive two cycles before that, so the delay
 memory can start its read of the window's oldest word in time.
 
 Every tag (``word_tag_t``) carries valid, first and last flags and the word
-index. A unit passes the tag through its pipeline with its data, so each
+index. The first and last flags mark word 0 and word O - 1 of the firing. A unit passes the tag through its pipeline with its data, so each
 stage knows which samples it holds. The data of cycles without a valid tag
 are don't-care.
 

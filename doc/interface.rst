@@ -224,8 +224,10 @@ The beam sample is
 
    beam = sat18( (sum over rings of y\ :sub:`r` a\ :sub:`r` + 2\ :sup:`15`) >> 16 )
 
-where sat18 limits to -131072 .. 131071. A saturation sets the line's
-saturation flag.
+where sat18 limits to -131072 .. 131071. With at most eight rings the
+weighted sum lies between -2\ :sup:`33` and 2\ :sup:`33` - 2\ :sup:`18`, so
+the sum itself cannot saturate, and the line's saturation flag is then set only
+by the FIR.
 
 4.9 Zone blending
 -----------------

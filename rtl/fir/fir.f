@@ -1,1 +1,2 @@
+${ALB_ROOT}/rtl/fir/alb_fir_lane.sv
 ${ALB_ROOT}/rtl/fir/alb_fir_bank.sv

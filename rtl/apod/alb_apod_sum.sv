@@ -1,0 +1,228 @@
+// =============================================================================
+// alb_apod_sum.sv : ring apodization, adder tree and beam rounding
+// =============================================================================
+
+`include "alb_assert.svh"
+
+module alb_apod_sum
+  import alb_pkg::*;
+#(
+    parameter int NUM_RINGS = 8,
+    parameter int SPC       = 4
+) (
+    input  logic                                               clk_i,
+    // The assertion macros read rst_ni in disable iff, which is no synchronous flop use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                               rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the ramp fields of the ring entries are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ring_cfg_t   [NUM_RINGS-1:0]                        ring_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  word_tag_t                                          fir_tag_i,
+    input  logic signed [NUM_RINGS-1:0][   SPC-1:0][FIR_W-1:0] fir_data_i,
+    input  logic        [NUM_RINGS-1:0][   SPC-1:0]            fir_clamp_i,
+    input  logic                                               fir_sat_i,
+    output word_tag_t                                          beam_tag_o,
+    output logic signed [      SPC-1:0][BEAM_W-1:0]            beam_data_o,
+    output logic                                               beam_range_o,
+    output logic                                               beam_sat_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  localparam int STAGES      = 6;
+  localparam int TREE_LEAVES = 1 << GUARD_BITS;
+  localparam int PROD_W      = FIR_W + WEIGHT_W;
+  localparam int SUM_W       = PROD_W + GUARD_BITS;
+  localparam int SHIFTED_W   = SUM_W - SUM_SHIFT;
+
+  localparam logic signed [    SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (SUM_SHIFT - 1);
+  localparam logic signed [SHIFTED_W-1:0] BEAM_MAX   = SHIFTED_W'((1 << (BEAM_W - 1)) - 1);
+  localparam logic signed [SHIFTED_W-1:0] BEAM_MIN   = -SHIFTED_W'(1 << (BEAM_W - 1));
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Tag and flag pipeline
+  // ---------------------------------------------------------------------------
+  word_tag_t tag_q    [STAGES];
+  logic      fir_sat_q[STAGES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < STAGES; s++) begin
+        tag_q[s]     <= '0;
+        fir_sat_q[s] <= 1'b0;
+      end
+    end else begin
+      tag_q[0]     <= fir_tag_i;
+      fir_sat_q[0] <= fir_sat_i;
+      for (int s = 1; s < STAGES; s++) begin
+        tag_q[s]     <= tag_q[s-1];
+        fir_sat_q[s] <= fir_sat_q[s-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 1 and 2: weights, samples delayed alongside
+  // ---------------------------------------------------------------------------
+  logic        [NUM_RINGS-1:0][SPC-1:0][WEIGHT_W-1:0] weight;
+  logic signed [NUM_RINGS-1:0][SPC-1:0][   FIR_W-1:0] data1_q;
+  logic signed [NUM_RINGS-1:0][SPC-1:0][   FIR_W-1:0] data2_q;
+  logic        [NUM_RINGS-1:0][SPC-1:0]               clamp1_q;
+  logic        [NUM_RINGS-1:0][SPC-1:0]               clamp2_q;
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    for (genvar l = 0; l < SPC; l++) begin : g_lane
+      alb_apod_weight #(
+          .SPC (SPC),
+          .LANE(l)
+      ) u_weight (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .valid_i     (fir_tag_i.valid),
+          .word_i      (fir_tag_i.word),
+          .join_depth_i(ring_cfg_i[r].join_depth),
+          .ramp_len_i  (ring_cfg_i[r].ramp_len),
+          .ramp_inc_i  (ring_cfg_i[r].ramp_inc),
+          .weight_o    (weight[r][l])
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    data1_q  <= fir_data_i;
+    data2_q  <= data1_q;
+    clamp1_q <= fir_clamp_i;
+    clamp2_q <= clamp1_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: weighted samples and range flag
+  // ---------------------------------------------------------------------------
+  localparam int RANGE_STAGES = STAGES - 2;
+
+  logic signed [PROD_W-1:0] prod_q  [         SPC] [NUM_RINGS];
+  logic                     range_d;
+  logic                     range_q [RANGE_STAGES];
+
+  always_comb begin
+    range_d = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int l = 0; l < SPC; l++) begin
+        range_d |= clamp2_q[r][l] && (weight[r][l] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < SPC; l++) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        prod_q[l][r] <= PROD_W'($signed(data2_q[r][l]) * $signed({1'b0, weight[r][l]}));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    range_q[0] <= range_d;
+    for (int s = 1; s < RANGE_STAGES; s++) begin
+      range_q[s] <= range_q[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 4 and 5: ring adder tree
+  // ---------------------------------------------------------------------------
+  logic signed [PROD_W-1:0] leaf    [SPC][  TREE_LEAVES];
+  logic signed [ SUM_W-1:0] level1_q[SPC][TREE_LEAVES/2];
+  logic signed [ SUM_W-1:0] level2_q[SPC][TREE_LEAVES/4];
+
+  always_comb begin
+    for (int l = 0; l < SPC; l++) begin
+      for (int r = 0; r < TREE_LEAVES; r++) begin
+        leaf[l][r] = '0;
+      end
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        leaf[l][r] = prod_q[l][r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < SPC; l++) begin
+      for (int i = 0; i < TREE_LEAVES / 2; i++) begin
+        level1_q[l][i] <= SUM_W'(leaf[l][2*i]) + SUM_W'(leaf[l][2*i+1]);
+      end
+      for (int i = 0; i < TREE_LEAVES / 4; i++) begin
+        level2_q[l][i] <= level1_q[l][2*i] + level1_q[l][2*i+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: last tree level, rounding and saturation
+  // ---------------------------------------------------------------------------
+  // Eight rings at full scale reach BEAM_MIN at most, so the sum cannot
+  // saturate in either build. The limits stay as part of the rounding rule.
+  logic signed [    SUM_W-1:0]             total     [SPC];
+  logic signed [SHIFTED_W-1:0]             shifted   [SPC];
+  logic signed [      SPC-1:0][BEAM_W-1:0] beam_d;
+  logic        [      SPC-1:0]             sum_sat_d;
+  logic        [      SPC-1:0]             sum_sat_q;
+
+  always_comb begin
+    for (int l = 0; l < SPC; l++) begin
+      total[l]     = level2_q[l][0] + level2_q[l][1] + ROUND_HALF;
+      shifted[l]   = SHIFTED_W'(total[l] >>> SUM_SHIFT);
+      sum_sat_d[l] = 1'b1;
+      if (shifted[l] > BEAM_MAX) begin
+        beam_d[l] = BEAM_MAX[BEAM_W-1:0];
+      end else if (shifted[l] < BEAM_MIN) begin
+        beam_d[l] = BEAM_MIN[BEAM_W-1:0];
+      end else begin
+        beam_d[l]    = shifted[l][BEAM_W-1:0];
+        sum_sat_d[l] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    beam_data_o <= beam_d;
+    sum_sat_q   <= sum_sat_d;
+  end
+
+  assign beam_tag_o   = tag_q[STAGES-1];
+  assign beam_range_o = beam_tag_o.valid && range_q[RANGE_STAGES-1];
+  assign beam_sat_o   = beam_tag_o.valid && (fir_sat_q[STAGES-1] || (|sum_sat_q));
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic weights_ok;
+
+  always_comb begin
+    weights_ok = 1'b1;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int l = 0; l < SPC; l++) begin
+        if (weight[r][l] > WEIGHT_W'(WEIGHT_ONE)) begin
+          weights_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  `ALB_ASSERT_INIT(build_a, build_ok(NUM_RINGS, SPC))
+  `ALB_ASSERT_INIT(latency_a, STAGES == APOD_LATENCY)
+  `ALB_ASSERT_INIT(tree_a, (TREE_LEAVES == 8) && (NUM_RINGS <= TREE_LEAVES))
+  `ALB_ASSERT(weight_range_a, tag_q[1].valid |-> weights_ok)
+  `ALB_ASSERT(first_word_a, fir_tag_i.valid && fir_tag_i.first |-> fir_tag_i.word == '0)
+  `ALB_ASSERT(word_per_clock_a, fir_tag_i.valid && !fir_tag_i.first |-> $past(fir_tag_i.valid)
+                                && (fir_tag_i.word == $past(fir_tag_i.word) + 1'b1))
+  // An unknown history before the first clocks counts as no word.
+  `ALB_ASSERT(tag_latency_a, beam_tag_o.valid == ($past(fir_tag_i.valid, APOD_LATENCY) === 1'b1))
+  `ALB_ASSERT(tag_match_a, beam_tag_o.valid |-> beam_tag_o == $past(fir_tag_i, APOD_LATENCY))
+
+endmodule
