@@ -256,12 +256,40 @@ the line, because the commit checks of section 7.3 refuse such a set.
 4.10 IQ mode
 ------------
 
-IQ mode is not built in this release, and a commit that selects it is refused
-(``CONFIG_CAUSE.MODE``). Its rules are fixed already. The NCO phase starts at 0
-for each line and advances by ``LINE_NCO`` per sample. Decimation D is 2, 4 or
-8, with one odd-length symmetric low-pass filter per factor. Pair m is centred
-on depth m D, samples before 0 and after N - 1 are taken as 0, and a line gives
-N / D pairs, each sent as the I word then the Q word.
+In IQ mode the line samples x\ :sub:`k` (k = 0 .. N - 1) are mixed down and
+decimated by D = 2, 4 or 8. The NCO phase of sample k is
+phi\ :sub:`k` = (k ``LINE_NCO``) mod 2\ :sup:`16`, so it starts at 0 for each
+line, and u\ :sub:`k` = phi\ :sub:`k` >> 6 indexes the tables
+
+   cos_tab[u] = round(32767 cos(2 pi u / 1024)),   sin_tab[u] = round(32767 sin(2 pi u / 1024)).
+
+The mixed samples are
+
+   i\ :sub:`k` = (x\ :sub:`k` cos_tab[u\ :sub:`k`] + 2\ :sup:`14`) >> 15,
+
+   q\ :sub:`k` = (-x\ :sub:`k` sin_tab[u\ :sub:`k`] + 2\ :sup:`14`) >> 15,
+
+which always fit 18 bits. Each factor has its own symmetric low-pass filter
+h\ :sub:`D` of odd length L = 8 D - 1, with Q1.15 coefficients
+h\ :sub:`D`\ [t] for t = -(L - 1) / 2 .. (L - 1) / 2, given in the table of
+section 4.11. Pair m (m = 0 .. N / D - 1) is centred on depth m D:
+
+   I\ :sub:`m` = sat18( (sum over t of h\ :sub:`D`\ [t] i\ :sub:`mD+t` + 2\ :sup:`14`) >> 15 ),
+
+and Q\ :sub:`m` likewise from q, where samples before 0 and at or after N are
+taken as 0, so no line sees another line's samples. A saturation sets the
+line's saturation flag. A line gives N / D pairs, and the payload carries
+I\ :sub:`0`, Q\ :sub:`0`, I\ :sub:`1`, Q\ :sub:`1` and so on, 2 N / D
+words in all.
+
+4.11 IQ filter and NCO tables
+-----------------------------
+
+The NCO tables and the three filters are constants of the design, generated
+by ``dv/model/iq_tables.py`` into ``rtl/iq/alb_iq_table_pkg.sv``. The filters
+are Kaiser-windowed sinc low-pass filters with their cut-off at 0.5 / D of the
+sample rate, scaled to a DC gain of 32768 and rounded, and the generated
+package is the reference for their values.
 
 5. Records
 ==========
@@ -286,7 +314,7 @@ The header and trailer fields are listed below. Unlisted bits are 0.
    0      4       mode, 0 RF, 1 IQ
    0      11:8    zone mask of the line
    0      12      direction of the crossing, 1 reverse
-   0      31:16   payload word count (N in RF mode)
+   0      31:16   payload word count (N in RF mode, 2 N / D in IQ mode)
    0      63:32   line number
    1      23:0    encoder position of the crossing (the scan entry value)
    1      31:24   sign extension of the position
@@ -300,7 +328,8 @@ The header and trailer fields are listed below. Unlisted bits are 0.
 The payload is a dense little-endian bit stream of 18-bit two's-complement
 words. Word i occupies stream bits 18 i to 18 i + 17, and payload beat b
 carries stream bits 64 b to 64 b + 63, so 32 words fill 9 beats. The last
-payload beat is padded with zeros. In RF mode word i is output sample i.
+payload beat is padded with zeros. In RF mode word i is output sample i, and in
+IQ mode words 2 m and 2 m + 1 are I\ :sub:`m` and Q\ :sub:`m`.
 
 The line number counts fired lines from 0 after reset and is used by line and
 drop records alike. Refused crossings take no number. The timestamp is the
@@ -465,7 +494,7 @@ that fails.
    ZONE_ORDER   a fired zone after the first has S = 0, S >= N, or S not above the previous fired zone's S
    OVERLAP      a fired zone after the second has S < S\ :sub:`prev` + B\ :sub:`prev` of the zone fired before it
    LENGTH       N < 64, N > 4096, or N not a multiple of 16
-   MODE         IQ mode (not built), or decimation code 3
+   MODE         decimation code 3 in IQ mode
    SCAN         ``SCAN_CONFIG.COUNT`` > 512, or entries 0 .. count - 1 not strictly ascending
    GEOMETRY     a ring of the build outside the legal geometry of section 4.5
    ============ ====================================================================================
