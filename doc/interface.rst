@@ -473,8 +473,8 @@ commit is applied without waiting for a frame end.
 
 All active values change in one cycle. The scan halves swap only if a scan
 entry was written since the previous commit. After a swap the new shadow half
-is refilled from the active half in the background, which takes at most 600
-cycles. During that time an APB access to the scan table is held with
+is refilled from the active half in the background, which takes 513 cycles plus
+one for each sequencer read in that time. During that time an APB access to the scan table is held with
 ``pready_o`` low, and a commit that is armed waits for the refill to end
 before its check starts. ``STATUS.BUSY`` is set while a commit is armed or a
 refill runs.
@@ -491,7 +491,7 @@ that fails.
    Cause        Refused when
    ============ ====================================================================================
    EMPTY_MASK   ``LINE_ZONE_MASK`` is 0
-   ZONE_ORDER   a fired zone after the first has S = 0, S >= N, or S not above the previous fired zone's S
+   ZONE_ORDER   a fired zone after the first has S = 0, S >= N, or S not above the previous fired zone's S (the first fired zone counts as S = 0)
    OVERLAP      a fired zone after the second has S < S\ :sub:`prev` + B\ :sub:`prev` of the zone fired before it
    LENGTH       N < 64, N > 4096, or N not a multiple of 16
    MODE         decimation code 3 in IQ mode
@@ -509,8 +509,8 @@ Registers are 32 bits wide at word addresses. ``pstrb_i`` selects the bytes
 that a write changes, and unused bits read as 0. An access to an unmapped
 address, a write to a read-only register and a shadow write while a commit is
 armed complete with PSLVERR and no effect. Reads of write-only registers
-return 0. Ring and deskew entries of rings the build does not have, and
-transmit delays of those rings, are unmapped. Register accesses complete with
+return 0. Ring, deskew and ``TP_ERRORS`` entries of rings the build does not
+have, and transmit delays of those rings, are unmapped. Register accesses complete with
 no wait state, scan-table accesses with one, and a scan-table access during a
 refill is held until the refill ends.
 
@@ -636,7 +636,9 @@ transmit latency is the same for forward and reverse crossings.
 
 Every register resets to 0 except those below. The FIR coefficients, ring,
 zone, pattern and scan tables reset to 0 in both copies, so the reset set is
-valid and a line fired with it transmits nothing.
+valid and a line fired with it transmits nothing. The scan table halves are
+cleared in the 512 cycles after reset, during which ``STATUS.REFILL`` is set and
+scan-table accesses are held.
 
 .. table:: Non-zero reset values
 

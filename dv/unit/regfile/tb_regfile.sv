@@ -1,0 +1,1477 @@
+// =============================================================================
+// tb_regfile.sv : register file unit testbench
+// =============================================================================
+
+`include "alb_assert.svh"
+
+module tb_regfile
+  import alb_pkg::*;
+  import alb_reg_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+);
+
+  localparam int NUM_RINGS = rings_of(BUILD);
+  localparam int SPC = spc_of(BUILD);
+
+  localparam int HALF_PERIOD = 5;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int APB_TIMEOUT = 2_000;
+  localparam int CHECK_LIMIT = 1_024;
+  localparam int REFILL_LIMIT = 600;
+  localparam int POLL_SLACK = 4;
+  localparam int MAP_WORDS = 4_096;
+  localparam int SCAN_BASE = 'h2000;
+  localparam int SCAN_WORD = SCAN_BASE / 4;
+  localparam int FIR_BASE = 'h1000;
+  localparam int COUNTERS = 5;
+  localparam int TP_MAX = 16'hFFFF;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  logic        [  APB_ADDR_W-1:0]                         paddr;
+  logic                                                   psel;
+  logic                                                   penable;
+  logic                                                   pwrite;
+  logic        [  APB_DATA_W-1:0]                         pwdata;
+  logic        [APB_DATA_W/8-1:0]                         pstrb;
+  logic        [             2:0]                         pprot;
+  logic                                                   pready;
+  logic        [  APB_DATA_W-1:0]                         prdata;
+  logic                                                   pslverr;
+  logic                                                   irq;
+  line_cfg_t                                              line_cfg;
+  ring_cfg_t   [   NUM_RINGS-1:0]                         ring_cfg;
+  zone_cfg_t   [       ZONES-1:0]                         zone_cfg;
+  pattern_t    [    PATTERNS-1:0]                         pattern;
+  coef_t       [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
+  logic        [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
+  scan_cfg_t                                              scan_cfg;
+  enc_cfg_t                                               enc_cfg;
+  logic                                                   scan_enable;
+  logic                                                   enc_preset;
+  logic                                                   tp_enable;
+  logic                                                   scan_rd_en;
+  logic        [ SCAN_ADDR_W-1:0]                         scan_rd_addr;
+  logic signed [       POS_W-1:0]                         scan_rd_data;
+  logic                                                   commit_ready;
+  logic                                                   commit_apply;
+  logic                                                   commit_done;
+  logic                                                   commit_scan;
+  logic                                                   ev_fired;
+  logic                                                   ev_refused;
+  logic                                                   ev_illegal;
+  logic                                                   ev_focus;
+  logic        [   NUM_RINGS-1:0]                         ev_tp_error;
+  logic                                                   line_done;
+  logic                                                   line_dropped;
+  line_flags_t                                            line_flags;
+  logic signed [       POS_W-1:0]                         enc_position;
+  logic signed [       POS_W-1:0]                         index_position;
+  logic        [            31:0]                         line_number;
+  logic        [            31:0]                         timestamp;
+  logic                                                   line_in_flight;
+  logic                                                   scan_armed;
+  logic                                                   reverse;
+
+  alb_regfile #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .paddr_i         (paddr),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (pprot),
+      .pready_o        (pready),
+      .prdata_o        (prdata),
+      .pslverr_o       (pslverr),
+      .irq_o           (irq),
+      .line_cfg_o      (line_cfg),
+      .ring_cfg_o      (ring_cfg),
+      .zone_cfg_o      (zone_cfg),
+      .pattern_o       (pattern),
+      .fir_coef_o      (fir_coef),
+      .deskew_o        (deskew),
+      .scan_cfg_o      (scan_cfg),
+      .enc_cfg_o       (enc_cfg),
+      .scan_enable_o   (scan_enable),
+      .enc_preset_o    (enc_preset),
+      .tp_enable_o     (tp_enable),
+      .scan_rd_en_i    (scan_rd_en),
+      .scan_rd_addr_i  (scan_rd_addr),
+      .scan_rd_data_o  (scan_rd_data),
+      .commit_ready_o  (commit_ready),
+      .commit_apply_i  (commit_apply),
+      .commit_done_o   (commit_done),
+      .commit_scan_o   (commit_scan),
+      .ev_fired_i      (ev_fired),
+      .ev_refused_i    (ev_refused),
+      .ev_illegal_i    (ev_illegal),
+      .ev_focus_i      (ev_focus),
+      .ev_tp_error_i   (ev_tp_error),
+      .line_done_i     (line_done),
+      .line_dropped_i  (line_dropped),
+      .line_flags_i    (line_flags),
+      .enc_position_i  (enc_position),
+      .index_position_i(index_position),
+      .line_number_i   (line_number),
+      .timestamp_i     (timestamp),
+      .line_in_flight_i(line_in_flight),
+      .scan_armed_i    (scan_armed),
+      .reverse_i       (reverse)
+  );
+
+  // ===========================================================================
+  // Check bookkeeping
+  // ===========================================================================
+  int passed;
+  int failed;
+  int cycle;
+  int seed;
+  string phase;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("[%s] build %s seed %0d cycle %0d: %s", phase, BUILD.name(), seed, cycle, what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_regfile: watchdog expired in %s after %0d cycles", phase, cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Register map model
+  // ===========================================================================
+  typedef enum {
+    K_UNMAPPED,
+    K_RO,
+    K_RW,
+    K_WO,
+    K_W1C,
+    K_SH,
+    K_SCAN
+  } kind_e;
+
+  class register_model;
+    function kind_e kind_of(int addr);
+      int offset;
+      int ring;
+      if (addr < 0 || addr > 'hFFFC) return K_UNMAPPED;
+      case (addr)
+        'h0000, 'h0004, 'h0010, 'h001C, 'h0020, 'h0028, 'h0034, 'h0038: return K_RO;
+        'h0040, 'h0044, 'h0048, 'h004C, 'h0050: return K_RO;
+        'h0008, 'h0018, 'h0024, 'h002C, 'h0030: return K_RW;
+        'h000C, 'h0054: return K_WO;
+        'h0014: return K_W1C;
+        'h0100, 'h0104, 'h0108, 'h010C, 'h0110, 'h0114, 'h0118, 'h011C: return K_SH;
+        default: ;
+      endcase
+      if (addr >= 'h0060 && addr < 'h0080)
+        return ((addr - 'h60) / 4 < NUM_RINGS) ? K_RO : K_UNMAPPED;
+      if (addr >= 'h0140 && addr < 'h0160)
+        return ((addr - 'h140) / 4 < NUM_RINGS) ? K_SH : K_UNMAPPED;
+      if (addr >= 'h0200 && addr < 'h0280)
+        return ((addr - 'h200) / 16 < NUM_RINGS) ? K_SH : K_UNMAPPED;
+      if (addr >= 'h0300 && addr < 'h0400) begin
+        offset = (addr - 'h300) % 64;
+        if (offset <= 'hC) return K_SH;
+        ring = (offset - 'h20) / 4;
+        return (offset >= 'h20 && ring < NUM_RINGS) ? K_SH : K_UNMAPPED;
+      end
+      if (addr >= 'h0400 && addr < 'h0500) begin
+        offset = (addr - 'h400) % 32;
+        return (offset == 0 || offset >= 'h10) ? K_SH : K_UNMAPPED;
+      end
+      if (addr >= 'h1000 && addr < 'h1800) return K_SH;
+      if (addr >= 'h2000 && addr < 'h2800) return K_SCAN;
+      return K_UNMAPPED;
+    endfunction
+
+    function logic [31:0] mask_of(int addr);
+      int offset;
+      case (addr)
+        'h0008:  return 32'h7;
+        'h0018:  return 32'h3FF;
+        'h0024:  return 32'hFF_FFFF;
+        'h002C:  return 32'hF;
+        'h0030:  return 32'hFF;
+        'h0100:  return 32'h1FFF;
+        'h0104:  return 32'h31;
+        'h0108:  return 32'hFFFF;
+        'h010C:  return 32'hF;
+        'h0110:  return 32'hF_FFFF;
+        'h0114:  return 32'hFFFF;
+        'h0118:  return 32'hFF;
+        'h011C:  return 32'h1_03FF;
+        default: ;
+      endcase
+      if (addr >= 'h0140 && addr < 'h0160) return 32'h1F;
+      if (addr >= 'h0200 && addr < 'h0280) begin
+        case ((addr - 'h200) % 16)
+          0: return 32'hFF_FFFF;
+          4: return 32'hFFFF;
+          default: return 32'hFFF;
+        endcase
+      end
+      if (addr >= 'h0300 && addr < 'h0400) begin
+        offset = (addr - 'h300) % 64;
+        if (offset == 0) return 32'h7;
+        if (offset <= 'hC) return 32'hFFF;
+        return 32'h3FF;
+      end
+      if (addr >= 'h0400 && addr < 'h0500) begin
+        return ((addr - 'h400) % 32 == 0) ? 32'h7F : 32'hFFFF_FFFF;
+      end
+      if (addr >= 'h1000 && addr < 'h1800) return 32'hFFFF;
+      if (addr >= 'h2000 && addr < 'h2800) return 32'hFF_FFFF;
+      return 32'h0;
+    endfunction
+
+    function logic [31:0] byte_mask(logic [3:0] strb);
+      logic [31:0] mask;
+      for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+      return mask;
+    endfunction
+
+    logic [31:0] shadow_m          [MAP_WORDS];
+    logic [31:0] committed_m       [MAP_WORDS];
+    logic [31:0] active_m          [MAP_WORDS];
+    bit          scan_dirty_m;
+    bit          committed_dirty_m;
+    bit          armed_m;
+    logic [ 6:0] cause_m;
+    logic [ 6:0] predicted_cause_m;
+    logic [ 9:0] error_m;
+    logic [31:0] cnt_m             [ COUNTERS];
+    logic [15:0] tp_m              [NUM_RINGS];
+    int          refill_end_m;
+    int          arm_cycle_m;
+    bit          expect_preset_m;
+    bit          expect_done_m;
+    bit          expect_swap_m;
+
+    function void model_reset(int now);
+      for (int i = 0; i < MAP_WORDS; i++) shadow_m[i] = '0;
+      shadow_m['h100/4] = 32'd1024;
+      shadow_m['h10C/4] = 32'h1;
+      shadow_m['h030/4] = 32'h1;
+      committed_m       = shadow_m;
+      active_m          = shadow_m;
+      scan_dirty_m      = 0;
+      committed_dirty_m = 0;
+      armed_m           = 0;
+      cause_m           = '0;
+      predicted_cause_m = '0;
+      error_m           = '0;
+      for (int i = 0; i < COUNTERS; i++) cnt_m[i] = '0;
+      for (int r = 0; r < NUM_RINGS; r++) tp_m[r] = '0;
+      refill_end_m    = now + REFILL_LIMIT + POLL_SLACK;
+      expect_preset_m = 0;
+      expect_done_m   = 0;
+      expect_swap_m   = 0;
+    endfunction
+
+    function logic [31:0] sext24(logic [23:0] value);
+      return {{8{value[23]}}, value};
+    endfunction
+
+    // Commit checks of the specification, on the shadow copy of the model
+    function logic [6:0] model_causes();
+      logic [6:0] cause;
+      int         samples;
+      int         mask;
+      int         fired;
+      int         prev_start;
+      int         prev_end;
+      int         start;
+      int         blend;
+      int         count;
+      int         sag;
+      int         rho;
+      cause   = '0;
+      samples = shadow_m['h100/4];
+      mask    = shadow_m['h10C/4];
+      if (mask == 0) cause[0] = 1;
+      fired      = 0;
+      prev_start = 0;
+      prev_end   = 0;
+      for (int z = 0; z < 4; z++) begin
+        if (mask[z]) begin
+          start = shadow_m[('h304+64*z)/4];
+          blend = shadow_m[('h308+64*z)/4];
+          if (fired >= 1 && (start == 0 || start >= samples || start <= prev_start)) cause[1] = 1;
+          if (fired >= 2 && start < prev_end) cause[2] = 1;
+          prev_start = (fired == 0) ? 0 : start;
+          prev_end   = start + blend;
+          fired++;
+        end
+      end
+      if (samples < 64 || samples > 4096 || samples % 16 != 0) cause[3] = 1;
+      if (shadow_m['h104/4][0] || shadow_m['h104/4][5:4] == 2'd3) cause[4] = 1;
+      count = shadow_m['h11C/4][9:0];
+      if (count > 512) begin
+        cause[5] = 1;
+      end else begin
+        for (int i = 1; i < count; i++) begin
+          if ($signed(shadow_m[SCAN_WORD+i][23:0]) <= $signed(shadow_m[SCAN_WORD+i-1][23:0])) begin
+            cause[5] = 1;
+          end
+        end
+      end
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        rho = shadow_m[('h200+16*r)/4];
+        sag = $signed(shadow_m[('h204+16*r)/4][15:0]);
+        if (sag < -4096 || sag > 4095 || !((rho == 0 && sag <= 0) || rho >= (1 << 20)))
+          cause[6] = 1;
+      end
+      return cause;
+    endfunction
+
+    function void model_arm(int now);
+      armed_m           = 1;
+      cause_m           = '0;
+      committed_m       = shadow_m;
+      committed_dirty_m = scan_dirty_m;
+      predicted_cause_m = model_causes();
+      arm_cycle_m       = now;
+    endfunction
+
+    // Returns the expected PSLVERR
+    function bit model_write(int addr, logic [31:0] data, logic [3:0] strb, bit locked, int now);
+      kind_e        kind;
+      logic  [31:0] bits;
+      int           word;
+      kind = kind_of(addr);
+      bits = data & byte_mask(strb);
+      word = addr / 4;
+      case (kind)
+        K_UNMAPPED, K_RO: return 1;
+        K_SH, K_SCAN: begin
+          if (locked) begin
+            error_m[ERR_LOCKED] = 1;
+            return 1;
+          end
+          shadow_m[word] = ((shadow_m[word] & ~byte_mask(strb)) | bits) & mask_of(addr);
+          if (kind == K_SCAN) scan_dirty_m = 1;
+          return 0;
+        end
+        K_RW: begin
+          shadow_m[word] = ((shadow_m[word] & ~byte_mask(strb)) | bits) & mask_of(addr);
+          return 0;
+        end
+        K_W1C: begin
+          error_m = error_m & ~bits[9:0];
+          return 0;
+        end
+        default: begin
+          if (addr == 'h000C) begin
+            if (bits[0] && !armed_m) model_arm(now);
+            if (bits[1]) expect_preset_m = 1;
+          end else begin
+            for (int i = 0; i < COUNTERS; i++) if (bits[i]) cnt_m[i] = '0;
+            if (bits[5]) for (int r = 0; r < NUM_RINGS; r++) tp_m[r] = '0;
+          end
+          return 0;
+        end
+      endcase
+    endfunction
+  endclass
+
+  register_model m;
+
+  // Read value of one address, for every kind but STATUS and unmapped
+  function automatic logic [31:0] model_read(int addr);
+    case (addr)
+      'h0000: return 32'h414C_4246;
+      'h0004: return (1 << 16) | (SPC << 4) | NUM_RINGS;
+      'h000C, 'h0054: return 0;
+      'h0014: return 32'(m.error_m);
+      'h001C: return 32'(m.cause_m);
+      'h0020: return m.sext24(enc_position);
+      'h0028: return m.sext24(index_position);
+      'h0034: return timestamp;
+      'h0038: return line_number;
+      'h0040: return m.cnt_m[0];
+      'h0044: return m.cnt_m[1];
+      'h0048: return m.cnt_m[2];
+      'h004C: return m.cnt_m[3];
+      'h0050: return m.cnt_m[4];
+      default: ;
+    endcase
+    if (addr >= 'h60 && addr < 'h80) return 32'(m.tp_m[(addr-'h60)/4]);
+    return m.shadow_m[addr/4];
+  endfunction
+
+  // ===========================================================================
+  // Expected active outputs
+  // ===========================================================================
+  line_cfg_t                                         exp_line;
+  ring_cfg_t [NUM_RINGS-1:0]                         exp_ring;
+  zone_cfg_t [    ZONES-1:0]                         exp_zone;
+  pattern_t  [ PATTERNS-1:0]                         exp_pattern;
+  coef_t     [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] exp_fir;
+  logic      [NUM_RINGS-1:0][DESKEW_W-1:0]           exp_deskew;
+  scan_cfg_t                                         exp_scan_cfg;
+
+  function automatic logic [15:0] ramp_increment(int length);
+    return (length == 0) ? 16'd0 : 16'(32768 / length);
+  endfunction
+
+  function automatic void refresh_expected();
+    exp_line.samples           = m.active_m['h100/4][12:0];
+    exp_line.mode              = mode_e'(m.active_m['h104/4][0]);
+    exp_line.decim             = decim_e'(m.active_m['h104/4][5:4]);
+    exp_line.nco               = m.active_m['h108/4][15:0];
+    exp_line.zone_mask         = m.active_m['h10C/4][3:0];
+    exp_line.min_period        = m.active_m['h110/4][19:0];
+    exp_line.dead_time         = m.active_m['h114/4][15:0];
+    exp_line.blank_guard       = m.active_m['h118/4][7:0];
+    exp_scan_cfg.count         = m.active_m['h11C/4][9:0];
+    exp_scan_cfg.bidirectional = m.active_m['h11C/4][16];
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      exp_deskew[r]          = m.active_m[('h140+4*r)/4][4:0];
+      exp_ring[r].rho_sq     = m.active_m[('h200+16*r)/4][23:0];
+      exp_ring[r].sag        = m.active_m[('h204+16*r)/4][15:0];
+      exp_ring[r].join_depth = m.active_m[('h208+16*r)/4][11:0];
+      exp_ring[r].ramp_len   = m.active_m[('h20C+16*r)/4][11:0];
+      exp_ring[r].ramp_inc   = ramp_increment(m.active_m[('h20C+16*r)/4]);
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      exp_zone[z].pattern     = m.active_m[('h300+64*z)/4][2:0];
+      exp_zone[z].start_depth = m.active_m[('h304+64*z)/4][11:0];
+      exp_zone[z].blend_len   = m.active_m[('h308+64*z)/4][11:0];
+      exp_zone[z].rx_origin   = m.active_m[('h30C+64*z)/4][11:0];
+      exp_zone[z].blend_inc   = ramp_increment(m.active_m[('h308+64*z)/4]);
+      for (int r = 0; r < MAX_RINGS; r++) begin
+        exp_zone[z].tx_delay[r] = (r < NUM_RINGS) ? m.active_m[('h320+64*z+4*r)/4][9:0] : '0;
+      end
+    end
+    for (int p = 0; p < PATTERNS; p++) begin
+      exp_pattern[p].length = m.active_m[('h400+32*p)/4][6:0];
+      for (int w = 0; w < 4; w++) begin
+        for (int i = 0; i < 16; i++) begin
+          exp_pattern[p].code[16*w+i] = m.active_m[('h410+32*p+4*w)/4][2*i+:2];
+        end
+      end
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PHASES; p++) begin
+        for (int t = 0; t < TAPS; t++) begin
+          exp_fir[b][p][t] = m.active_m[(FIR_BASE+4*(128*b+8*p+t))/4][15:0];
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sequencer stand-in
+  // ===========================================================================
+  // Runs just after the falling edge, once the main thread has set its inputs
+  // for the cycle, so that it sees the current line_in_flight.
+  bit          frame_end_pending;
+  int          read_rate;
+  int          sweep_next;
+  bit          read_pending;
+  logic [23:0] read_expect;
+  int          read_addr;
+  int          apply_count;
+  int          apply_cycle;
+
+  always @(negedge clk) begin
+    #1;
+    scan_rd_en   = 1'b0;
+    commit_apply = 1'b0;
+    if (rst_n) begin
+      if (sweep_next >= 0 && sweep_next < SCAN_ENTRIES) begin
+        scan_rd_en   = 1'b1;
+        scan_rd_addr = SCAN_ADDR_W'(sweep_next);
+        sweep_next++;
+      end else if ($urandom_range(99) < read_rate) begin
+        scan_rd_en   = 1'b1;
+        scan_rd_addr = SCAN_ADDR_W'($urandom_range(SCAN_ENTRIES - 1));
+      end
+      if (scan_rd_en) begin
+        read_pending = 1;
+        read_addr    = int'(scan_rd_addr);
+        read_expect  = m.active_m[SCAN_WORD+int'(scan_rd_addr)][23:0];
+      end
+
+      if (frame_end_pending && commit_ready && !line_in_flight) begin
+        commit_apply      = 1'b1;
+        frame_end_pending = 0;
+        m.active_m        = m.committed_m;
+        m.armed_m         = 0;
+        m.expect_done_m   = 1;
+        m.expect_swap_m   = m.committed_dirty_m;
+        if (m.committed_dirty_m) begin
+          m.scan_dirty_m = 0;
+          m.refill_end_m = cycle + REFILL_LIMIT + POLL_SLACK;
+        end
+        apply_count++;
+        apply_cycle = cycle;
+        refresh_expected();
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output monitor
+  // ===========================================================================
+  bit monitor_on;
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && monitor_on) begin
+      check(line_cfg === exp_line, $sformatf("line_cfg_o %h, expected %h", line_cfg, exp_line));
+      check(ring_cfg === exp_ring, $sformatf("ring_cfg_o %h, expected %h", ring_cfg, exp_ring));
+      check(zone_cfg === exp_zone, $sformatf("zone_cfg_o %h, expected %h", zone_cfg, exp_zone));
+      check(pattern === exp_pattern, "pattern_o differs from the committed patterns");
+      check(fir_coef === exp_fir, "fir_coef_o differs from the committed coefficients");
+      check(deskew === exp_deskew, $sformatf("deskew_o %h, expected %h", deskew, exp_deskew));
+      check(scan_cfg === exp_scan_cfg, $sformatf(
+            "scan_cfg_o %h, expected %h", scan_cfg, exp_scan_cfg));
+      check(
+          scan_enable === m.shadow_m['h08/4][0] && enc_cfg.index_preset === m.shadow_m['h08/4][1] &&
+                tp_enable === m.shadow_m['h08/4][2],
+          "CTRL outputs differ from CTRL");
+      check(
+          enc_cfg.preset === m.shadow_m['h24/4][23:0] && enc_cfg.filter === m.shadow_m['h2C/4][3:0] &&
+                enc_cfg.reverse_distance === m.shadow_m['h30/4][7:0],
+          $sformatf("enc_cfg_o %h differs from the encoder registers", enc_cfg));
+      check(enc_preset === m.expect_preset_m, $sformatf(
+            "enc_preset_o %b, expected %b", enc_preset, m.expect_preset_m));
+      m.expect_preset_m = 0;
+      check(commit_done === m.expect_done_m && commit_scan === (m.expect_done_m && m.expect_swap_m),
+            $sformatf(
+            "commit_done_o %b commit_scan_o %b, expected %b %b",
+            commit_done,
+            commit_scan,
+            m.expect_done_m,
+            m.expect_done_m && m.expect_swap_m
+            ));
+      m.expect_done_m = 0;
+      check(!(commit_ready && !m.armed_m), "commit_ready_o high with no commit armed");
+      check(!(commit_ready && m.predicted_cause_m != '0), $sformatf(
+            "commit_ready_o high for a set with causes %b", m.predicted_cause_m));
+      if (read_pending) begin
+        check(scan_rd_data === read_expect, $sformatf(
+              "scan port entry %0d read %h, expected %h", read_addr, scan_rd_data, read_expect));
+        read_pending = 0;
+      end
+    end else begin
+      read_pending = 0;
+    end
+  end
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+  // Every task starts and ends just after a falling edge of the clock.
+  typedef enum {
+    HOOK_NONE,
+    HOOK_ALL_EVENTS
+  } hook_e;
+
+  hook_e        hook;
+  int           last_waits;
+  logic  [31:0] last_rdata;
+  bit           last_err;
+
+  task automatic drive_events(bit on);
+    ev_fired     = on;
+    ev_refused   = on;
+    ev_illegal   = on;
+    ev_focus     = on;
+    ev_tp_error  = on ? '1 : '0;
+    line_done    = on;
+    line_dropped = on;
+    line_flags   = on ? '{overrange: 8'h01, delay_range: 1'b1, saturation: 1'b1} : '0;
+  endtask
+
+  function automatic void model_all_events();
+    for (int i = 0; i < COUNTERS; i++) if (m.cnt_m[i] != '1) m.cnt_m[i]++;
+    for (int r = 0; r < NUM_RINGS; r++) if (m.tp_m[r] != TP_MAX) m.tp_m[r]++;
+    m.error_m[ERR_DELAY_RANGE] = 1;
+    m.error_m[ERR_OVERRANGE]   = 1;
+    m.error_m[ERR_SATURATION]  = 1;
+    m.error_m[ERR_TP_MISMATCH] = 1;
+    m.error_m[ERR_ILLEGAL]     = 1;
+    m.error_m[ERR_REFUSED]     = 1;
+    m.error_m[ERR_DROPPED]     = 1;
+    m.error_m[ERR_FOCUS]       = 1;
+  endfunction
+
+  // Requests run one at a time in the driver process below, so that the
+  // simulator builds a single copy of the access code.
+  typedef enum {
+    OP_WRITE,
+    OP_READ,
+    OP_RAW_READ
+  } op_e;
+
+  typedef struct {
+    op_e         op;
+    int          addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } request_t;
+
+  request_t requests  [$];
+  int       issued;
+  int       completed;
+
+  task automatic apb_request(op_e op, int addr, logic [31:0] data, logic [3:0] strb);
+    request_t request;
+    request.op   = op;
+    request.addr = addr;
+    request.data = data;
+    request.strb = strb;
+    requests.push_back(request);
+    issued++;
+    wait (completed == issued);
+  endtask
+
+  task automatic apb_write(input int addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+    apb_request(OP_WRITE, addr, data, strb);
+  endtask
+
+  task automatic apb_read(input int addr);
+    apb_request(OP_READ, addr, '0, '0);
+  endtask
+
+  task automatic apb_peek(input int addr);
+    apb_request(OP_RAW_READ, addr, '0, '0);
+  endtask
+
+  task automatic check_status(logic [31:0] value);
+    bit refusal_pending;
+    refusal_pending = m.armed_m && (m.predicted_cause_m != '0);
+    check(
+        value[31:6] == '0 && value[5] === reverse && value[4] === scan_armed &&
+              value[3] === line_in_flight,
+        $sformatf("STATUS %h: status inputs not reflected", value));
+    check(refusal_pending || value[1] === m.armed_m, $sformatf(
+          "STATUS %h: ARMED expected %b", value, m.armed_m));
+    check(value[0] === (value[1] | value[2]), $sformatf(
+          "STATUS %h: BUSY is not ARMED | REFILL", value));
+    check(cycle <= m.refill_end_m || value[2] === 1'b0, $sformatf(
+          "STATUS %h: REFILL still set %0d cycles after the swap",
+          value,
+          cycle - m.refill_end_m + REFILL_LIMIT
+          ));
+  endtask
+
+  initial begin : driver
+    request_t        request;
+    kind_e           kind;
+    logic     [31:0] expected;
+    bit              locked;
+    bit              expect_err;
+    forever begin
+      wait (requests.size() != 0);
+      request  = requests.pop_front();
+      kind     = m.kind_of(request.addr & 'hFFFC);
+      expected = model_read(request.addr & 'hFFFC);
+      locked   = m.armed_m;
+
+      // Setup and access phases
+      psel     = 1'b1;
+      penable  = 1'b0;
+      pwrite   = (request.op == OP_WRITE);
+      paddr    = APB_ADDR_W'(request.addr);
+      pwdata   = (request.op == OP_WRITE) ? request.data : $urandom();
+      pstrb    = (request.op == OP_WRITE) ? request.strb : 4'h0;
+      pprot    = 3'($urandom_range(7));
+      @(negedge clk);
+      penable    = 1'b1;
+      last_waits = 0;
+      while (pready !== 1'b1) begin
+        @(negedge clk);
+        last_waits++;
+        if (last_waits > APB_TIMEOUT) begin
+          $fatal(1, "tb_regfile: APB access to %h never completed", request.addr);
+        end
+      end
+      last_rdata = prdata;
+      last_err   = pslverr;
+      if (kind == K_SCAN) begin
+        check(last_waits == 1 || cycle <= m.refill_end_m, $sformatf(
+              "scan access to %h took %0d wait states outside a refill", request.addr, last_waits));
+      end else begin
+        check(last_waits == 0, $sformatf(
+              "register access to %h took %0d wait states", request.addr, last_waits));
+      end
+
+      // Completion
+      if (request.op == OP_WRITE) begin
+        expect_err = m.model_write(request.addr, request.data, request.strb, locked, cycle);
+        if (hook == HOOK_ALL_EVENTS) begin
+          drive_events(1);
+          model_all_events();
+        end
+        check(last_err === expect_err, $sformatf(
+              "write %h data %h strobes %b: PSLVERR %b, expected %b",
+              request.addr,
+              request.data,
+              request.strb,
+              last_err,
+              expect_err
+              ));
+      end else if (request.op == OP_READ) begin
+        if (kind == K_UNMAPPED) begin
+          check(last_err === 1'b1, $sformatf("read of unmapped %h: no PSLVERR", request.addr));
+        end else begin
+          check(last_err === 1'b0, $sformatf("read of %h: unexpected PSLVERR", request.addr));
+          if ((request.addr & 'hFFFC) == 'h0010) begin
+            check_status(last_rdata);
+          end else begin
+            check(last_rdata === expected, $sformatf(
+                  "read of %h: %h, expected %h", request.addr, last_rdata, expected));
+          end
+        end
+      end
+
+      // Back to idle
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      paddr   = $urandom();
+      pwdata  = $urandom();
+      pstrb   = 4'h0;
+      if (hook == HOOK_ALL_EVENTS) drive_events(0);
+      completed++;
+    end
+  end
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // Configuration helpers
+  // ===========================================================================
+  int mapped_addrs[$];
+
+  function automatic void collect_mapped();
+    mapped_addrs.delete();
+    for (int addr = 0; addr < 'h2800; addr += 4) begin
+      if (m.kind_of(addr) != K_UNMAPPED) mapped_addrs.push_back(addr);
+    end
+  endfunction
+
+  task automatic read_all_mapped();
+    foreach (mapped_addrs[i]) apb_read(mapped_addrs[i]);
+  endtask
+
+  function automatic int rand_legal_sag(bit centre);
+    return centre ? -$urandom_range(4096) : $urandom_range(8191) - 4096;
+  endfunction
+
+  task automatic write_ring(int ring, bit legal);
+    bit centre;
+    centre = $urandom_range(3) == 0;
+    if (legal) begin
+      apb_write('h200 + 16 * ring, centre ? 0 : $urandom_range(24'hFF_FFFF, 1 << 20));
+      apb_write('h204 + 16 * ring, 32'(rand_legal_sag(centre)) & 32'hFFFF);
+    end
+    apb_write('h208 + 16 * ring, $urandom_range(4095));
+    apb_write('h20C + 16 * ring, $urandom_range(4095));
+  endtask
+
+  task automatic write_scan_table(int count, int first);
+    int value;
+    value = first;
+    for (int i = 0; i < count; i++) begin
+      apb_write(SCAN_BASE + 4 * i, 32'(value) & 32'hFF_FFFF);
+      value += $urandom_range(900, 1);
+    end
+  endtask
+
+  // A random set that passes every commit check
+  task automatic write_valid_config(int scan_count, int fir_writes);
+    int samples;
+    int mask;
+    int step;
+    int cursor;
+    int fired;
+    int start;
+    int blend;
+    samples = 16 * $urandom_range(256, 16);
+    mask    = $urandom_range(15, 1);
+    apb_write('h100, samples);
+    apb_write('h104, $urandom_range(2) << 4);
+    apb_write('h108, $urandom());
+    apb_write('h10C, mask);
+    apb_write('h110, $urandom());
+    apb_write('h114, $urandom());
+    apb_write('h118, $urandom());
+    apb_write('h11C, scan_count | ($urandom_range(1) << 16));
+    step   = samples / 8;
+    cursor = 0;
+    fired  = 0;
+    for (int z = 0; z < ZONES; z++) begin
+      if (mask[z] && fired > 0) begin
+        start  = cursor + 1 + $urandom_range(step - 1);
+        blend  = $urandom_range(step - 1);
+        cursor = start + blend;
+      end else begin
+        start = $urandom_range(4095);
+        blend = $urandom_range(4095);
+      end
+      if (mask[z]) fired++;
+      apb_write('h300 + 64 * z, $urandom_range(7));
+      apb_write('h304 + 64 * z, start);
+      apb_write('h308 + 64 * z, blend);
+      apb_write('h30C + 64 * z, $urandom_range(4095));
+      for (int r = 0; r < NUM_RINGS; r++) apb_write('h320 + 64 * z + 4 * r, $urandom_range(1023));
+    end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      write_ring(r, 1);
+      apb_write('h140 + 4 * r, $urandom_range(31));
+    end
+    for (int p = 0; p < PATTERNS; p++) begin
+      apb_write('h400 + 32 * p, $urandom_range(127));
+      apb_write('h410 + 32 * p + 4 * $urandom_range(3), $urandom());
+    end
+    for (int i = 0; i < fir_writes; i++) begin
+      apb_write(FIR_BASE + 4 * $urandom_range(511), $urandom(), 4'($urandom_range(15, 1)));
+    end
+    if (scan_count > 0) write_scan_table(scan_count, $urandom_range(20000) - 10000);
+  endtask
+
+  // Arms a commit and waits for it to be refused or to become ready
+  task automatic commit_and_wait(output bit refused, output int cycles);
+    int start;
+    apb_write('h000C, 32'h1);
+    start   = cycle;
+    refused = 0;
+    forever begin
+      if (commit_ready === 1'b1) break;
+      apb_peek('h0010);
+      if (last_rdata[STATUS_ARMED] === 1'b0) begin
+        refused = 1;
+        break;
+      end
+      if (cycle - start > CHECK_LIMIT + 2 * REFILL_LIMIT) begin
+        check(0, "commit neither refused nor ready");
+        break;
+      end
+    end
+    cycles = cycle - start;
+    if (refused) begin
+      apb_peek('h001C);
+    end
+    check((m.predicted_cause_m != '0) == refused, $sformatf(
+          "commit %s with causes %b, predicted causes %b",
+          refused ? "refused" : "ready",
+          refused ? last_rdata[6:0] : 7'b0,
+          m.predicted_cause_m
+          ));
+    if (refused) begin
+      m.armed_m             = 0;
+      m.cause_m             = m.predicted_cause_m;
+      m.error_m[ERR_CONFIG] = 1;
+      m.predicted_cause_m   = '0;
+    end
+  endtask
+
+  task automatic apply_at_frame_end();
+    int start;
+    frame_end_pending = 1;
+    start             = cycle;
+    while (m.armed_m) begin
+      @(negedge clk);
+      if (cycle - start > 4 * CHECK_LIMIT) begin
+        check(0, "armed commit never applied");
+        frame_end_pending = 0;
+        m.armed_m         = 0;
+      end
+    end
+  endtask
+
+  task automatic commit_expect_refusal(logic [6:0] cause_bit, string what);
+    bit refused;
+    int cycles;
+    commit_and_wait(refused, cycles);
+    check(refused && (m.cause_m & cause_bit) != '0, $sformatf(
+          "%s: refused %b with causes %b, cause %b expected", what, refused, m.cause_m, cause_bit));
+    apb_read('h001C);
+    apb_read('h0014);
+    check(cycles <= CHECK_LIMIT + POLL_SLACK, $sformatf("%s: refusal took %0d cycles", what, cycles
+          ));
+  endtask
+
+  task automatic commit_and_apply(output int cycles);
+    bit refused;
+    commit_and_wait(refused, cycles);
+    if (!refused) apply_at_frame_end();
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic test_reset_values();
+    int start;
+    phase = "reset values";
+    start = cycle;
+    apb_read('h0000);
+    while (1) begin
+      apb_peek('h0010);
+      if (last_rdata[STATUS_RESYNC] === 1'b0) break;
+    end
+    check(cycle - start <= REFILL_LIMIT, $sformatf(
+          "table clear after reset took %0d cycles", cycle - start));
+    read_all_mapped();
+    check(irq === 1'b0, "irq_o high after reset");
+  endtask
+
+  task automatic test_map_sweep();
+    phase = "map sweep";
+    for (int addr = 0; addr < 'h3000; addr += 4) apb_read(addr);
+    repeat (200) apb_read($urandom_range(16'hFFFF, 16'h2800));
+    repeat (50) apb_read($urandom_range(16'h0FFF));
+    for (int addr = 0; addr < 'h2800; addr += 4) begin
+      if (m.kind_of(addr) inside {K_UNMAPPED, K_RO}) apb_write(addr, $urandom(), 4'($urandom()));
+    end
+    repeat (200) apb_write($urandom_range(16'hFFFF, 16'h2800), $urandom());
+    read_all_mapped();
+  endtask
+
+  task automatic test_random_access();
+    int addr;
+    phase = "random access";
+    for (int i = 0; i < 3000; i++) begin
+      addr = mapped_addrs[$urandom_range(mapped_addrs.size()-1)];
+      if (addr == 'h000C) continue;
+      if ($urandom_range(1)) begin
+        apb_write(addr, $urandom(), 4'($urandom()));
+      end else begin
+        apb_read(addr | $urandom_range(3));
+      end
+      if ($urandom_range(3) == 0) idle($urandom_range(3));
+    end
+    foreach (mapped_addrs[i]) begin
+      if (m.kind_of(mapped_addrs[i]) inside {K_RW, K_SH, K_SCAN} && mapped_addrs[i] != 'h0008) begin
+        apb_write(mapped_addrs[i], $urandom(), 4'($urandom()));
+      end
+    end
+    read_all_mapped();
+    apb_write('h0014, '1);
+    apb_write('h0008, 0);
+    apb_write('h0018, 0);
+  endtask
+
+  task automatic test_commit_frame();
+    int cycles;
+    int addr;
+    int applies;
+    bit refused;
+    phase = "commit at frame end";
+    read_rate = 5;
+    for (int round = 0; round < 4; round++) begin
+      write_valid_config((round == 0) ? 512 : $urandom_range(512), (round == 0) ? 512 : 64);
+      applies = apply_count;
+      commit_and_wait(refused, cycles);
+      check(cycles <= CHECK_LIMIT + POLL_SLACK, $sformatf("check of a set took %0d cycles", cycles
+            ));
+      for (int i = 0; i < 200; i++) begin
+        addr = mapped_addrs[$urandom_range(mapped_addrs.size()-1)];
+        if (addr inside {'h000C, 'h0054, 'h0014}) continue;
+        if ($urandom_range(1)) apb_write(addr, $urandom(), 4'($urandom()));
+        else apb_read(addr);
+        if (i % 50 == 0) apb_read(SCAN_BASE + 4 * $urandom_range(511));
+      end
+      check(apply_count == applies, "a commit was applied before its frame end");
+      apply_at_frame_end();
+      idle(2);
+      read_all_mapped();
+      apb_write('h0014, '1);
+      while (cycle <= m.refill_end_m) idle(16);
+    end
+    read_rate = 0;
+  endtask
+
+  task automatic test_check_during_traffic();
+    int cycles;
+    int start;
+    phase = "check duration";
+    read_rate = 0;
+    write_valid_config(512, 0);
+    apb_write('h000C, 32'h1);
+    start = cycle;
+    while (commit_ready !== 1'b1 && cycle - start < 2 * CHECK_LIMIT) begin
+      apb_read(SCAN_BASE + 4 * $urandom_range(511));
+    end
+    cycles = cycle - start;
+    check(commit_ready === 1'b1 && cycles <= CHECK_LIMIT + POLL_SLACK, $sformatf(
+          "check with 512 entries and scan reads took %0d cycles", cycles));
+    apply_at_frame_end();
+  endtask
+
+  task automatic test_causes();
+    int          samples;
+    int          ring;
+    logic [31:0] saved;
+    int          bad_lengths[5] = '{0, 48, 1000, 4112, 8176};
+    logic [31:0] bad_sags   [3] = '{32'h1000, 32'hEFFF, 32'h8000};
+    phase = "check causes";
+    write_valid_config(8, 0);
+    commit_and_apply(samples);
+    apb_write('h0018, 32'h1);
+
+    // Empty zone mask (DR-8)
+    saved = m.shadow_m['h10C/4];
+    apb_write('h10C, 0);
+    commit_expect_refusal(7'b000_0001, "DR-8 empty mask");
+    check(irq === 1'b1, "irq_o low with CONFIG set and enabled");
+    apb_write('h10C, saved);
+    apb_write('h0014, 32'h1);
+    idle(1);
+    check(irq === 1'b0, "irq_o high after CONFIG was cleared");
+
+    // Overlapping crossfades (DR-5)
+    apb_write('h100, 2048);
+    apb_write('h10C, 32'h7);
+    apb_write('h304, 100);
+    apb_write('h308, 10);
+    apb_write('h344, 1200);
+    apb_write('h348, 64);
+    apb_write('h384, 1232);
+    commit_expect_refusal(7'b000_0100, "DR-5 overlapping crossfades");
+    check(m.cause_m == 7'b000_0100, $sformatf("DR-5 causes %b", m.cause_m));
+    apb_write('h384, 1264);
+    commit_and_apply(samples);
+    check(exp_zone[2].start_depth == 1264, "DR-5 corrected set not applied");
+
+    // Zone order
+    apb_write('h10C, 32'h3);
+    apb_write('h344, 0);
+    commit_expect_refusal(7'b000_0010, "zone start 0");
+    apb_write('h344, 2048);
+    commit_expect_refusal(7'b000_0010, "zone start at N");
+    apb_write('h10C, 32'h5);
+    apb_write('h304, 900);
+    apb_write('h384, 400);
+    commit_and_apply(samples);
+    check(!m.armed_m && exp_line.zone_mask == 4'h5,
+          "start_depth of the first fired zone was checked");
+    apb_write('h10C, 32'h7);
+    apb_write('h344, 900);
+    apb_write('h348, 0);
+    apb_write('h384, 900);
+    commit_expect_refusal(7'b000_0010, "equal zone starts");
+    apb_write('h384, 800);
+    commit_expect_refusal(7'b000_0010, "descending zone starts");
+    apb_write('h10C, 32'h1);
+
+    // Line length
+    foreach (bad_lengths[i]) begin
+      samples = bad_lengths[i];
+      apb_write('h100, samples);
+      commit_expect_refusal(7'b000_1000, $sformatf("line length %0d", samples));
+    end
+    apb_write('h100, 4096);
+    commit_and_apply(samples);
+    apb_write('h100, 64);
+    commit_and_apply(samples);
+
+    // Mode and decimation
+    apb_write('h104, 32'h1);
+    commit_expect_refusal(7'b001_0000, "IQ mode");
+    apb_write('h104, 32'h30);
+    commit_expect_refusal(7'b001_0000, "decimation code 3");
+    apb_write('h104, 32'h20);
+
+    // Scan table
+    apb_write('h11C, 513);
+    commit_expect_refusal(7'b010_0000, "scan count 513");
+    apb_write('h11C, 8);
+    apb_write(SCAN_BASE + 4 * 5, m.shadow_m[SCAN_WORD+4]);
+    commit_expect_refusal(7'b010_0000, "equal scan entries");
+    apb_write(SCAN_BASE + 4 * 5, 32'h80_0000);
+    commit_expect_refusal(7'b010_0000, "descending scan entries");
+    apb_write('h11C, 5);
+    commit_and_apply(samples);
+
+    // Ring geometry
+    ring  = $urandom_range(NUM_RINGS - 1);
+    saved = m.shadow_m[('h200+16*ring)/4];
+    foreach (bad_sags[i]) begin
+      apb_write('h200 + 16 * ring, 1 << 20);
+      apb_write('h204 + 16 * ring, bad_sags[i]);
+      commit_expect_refusal(7'b100_0000, $sformatf("ring %0d sag %h", ring, bad_sags[i]));
+    end
+    apb_write('h200 + 16 * ring, 0);
+    apb_write('h204 + 16 * ring, 1);
+    commit_expect_refusal(7'b100_0000, "centre ring with positive sag");
+    apb_write('h200 + 16 * ring, (1 << 20) - 1);
+    apb_write('h204 + 16 * ring, 0);
+    commit_expect_refusal(7'b100_0000, "rho_sq just below the minimum");
+    apb_write('h200 + 16 * ring, 0);
+    apb_write('h204 + 16 * ring, 32'hF000);
+    commit_and_apply(samples);
+    apb_write('h200 + 16 * ring, 1 << 20);
+    apb_write('h204 + 16 * ring, 4095);
+    commit_and_apply(samples);
+
+    // Several causes at once
+    apb_write('h10C, 0);
+    apb_write('h100, 50);
+    apb_write('h104, 1);
+    apb_write('h11C, 600);
+    apb_write('h204 + 16 * ring, 32'h7FFF);
+    commit_expect_refusal(7'b111_1001, "five causes");
+    check(m.cause_m == 7'b111_1001, $sformatf("five causes shown as %b", m.cause_m));
+
+    // The causes stay until the next commit is armed
+    apb_read('h001C);
+    apb_write('h10C, 1);
+    apb_write('h100, 1024);
+    apb_write('h104, 0);
+    apb_write('h11C, 0);
+    apb_write('h204 + 16 * ring, 0);
+    apb_write('h200 + 16 * ring, saved);
+    commit_and_apply(samples);
+    apb_read('h001C);
+    apb_write('h0018, 0);
+    apb_write('h0014, '1);
+  endtask
+
+  task automatic test_in_flight();
+    int cycles;
+    int applies;
+    bit refused;
+    phase = "DR-6 line in flight";
+    write_valid_config(0, 8);
+    line_in_flight = 1'b1;
+    commit_and_wait(refused, cycles);
+    frame_end_pending = 1;
+    applies = apply_count;
+    repeat (300) @(negedge clk);
+    check(commit_ready === 1'b1 && m.armed_m && apply_count == applies,
+          "commit applied or withdrawn while a line was in flight");
+    apb_read('h0010);
+    line_in_flight = 1'b0;
+    apply_at_frame_end();
+    check(!m.armed_m, "commit not applied after the line ended");
+    apb_read('h0010);
+  endtask
+
+  task automatic test_back_to_back();
+    int cycles;
+    int first_write_wait;
+    bit refused;
+    phase = "DR-7 back-to-back commits";
+    read_rate = 5;
+    write_valid_config(64, 0);
+    commit_and_apply(cycles);
+    while (cycle <= m.refill_end_m) idle(16);
+
+    // A commit armed during the refill waits for it, and swaps nothing
+    write_scan_table(100, -5000);
+    apb_write('h11C, 100);
+    commit_and_apply(cycles);
+    check(apply_cycle > 0, "first commit of the pair not applied");
+    apb_write('h108, $urandom());
+    apb_read('h0010);
+    check(last_rdata[STATUS_RESYNC] === 1'b1, "STATUS.REFILL low just after a swap");
+    commit_and_wait(refused, cycles);
+    check(cycles > 100, $sformatf("commit armed in the refill was ready after %0d cycles", cycles));
+    apply_at_frame_end();
+    sweep_next = 0;
+    idle(SCAN_ENTRIES + 2);
+
+    // Rewrite the table right after the swap, the first write is held
+    write_scan_table(64, 30000);
+    apb_write('h11C, 64);
+    commit_and_apply(cycles);
+    apb_write(SCAN_BASE, 32'h7F_0000);
+    first_write_wait = last_waits;
+    check(first_write_wait > 100 && first_write_wait <= REFILL_LIMIT, $sformatf(
+          "scan write after a swap held %0d cycles", first_write_wait));
+    for (int i = 1; i < 64; i++) apb_write(SCAN_BASE + 4 * i, 32'h7F_0000 + i);
+    commit_and_apply(cycles);
+    commit_and_apply(cycles);
+    sweep_next = 0;
+    idle(SCAN_ENTRIES + 2);
+    for (int i = 0; i < 64; i++) begin
+      check(m.active_m[SCAN_WORD+i] == 32'h7F_0000 + i,
+            "model table is not the last table written");
+    end
+    for (int i = 0; i < 70; i++) apb_read(SCAN_BASE + 4 * i);
+    read_rate = 0;
+  endtask
+
+  task automatic test_freeze();
+    int cycles;
+    int addr;
+    bit refused;
+    phase = "freeze";
+    write_valid_config(16, 32);
+    commit_and_wait(refused, cycles);
+    for (int i = 0; i < 300; i++) begin
+      addr = mapped_addrs[$urandom_range(mapped_addrs.size()-1)];
+      if (addr < 'h100) continue;
+      apb_write(addr, $urandom(), 4'($urandom_range(15, 1)));
+    end
+    apb_write('h000C, 32'h1);
+    check(m.error_m[ERR_LOCKED] == 1, "no locked write in the freeze test");
+    apb_read('h0014);
+    apply_at_frame_end();
+    read_all_mapped();
+    apb_write('h0014, '1);
+  endtask
+
+  task automatic test_increments();
+    int cycles;
+    int lengths[$];
+    phase   = "ramp increments";
+    lengths = '{0, 1, 2, 3, 5, 7, 255, 256, 257, 1023, 2047, 2048, 4094, 4095};
+    for (int round = 0; round < 6; round++) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        apb_write('h20C + 16 * r, (round < 2) ? lengths[$urandom_range(lengths.size()-1
+                  )] : $urandom_range(4095));
+      end
+      for (int z = 0; z < ZONES; z++) begin
+        apb_write('h308 + 64 * z, (round < 2) ? lengths[$urandom_range(lengths.size()-1
+                  )] : $urandom_range(4095));
+      end
+      apb_write('h10C, 1);
+      commit_and_apply(cycles);
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        check(ring_cfg[r].ramp_inc == ramp_increment(ring_cfg[r].ramp_len), $sformatf(
+              "ring %0d ramp_len %0d ramp_inc %0d", r, ring_cfg[r].ramp_len, ring_cfg[r].ramp_inc));
+      end
+      for (int z = 0; z < ZONES; z++) begin
+        check(
+            zone_cfg[z].blend_inc == ramp_increment(zone_cfg[z].blend_len), $sformatf(
+            "zone %0d blend_len %0d blend_inc %0d", z, zone_cfg[z].blend_len, zone_cfg[z].blend_inc
+            ));
+      end
+    end
+  endtask
+
+  task automatic test_counters();
+    int events;
+    phase = "counters";
+    apb_write('h0018, 32'h3FF);
+    events = $urandom_range(40, 5);
+    repeat (events) begin
+      drive_events(1);
+      model_all_events();
+      @(negedge clk);
+      drive_events(0);
+      idle($urandom_range(2));
+    end
+    for (int a = 'h40; a <= 'h50; a += 4) apb_read(a);
+    for (int r = 0; r < NUM_RINGS; r++) apb_read('h60 + 4 * r);
+    apb_read('h0014);
+    check(irq === 1'b1, "irq_o low with errors set and enabled");
+
+    // Clear and W1C with an event in the same cycle
+    hook = HOOK_ALL_EVENTS;
+    apb_write('h0054, 32'h3F);
+    hook = HOOK_NONE;
+    for (int a = 'h40; a <= 'h50; a += 4) apb_read(a);
+    for (int r = 0; r < NUM_RINGS; r++) apb_read('h60 + 4 * r);
+    check(m.cnt_m[0] == 1, "model counter after clear with event");
+    hook = HOOK_ALL_EVENTS;
+    apb_write('h0014, '1);
+    hook = HOOK_NONE;
+    apb_read('h0014);
+    apb_write('h0014, '1);
+    apb_read('h0014);
+    idle(1);
+    check(irq === (m.error_m != 0), "irq_o after W1C of every bit");
+
+    // Single events and line outcomes
+    ev_illegal = 1'b1;
+    @(negedge clk);
+    ev_illegal = 1'b0;
+    m.cnt_m[4]++;
+    m.error_m[ERR_ILLEGAL] = 1;
+    line_done    = 1'b1;
+    line_dropped = 1'b0;
+    line_flags   = '{overrange: 8'h00, delay_range: 1'b1, saturation: 1'b0};
+    @(negedge clk);
+    m.error_m[ERR_DELAY_RANGE] = 1;
+    line_dropped = 1'b1;
+    line_flags = '{
+        overrange: 8'h10 >> (MAX_RINGS - NUM_RINGS),
+        delay_range: 1'b0,
+        saturation: 1'b1
+    };
+    @(negedge clk);
+    m.cnt_m[2]++;
+    m.cnt_m[3]++;
+    m.error_m[ERR_DROPPED]    = 1;
+    m.error_m[ERR_OVERRANGE]  = 1;
+    m.error_m[ERR_SATURATION] = 1;
+    line_done    = 1'b0;
+    line_dropped = 1'b0;
+    line_flags   = '0;
+    ev_tp_error  = NUM_RINGS'(1) << (NUM_RINGS - 1);
+    @(negedge clk);
+    ev_tp_error = '0;
+    m.tp_m[NUM_RINGS-1]++;
+    m.error_m[ERR_TP_MISMATCH] = 1;
+    for (int a = 'h40; a <= 'h50; a += 4) apb_read(a);
+    apb_read('h60 + 4 * (NUM_RINGS - 1));
+    apb_read('h0014);
+
+    // The 32-bit counters saturate, preloaded near the top through the hierarchy
+    for (int i = 0; i < COUNTERS; i++) begin
+      dut.u_events.cnt_q[i] = 32'hFFFF_FFFD;
+      m.cnt_m[i]            = 32'hFFFF_FFFD;
+    end
+    repeat (4) begin
+      drive_events(1);
+      model_all_events();
+      @(negedge clk);
+      drive_events(0);
+      @(negedge clk);
+    end
+    for (int a = 'h40; a <= 'h50; a += 4) apb_read(a);
+    check(m.cnt_m[0] == 32'hFFFF_FFFF, "model counter did not reach its maximum");
+
+    // TP_ERRORS saturates
+    apb_write('h0054, 32'h20);
+    ev_tp_error[0] = 1'b1;
+    repeat (TP_MAX + 3) @(negedge clk);
+    ev_tp_error[0] = 1'b0;
+    m.tp_m[0] = TP_MAX;
+    apb_read('h0060);
+    apb_write('h0054, 32'h3F);
+    apb_write('h0014, '1);
+    apb_write('h0018, 0);
+  endtask
+
+  task automatic test_reset_in_access();
+    phase = "reset in an access";
+    apb_write('h0018, 32'h3FF);
+    apb_write('h0008, 32'h7);
+    apb_write('h0014, 0);
+    drive_events(1);
+    @(negedge clk);
+    drive_events(0);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'h0100;
+    pwdata  = 32'h0000_0200;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    #1;
+    check(pready === 1'b0 && pslverr === 1'b0 && irq === 1'b0,
+          "APB outputs or irq_o not low in reset");
+    psel    = 1'b0;
+    penable = 1'b0;
+    monitor_on = 0;
+    repeat (3) begin
+      @(negedge clk);
+      check(pready === 1'b0 && pslverr === 1'b0 && irq === 1'b0,
+            "APB outputs or irq_o not low in reset");
+    end
+    m.model_reset(cycle);
+    refresh_expected();
+
+    // Access in the first cycle after reset
+    rst_n      = 1'b1;
+    monitor_on = 1;
+    apb_write('h0100, 32'h0000_0300);
+    apb_read('h0100);
+    apb_read('h0008);
+    apb_read('h0014);
+    test_reset_values();
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle  = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    phase        = "reset";
+    hook         = HOOK_NONE;
+    rst_n        = 1'b0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    pprot        = '0;
+    scan_rd_en   = 1'b0;
+    scan_rd_addr = '0;
+    commit_apply = 1'b0;
+    drive_events(0);
+    enc_position      = POS_W'($urandom());
+    index_position    = POS_W'($urandom());
+    line_number       = $urandom();
+    timestamp         = $urandom();
+    line_in_flight    = 1'b0;
+    scan_armed        = 1'b1;
+    reverse           = 1'b1;
+    frame_end_pending = 0;
+    read_rate         = 0;
+    sweep_next        = -1;
+    read_pending      = 0;
+    apply_count       = 0;
+    apply_cycle       = 0;
+    monitor_on        = 0;
+    m                 = new();
+    m.model_reset(cycle);
+    refresh_expected();
+    collect_mapped();
+
+    repeat (5) @(negedge clk);
+    rst_n      = 1'b1;
+    monitor_on = 1;
+    test_reset_values();
+    test_map_sweep();
+    test_random_access();
+    test_commit_frame();
+    test_check_during_traffic();
+    test_causes();
+    test_in_flight();
+    test_back_to_back();
+    test_freeze();
+    test_increments();
+    test_counters();
+    test_reset_in_access();
+    test_random_access();
+
+    idle(4);
+    $display("tb_regfile: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_regfile: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

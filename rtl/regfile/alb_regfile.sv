@@ -1,0 +1,748 @@
+// =============================================================================
+// alb_regfile.sv : APB4 register file, configuration tables and commit
+// =============================================================================
+
+`include "alb_assert.svh"
+
+module alb_regfile
+  import alb_pkg::*;
+  import alb_reg_pkg::*;
+#(
+    parameter int NUM_RINGS = 8,
+    parameter int SPC       = 4
+) (
+    input  logic                                                   clk_i,
+    // The assertion macros read rst_ni in disable iff, beside the async reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                   rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // APB4 slave
+    input  logic        [  APB_ADDR_W-1:0]                         paddr_i,
+    input  logic                                                   psel_i,
+    input  logic                                                   penable_i,
+    input  logic                                                   pwrite_i,
+    input  logic        [  APB_DATA_W-1:0]                         pwdata_i,
+    input  logic        [APB_DATA_W/8-1:0]                         pstrb_i,
+    input  logic        [             2:0]                         pprot_i,
+    output logic                                                   pready_o,
+    output logic        [  APB_DATA_W-1:0]                         prdata_o,
+    output logic                                                   pslverr_o,
+    output logic                                                   irq_o,
+    // Active set
+    output line_cfg_t                                              line_cfg_o,
+    output ring_cfg_t   [   NUM_RINGS-1:0]                         ring_cfg_o,
+    output zone_cfg_t   [       ZONES-1:0]                         zone_cfg_o,
+    output pattern_t    [    PATTERNS-1:0]                         pattern_o,
+    output coef_t       [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef_o,
+    output logic        [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_o,
+    output scan_cfg_t                                              scan_cfg_o,
+    // Immediate controls
+    output enc_cfg_t                                               enc_cfg_o,
+    output logic                                                   scan_enable_o,
+    output logic                                                   enc_preset_o,
+    output logic                                                   tp_enable_o,
+    // Scan table read port
+    input  logic                                                   scan_rd_en_i,
+    input  logic        [ SCAN_ADDR_W-1:0]                         scan_rd_addr_i,
+    output logic signed [       POS_W-1:0]                         scan_rd_data_o,
+    // Commit handshake
+    output logic                                                   commit_ready_o,
+    input  logic                                                   commit_apply_i,
+    output logic                                                   commit_done_o,
+    output logic                                                   commit_scan_o,
+    // Events
+    input  logic                                                   ev_fired_i,
+    input  logic                                                   ev_refused_i,
+    input  logic                                                   ev_illegal_i,
+    input  logic                                                   ev_focus_i,
+    input  logic        [   NUM_RINGS-1:0]                         ev_tp_error_i,
+    input  logic                                                   line_done_i,
+    input  logic                                                   line_dropped_i,
+    input  line_flags_t                                            line_flags_i,
+    // Status
+    input  logic signed [       POS_W-1:0]                         enc_position_i,
+    input  logic signed [       POS_W-1:0]                         index_position_i,
+    input  logic        [            31:0]                         line_number_i,
+    input  logic        [            31:0]                         timestamp_i,
+    input  logic                                                   line_in_flight_i,
+    input  logic                                                   scan_armed_i,
+    input  logic                                                   reverse_i
+);
+
+  // ===========================================================================
+  // Map geometry
+  // ===========================================================================
+  localparam int WORD_LSB = 2;
+  localparam int WORD_BYTES = APB_DATA_W / 8;
+  localparam int RING_IDX_W = $clog2(MAX_RINGS);
+  localparam int ZONE_IDX_W = $clog2(ZONES);
+  localparam int PATTERN_IDX_BITS = $clog2(PATTERNS);
+  localparam int FIR_ENTRIES = BANKS * PHASES * TAPS;
+  localparam int FIR_IDX_W = $clog2(FIR_ENTRIES);
+  localparam int TAP_W = $clog2(TAPS);
+  localparam int PHASE_IDX_W = $clog2(PHASES);
+  localparam int CODES_PER_WORD = APB_DATA_W / PULSE_W;
+  localparam int CODE_WORDS = PATTERN_LEN_MAX / CODES_PER_WORD;
+  localparam int CODE_WORD_W = $clog2(CODE_WORDS);
+
+  localparam int RING_ARRAY_SPAN = MAX_RINGS * WORD_BYTES;
+  localparam int RING_SPAN = MAX_RINGS * RING_STRIDE;
+  localparam int ZONE_SPAN = ZONES * ZONE_STRIDE;
+  localparam int PATTERN_SPAN = PATTERNS * PATTERN_STRIDE;
+  localparam int FIR_SPAN = FIR_ENTRIES * WORD_BYTES;
+  localparam int SCAN_SPAN = SCAN_ENTRIES * WORD_BYTES;
+  localparam int TX_DELAY_SPAN = MAX_RINGS * WORD_BYTES;
+  localparam int CODE_SPAN = CODE_WORDS * WORD_BYTES;
+
+  localparam int RING_LSB = $clog2(RING_STRIDE);
+  localparam int ZONE_LSB = $clog2(ZONE_STRIDE);
+  localparam int PATTERN_LSB = $clog2(PATTERN_STRIDE);
+
+  localparam int ENC_REVERSE_RESET = 1;
+  localparam int CLEAR_BITS = CLEAR_TP + 1;
+  localparam int CTRL_BITS = CTRL_TP_ENABLE + 1;
+  localparam int BUILD_COUNT_W = 4;
+  localparam int BUILD_RINGS_LSB = 0;
+  localparam int BUILD_SPC_LSB = 4;
+  localparam int BUILD_VERSION_LSB = 16;
+  localparam int BUILD_VERSION_W = 8;
+
+
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+
+  function automatic logic in_block(addr_t addr, addr_t base, addr_t span);
+    return (addr >= base) && (addr < base + span);
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] strobe_merge(logic [APB_DATA_W-1:0] old_word,
+                                                         logic [APB_DATA_W-1:0] new_word,
+                                                         logic [WORD_BYTES-1:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    for (int b = 0; b < WORD_BYTES; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  // Every table base is aligned to its span, so the fields are address bits
+  localparam int FIELD_BITS = WORD_LSB + FIR_IDX_W;
+
+  typedef struct packed {
+    logic [RING_IDX_W-1:0]       ring;
+    logic [RING_LSB-1:0]         ring_field;
+    logic [ZONE_IDX_W-1:0]       zone;
+    logic [ZONE_LSB-1:0]         zone_field;
+    logic [RING_IDX_W-1:0]       zone_ring;
+    logic [PATTERN_IDX_BITS-1:0] pattern;
+    logic [PATTERN_LSB-1:0]      pattern_field;
+    logic [CODE_WORD_W-1:0]      code_word;
+    logic [FIR_IDX_W-1:0]        fir;
+  } fields_t;
+
+  function automatic fields_t split(logic [FIELD_BITS-1:0] low);
+    fields_t f;
+    f.ring          = low[RING_LSB+:RING_IDX_W];
+    f.ring_field    = low[RING_LSB-1:0];
+    f.zone          = low[ZONE_LSB+:ZONE_IDX_W];
+    f.zone_field    = low[ZONE_LSB-1:0];
+    f.zone_ring     = low[WORD_LSB+:RING_IDX_W];
+    f.pattern       = low[PATTERN_LSB+:PATTERN_IDX_BITS];
+    f.pattern_field = low[PATTERN_LSB-1:0];
+    f.code_word     = low[WORD_LSB+:CODE_WORD_W];
+    f.fir           = low[WORD_LSB+:FIR_IDX_W];
+    return f;
+  endfunction
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+  // Immediate registers
+  logic      [ CTRL_BITS-1:0]                           ctrl_q;
+  logic      [  ERR_BITS-1:0]                           irq_enable_q;
+  logic      [  ERR_BITS-1:0]                           irq_enable_d;
+  logic      [     POS_W-1:0]                           enc_preset_value_q;
+  logic      [  FILTER_W-1:0]                           enc_filter_q;
+  logic      [REV_DIST_W-1:0]                           enc_reverse_q;
+  logic                                                 enc_preset_q;
+
+  // Shadow set
+  line_cfg_t                                            line_shadow;
+  ring_cfg_t [ NUM_RINGS-1:0]                           ring_shadow;
+  zone_cfg_t [     ZONES-1:0]                           zone_shadow;
+  pattern_t  [  PATTERNS-1:0]                           pattern_shadow;
+  coef_t     [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_shadow;
+  logic      [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_shadow;
+  scan_cfg_t                                            scan_cfg_shadow;
+
+  // Active set
+  line_cfg_t                                            line_active;
+  ring_cfg_t [ NUM_RINGS-1:0]                           ring_active;
+  zone_cfg_t [     ZONES-1:0]                           zone_active;
+  pattern_t  [  PATTERNS-1:0]                           pattern_active;
+  coef_t     [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_active;
+  logic      [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_active;
+  scan_cfg_t                                            scan_cfg_active;
+
+  // Commit, scan table and event state
+  logic                                                 armed;
+  logic                                                 apply;
+  logic                                                 refill;
+  logic      [CAUSE_BITS-1:0]                           config_cause;
+  logic                                                 commit_refused;
+  logic      [ NUM_RINGS-1:0][  WEIGHT_W-1:0]           ramp_inc;
+  logic      [     ZONES-1:0][  WEIGHT_W-1:0]           blend_inc;
+  logic      [          31:0]                           cnt_fired;
+  logic      [          31:0]                           cnt_refused;
+  logic      [          31:0]                           cnt_dropped;
+  logic      [          31:0]                           cnt_overrange;
+  logic      [          31:0]                           cnt_illegal;
+  logic      [ NUM_RINGS-1:0][TP_COUNT_W-1:0]           tp_errors;
+  logic      [  ERR_BITS-1:0]                           error_flags;
+
+  // ===========================================================================
+  // Address decode and read data
+  // ===========================================================================
+  addr_t                                                bus_addr;
+  fields_t                                              bus_fields;
+  logic                                                 dec_mapped;
+  logic                                                 dec_read_only;
+  logic                                                 dec_shadow;
+  logic                                                 dec_scan;
+  logic      [APB_DATA_W-1:0]                           dec_rdata;
+  logic      [APB_DATA_W-1:0]                           status_word;
+
+  assign bus_addr   = {paddr_i[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  assign bus_fields = split(bus_addr[FIELD_BITS-1:0]);
+
+  always_comb begin
+    status_word                    = '0;
+    status_word[STATUS_BUSY]       = armed || refill;
+    status_word[STATUS_ARMED]      = armed;
+    status_word[STATUS_RESYNC]     = refill;
+    status_word[STATUS_IN_FLIGHT]  = line_in_flight_i;
+    status_word[STATUS_SCAN_ARMED] = scan_armed_i;
+    status_word[STATUS_REVERSE]    = reverse_i;
+  end
+
+  // Ring entries are picked by a loop so that no read passes the last ring
+  logic      [TP_COUNT_W-1:0] tp_errors_sel;
+  logic      [  DESKEW_W-1:0] deskew_sel;
+  ring_cfg_t                  ring_sel;
+
+  always_comb begin
+    tp_errors_sel = '0;
+    deskew_sel    = '0;
+    ring_sel      = '0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (int'(bus_fields.zone_ring) == r) begin
+        tp_errors_sel = tp_errors[r];
+        deskew_sel    = deskew_shadow[r];
+      end
+      if (int'(bus_fields.ring) == r) begin
+        ring_sel = ring_shadow[r];
+      end
+    end
+  end
+
+  always_comb begin
+    dec_mapped    = 1'b1;
+    dec_read_only = 1'b0;
+    dec_shadow    = 1'b0;
+    dec_scan      = 1'b0;
+    dec_rdata     = '0;
+
+    case (bus_addr)
+      // Control, status and counters
+      REG_ID: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = ID_VALUE;
+      end
+      REG_BUILD: begin
+        dec_read_only                                 = 1'b1;
+        dec_rdata[BUILD_RINGS_LSB+:BUILD_COUNT_W]     = BUILD_COUNT_W'(NUM_RINGS);
+        dec_rdata[BUILD_SPC_LSB+:BUILD_COUNT_W]       = BUILD_COUNT_W'(SPC);
+        dec_rdata[BUILD_VERSION_LSB+:BUILD_VERSION_W] = BUILD_VERSION_W'(BLOCK_VERSION);
+      end
+      REG_CTRL:        dec_rdata = APB_DATA_W'(ctrl_q);
+      REG_CMD:         dec_rdata = '0;
+      REG_STATUS: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = status_word;
+      end
+      REG_ERROR:       dec_rdata = APB_DATA_W'(error_flags);
+      REG_IRQ_ENABLE:  dec_rdata = APB_DATA_W'(irq_enable_q);
+      REG_CONFIG_CAUSE: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = APB_DATA_W'(config_cause);
+      end
+      REG_ENC_POSITION: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = APB_DATA_W'(enc_position_i);
+      end
+      REG_ENC_PRESET:  dec_rdata = APB_DATA_W'(enc_preset_value_q);
+      REG_ENC_INDEX_POS: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = APB_DATA_W'(index_position_i);
+      end
+      REG_ENC_FILTER:  dec_rdata = APB_DATA_W'(enc_filter_q);
+      REG_ENC_REVERSE: dec_rdata = APB_DATA_W'(enc_reverse_q);
+      REG_TIMESTAMP: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = timestamp_i;
+      end
+      REG_LINE_NUMBER: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = line_number_i;
+      end
+      REG_CNT_FIRED: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = cnt_fired;
+      end
+      REG_CNT_REFUSED: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = cnt_refused;
+      end
+      REG_CNT_DROPPED: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = cnt_dropped;
+      end
+      REG_CNT_OVERRANGE: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = cnt_overrange;
+      end
+      REG_CNT_ILLEGAL: begin
+        dec_read_only = 1'b1;
+        dec_rdata     = cnt_illegal;
+      end
+      REG_CNT_CLEAR:   dec_rdata = '0;
+
+      // Shadowed line configuration
+      REG_LINE_SAMPLES: begin
+        dec_shadow = 1'b1;
+        dec_rdata  = APB_DATA_W'(line_shadow.samples);
+      end
+      REG_LINE_MODE: begin
+        dec_shadow                           = 1'b1;
+        dec_rdata[MODE_BIT]                  = line_shadow.mode;
+        dec_rdata[DECIM_LSB+:$bits(decim_e)] = line_shadow.decim;
+      end
+      REG_LINE_NCO: begin
+        dec_shadow = 1'b1;
+        dec_rdata  = APB_DATA_W'(line_shadow.nco);
+      end
+      REG_LINE_ZONE_MASK: begin
+        dec_shadow = 1'b1;
+        dec_rdata  = APB_DATA_W'(line_shadow.zone_mask);
+      end
+      REG_LINE_MIN_PERIOD: begin
+        dec_shadow = 1'b1;
+        dec_rdata  = APB_DATA_W'(line_shadow.min_period);
+      end
+      REG_LINE_DEAD_TIME: begin
+        dec_shadow = 1'b1;
+        dec_rdata  = APB_DATA_W'(line_shadow.dead_time);
+      end
+      REG_LINE_BLANK: begin
+        dec_shadow = 1'b1;
+        dec_rdata  = APB_DATA_W'(line_shadow.blank_guard);
+      end
+      REG_SCAN_CONFIG: begin
+        dec_shadow                  = 1'b1;
+        dec_rdata[SCAN_COUNT_W-1:0] = scan_cfg_shadow.count;
+        dec_rdata[SCAN_BIDIR]       = scan_cfg_shadow.bidirectional;
+      end
+
+      default: begin
+        dec_mapped = 1'b0;
+
+        // Per-ring registers
+        if (in_block(bus_addr, REG_TP_ERRORS, addr_t'(RING_ARRAY_SPAN))) begin
+          if (int'(bus_fields.zone_ring) < NUM_RINGS) begin
+            dec_mapped    = 1'b1;
+            dec_read_only = 1'b1;
+            dec_rdata     = APB_DATA_W'(tp_errors_sel);
+          end
+        end
+        if (in_block(bus_addr, REG_DESKEW, addr_t'(RING_ARRAY_SPAN))) begin
+          if (int'(bus_fields.zone_ring) < NUM_RINGS) begin
+            dec_mapped = 1'b1;
+            dec_shadow = 1'b1;
+            dec_rdata  = APB_DATA_W'(deskew_sel);
+          end
+        end
+
+        // Ring table
+        if (in_block(
+                bus_addr, TBL_RING, addr_t'(RING_SPAN)
+            ) && (int'(bus_fields.ring) < NUM_RINGS)) begin
+          dec_mapped = 1'b1;
+          dec_shadow = 1'b1;
+          case (int'(bus_fields.ring_field))
+            RING_RHO_SQ: dec_rdata = APB_DATA_W'(ring_sel.rho_sq);
+            RING_SAG:    dec_rdata = APB_DATA_W'(unsigned'(ring_sel.sag));
+            RING_JOIN:   dec_rdata = APB_DATA_W'(ring_sel.join_depth);
+            RING_RAMP:   dec_rdata = APB_DATA_W'(ring_sel.ramp_len);
+            default:     dec_rdata = '0;
+          endcase
+        end
+
+        // Zone table
+        if (in_block(bus_addr, TBL_ZONE, addr_t'(ZONE_SPAN))) begin
+          dec_shadow = 1'b1;
+          case (int'(bus_fields.zone_field))
+            ZONE_PATTERN: begin
+              dec_mapped = 1'b1;
+              dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].pattern);
+            end
+            ZONE_START: begin
+              dec_mapped = 1'b1;
+              dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].start_depth);
+            end
+            ZONE_BLEND: begin
+              dec_mapped = 1'b1;
+              dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].blend_len);
+            end
+            ZONE_RX_ORIGIN: begin
+              dec_mapped = 1'b1;
+              dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].rx_origin);
+            end
+            default: begin
+              if ((int'(bus_fields.zone_field) >= ZONE_TX_DELAY) &&
+                  (int'(bus_fields.zone_ring) < NUM_RINGS)) begin
+                dec_mapped = 1'b1;
+                dec_rdata  = APB_DATA_W'(
+                    zone_shadow[bus_fields.zone].tx_delay[bus_fields.zone_ring]);
+              end
+            end
+          endcase
+        end
+
+        // Pattern table
+        if (in_block(bus_addr, TBL_PATTERN, addr_t'(PATTERN_SPAN))) begin
+          dec_shadow = 1'b1;
+          if (int'(bus_fields.pattern_field) == PATTERN_LENGTH) begin
+            dec_mapped = 1'b1;
+            dec_rdata  = APB_DATA_W'(pattern_shadow[bus_fields.pattern].length);
+          end else if (int'(bus_fields.pattern_field) >= PATTERN_CODE) begin
+            dec_mapped = 1'b1;
+            dec_rdata  = pattern_shadow[bus_fields.pattern].code[
+                bus_fields.code_word*CODES_PER_WORD+:CODES_PER_WORD];
+          end
+        end
+
+        // FIR coefficients
+        if (in_block(bus_addr, TBL_FIR, addr_t'(FIR_SPAN))) begin
+          dec_mapped = 1'b1;
+          dec_shadow = 1'b1;
+          dec_rdata =
+              APB_DATA_W'(unsigned'(fir_shadow[bus_fields.fir[TAP_W+PHASE_IDX_W+:$clog2(BANKS)]][
+                                    bus_fields.fir[TAP_W+:PHASE_IDX_W]][bus_fields.fir[0+:TAP_W]]));
+        end
+
+        // Scan table, served by the SRAM halves
+        if (in_block(bus_addr, TBL_SCAN, addr_t'(SCAN_SPAN))) begin
+          dec_mapped = 1'b1;
+          dec_shadow = 1'b1;
+          dec_scan   = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // APB transfer
+  // ===========================================================================
+  // Decode and register reads are taken in the setup phase, so a register
+  // access completes in its first access cycle.
+  logic                   xfer_q;
+  logic                   capture;
+  addr_t                  addr_q;
+  logic                   write_q;
+  logic                   error_q;
+  logic                   locked_q;
+  logic                   scan_q;
+  logic                   scan_issued_q;
+  logic                   pready_q;
+  logic  [APB_DATA_W-1:0] rdata_q;
+  logic                   scan_req;
+  logic                   scan_gnt;
+  logic                   scan_ack;
+  logic  [     POS_W-1:0] scan_apb_rdata;
+
+  assign capture  = psel_i && !xfer_q;
+  assign scan_req = (capture && dec_scan) || (xfer_q && scan_q && !scan_issued_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xfer_q        <= 1'b0;
+      addr_q        <= '0;
+      write_q       <= 1'b0;
+      error_q       <= 1'b0;
+      locked_q      <= 1'b0;
+      scan_q        <= 1'b0;
+      scan_issued_q <= 1'b0;
+      pready_q      <= 1'b0;
+      rdata_q       <= '0;
+    end else begin
+      pready_q <= 1'b0;
+      if (capture) begin
+        xfer_q        <= 1'b1;
+        addr_q        <= bus_addr;
+        write_q       <= pwrite_i;
+        error_q       <= !dec_mapped || (pwrite_i && dec_read_only);
+        locked_q      <= pwrite_i && dec_mapped && dec_shadow && armed;
+        scan_q        <= dec_scan;
+        scan_issued_q <= scan_gnt;
+        rdata_q       <= dec_rdata;
+        pready_q      <= !dec_scan;
+      end else begin
+        if (scan_gnt) begin
+          scan_issued_q <= 1'b1;
+        end
+        if (scan_ack) begin
+          rdata_q  <= APB_DATA_W'(scan_apb_rdata);
+          pready_q <= 1'b1;
+        end
+      end
+      if (pready_q) begin
+        xfer_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pready_q && (error_q || locked_q);
+  assign prdata_o  = rdata_q;
+
+  // ===========================================================================
+  // Register writes
+  // ===========================================================================
+  logic                  reg_write;
+  logic [APB_DATA_W-1:0] wr_word;
+  logic [APB_DATA_W-1:0] wr_bits;
+  logic [APB_DATA_W-1:0] byte_mask;
+
+  always_comb begin
+    for (int b = 0; b < WORD_BYTES; b++) begin
+      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  // Strobed writes merge into rdata_q, which holds the old value read in the
+  // setup phase.
+  assign reg_write = pready_q && write_q && !error_q && !locked_q && !scan_q;
+  assign wr_word   = strobe_merge(rdata_q, pwdata_i, pstrb_i);
+  assign wr_bits   = pwdata_i & byte_mask;
+
+  logic                  commit_req;
+  logic [CLEAR_BITS-1:0] cnt_clear;
+  logic [  ERR_BITS-1:0] error_clear;
+
+  assign commit_req  = reg_write && (addr_q == REG_CMD) && wr_bits[CMD_COMMIT] && !armed;
+  assign cnt_clear   = (reg_write && (addr_q == REG_CNT_CLEAR)) ? wr_bits[CLEAR_BITS-1:0] : '0;
+  assign error_clear = (reg_write && (addr_q == REG_ERROR)) ? wr_bits[ERR_BITS-1:0] : '0;
+
+  // Immediate registers
+  always_comb begin
+    irq_enable_d = irq_enable_q;
+    if (reg_write && (addr_q == REG_IRQ_ENABLE)) begin
+      irq_enable_d = wr_word[ERR_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q             <= '0;
+      irq_enable_q       <= '0;
+      enc_preset_value_q <= '0;
+      enc_filter_q       <= '0;
+      enc_reverse_q      <= REV_DIST_W'(ENC_REVERSE_RESET);
+      enc_preset_q       <= 1'b0;
+    end else begin
+      irq_enable_q <= irq_enable_d;
+      enc_preset_q <= reg_write && (addr_q == REG_CMD) && wr_bits[CMD_ENC_PRESET];
+      if (reg_write) begin
+        case (addr_q)
+          REG_CTRL:        ctrl_q <= wr_word[CTRL_BITS-1:0];
+          REG_ENC_PRESET:  enc_preset_value_q <= wr_word[POS_W-1:0];
+          REG_ENC_FILTER:  enc_filter_q <= wr_word[FILTER_W-1:0];
+          REG_ENC_REVERSE: enc_reverse_q <= wr_word[REV_DIST_W-1:0];
+          default:         ;
+        endcase
+      end
+    end
+  end
+
+  // Shadow and active tables
+  alb_regfile_tables #(
+      .NUM_RINGS(NUM_RINGS)
+  ) u_tables (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .write_i          (reg_write),
+      .addr_i           (addr_q),
+      .wdata_i          (wr_word),
+      .apply_i          (apply),
+      .ramp_inc_i       (ramp_inc),
+      .blend_inc_i      (blend_inc),
+      .line_shadow_o    (line_shadow),
+      .ring_shadow_o    (ring_shadow),
+      .zone_shadow_o    (zone_shadow),
+      .pattern_shadow_o (pattern_shadow),
+      .fir_shadow_o     (fir_shadow),
+      .deskew_shadow_o  (deskew_shadow),
+      .scan_cfg_shadow_o(scan_cfg_shadow),
+      .line_active_o    (line_active),
+      .ring_active_o    (ring_active),
+      .zone_active_o    (zone_active),
+      .pattern_active_o (pattern_active),
+      .fir_active_o     (fir_active),
+      .deskew_active_o  (deskew_active),
+      .scan_cfg_active_o(scan_cfg_active)
+  );
+
+  assign line_cfg_o = line_active;
+  assign ring_cfg_o = ring_active;
+  assign zone_cfg_o = zone_active;
+  assign pattern_o = pattern_active;
+  assign fir_coef_o = fir_active;
+  assign deskew_o = deskew_active;
+  assign scan_cfg_o = scan_cfg_active;
+
+  assign enc_cfg_o = '{
+          filter: enc_filter_q,
+          reverse_distance: enc_reverse_q,
+          index_preset: ctrl_q[CTRL_INDEX_PRESET],
+          preset: enc_preset_value_q
+      };
+  assign scan_enable_o = ctrl_q[CTRL_SCAN_ENABLE];
+  assign tp_enable_o = ctrl_q[CTRL_TP_ENABLE];
+  assign enc_preset_o = enc_preset_q;
+
+  // ===========================================================================
+  // Scan table
+  // ===========================================================================
+  logic                          check_req;
+  logic        [SCAN_ADDR_W-1:0] check_addr;
+  logic                          check_gnt;
+  logic signed [      POS_W-1:0] check_data;
+
+  alb_regfile_scan u_scan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .scan_rd_en_i  (scan_rd_en_i),
+      .scan_rd_addr_i(scan_rd_addr_i),
+      .scan_rd_data_o(scan_rd_data_o),
+      .apb_req_i     (scan_req),
+      .apb_addr_i    (bus_addr[WORD_LSB+:SCAN_ADDR_W]),
+      .apb_write_i   (write_q && !locked_q),
+      .apb_wdata_i   (pwdata_i),
+      .apb_strb_i    (pstrb_i),
+      .apb_gnt_o     (scan_gnt),
+      .apb_ack_o     (scan_ack),
+      .apb_rdata_o   (scan_apb_rdata),
+      .check_req_i   (check_req),
+      .check_addr_i  (check_addr),
+      .check_gnt_o   (check_gnt),
+      .check_data_o  (check_data),
+      .apply_i       (apply),
+      .swapped_o     (commit_scan_o),
+      .refill_o      (refill)
+  );
+
+  // ===========================================================================
+  // Commit
+  // ===========================================================================
+  alb_regfile_commit #(
+      .NUM_RINGS(NUM_RINGS)
+  ) u_commit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .commit_req_i    (commit_req),
+      .refill_i        (refill),
+      .line_cfg_i      (line_shadow),
+      .ring_cfg_i      (ring_shadow),
+      .zone_cfg_i      (zone_shadow),
+      .scan_cfg_i      (scan_cfg_shadow),
+      .check_req_o     (check_req),
+      .check_addr_o    (check_addr),
+      .check_gnt_i     (check_gnt),
+      .check_data_i    (check_data),
+      .commit_apply_i  (commit_apply_i),
+      .line_in_flight_i(line_in_flight_i),
+      .apply_o         (apply),
+      .ready_o         (commit_ready_o),
+      .done_o          (commit_done_o),
+      .armed_o         (armed),
+      .refused_o       (commit_refused),
+      .cause_o         (config_cause),
+      .ramp_inc_o      (ramp_inc),
+      .blend_inc_o     (blend_inc)
+  );
+
+  // ===========================================================================
+  // Counters, errors and interrupt
+  // ===========================================================================
+  alb_regfile_events #(
+      .NUM_RINGS(NUM_RINGS)
+  ) u_events (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ev_fired_i     (ev_fired_i),
+      .ev_refused_i   (ev_refused_i),
+      .ev_illegal_i   (ev_illegal_i),
+      .ev_focus_i     (ev_focus_i),
+      .ev_tp_error_i  (ev_tp_error_i),
+      .line_done_i    (line_done_i),
+      .line_dropped_i (line_dropped_i),
+      .line_flags_i   (line_flags_i),
+      .ev_config_i    (commit_refused),
+      .ev_locked_i    (pready_q && locked_q),
+      .cnt_clear_i    (cnt_clear),
+      .error_clear_i  (error_clear),
+      .irq_enable_i   (irq_enable_d),
+      .cnt_fired_o    (cnt_fired),
+      .cnt_refused_o  (cnt_refused),
+      .cnt_dropped_o  (cnt_dropped),
+      .cnt_overrange_o(cnt_overrange),
+      .cnt_illegal_o  (cnt_illegal),
+      .tp_errors_o    (tp_errors),
+      .error_o        (error_flags),
+      .irq_o          (irq_o)
+  );
+
+  // Bits that carry no function here
+  logic unused_bits;
+  assign unused_bits = ^{pprot_i, paddr_i[WORD_LSB-1:0], penable_i, ring_sel.ramp_inc};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `ALB_ASSERT_INIT(build_legal_a, build_ok(NUM_RINGS, SPC))
+  `ALB_ASSERT_INIT(
+      bases_aligned_a,
+      ((int'(TBL_RING) % RING_SPAN) == 0) && ((int'(TBL_ZONE) % ZONE_SPAN) == 0) && ((int'(TBL_PATTERN) % PATTERN_SPAN) == 0) && ((int'(TBL_FIR) % FIR_SPAN) == 0) && ((int'(TBL_SCAN) % SCAN_SPAN) == 0) && ((int'(REG_TP_ERRORS) % RING_ARRAY_SPAN) == 0) && ((int'(REG_DESKEW) % RING_ARRAY_SPAN) == 0) && (FIR_SPAN == SCAN_SPAN))
+  `ALB_ASSERT_INIT(
+      fields_fit_a,
+      (RING_SPAN <= ZONE_SPAN) && (CODE_SPAN + PATTERN_CODE <= PATTERN_STRIDE) && (TX_DELAY_SPAN + ZONE_TX_DELAY <= ZONE_STRIDE))
+
+  // APB protocol
+  `ALB_ASSERT(apb_enable_needs_select_a, penable_i |-> psel_i)
+  `ALB_ASSERT(apb_setup_then_access_a, psel_i && !penable_i |=> psel_i && penable_i)
+  `ALB_ASSERT(apb_access_after_setup_a, psel_i && penable_i |-> $past(psel_i))
+  `ALB_ASSERT(apb_end_of_access_a, psel_i && penable_i && pready_o |=> !penable_i)
+  `ALB_ASSERT(apb_stable_a, psel_i && !(penable_i && pready_o) |=> $stable(paddr_i) && $stable
+                            (pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `ALB_ASSERT(apb_ready_in_access_a, pready_o |-> psel_i && penable_i)
+  `ALB_ASSERT(apb_error_with_ready_a, pslverr_o |-> pready_o)
+  `ALB_ASSERT(register_no_wait_a, capture && !dec_scan |=> pready_o)
+  `ALB_ASSERT(scan_one_wait_a, scan_gnt |=> !pready_o ##1 pready_o)
+
+  // Commit
+  `ALB_ASSERT(apply_when_ready_a, commit_apply_i |-> commit_ready_o)
+  `ALB_ASSERT(apply_between_lines_a, commit_apply_i |-> !line_in_flight_i)
+  `ALB_ASSERT(shadow_frozen_a, armed |-> !(reg_write && (addr_q >= REG_LINE_SAMPLES)))
+  `ALB_ASSERT(done_after_apply_a, apply |=> commit_done_o)
+  `ALB_ASSERT(scan_swap_with_done_a, commit_scan_o |-> commit_done_o)
+
+endmodule

@@ -1,0 +1,306 @@
+// =============================================================================
+// alb_regfile_commit.sv : commit arming, checks and ramp increments
+// =============================================================================
+
+`include "alb_assert.svh"
+
+module alb_regfile_commit
+  import alb_pkg::*;
+  import alb_reg_pkg::*;
+#(
+    parameter int NUM_RINGS = 8
+) (
+    input  logic                                        clk_i,
+    // The assertion macros read rst_ni in disable iff, beside the async reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                        commit_req_i,
+    input  logic                                        refill_i,
+    // Frozen shadow set
+    input  line_cfg_t                                   line_cfg_i,
+    input  ring_cfg_t   [  NUM_RINGS-1:0]               ring_cfg_i,
+    input  zone_cfg_t   [      ZONES-1:0]               zone_cfg_i,
+    input  scan_cfg_t                                   scan_cfg_i,
+    // Scan entries of the shadow half
+    output logic                                        check_req_o,
+    output logic        [SCAN_ADDR_W-1:0]               check_addr_o,
+    input  logic                                        check_gnt_i,
+    input  logic signed [      POS_W-1:0]               check_data_i,
+    // Handshake with the sequencer
+    input  logic                                        commit_apply_i,
+    input  logic                                        line_in_flight_i,
+    output logic                                        apply_o,
+    output logic                                        ready_o,
+    output logic                                        done_o,
+    output logic                                        armed_o,
+    output logic                                        refused_o,
+    output logic        [ CAUSE_BITS-1:0]               cause_o,
+    output logic        [  NUM_RINGS-1:0][WEIGHT_W-1:0] ramp_inc_o,
+    output logic        [      ZONES-1:0][WEIGHT_W-1:0] blend_inc_o
+);
+
+  localparam int ITEMS = NUM_RINGS + ZONES;
+  localparam int ITEM_W = $clog2(ITEMS + 1);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_WAIT,
+    ST_CHECK,
+    ST_READY
+  } state_e;
+
+  state_e state_q;
+  logic   check_start;
+  logic   checking;
+
+  assign checking = (state_q == ST_CHECK);
+
+  // ---------------------------------------------------------------------------
+  // Checks on registers
+  // ---------------------------------------------------------------------------
+  logic [CAUSE_BITS-1:0] static_cause;
+  logic [CAUSE_BITS-1:0] static_cause_q;
+
+  // The first fired zone starts at depth 0 whatever its start_depth holds.
+  always_comb begin
+    logic                       seen_first;
+    logic                       seen_second;
+    logic        [  RAMP_W-1:0] prev_start;
+    logic        [    RAMP_W:0] prev_end;
+    logic signed [   SAG_W-1:0] sag;
+    logic        [RHO_SQ_W-1:0] rho_sq;
+
+    static_cause                   = '0;
+    seen_first                     = 1'b0;
+    seen_second                    = 1'b0;
+    prev_start                     = '0;
+    prev_end                       = '0;
+
+    static_cause[CAUSE_EMPTY_MASK] = (line_cfg_i.zone_mask == '0);
+
+    for (int z = 0; z < ZONES; z++) begin
+      if (line_cfg_i.zone_mask[z]) begin
+        if (seen_first) begin
+          if ((zone_cfg_i[z].start_depth == '0) ||
+              ({1'b0, zone_cfg_i[z].start_depth} >= line_cfg_i.samples) ||
+              (zone_cfg_i[z].start_depth <= prev_start)) begin
+            static_cause[CAUSE_ZONE_ORDER] = 1'b1;
+          end
+        end
+        if (seen_second && ({1'b0, zone_cfg_i[z].start_depth} < prev_end)) begin
+          static_cause[CAUSE_OVERLAP] = 1'b1;
+        end
+        prev_start  = seen_first ? zone_cfg_i[z].start_depth : '0;
+        seen_second = seen_first;
+        seen_first  = 1'b1;
+        prev_end    = {1'b0, zone_cfg_i[z].start_depth} + {1'b0, zone_cfg_i[z].blend_len};
+      end
+    end
+
+    static_cause[CAUSE_LENGTH] = (line_cfg_i.samples < DEPTH_W'(LINE_MIN)) ||
+        (line_cfg_i.samples > DEPTH_W'(LINE_MAX)) ||
+        (line_cfg_i.samples[$clog2(LINE_STEP)-1:0] != '0);
+
+    static_cause[CAUSE_MODE] = (line_cfg_i.mode == MODE_IQ) || (line_cfg_i.decim == DECIM_RSVD);
+
+    static_cause[CAUSE_SCAN] = (scan_cfg_i.count > SCAN_COUNT_W'(SCAN_ENTRIES));
+
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      sag    = ring_cfg_i[r].sag;
+      rho_sq = ring_cfg_i[r].rho_sq;
+      if ((sag < SAG_W'(SAG_MIN)) || (sag > SAG_W'(SAG_MAX)) ||
+          !(((rho_sq == '0) && (sag <= 0)) || (rho_sq >= RHO_SQ_W'(RHO_SQ_MIN)))) begin
+        static_cause[CAUSE_GEOMETRY] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      static_cause_q <= '0;
+    end else begin
+      static_cause_q <= static_cause;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan entries strictly ascending
+  // ---------------------------------------------------------------------------
+  logic        [SCAN_COUNT_W-1:0] scan_index_q;
+  logic                           scan_pending_q;
+  logic                           scan_first_q;
+  logic signed [       POS_W-1:0] scan_prev_q;
+  logic                           scan_bad_q;
+  logic                           scan_issue;
+  logic                           scan_skip;
+  logic                           scan_done;
+
+  assign scan_skip    = static_cause_q[CAUSE_SCAN];
+  assign check_req_o  = checking && !scan_skip && (scan_index_q < scan_cfg_i.count);
+  assign check_addr_o = scan_index_q[SCAN_ADDR_W-1:0];
+  assign scan_issue   = check_req_o && check_gnt_i;
+  assign scan_done    = !scan_pending_q && (scan_skip || (scan_index_q >= scan_cfg_i.count));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_index_q   <= '0;
+      scan_pending_q <= 1'b0;
+      scan_first_q   <= 1'b0;
+      scan_prev_q    <= '0;
+      scan_bad_q     <= 1'b0;
+    end else begin
+      scan_pending_q <= scan_issue;
+      if (check_start) begin
+        scan_index_q <= '0;
+        scan_bad_q   <= 1'b0;
+      end else if (scan_issue) begin
+        scan_index_q <= scan_index_q + 1'b1;
+        scan_first_q <= (scan_index_q == '0);
+      end
+      if (scan_pending_q) begin
+        scan_prev_q <= check_data_i;
+        if (!scan_first_q && (check_data_i <= scan_prev_q)) begin
+          scan_bad_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ramp increments
+  // ---------------------------------------------------------------------------
+  logic [  ITEM_W-1:0]               item_q;
+  logic                              div_start;
+  logic                              div_busy;
+  logic                              div_done;
+  logic [WEIGHT_W-1:0]               div_quotient;
+  logic [  RAMP_W-1:0]               div_length;
+  logic                              div_all_done;
+  logic [   ITEMS-1:0][WEIGHT_W-1:0] inc_q;
+
+  assign div_all_done = (item_q == ITEM_W'(ITEMS));
+  assign div_start    = checking && !div_all_done && !div_busy && !div_done;
+
+  always_comb begin
+    div_length = '0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (item_q == ITEM_W'(r)) begin
+        div_length = ring_cfg_i[r].ramp_len;
+      end
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      if (item_q == ITEM_W'(NUM_RINGS + z)) begin
+        div_length = zone_cfg_i[z].blend_len;
+      end
+    end
+  end
+
+  alb_regfile_divider u_divider (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (div_start),
+      .length_i  (div_length),
+      .busy_o    (div_busy),
+      .done_o    (div_done),
+      .quotient_o(div_quotient)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_q <= '0;
+      inc_q  <= '0;
+    end else begin
+      if (check_start) begin
+        item_q <= '0;
+      end else if (div_done) begin
+        inc_q[item_q] <= div_quotient;
+        item_q        <= item_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ramp_inc
+    assign ramp_inc_o[r] = inc_q[r];
+  end
+  for (genvar z = 0; z < ZONES; z++) begin : g_blend_inc
+    assign blend_inc_o[z] = inc_q[NUM_RINGS+z];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit sequence
+  // ---------------------------------------------------------------------------
+  logic [CAUSE_BITS-1:0] cause_q;
+  logic [CAUSE_BITS-1:0] final_cause;
+  logic                  check_end;
+  logic                  refused_q;
+  logic                  done_q;
+
+  assign check_start = (state_q == ST_WAIT) && !refill_i;
+  assign check_end   = checking && div_all_done && scan_done;
+  assign final_cause = static_cause_q | (CAUSE_BITS'(scan_bad_q) << CAUSE_SCAN);
+  assign apply_o     = commit_apply_i && (state_q == ST_READY);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= ST_IDLE;
+      cause_q   <= '0;
+      refused_q <= 1'b0;
+      done_q    <= 1'b0;
+    end else begin
+      refused_q <= 1'b0;
+      done_q    <= apply_o;
+      unique case (state_q)
+        ST_IDLE: begin
+          if (commit_req_i) begin
+            state_q <= ST_WAIT;
+            cause_q <= '0;
+          end
+        end
+        ST_WAIT: begin
+          if (check_start) begin
+            state_q <= ST_CHECK;
+          end
+        end
+        ST_CHECK: begin
+          if (check_end) begin
+            if (final_cause != '0) begin
+              state_q   <= ST_IDLE;
+              cause_q   <= final_cause;
+              refused_q <= 1'b1;
+            end else begin
+              state_q <= ST_READY;
+            end
+          end
+        end
+        ST_READY: begin
+          if (apply_o) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign armed_o   = (state_q != ST_IDLE);
+  assign ready_o   = (state_q == ST_READY);
+  assign refused_o = refused_q;
+  assign done_o    = done_q;
+  assign cause_o   = cause_q;
+
+  logic unused_cfg;
+  assign unused_cfg = ^{line_cfg_i.nco, line_cfg_i.min_period, line_cfg_i.dead_time,
+                        line_cfg_i.blank_guard, scan_cfg_i.bidirectional};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `ALB_ASSERT_INIT(items_a, ITEMS < (1 << ITEM_W))
+  `ALB_ASSERT(apply_when_ready_a, commit_apply_i |-> ready_o)
+  `ALB_ASSERT(apply_idle_line_a, commit_apply_i |-> !line_in_flight_i)
+  `ALB_ASSERT(check_after_refill_a, checking |-> !refill_i)
+  `ALB_ASSERT(check_bounded_a, $rose(checking) |-> ##[1:1023] !checking)
+  `ALB_ASSERT(scan_read_in_range_a, check_req_o |-> scan_index_q < SCAN_COUNT_W'(SCAN_ENTRIES))
+
+endmodule
