@@ -696,6 +696,6 @@ below.
    Counter event in the cycle of its clear          counter reads 1
    Error event in the cycle of its W1C              bit stays set
    Index edge and ``CMD.ENC_PRESET`` in one cycle   the count is loaded from ``ENC_PRESET`` once
-   Encoder step and a load of the count in one cycle the load wins and the step is lost
+   Encoder step and a count load in one cycle       the load wins and the step is lost
    ``ENC_FILTER`` written during a scan             takes effect at once, latency unchanged
    ================================================ ==========================================================
