@@ -23,7 +23,7 @@ the parameters ``NUM_RINGS`` and ``SPC`` of the build.
    FIR bank             alb_fir_bank          8 taps by 16 phases, SPC lanes per ring
    Apodization and sum  alb_apod_sum          ramp weights, weighting, ring adder tree, rounding
    Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, line streaming
-   IQ demodulator       alb_iq_demod          RF bypass in this release
+   IQ demodulator       alb_iq_demod          NCO mixer, decimation by 2, 4 or 8, RF bypass
    Line packer          alb_line_packer       records, dense packing, output FIFO, drops, AXI4-Stream
    ==================== ===================== ============================================================
 
@@ -87,6 +87,9 @@ R = C\ :sub:`T0` + floor(rx_origin / SPC) + ``acq_latency(SPC)``.
    ``line_tag`` word w     alb_zone_blend                 beam_tag + ``BLEND_LATENCY``, last firing only
    ``firing_done``         alb_zone_blend                 the cycle of the last word at the blender output
    ``out_tag``             alb_iq_demod                   line_tag + ``IQ_RF_LATENCY`` in RF mode
+   ``out_tag`` (IQ)        alb_iq_demod                   line_tag + 12 for the pairs a word completes,
+                                                          last word 12 + floor((3 D - 1) / SPC) + 1
+                                                          after the last line word
    ``line_done``           alb_line_packer                ``LINE_DONE_LATENCY`` after the last out word,
                                                           with the trailer or drop record in the FIFO
    ======================= ============================== ================================================
@@ -210,9 +213,12 @@ firing.
 5.10 IQ demodulator
 -------------------
 
-``alb_iq_demod`` passes RF words through with ``IQ_RF_LATENCY`` cycles.
-``out_count_o`` gives the number of valid payload words in ``out_data_o``,
-which is SPC in RF mode.
+``alb_iq_demod`` passes RF words through with ``IQ_RF_LATENCY`` cycles. In IQ
+mode it mixes, filters and decimates as section 4.10 of the interface
+specification gives and delivers I and Q in stream order. ``out_count_o`` gives
+the number of valid payload words in ``out_data_o``, which is SPC in RF mode
+and an even number up to SPC in IQ mode. A line must not start before the last
+output word of the line before it.
 
 5.11 Line packer
 ----------------
@@ -222,4 +228,5 @@ drops the line at its first payload word, packs the payload, writes header,
 payload and trailer beats into the output FIFO and drives the stream. It reads
 ``line_overrange_i`` and the last word's flags for the trailer.
 ``line_done_o`` pulses once per line with ``line_dropped_o`` and
-``line_flags_o``.
+``line_flags_o``. The payload word count and the admission size are N in RF
+mode and 2 N / D in IQ mode.

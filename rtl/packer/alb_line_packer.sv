@@ -53,10 +53,12 @@ module alb_line_packer
   // ---------------------------------------------------------------------------
   // Line state
   // ---------------------------------------------------------------------------
-  // The decimation has no header field
+  // The size fields are taken from meta_i at the first strobe
   /* verilator lint_off UNUSEDSIGNAL */
   line_meta_t               meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       [DEPTH_W-1:0] payload_words;
+  logic       [DEPTH_W-1:0] payload_words_q;
   logic       [SPACE_W-1:0] record_beats_q;
   logic                     line_open_q;
   logic                     awaiting_first_q;
@@ -72,11 +74,20 @@ module alb_line_packer
   assign first_word   = in_tag_i.valid && awaiting_first_q;
   assign admit        = first_word && (free_q >= record_beats_q);
   assign last_word    = in_tag_i.valid && in_tag_i.last;
-  assign payload_bits = BITS_W'(meta_i.samples) * BITS_W'(PAYLOAD_W) + BITS_W'(AXIS_W - 1);
+  assign payload_bits = BITS_W'(payload_words) * BITS_W'(PAYLOAD_W) + BITS_W'(AXIS_W - 1);
+
+  // An IQ line carries 2N/D words, which is N shifted by the decimation code
+  always_comb begin
+    payload_words = meta_i.samples;
+    if (meta_i.mode == MODE_IQ) begin
+      payload_words = meta_i.samples >> meta_i.decim;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_q           <= '0;
+      payload_words_q  <= '0;
       record_beats_q   <= '0;
       line_open_q      <= 1'b0;
       awaiting_first_q <= 1'b0;
@@ -84,6 +95,7 @@ module alb_line_packer
     end else begin
       if (first_fire) begin
         meta_q           <= meta_i;
+        payload_words_q  <= payload_words;
         record_beats_q   <= SPACE_W'(payload_bits >> BEAT_SHIFT) + SPACE_W'(RECORD_HDR + TRAILER);
         line_open_q      <= 1'b1;
         awaiting_first_q <= 1'b1;
@@ -196,7 +208,7 @@ module alb_line_packer
     header_type[4] = meta_q.mode;
     header_type[8+:ZONES] = meta_q.zone_mask;
     header_type[12] = meta_q.reverse;
-    header_type[FIELD_W+:FIELD_W] = admit ? FIELD_W'(meta_q.samples) : '0;
+    header_type[FIELD_W+:FIELD_W] = admit ? FIELD_W'(payload_words_q) : '0;
     header_type[HALF_W+:HALF_W] = meta_q.line_number;
 
     header_place = '0;
@@ -305,9 +317,14 @@ module alb_line_packer
   `ALB_ASSERT(done_closes_open_line_a, line_done_o |-> line_open_q)
   `ALB_ASSERT(words_inside_line_a, in_tag_i.valid |-> line_open_q && !first_fire)
   `ALB_ASSERT(first_word_flag_a, in_tag_i.valid |-> in_tag_i.first == awaiting_first_q)
-  `ALB_ASSERT(last_word_ends_line_a,
-              last_word |-> (32'(in_tag_i.word) + 1) * SPC == 32'(meta_q.samples))
-  `ALB_ASSERT(rf_word_count_a, in_tag_i.valid |-> in_count_i == COUNT_W'(SPC))
+  `ALB_ASSERT(
+      last_word_ends_line_a,
+      last_word && meta_q.mode == MODE_RF |-> (32'(in_tag_i.word) + 1) * SPC == 32'(meta_q.samples))
+  `ALB_ASSERT(rf_word_count_a,
+              in_tag_i.valid && meta_q.mode == MODE_RF |-> in_count_i == COUNT_W'(SPC))
+  `ALB_ASSERT(
+      iq_word_count_a,
+      in_tag_i.valid && meta_q.mode == MODE_IQ |-> in_count_i != '0 && in_count_i <= COUNT_W'(SPC))
   `ALB_ASSERT(end_chain_quiet_a, first_word |-> !end_merge_q && !end_flush_q && pack_count == '0)
 
   // Level, promised beats and free space add up to the FIFO size

@@ -102,7 +102,7 @@ module alb_regfile_commit
         (line_cfg_i.samples > DEPTH_W'(LINE_MAX)) ||
         (line_cfg_i.samples[$clog2(LINE_STEP)-1:0] != '0);
 
-    static_cause[CAUSE_MODE] = (line_cfg_i.mode == MODE_IQ) || (line_cfg_i.decim == DECIM_RSVD);
+    static_cause[CAUSE_MODE] = (line_cfg_i.mode == MODE_IQ) && (line_cfg_i.decim == DECIM_RSVD);
 
     static_cause[CAUSE_SCAN] = (scan_cfg_i.count > SCAN_COUNT_W'(SCAN_ENTRIES));
 

@@ -125,22 +125,33 @@ module tb_packer
   ready_e ready_mode = READY_ALWAYS;
   string  line_text = "before the first line";
 
-  function automatic int record_beats(int samples);
-    return RECORD_HDR + (PAYLOAD_W * samples + AXIS_W - 1) / AXIS_W + 1;
+  function automatic int record_beats(int words);
+    return RECORD_HDR + (PAYLOAD_W * words + AXIS_W - 1) / AXIS_W + 1;
+  endfunction
+
+  // Payload words of a line, 2N/D in IQ mode
+  function automatic int payload_words(line_meta_t meta);
+    if (meta.mode == MODE_RF) return int'(meta.samples);
+    case (meta.decim)
+      DECIM_2: return 2 * int'(meta.samples) / 2;
+      DECIM_4: return 2 * int'(meta.samples) / 4;
+      default: return 2 * int'(meta.samples) / 8;
+    endcase
   endfunction
 
   // Builds the record as the consumer must see it
   task automatic push_record(line_meta_t meta, logic [PAYLOAD_W-1:0] words[], bit admitted,
                              line_flags_t flags);
     beat_t beat;
-    int    payload_beats = (PAYLOAD_W * meta.samples + AXIS_W - 1) / AXIS_W;
+    int    count = payload_words(meta);
+    int    payload_beats = (PAYLOAD_W * count + AXIS_W - 1) / AXIS_W;
 
     beat.data = '0;
     beat.data[3:0] = admitted ? 4'd1 : 4'd2;
     beat.data[4] = meta.mode;
     beat.data[11:8] = meta.zone_mask;
     beat.data[12] = meta.reverse;
-    beat.data[31:16] = admitted ? 16'(meta.samples) : 16'd0;
+    beat.data[31:16] = admitted ? 16'(count) : 16'd0;
     beat.data[63:32] = meta.line_number;
     beat.last = 1'b0;
     expected_beats.push_back(beat);
@@ -159,7 +170,7 @@ module tb_packer
       for (int bit_index = 0; bit_index < AXIS_W; bit_index++) begin
         int position = AXIS_W * b + bit_index;
         int word = position / PAYLOAD_W;
-        if (word < meta.samples) beat.data[bit_index] = words[word][position%PAYLOAD_W];
+        if (word < count) beat.data[bit_index] = words[word][position%PAYLOAD_W];
       end
       expected_beats.push_back(beat);
     end
@@ -297,16 +308,20 @@ module tb_packer
 
   // One line as the sequencer and the blender present it. A reset_word of 0 or
   // more resets the block at that word instead.
+  // An IQ line delivers its 2N/D words in beats of 1 to SPC words with gaps
   task automatic run_line(int samples, int firings = 1, int reset_word = -1,
-                          bit back_to_back = 1'b0);
+                          bit back_to_back = 1'b0, mode_e mode = MODE_RF, decim_e decim = DECIM_2);
     line_meta_t                  meta;
     line_flags_t                 flags;
-    int                          words = samples / SPC;
-    logic        [PAYLOAD_W-1:0] payload                      [];
-    bit                          word_range                   [];
-    bit                          word_sat                     [];
+    int                          total;
+    int                          words;
+    int                          chunk     [ $];
+    logic        [PAYLOAD_W-1:0] payload   [];
+    bit                          word_range[];
+    bit                          word_sat  [];
     bit                          admitted;
-    int                          need = record_beats(samples);
+    int                          need;
+    int                          sent;
 
     while (!credit_o) @(negedge clk_i);
 
@@ -316,10 +331,31 @@ module tb_packer
     meta.reverse = 1'(rnd());
     meta.zone_mask = ZONES'(rnd() % 15 + 1);
     meta.timestamp = rnd();
-    meta.mode = MODE_RF;
-    meta.decim = decim_e'(rnd() % 3);
+    meta.mode = mode;
+    meta.decim = (mode == MODE_IQ) ? decim : decim_e'(rnd() % 3);
     meta.samples = DEPTH_W'(samples);
-    line_text = $sformatf("line %0d, N %0d, %0d firings", meta.line_number, samples, firings);
+    total = payload_words(meta);
+    need = record_beats(total);
+    if (mode == MODE_RF) begin
+      for (int w = 0; w < samples / SPC; w++) chunk.push_back(SPC);
+    end else begin
+      for (int left = total; left > 0;) begin
+        int size = rnd_range(1, (left < SPC) ? left : SPC);
+        chunk.push_back(size);
+        left -= size;
+      end
+    end
+    words = chunk.size();
+    line_text = $sformatf(
+        "line %0d, %s, N %0d, %0d payload words, %0d firings",
+        meta.line_number,
+        (mode == MODE_IQ) ? $sformatf(
+            "IQ by %0d", 2 << meta.decim
+        ) : "RF",
+        samples,
+        total,
+        firings
+    );
 
     fire_i = '0;
     fire_i.valid = 1'b1;
@@ -342,7 +378,7 @@ module tb_packer
     end
     repeat (back_to_back ? 1 : rnd_range(1, 30)) @(negedge clk_i);
 
-    payload = new[samples];
+    payload = new[total];
     word_range = new[words];
     word_sat = new[words];
     foreach (payload[i]) payload[i] = PAYLOAD_W'(rnd());
@@ -355,19 +391,28 @@ module tb_packer
     flags.delay_range = word_range[words-1];
     flags.saturation = word_sat[words-1];
 
+    sent = 0;
     for (int w = 0; w < words; w++) begin
       if (w == reset_word) begin
         apply_reset();
         return;
       end
+      if (mode == MODE_IQ && w != 0) begin
+        idle_inputs();
+        in_data_i = {SPC{BEAM_W'(rnd())}};
+        repeat (rnd() % 3) @(negedge clk_i);
+      end
       in_tag_i.valid = 1'b1;
       in_tag_i.first = (w == 0);
       in_tag_i.last = (w == words - 1);
       in_tag_i.word = WORD_W'(w);
-      in_count_i = 3'(SPC);
+      in_count_i = 3'(chunk[w]);
       in_range_i = word_range[w];
       in_sat_i = word_sat[w];
-      for (int lane = 0; lane < SPC; lane++) in_data_i[lane] = payload[SPC*w+lane];
+      for (int lane = 0; lane < SPC; lane++) begin
+        in_data_i[lane] = (lane < chunk[w]) ? payload[sent+lane] : BEAM_W'(rnd());
+      end
+      sent += chunk[w];
       if (w == 0) begin
         admitted = (FIFO_BEATS - (promised - consumed)) >= need;
         promised_next = promised + (admitted ? need : RECORD_HDR);
@@ -434,6 +479,14 @@ module tb_packer
     run_line(LINE_MIN + LINE_STEP, 4, -1, 1'b1);
     run_line(1040, 1, -1, 1'b1);
 
+    // IQ lines of every factor, then RF again
+    run_line(LINE_MAX, 1, -1, 1'b1, MODE_IQ, DECIM_2);
+    run_line(LINE_MIN, 1, -1, 1'b1, MODE_IQ, DECIM_8);
+    run_line(1040, 2, -1, 1'b1, MODE_IQ, DECIM_4);
+    run_line(LINE_MAX, 1, -1, 1'b1, MODE_IQ, DECIM_8);
+    run_line(LINE_MIN, 1, -1, 1'b1, MODE_IQ, DECIM_2);
+    run_line(LINE_MIN, 1, -1, 1'b1);
+
     // 60 percent ready
     ready_mode = READY_RANDOM;
     for (int n = 0; n < 8; n++) begin
@@ -462,6 +515,15 @@ module tb_packer
     check(!credit_o && promised - consumed == FIFO_BEATS, "FIFO filled exactly");
     drain();
 
+    // IQ admission against a stopped stream, the third line is dropped
+    ready_mode = READY_STOP;
+    run_line(LINE_MAX, 1, -1, 1'b0, MODE_IQ, DECIM_2);
+    run_line(LINE_MAX, 1, -1, 1'b0, MODE_IQ, DECIM_4);
+    run_line(LINE_MAX, 1, -1, 1'b0, MODE_IQ, DECIM_2);
+    check(promised - consumed == record_beats(LINE_MAX) + record_beats(LINE_MAX / 2) + RECORD_HDR,
+          "IQ records reserve 2N/D words");
+    drain();
+
     // Reset in the middle of a line while the stream is stopped
     ready_mode = READY_STOP;
     run_line(2048);
@@ -480,7 +542,7 @@ module tb_packer
       endcase
       samples = random_samples();
       firings = rnd_range(1, 4);
-      run_line(samples, firings, -1, 1'(rnd()));
+      run_line(samples, firings, -1, 1'(rnd()), mode_e'(rnd() % 2), decim_e'(rnd() % 3));
       if (rnd() % 6 == 0) begin
         ready_mode = READY_STOP;
         repeat (rnd_range(1, 3000)) @(negedge clk_i);

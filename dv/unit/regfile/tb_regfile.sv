@@ -328,7 +328,7 @@ module tb_regfile
         end
       end
       if (samples < 64 || samples > 4096 || samples % 16 != 0) cause[3] = 1;
-      if (shadow_m['h104/4][0] || shadow_m['h104/4][5:4] == 2'd3) cause[4] = 1;
+      if (shadow_m['h104/4][0] && shadow_m['h104/4][5:4] == 2'd3) cause[4] = 1;
       count = shadow_m['h11C/4][9:0];
       if (count > 512) begin
         cause[5] = 1;
@@ -1098,10 +1098,12 @@ module tb_regfile
     commit_and_apply(samples);
 
     // Mode and decimation
-    apb_write('h104, 32'h1);
-    commit_expect_refusal(7'b001_0000, "IQ mode");
+    apb_write('h104, 32'h31);
+    commit_expect_refusal(7'b001_0000, "decimation code 3 in IQ mode");
     apb_write('h104, 32'h30);
-    commit_expect_refusal(7'b001_0000, "decimation code 3");
+    commit_and_apply(samples);
+    apb_write('h104, 32'h21);
+    commit_and_apply(samples);
     apb_write('h104, 32'h20);
 
     // Scan table
@@ -1139,7 +1141,7 @@ module tb_regfile
     // Several causes at once
     apb_write('h10C, 0);
     apb_write('h100, 50);
-    apb_write('h104, 1);
+    apb_write('h104, 32'h31);
     apb_write('h11C, 600);
     apb_write('h204 + 16 * ring, 32'h7FFF);
     commit_expect_refusal(7'b111_1001, "five causes");
