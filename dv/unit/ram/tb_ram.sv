@@ -1,0 +1,184 @@
+// =============================================================================
+// tb_ram.sv : RAM wrappers mapped to kit macros against a model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_ram #(
+    parameter alb_pkg::build_e BUILD = alb_pkg::BUILD_LARGE
+);
+
+  localparam int CYCLES = 6000;
+  localparam int WATCHDOG_CYCLES = 20000;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  int   passed = 0;
+  int   failed = 0;
+  int   seed = 1;
+  int   cycle = 0;
+
+  always #5 clk_i = ~clk_i;
+
+  // ===========================================================================
+  // Checker shared by the instances
+  // ===========================================================================
+
+  task automatic check(string name, logic [127:0] seen, logic [127:0] expected);
+    if (seen === expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s cycle %0d build %0d: expected %h seen %h", name, cycle, BUILD, expected, seen);
+    end
+  endtask
+
+  // ===========================================================================
+  // Single-port instances
+  // ===========================================================================
+
+  for (genvar i = 0; i < 3; i++) begin : g_1p
+    localparam int DEPTH = i == 0 ? 1024 : i == 1 ? 2048 : 128;
+    localparam int WIDTH = i == 0 ? 80 : i == 1 ? 40 : 48;
+    localparam int ADDR_W = $clog2(DEPTH);
+
+    logic en_i;
+    logic we_i;
+    logic [ADDR_W-1:0] addr_i;
+    logic [WIDTH-1:0] wdata_i;
+    logic [WIDTH-1:0] rdata_o;
+    logic [WIDTH-1:0] model[DEPTH];
+    logic [WIDTH-1:0] expected;
+
+    alb_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (en_i),
+        .we_i   (we_i),
+        .addr_i (addr_i),
+        .wdata_i(wdata_i),
+        .rdata_o(rdata_o)
+    );
+
+    initial begin
+      en_i = 1'b0;
+      we_i = 1'b0;
+      addr_i = '0;
+      wdata_i = '0;
+      expected = 'x;
+      for (int a = 0; a < DEPTH; a++) model[a] = 'x;
+    end
+
+    // Stimulus on the falling edge, model on the rising edge
+    always @(negedge clk_i) begin
+      if (rst_ni) begin
+        en_i    <= $urandom_range(3) != 0;
+        we_i    <= $urandom_range(1);
+        addr_i  <= ADDR_W'($urandom_range(DEPTH - 1));
+        wdata_i <= {$urandom, $urandom, $urandom};
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        check($sformatf("1p %0dx%0d", DEPTH, WIDTH), 128'(rdata_o), 128'(expected));
+        if (en_i && we_i) model[addr_i] = wdata_i;
+        if (en_i && !we_i) expected = model[addr_i];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Two-port instances
+  // ===========================================================================
+
+  for (genvar i = 0; i < 3; i++) begin : g_2p
+    localparam int DEPTH = i == 0 ? 1024 : i == 1 ? 2048 : 128;
+    localparam int WIDTH = i == 0 ? 80 : i == 1 ? 40 : 48;
+    localparam int ADDR_W = $clog2(DEPTH);
+
+    logic wr_en_i;
+    logic rd_en_i;
+    logic [ADDR_W-1:0] wr_addr_i;
+    logic [ADDR_W-1:0] rd_addr_i;
+    logic [WIDTH-1:0] wr_data_i;
+    logic [WIDTH-1:0] rd_data_o;
+    logic [WIDTH-1:0] model[DEPTH];
+    logic [WIDTH-1:0] expected;
+
+    alb_ram_2p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (wr_en_i),
+        .wr_addr_i(wr_addr_i),
+        .wr_data_i(wr_data_i),
+        .rd_en_i  (rd_en_i),
+        .rd_addr_i(rd_addr_i),
+        .rd_data_o(rd_data_o)
+    );
+
+    initial begin
+      wr_en_i   = 1'b0;
+      rd_en_i   = 1'b0;
+      wr_addr_i = '0;
+      rd_addr_i = '0;
+      wr_data_i = '0;
+      expected  = 'x;
+      for (int a = 0; a < DEPTH; a++) model[a] = 'x;
+    end
+
+    // The read address never equals the write address in one cycle
+    always @(negedge clk_i) begin
+      if (rst_ni) begin
+        logic [ADDR_W-1:0] write_address;
+        logic [ADDR_W-1:0] read_address;
+        write_address = ADDR_W'($urandom_range(DEPTH - 1));
+        read_address  = ADDR_W'($urandom_range(DEPTH - 1));
+        wr_en_i   <= $urandom_range(1);
+        rd_en_i   <= read_address != write_address && $urandom_range(3) != 0;
+        wr_addr_i <= write_address;
+        rd_addr_i <= read_address;
+        wr_data_i <= {$urandom, $urandom, $urandom};
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        check($sformatf("2p %0dx%0d", DEPTH, WIDTH), 128'(rd_data_o), 128'(expected));
+        if (rd_en_i) expected = model[rd_addr_i];
+        if (wr_en_i) model[wr_addr_i] = wr_data_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    repeat (3) @(posedge clk_i);
+    rst_ni = 1'b1;
+    repeat (CYCLES) begin
+      @(posedge clk_i);
+      cycle++;
+    end
+    #1;
+    $display("tb_ram: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_ram failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk_i);
+    $fatal(1, "tb_ram: watchdog expired");
+  end
+
+endmodule
