@@ -1,0 +1,824 @@
+// =============================================================================
+// alb_tb_pkg.sv : testbench configuration, pin history and reference model
+// =============================================================================
+
+package alb_tb_pkg;
+
+  import alb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Testbench constants
+  // ---------------------------------------------------------------------------
+  localparam int FIFO_BEATS = 2048;
+  localparam int HISTORY_DEPTH = 1 << 15;
+  localparam int ACQ_FIRST = -PRE_ROLL;
+  localparam int ACQ_TAIL = L_WIN;
+  localparam int TX_TO_DECODE = 16;
+  localparam int DONE_AFTER = IQ_RF_LATENCY + LINE_DONE_LATENCY;
+
+  // blender output of word 0, counted from C_T0 + floor(rx_origin / SPC)
+  function automatic int receive_latency(int spc);
+    return acq_latency(spc) + delay_lead(spc) + CHAIN_LATENCY;
+  endfunction
+
+  function automatic longint sat(longint value, int bits);
+    longint high = (longint'(1) << (bits - 1)) - 1;
+    longint low = -(longint'(1) << (bits - 1));
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic bit is_sat(longint value, int bits);
+    return sat(value, bits) != value;
+  endfunction
+
+  function automatic longint sign_extend(longint value, int bits);
+    longint mask = (longint'(1) << bits) - 1;
+    value = value & mask;
+    if (value >= (longint'(1) << (bits - 1))) value = value - (longint'(1) << bits);
+    return value;
+  endfunction
+
+  // exact floor of the square root of a non-negative integer
+  function automatic longint isqrt(longint value);
+    longint root;
+    if (value <= 0) return 0;
+    root = longint'($floor($sqrt(real'(value))));
+    while (root * root > value) root--;
+    while ((root + 1) * (root + 1) <= value) root++;
+    return root;
+  endfunction
+
+  // the square root of an integer is never half-way, so no tie rule is needed
+  function automatic longint round_sqrt(longint value);
+    longint root = isqrt(value);
+    return (value - root * root > root) ? root + 1 : root;
+  endfunction
+
+  function automatic longint focus_delay(longint rho_sq, longint sag_value, longint k);
+    longint axial = 8 * k - sag_value;
+    return 8 * k + round_sqrt(rho_sq + axial * axial);
+  endfunction
+
+  function automatic int ramp_inc(int length);
+    return (length == 0) ? 0 : WEIGHT_ONE / length;
+  endfunction
+
+  function automatic longint ramp_weight(longint k, int start, int length);
+    if (k < start) return 0;
+    if (k >= start + length) return WEIGHT_ONE;
+    return (k - start) * ramp_inc(length);
+  endfunction
+
+  function automatic bit geometry_legal(longint rho_sq, longint sag_value);
+    if (sag_value < SAG_MIN || sag_value > SAG_MAX) return 0;
+    return (rho_sq == 0 && sag_value <= 0) || (rho_sq >= RHO_SQ_MIN);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register set
+  // ---------------------------------------------------------------------------
+  class tb_config;
+    int     samples;
+    int     mode;
+    int     decim;
+    int     nco;
+    int     zone_mask;
+    int     min_period;
+    int     dead_time;
+    int     blank_guard;
+    int     scan_count;
+    bit     bidirectional;
+    int     deskew        [   MAX_RINGS];
+    longint rho_sq        [   MAX_RINGS];
+    longint sag           [   MAX_RINGS];
+    int     join_depth    [   MAX_RINGS];
+    int     ramp_len      [   MAX_RINGS];
+    int     pattern       [       ZONES];
+    int     start_depth   [       ZONES];
+    int     blend_len     [       ZONES];
+    int     rx_origin     [       ZONES];
+    int     tx_delay      [       ZONES] [      MAX_RINGS];
+    int     length        [    PATTERNS];
+    int     code          [    PATTERNS] [PATTERN_LEN_MAX];
+    int     coef          [       BANKS] [         PHASES] [TAPS];
+    longint scan          [SCAN_ENTRIES];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      samples       = 1024;
+      mode          = 0;
+      decim         = 0;
+      nco           = 0;
+      zone_mask     = 1;
+      min_period    = 0;
+      dead_time     = 0;
+      blank_guard   = 0;
+      scan_count    = 0;
+      bidirectional = 0;
+      foreach (deskew[r]) begin
+        deskew[r]     = 0;
+        rho_sq[r]     = 0;
+        sag[r]        = 0;
+        join_depth[r] = 0;
+        ramp_len[r]   = 0;
+      end
+      foreach (pattern[z]) begin
+        pattern[z]     = 0;
+        start_depth[z] = 0;
+        blend_len[z]   = 0;
+        rx_origin[z]   = 0;
+        for (int r = 0; r < MAX_RINGS; r++) tx_delay[z][r] = 0;
+      end
+      foreach (length[p]) begin
+        length[p] = 0;
+        for (int i = 0; i < PATTERN_LEN_MAX; i++) code[p][i] = 0;
+      end
+      foreach (coef[b, p, t]) coef[b][p][t] = 0;
+      foreach (scan[i]) scan[i] = 0;
+    endfunction
+
+    function tb_config copy();
+      tb_config twin = new();
+      twin.samples       = samples;
+      twin.mode          = mode;
+      twin.decim         = decim;
+      twin.nco           = nco;
+      twin.zone_mask     = zone_mask;
+      twin.min_period    = min_period;
+      twin.dead_time     = dead_time;
+      twin.blank_guard   = blank_guard;
+      twin.scan_count    = scan_count;
+      twin.bidirectional = bidirectional;
+      twin.deskew        = deskew;
+      twin.rho_sq        = rho_sq;
+      twin.sag           = sag;
+      twin.join_depth    = join_depth;
+      twin.ramp_len      = ramp_len;
+      twin.pattern       = pattern;
+      twin.start_depth   = start_depth;
+      twin.blend_len     = blend_len;
+      twin.rx_origin     = rx_origin;
+      twin.tx_delay      = tx_delay;
+      twin.length        = length;
+      twin.code          = code;
+      twin.coef          = coef;
+      twin.scan          = scan;
+      return twin;
+    endfunction
+
+    function int played_length(int p);
+      return (length[p] > PATTERN_LEN_MAX) ? PATTERN_LEN_MAX : length[p];
+    endfunction
+
+    // commit checks, one bit per CONFIG_CAUSE field
+    function int causes(int rings);
+      int result = 0;
+      int previous = -1;
+      int fired = 0;
+      if (zone_mask == 0) result |= 1 << 0;
+      for (int z = 0; z < ZONES; z++) begin
+        if (!zone_mask[z]) continue;
+        if (fired >= 1) begin
+          if (start_depth[z] == 0 || start_depth[z] >= samples ||
+              start_depth[z] <= start_depth[previous])
+            result |= 1 << 1;
+        end
+        if (fired >= 2) begin
+          if (start_depth[z] < start_depth[previous] + blend_len[previous]) result |= 1 << 2;
+        end
+        previous = z;
+        fired++;
+      end
+      if (samples < LINE_MIN || samples > LINE_MAX || (samples % LINE_STEP) != 0) result |= 1 << 3;
+      if (mode != 0 || decim == 3) result |= 1 << 4;
+      if (scan_count > SCAN_ENTRIES) result |= 1 << 5;
+      else for (int i = 1; i < scan_count; i++) if (scan[i] <= scan[i-1]) result |= 1 << 5;
+      for (int r = 0; r < rings; r++) if (!geometry_legal(rho_sq[r], sag[r])) result |= 1 << 6;
+      return result;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // ADC pin history
+  // ---------------------------------------------------------------------------
+  class tb_adc_history;
+    int      rings;
+    int      spc;
+    shortint value  [HISTORY_DEPTH][MAX_RINGS][MAX_SPC];
+    bit      over   [HISTORY_DEPTH][MAX_RINGS][MAX_SPC];
+    longint  newest;
+
+    function new(int rings_in, int spc_in);
+      rings  = rings_in;
+      spc    = spc_in;
+      newest = -1;
+    endfunction
+
+    function void put(longint cycle, int ring, int lane, int sample, bit flag);
+      int slot = int'(cycle % HISTORY_DEPTH);
+      value[slot][ring][lane] = shortint'(sample);
+      over[slot][ring][lane]  = flag;
+      if (cycle > newest) newest = cycle;
+    endfunction
+
+    // sample of ring r at absolute sample time t
+    function int sample (int ring, longint t);
+      longint cycle = t / spc;
+      if (t < 0 || cycle > newest || newest - cycle >= HISTORY_DEPTH - 1) return 0;
+      return value[int'(cycle%HISTORY_DEPTH)][ring][int'(t%spc)];
+    endfunction
+
+    function bit flag(int ring, longint t);
+      longint cycle = t / spc;
+      if (t < 0 || cycle > newest || newest - cycle >= HISTORY_DEPTH - 1) return 0;
+      return over[int'(cycle%HISTORY_DEPTH)][ring][int'(t%spc)];
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Firings and lines
+  // ---------------------------------------------------------------------------
+  class tb_firing;
+    int     zone;
+    int     end_sample;
+    int     prev_end;
+    int     out_words;
+    longint t0_cycle;
+    longint last_word_cycle;
+  endclass
+
+  class tb_line;
+    int       number;
+    longint   position;
+    bit       reverse;
+    longint   decode_cycle;
+    longint   timestamp;
+    bit       dropped;
+    bit       drop_unsure;
+    tb_config cfg;
+    tb_firing firings      [$];
+    longint   done_cycle;
+    longint   admit_cycle;
+
+    function longint t0_cycle();
+      return firings[0].t0_cycle;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  class tb_ref_model;
+    int            rings;
+    int            spc;
+    tb_adc_history history;
+
+    // last computed line, kept for captures and peak checks
+    longint        beam_out   [];
+    int            acq_capture[MAX_RINGS][];
+    bit            flag_range;
+    bit            flag_sat;
+    int            flag_over;
+
+    function new(int rings_in, int spc_in, tb_adc_history history_in);
+      rings   = rings_in;
+      spc     = spc_in;
+      history = history_in;
+    endfunction
+
+    // firing sequence and its cycles, from T0 of the first firing
+    function void schedule(tb_line line, longint first_t0);
+      tb_config cfg = line.cfg;
+      int zones[$];
+      longint t0 = first_t0;
+      line.firings.delete();
+      for (int z = 0; z < ZONES; z++) if (cfg.zone_mask[z]) zones.push_back(z);
+      for (int j = 0; j < zones.size(); j++) begin
+        tb_firing firing = new();
+        int z = zones[j];
+        firing.zone = z;
+        if (j == zones.size() - 1) firing.end_sample = cfg.samples;
+        else begin
+          int next = zones[j+1];
+          firing.end_sample = cfg.start_depth[next] + cfg.blend_len[next];
+          if (firing.end_sample > cfg.samples) firing.end_sample = cfg.samples;
+        end
+        firing.prev_end = (j == 0) ? 0 : line.firings[j-1].end_sample;
+        firing.out_words = (firing.end_sample + spc - 1) / spc;
+        firing.t0_cycle = t0;
+        firing.last_word_cycle =
+            t0 + cfg.rx_origin[z] / spc + receive_latency(spc) + firing.out_words - 1;
+        line.firings.push_back(firing);
+        t0 = firing.last_word_cycle + cfg.dead_time + 1 + FIRE_TO_T0;
+      end
+      line.done_cycle = line.firings[$].last_word_cycle + DONE_AFTER;
+      line.admit_cycle = line.firings[$].t0_cycle + cfg.rx_origin[line.firings[$].zone] / spc +
+          receive_latency(spc) + IQ_RF_LATENCY;
+    endfunction
+
+    function int record_beats(tb_line line);
+      if (line.dropped) return RECORD_HDR;
+      return RECORD_HDR + (PAYLOAD_W * line.cfg.samples + AXIS_W - 1) / AXIS_W + 1;
+    endfunction
+
+    // acquired sample after blanking, and the overrange flag it contributes
+    function void acquire(tb_line line, tb_firing firing, int ring, int index, output int value,
+                          output bit flag);
+      tb_config cfg = line.cfg;
+      int z = firing.zone;
+      longint relative = cfg.rx_origin[z] + index;
+      longint t = spc * firing.t0_cycle + relative + cfg.deskew[ring];
+      int blank_low = cfg.tx_delay[z][ring];
+      int blank_high = blank_low + cfg.length[cfg.pattern[z]] + cfg.blank_guard;
+      if (relative >= blank_low && relative < blank_high) begin
+        value = 0;
+        flag  = 0;
+      end else begin
+        value = history.sample(ring, t);
+        flag  = history.flag(ring, t);
+      end
+    endfunction
+
+    // beam samples of one firing, k = 0 .. SPC O - 1
+    function void beamform(tb_line line, tb_firing firing, ref longint beam[], input bit keep_acq);
+      tb_config cfg = line.cfg;
+      int z = firing.zone;
+      int computed = firing.out_words * spc;
+      int span = computed + ACQ_TAIL - ACQ_FIRST;
+      int acq[MAX_RINGS][];
+      longint sum[];
+      sum = new[computed];
+      foreach (sum[k]) sum[k] = 0;
+      for (int r = 0; r < rings; r++) begin
+        acq[r] = new[span];
+        for (int i = 0; i < span; i++) begin
+          int value;
+          bit flag;
+          acquire(line, firing, r, i + ACQ_FIRST, value, flag);
+          acq[r][i] = value;
+          if (flag) flag_over |= 1 << r;
+        end
+        if (keep_acq) acq_capture[r] = acq[r];
+      end
+      for (int k = 0; k < computed; k++) begin
+        for (int r = 0; r < rings; r++) begin
+          longint delay = focus_delay(cfg.rho_sq[r], cfg.sag[r], k);
+          longint index = delay >>> 4;
+          int phase = int'(delay & 15);
+          longint clamped = index;
+          longint weight = ramp_weight(k, cfg.join_depth[r], cfg.ramp_len[r]);
+          longint acc = 0;
+          longint focused;
+          if (index - 3 < k - WIN_LOW || index + 4 > k + WIN_HIGH) begin
+            if (clamped > k + WIN_HIGH - 4) clamped = k + WIN_HIGH - 4;
+            if (clamped < k - WIN_LOW + 3) clamped = k - WIN_LOW + 3;
+            if (weight != 0) flag_range = 1;
+          end
+          for (int t = 0; t < TAPS; t++) begin
+            int slot = int'(clamped) + t - 3 - ACQ_FIRST;
+            int sample = acq[r][slot];
+            acc += longint'(cfg.coef[z][phase][t]) * longint'(sample);
+          end
+          focused = (acc + (1 << (FIR_SHIFT - 1))) >>> FIR_SHIFT;
+          if (is_sat(focused, FIR_W)) flag_sat = 1;
+          focused = sat(focused, FIR_W);
+          sum[k] += focused * weight;
+        end
+        sum[k] = (sum[k] + (1 << (SUM_SHIFT - 1))) >>> SUM_SHIFT;
+        if (is_sat(sum[k], BEAM_W)) flag_sat = 1;
+        sum[k] = sat(sum[k], BEAM_W);
+      end
+      beam = sum;
+    endfunction
+
+    // line samples after every firing, with the trailer flags
+    function void line_samples(tb_line line, ref longint out[], input bit keep_acq);
+      tb_config cfg = line.cfg;
+      longint buffer[];
+      buffer = new[cfg.samples];
+      foreach (buffer[k]) buffer[k] = 0;
+      flag_range = 0;
+      flag_sat   = 0;
+      flag_over  = 0;
+      foreach (line.firings[j]) begin
+        tb_firing firing = line.firings[j];
+        longint beam[];
+        beamform(line, firing, beam, keep_acq && j == line.firings.size() - 1);
+        for (int k = 0; k < firing.end_sample; k++) begin
+          longint value = 4 * beam[k];
+          if (j == 0 || k >= firing.prev_end) buffer[k] = value;
+          else begin
+            longint weight = ramp_weight(
+                k, cfg.start_depth[firing.zone], cfg.blend_len[firing.zone]
+            );
+            buffer[k] = buffer[k] + (((value - buffer[k]) * weight + (1 << 14)) >>> 15);
+          end
+        end
+      end
+      out = new[cfg.samples];
+      foreach (out[k]) begin
+        out[k] = (buffer[k] + 2) >>> BLEND_FRAC;
+        if (is_sat(out[k], BEAM_W)) flag_sat = 1;
+        out[k] = sat(out[k], BEAM_W);
+      end
+      beam_out = out;
+    endfunction
+
+    function logic [AXIS_W-1:0] header0(tb_line line);
+      logic [AXIS_W-1:0] beat = '0;
+      beat[3:0]   = line.dropped ? REC_DROP : REC_LINE;
+      beat[4]     = line.cfg.mode[0];
+      beat[11:8]  = line.cfg.zone_mask[3:0];
+      beat[12]    = line.reverse;
+      beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.samples);
+      beat[63:32] = 32'(line.number);
+      return beat;
+    endfunction
+
+    function logic [AXIS_W-1:0] header1(tb_line line);
+      logic [AXIS_W-1:0] beat = '0;
+      beat[31:0]  = 32'(sign_extend(line.position, POS_W));
+      beat[63:32] = 32'(line.timestamp);
+      return beat;
+    endfunction
+
+    // every beat of the record, tlast on the final one
+    function void expected_record(tb_line line, ref logic [AXIS_W-1:0] beats[$],
+                                  input bit keep_acq = 0);
+      longint out[];
+      logic [AXIS_W-1:0] trailer = '0;
+      beats.delete();
+      beats.push_back(header0(line));
+      beats.push_back(header1(line));
+      if (line.dropped) return;
+      line_samples(line, out, keep_acq);
+      begin
+        int payload_beats = (PAYLOAD_W * line.cfg.samples + AXIS_W - 1) / AXIS_W;
+        logic [AXIS_W-1:0] payload[] = new[payload_beats];
+        foreach (payload[b]) payload[b] = '0;
+        foreach (out[i]) begin
+          logic [PAYLOAD_W-1:0] word = PAYLOAD_W'(out[i]);
+          for (int bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
+            int position = PAYLOAD_W * i + bit_index;
+            payload[position/AXIS_W][position%AXIS_W] = word[bit_index];
+          end
+        end
+        foreach (payload[b]) beats.push_back(payload[b]);
+      end
+      trailer[7:0]   = 8'(flag_over);
+      trailer[8]     = flag_range;
+      trailer[9]     = flag_sat;
+      trailer[63:32] = 32'(line.number);
+      beats.push_back(trailer);
+    endfunction
+
+    // pulser code of ring r at absolute sample time t for one firing
+    function int tx_code(tb_line line, tb_firing firing, int ring, longint t);
+      tb_config cfg = line.cfg;
+      int z = firing.zone;
+      int p = cfg.pattern[z];
+      longint i = t - spc * firing.t0_cycle - cfg.tx_delay[z][ring];
+      if (i < 0 || i >= cfg.played_length(p)) return PULSE_OFF;
+      return cfg.code[p][int'(i)];
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Record payload helpers
+  // ---------------------------------------------------------------------------
+  // signed payload words of a line record
+  function automatic void payload_words(input logic [AXIS_W-1:0] beats[$], input int count,
+                                        output longint words[]);
+    words = new[count];
+    for (int i = 0; i < count; i++) begin
+      logic [PAYLOAD_W-1:0] word;
+      for (int bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
+        int position = PAYLOAD_W * i + bit_index;
+        int beat = RECORD_HDR + position / AXIS_W;
+        word[bit_index] = (beat < beats.size()) ? beats[beat][position%AXIS_W] : 1'b0;
+      end
+      words[i] = sign_extend(longint'(word), PAYLOAD_W);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Encoder decoder and scan sequencer model
+  // ---------------------------------------------------------------------------
+  class tb_scan_model;
+    // cycles an armed commit may take before it is ready, check and refill
+    localparam int READY_BOUND = 1024 + 600 + 16;
+
+    int          rings;
+    int          spc;
+    tb_ref_model model;
+    tb_config    active;
+    tb_config    pending;
+    bit          commit_armed;
+    longint      commit_cycle;
+    bit          scan_written;
+    int          commit_applied;
+
+    // immediate controls
+    bit          enabled;
+    int          filter;
+    int          reverse_distance;
+    bit          index_preset;
+    longint      preset_value;
+
+    // synchronizer and filter
+    bit          run_level        [           3];
+    longint      run_start        [           3];
+    int          run_length       [           3];
+    bit          accepted         [           3];
+    longint      event_cycle      [           $];
+    int          event_chan       [           $];
+    bit          event_level      [           $];
+    bit          decoder_a;
+    bit          decoder_b;
+    bit          decoder_index;
+
+    // sequencer state
+    longint      count;
+    longint      index_position;
+    bit          reverse;
+    longint      extreme;
+    bit          armed;
+    bit          frame_ended;
+    bit          candidate_seen   [SCAN_ENTRIES];
+    longint      reset_cycle;
+    int          line_number;
+    tb_line      last_fired;
+    tb_line      fired            [           $];
+    int          count_fired;
+    int          count_refused;
+    int          count_illegal;
+    int          steps;
+
+    function new(int rings_in, int spc_in, tb_ref_model model_in);
+      rings = rings_in;
+      spc   = spc_in;
+      model = model_in;
+      reset(0);
+    endfunction
+
+    function void reset(longint cycle);
+      active           = new();
+      pending          = null;
+      commit_armed     = 0;
+      scan_written     = 0;
+      commit_applied   = 0;
+      enabled          = 0;
+      filter           = 0;
+      reverse_distance = 1;
+      index_preset     = 0;
+      preset_value     = 0;
+      for (int c = 0; c < 3; c++) begin
+        run_level[c]  = 0;
+        run_start[c]  = cycle + 1;
+        run_length[c] = 0;
+        accepted[c]   = 0;
+      end
+      event_cycle.delete();
+      event_chan.delete();
+      event_level.delete();
+      decoder_a      = 0;
+      decoder_b      = 0;
+      decoder_index  = 0;
+      count          = 0;
+      index_position = 0;
+      reverse        = 0;
+      extreme        = 0;
+      armed          = 0;
+      frame_ended    = 1;
+      foreach (candidate_seen[i]) candidate_seen[i] = 0;
+      reset_cycle   = cycle;
+      line_number   = 0;
+      last_fired    = null;
+      count_fired   = 0;
+      count_refused = 0;
+      count_illegal = 0;
+      steps         = 0;
+    endfunction
+
+    function bit in_flight(longint cycle);
+      return last_fired != null && cycle <= last_fired.done_cycle;
+    endfunction
+
+    function void arm_commit(tb_config shadow, longint cycle, bit scan_dirty);
+      if (commit_armed) return;
+      pending      = shadow.copy();
+      commit_armed = 1;
+      commit_cycle = cycle;
+      scan_written = scan_written | scan_dirty;
+    endfunction
+
+    function bit commit_ready(longint cycle);
+      return commit_armed && cycle >= commit_cycle + READY_BOUND;
+    endfunction
+
+    // the sequencer applies or the register file refuses
+    function void try_commit(longint cycle);
+      if (!commit_ready(cycle) || in_flight(cycle)) return;
+      if (enabled && !frame_ended) return;
+      if (pending.causes(rings) == 0) begin
+        active = pending;
+        commit_applied++;
+        if (scan_written) armed = 0;
+        scan_written = 0;
+      end
+      commit_armed = 0;
+      pending      = null;
+    endfunction
+
+    // the block reported the commit done while scanning was disabled
+    function void apply_now(longint cycle);
+      commit_cycle = -longint'(READY_BOUND);
+      if (last_fired != null && last_fired.done_cycle >= cycle) last_fired.done_cycle = cycle - 1;
+      try_commit(cycle);
+    endfunction
+
+    function void load_count(longint value);
+      count   = sign_extend(value, POS_W);
+      extreme = count;
+      armed   = 0;
+    endfunction
+
+    function void set_enabled(bit value);
+      if (value && !enabled) armed = 0;
+      if (!value) armed = 0;
+      enabled = value;
+    endfunction
+
+    function int entries_at_or_below(longint value);
+      int result = 0;
+      for (int i = 0; i < active.scan_count; i++) if (active.scan[i] <= value) result++;
+      return result;
+    endfunction
+
+    function void check_arm();
+      int n = active.scan_count;
+      if (armed || !enabled || n == 0) return;
+      if (count < active.scan[0] || count >= active.scan[n-1]) armed = 1;
+    endfunction
+
+    // one clock, called with the pin levels sampled by rising edge `cycle`
+    function void tick(longint cycle, bit pin_a, bit pin_b, bit pin_index);
+      bit pins[3];
+      bit new_a, new_b, new_index;
+      bit changed = 0;
+      pins[0] = pin_a;
+      pins[1] = pin_b;
+      pins[2] = pin_index;
+
+      // glitch filter, delivery padded to a fixed latency
+      for (int c = 0; c < 3; c++) begin
+        if (pins[c] != run_level[c] || run_length[c] == 0) begin
+          if (pins[c] != run_level[c]) begin
+            run_level[c]  = pins[c];
+            run_start[c]  = cycle;
+            run_length[c] = 0;
+          end
+        end
+        run_length[c]++;
+        if (run_length[c] == filter + 1 && run_level[c] != accepted[c]) begin
+          accepted[c] = run_level[c];
+          event_cycle.push_back(run_start[c] + TX_TO_DECODE);
+          event_chan.push_back(c);
+          event_level.push_back(run_level[c]);
+        end
+      end
+
+      // decoder inputs of this cycle
+      new_a     = decoder_a;
+      new_b     = decoder_b;
+      new_index = decoder_index;
+      for (int i = event_cycle.size() - 1; i >= 0; i--) begin
+        if (event_cycle[i] == cycle) begin
+          case (event_chan[i])
+            0: new_a = event_level[i];
+            1: new_b = event_level[i];
+            default: new_index = event_level[i];
+          endcase
+          event_cycle.delete(i);
+          event_chan.delete(i);
+          event_level.delete(i);
+        end
+      end
+
+      if (new_index && !decoder_index) begin
+        index_position = count;
+        if (index_preset) load_count(preset_value);
+      end
+      decoder_index = new_index;
+
+      if (new_a != decoder_a && new_b != decoder_b) begin
+        count_illegal++;
+      end else if (new_a != decoder_a || new_b != decoder_b) begin
+        int state_before = gray_index(decoder_a, decoder_b);
+        int state_after = gray_index(new_a, new_b);
+        int delta = ((state_after - state_before + 4) % 4 == 1) ? 1 : -1;
+        step(cycle, delta);
+        changed = 1;
+      end
+      decoder_a = new_a;
+      decoder_b = new_b;
+
+      if (!changed) begin
+        try_commit(cycle);
+        check_arm();
+      end
+    endfunction
+
+    function int gray_index(bit a, bit b);
+      case ({
+        a, b
+      })
+        2'b00:   return 0;
+        2'b10:   return 1;
+        2'b11:   return 2;
+        default: return 3;
+      endcase
+    endfunction
+
+    // one count step: direction, commit, crossing, frame end
+    function void step(longint cycle, int delta);
+      longint count_before = count;
+      int distance = (reverse_distance == 0) ? 1 : reverse_distance;
+      int n = active.scan_count;
+      int entry = -1;
+      bit armed_before;
+      count = sign_extend(count + delta, POS_W);
+      steps++;
+
+      // direction
+      if (!reverse) begin
+        if (count > extreme) extreme = count;
+        else if (count <= extreme - distance) begin
+          reverse = 1;
+          extreme = count;
+          end_frame();
+        end
+      end else begin
+        if (count < extreme) extreme = count;
+        else if (count >= extreme + distance) begin
+          reverse = 0;
+          extreme = count;
+          end_frame();
+        end
+      end
+
+      // commit, then the crossing with the set now active
+      try_commit(cycle);
+      n = active.scan_count;
+      armed_before = armed;
+      check_arm();
+      for (int i = 0; i < n; i++) begin
+        if (delta > 0 && count == active.scan[i]) entry = i;
+        if (delta < 0 && count_before == active.scan[i]) entry = i;
+      end
+      if (entry < 0) return;
+      if (enabled && armed_before && ((delta < 0) == reverse) &&
+          (delta > 0 || active.bidirectional) && !candidate_seen[entry]) begin
+        candidate_seen[entry] = 1;
+        if (in_flight(
+                cycle
+            ) || (last_fired != null && cycle - last_fired.decode_cycle < active.min_period)) begin
+          count_refused++;
+        end else begin
+          fire(cycle, entry, delta < 0);
+        end
+      end
+
+      // last entry in the direction of travel
+      if ((!reverse && delta > 0 && entry == n - 1) || (reverse && delta < 0 && entry == 0))
+        frame_ended = 1;
+    endfunction
+
+    function void end_frame();
+      frame_ended = 1;
+      foreach (candidate_seen[i]) candidate_seen[i] = 0;
+    endfunction
+
+    function void fire(longint cycle, int entry, bit is_reverse);
+      tb_line line = new();
+      line.number = line_number++;
+      line.position = active.scan[entry];
+      line.reverse = is_reverse;
+      line.decode_cycle = cycle;
+      line.cfg = active;
+      line.timestamp    = (cycle + TX_LATENCY - TX_TO_DECODE - FIRE_TO_T0 - reset_cycle) &
+          64'hFFFF_FFFF;
+      model.schedule(line, cycle + TX_LATENCY - TX_TO_DECODE);
+      last_fired  = line;
+      frame_ended = 0;
+      count_fired++;
+      fired.push_back(line);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,203 @@
+// =============================================================================
+// tb_model_selftest.sv : reference model against hand-worked cases
+// =============================================================================
+
+module tb_model_selftest
+  import alb_pkg::*;
+  import alb_tb_pkg::*;
+#(
+    parameter alb_pkg::build_e BUILD = alb_pkg::BUILD_LARGE
+);
+
+  localparam int NUM_RINGS = rings_of(BUILD);
+  localparam int SPC = spc_of(BUILD);
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("tb_model_selftest: %s", what);
+    end
+  endfunction
+
+  function automatic void expect_value(longint seen, longint expected, string what);
+    check(seen == expected, $sformatf("%s = %0d, expected %0d", what, seen, expected));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic
+  // ---------------------------------------------------------------------------
+  task automatic arithmetic();
+    expect_value(isqrt(0), 0, "isqrt(0)");
+    expect_value(isqrt(15), 3, "isqrt(15)");
+    expect_value(isqrt(16), 4, "isqrt(16)");
+    expect_value(isqrt(64'd4611686014132420609), 2147483647, "isqrt((2^31-1)^2)");
+    expect_value(round_sqrt(6), 2, "round_sqrt(6)");
+    expect_value(round_sqrt(7), 3, "round_sqrt(7)");
+    expect_value(round_sqrt(20), 4, "round_sqrt(20)");
+    expect_value(round_sqrt(21), 5, "round_sqrt(21)");
+
+    // centre disc and one outer ring
+    expect_value(focus_delay(0, 0, 37), 16 * 37, "N(centre, 37)");
+    expect_value(focus_delay(1 << 20, 0, 0), 1024, "N(2^20, 0, 0)");
+    expect_value(focus_delay(1 << 20, 0, 1), 1032, "N(2^20, 0, 1)");
+    expect_value(focus_delay(1 << 20, 64, 8), 64 + 1024, "N(2^20, 64, 8)");
+    expect_value(focus_delay((1 << 24) - 1, -4096, 0), 5793, "N(max, -4096, 0)");
+
+    expect_value(ramp_weight(2, 3, 4), 0, "ramp(2; 3, 4)");
+    expect_value(ramp_weight(5, 3, 4), 16384, "ramp(5; 3, 4)");
+    expect_value(ramp_weight(7, 3, 4), 32768, "ramp(7; 3, 4)");
+    expect_value(ramp_weight(5, 3, 3), 21844, "ramp(5; 3, 3)");
+    expect_value(ramp_weight(3, 3, 0), 32768, "ramp(3; 3, 0)");
+    expect_value(sat(40000, 16), 32767, "sat16(40000)");
+    expect_value(sat(-200000, 18), -131072, "sat18(-200000)");
+    expect_value((longint'(-1025) + 1024) >>> 11, -1, "round(-1025 / 2048)");
+    expect_value((longint'(-1024) + 1024) >>> 11, 0, "round(-1024 / 2048)");
+    check(geometry_legal(0, 0) && !geometry_legal(0, 1) && !geometry_legal(1000, 0
+          ) && geometry_legal(1 << 20, 4095) && !geometry_legal(1 << 20, 4096), "legal geometry");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lines
+  // ---------------------------------------------------------------------------
+  function automatic tb_config centre_config(int samples);
+    tb_config cfg = new();
+    cfg.samples = samples;
+    for (int r = 0; r < MAX_RINGS; r++) begin
+      cfg.rho_sq[r]     = (r == 0) ? 0 : (1 << 20);
+      cfg.join_depth[r] = (r == 0) ? 0 : 4095;
+    end
+    cfg.coef[0][0][3] = 16384;
+    cfg.coef[1][0][3] = 8192;
+    return cfg;
+  endfunction
+
+  task automatic single_zone();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    longint out[];
+    longint words[];
+    logic [AXIS_W-1:0] beats[$];
+
+    // sample value equals its acquisition index for T0 at cycle 100
+    for (longint c = 0; c < 2000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++)
+          history.put(c, r, lane, int'((SPC * c + lane - SPC * 100) & 12'h7FF), 0);
+    line.cfg = centre_config(64);
+    line.number = 5;
+    line.position = -3;
+    line.reverse = 1;
+    line.timestamp = 32'h1234_5678;
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 1, "firings");
+    expect_value(line.firings[0].out_words, 64 / SPC, "output words");
+    expect_value(line.firings[0].last_word_cycle, 100 + receive_latency(SPC) + 64 / SPC - 1,
+                 "last word cycle");
+    expect_value(receive_latency(SPC), (SPC == 4) ? 97 : 168, "receive latency");
+    model.line_samples(line, out, 0);
+    for (int k = 0; k < 64; k++) expect_value(out[k], 4 * k, $sformatf("out[%0d]", k));
+    check(!model.flag_range && !model.flag_sat && model.flag_over == 0, "flags of a clean line");
+
+    // headers, packing and trailer
+    model.expected_record(line, beats);
+    expect_value(beats.size(), 2 + 18 + 1, "beats of a 64-sample line");
+    check(beats[0] == {32'd5, 16'd64, 3'b000, 1'b1, 4'h1, 3'b000, 1'b0, 4'h1}, $sformatf(
+          "header 0 = 0x%016h", beats[0]));
+    check(beats[1] == {32'h1234_5678, 32'hFFFF_FFFD}, $sformatf("header 1 = 0x%016h", beats[1]));
+    check(beats[2] == {10'(12), 18'd8, 18'd4, 18'd0}, $sformatf("payload 0 = 0x%016h", beats[2]));
+    payload_words(beats, 64, words);
+    expect_value(words[63], 4 * 63, "payload word 63");
+    expect_value(words[1], 4, "payload word 1");
+    check(beats[$] == {32'd5, 32'd0}, $sformatf("trailer = 0x%016h", beats[$]));
+
+    // blanking of the pattern plus guard
+    line.cfg.length[0] = 5;
+    line.cfg.blank_guard = 2;
+    line.cfg.tx_delay[0][0] = 10;
+    model.line_samples(line, out, 0);
+    for (int k = 0; k < 20; k++) begin
+      bit blanked = k >= 10 && k < 17;
+      expect_value(out[k], blanked ? 0 : 4 * k, $sformatf("blanked out[%0d]", k));
+    end
+  endtask
+
+  task automatic two_zones();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    longint out[];
+    for (longint c = 0; c < 4000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++) history.put(c, r, lane, 40, 0);
+    line.cfg = centre_config(64);
+    line.cfg.zone_mask = 4'b0011;
+    line.cfg.start_depth[1] = 32;
+    line.cfg.blend_len[1] = 16;
+    line.cfg.dead_time = 7;
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 2, "firings of two zones");
+    expect_value(line.firings[0].end_sample, 48, "E0");
+    expect_value(line.firings[1].prev_end, 48, "prev_end of firing 1");
+    expect_value(line.firings[1].t0_cycle, line.firings[0].last_word_cycle + 7 + 1 + 4,
+                 "T0 of firing 1");
+    model.line_samples(line, out, 0);
+    expect_value(out[10], 160, "zone 0 alone");
+    expect_value(out[33], 155, "crossfade at 33");
+    expect_value(out[40], 120, "crossfade at 40");
+    expect_value(out[50], 80, "zone 1 alone");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scan sequencer
+  // ---------------------------------------------------------------------------
+  task automatic scan_firing();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model   model = new(NUM_RINGS, SPC, history);
+    tb_scan_model  scan = new(NUM_RINGS, SPC, model);
+    bit a = 0, b = 0;
+    scan.reset(0);
+    scan.active.scan_count = 2;
+    scan.active.scan[0] = 2;
+    scan.active.scan[1] = 6;
+    scan.set_enabled(1);
+    for (longint c = 1; c < 400; c++) begin
+      if (c == 100) a = 1;
+      if (c == 150) b = 1;
+      if (c == 200) a = 0;
+      if (c == 250) a = 1;
+      if (c == 300) b = 0;
+      scan.tick(c, a, b, 0);
+    end
+    expect_value(scan.count, 1, "count after the reversal");
+    expect_value(scan.count_fired, 1, "lines fired");
+    if (scan.fired.size() > 0) begin
+      expect_value(scan.fired[0].firings[0].t0_cycle, 150 + TX_LATENCY, "T0 of the crossing");
+      expect_value(scan.fired[0].position, 2, "position");
+      expect_value(scan.fired[0].timestamp, 150 + TX_LATENCY - FIRE_TO_T0, "timestamp");
+    end
+
+    // a pulse shorter than the filter is ignored
+    scan.filter = 3;
+    for (longint c = 400; c < 600; c++) begin
+      scan.tick(c, (c >= 450 && c < 453) ? 1'b0 : a, b, 0);
+    end
+    expect_value(scan.count, 1, "count after a filtered glitch");
+  endtask
+
+  initial begin
+    arithmetic();
+    single_zone();
+    two_zones();
+    scan_firing();
+    $display("tb_model_selftest %s: %0d passed, %0d failed",
+             (BUILD == BUILD_LARGE) ? "large" : "small", passed, failed);
+    if (failed > 0) $fatal(1, "tb_model_selftest failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,802 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of the beamformer
+// =============================================================================
+
+module tb_top
+  import alb_pkg::*;
+  import alb_reg_pkg::*;
+  import alb_tb_pkg::*;
+#(
+    parameter alb_pkg::build_e BUILD = alb_pkg::BUILD_LARGE
+);
+
+  localparam int NUM_RINGS = rings_of(BUILD);
+  localparam int SPC = spc_of(BUILD);
+  localparam int HALF_PERIOD = 8;
+  localparam int DRAIN_LIMIT = 400000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and cycle count
+  // ---------------------------------------------------------------------------
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  longint watchdog_limit;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+    forever begin
+      #(HALF_PERIOD);
+      cycle = cycle + 1;
+      clk   = 1'b1;
+      #(HALF_PERIOD);
+      clk = 1'b0;
+    end
+  end
+
+  initial begin
+    watchdog_limit = 2_000_000;
+    forever begin
+      @(posedge clk);
+      if (cycle > watchdog_limit) $fatal(1, "tb_top: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pins
+  // ---------------------------------------------------------------------------
+  logic [  APB_ADDR_W-1:0]                       paddr;
+  logic                                          psel;
+  logic                                          penable;
+  logic                                          pwrite;
+  logic [  APB_DATA_W-1:0]                       pwdata;
+  logic [APB_DATA_W/8-1:0]                       pstrb;
+  logic [             2:0]                       pprot;
+  logic                                          pready;
+  logic [  APB_DATA_W-1:0]                       prdata;
+  logic                                          pslverr;
+  logic                                          enc_a;
+  logic                                          enc_b;
+  logic                                          enc_index;
+  logic [   NUM_RINGS-1:0][SPC-1:0][  ADC_W-1:0] adc_data;
+  logic [   NUM_RINGS-1:0][SPC-1:0]              adc_ovr;
+  logic [   NUM_RINGS-1:0][SPC-1:0][PULSE_W-1:0] tx_pulse;
+  logic [      AXIS_W-1:0]                       tdata;
+  logic                                          tvalid;
+  logic                                          tready;
+  logic                                          tlast;
+  logic                                          irq;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  alb_top #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .paddr_i        (paddr),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .pready_o       (pready),
+      .prdata_o       (prdata),
+      .pslverr_o      (pslverr),
+      .enc_a_i        (enc_a),
+      .enc_b_i        (enc_b),
+      .enc_index_i    (enc_index),
+      .adc_data_i     (adc_data),
+      .adc_ovr_i      (adc_ovr),
+      .tx_pulse_o     (tx_pulse),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(tready),
+      .m_axis_tlast_o (tlast),
+      .irq_o          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional models
+  // ---------------------------------------------------------------------------
+  tb_apb_driver #(
+      .NUM_RINGS(NUM_RINGS)
+  ) u_apb (
+      .clk_i    (clk),
+      .cycle_i  (cycle),
+      .paddr_o  (paddr),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+  );
+
+  tb_encoder u_encoder (
+      .clk_i      (clk),
+      .cycle_i    (cycle),
+      .enc_a_o    (enc_a),
+      .enc_b_o    (enc_b),
+      .enc_index_o(enc_index)
+  );
+
+  tb_front_end #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_front_end (
+      .clk_i     (clk),
+      .cycle_i   (cycle),
+      .adc_data_o(adc_data),
+      .adc_ovr_o (adc_ovr)
+  );
+
+  tb_pulser_monitor #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_pulser (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .cycle_i   (cycle),
+      .tx_pulse_i(tx_pulse)
+  );
+
+  tb_stream_sink u_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .tdata_i (tdata),
+      .tvalid_i(tvalid),
+      .tready_o(tready),
+      .tlast_i (tlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Models and scoreboard state
+  // ---------------------------------------------------------------------------
+  tb_ref_model         model;
+  tb_scan_model        scan;
+  string               test_name;
+  string               build_name;
+  string               capture_dir;
+  int                  seed;
+  int                  passed;
+  int                  failed;
+  int                  error_reports;
+
+  tb_line              expected_lines    [$];
+  tb_line              admit_pending     [$];
+  int                  records_checked;
+  int                  lines_checked;
+  int                  drops_checked;
+  int                  unsure_drops;
+  int                  drops_since_reset;
+  int                  overrange_lines;
+  bit                  keep_seen;
+  tb_line              seen_lines        [$];
+  longint              seen_words        [$] [];
+  logic         [63:0] seen_trailer      [$];
+  tb_line              fired_log         [$];
+  longint              reserved_beats;
+  longint              popped_base;
+
+  // encoder count of the block is the pin position less this offset
+  longint              count_offset;
+  int                  pending_filter;
+
+  // scatterers placed for every fired line, depth in output samples
+  real                 scatter_depth     [$];
+  real                 scatter_amp       [$];
+
+  bit                  test_started;
+  bit                  test_finished;
+
+  // capture of the accuracy test
+  bit                  capture_on;
+  int                  capture_count;
+
+  initial begin
+    model             = new(NUM_RINGS, SPC, null);
+    scan              = new(NUM_RINGS, SPC, model);
+    passed            = 0;
+    failed            = 0;
+    error_reports     = 0;
+    records_checked   = 0;
+    lines_checked     = 0;
+    drops_checked     = 0;
+    unsure_drops      = 0;
+    drops_since_reset = 0;
+    overrange_lines   = 0;
+    keep_seen         = 0;
+    pending_filter    = -1;
+    reserved_beats    = 0;
+    popped_base       = 0;
+    capture_on        = 0;
+    capture_count     = 0;
+    test_started      = 0;
+    test_finished     = 0;
+    rst_n             = 1'b0;
+  end
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (error_reports < 40) begin
+        error_reports++;
+        $error("tb_top %s %s: %s", test_name, build_name, what);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Encoder, scan and line bookkeeping
+  // ---------------------------------------------------------------------------
+  // pins read here are the levels that the next rising edge samples
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && model.history != null) begin
+      scan.tick(cycle + 1, enc_a, enc_b, enc_index);
+      while (scan.fired.size() > 0) begin
+        automatic tb_line line = scan.fired.pop_front();
+        expected_lines.push_back(line);
+        fired_log.push_back(line);
+        admit_pending.push_back(line);
+        u_pulser.add_line(line);
+        place_echoes(line);
+      end
+      decide_admission();
+    end
+  end
+
+  function automatic void place_echoes(tb_line line);
+    foreach (line.firings[j]) begin
+      tb_firing firing = line.firings[j];
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        real rho = $sqrt(real'(line.cfg.rho_sq[r]) / 256.0);
+        real sag_value = real'(line.cfg.sag[r]) / 16.0;
+        foreach (scatter_depth[i]) begin
+          u_front_end.add_echo(r, firing.t0_cycle, line.cfg.rx_origin[firing.zone],
+                               u_front_end.arrival(scatter_depth[i], rho, sag_value),
+                               scatter_amp[i]);
+        end
+      end
+    end
+  endfunction
+
+  // The FIFO is modelled by whole-record reservations at the first payload word.
+  // A room within a few beats of the record size is accepted either way, because
+  // the cycle of that word against the pops of the sink is not fixed.
+  function automatic void decide_admission();
+    while (admit_pending.size() > 0 && admit_pending[0].admit_cycle <= cycle) begin
+      tb_line line = admit_pending.pop_front();
+      longint used = reserved_beats - (u_sink.beats - popped_base);
+      longint room = FIFO_BEATS - used;
+      int size = RECORD_HDR + (PAYLOAD_W * line.cfg.samples + AXIS_W - 1) / AXIS_W + 1;
+      line.dropped = room < size;
+      line.drop_unsure = (room - size < 8) && (size - room <= 8);
+      reserved_beats += line.dropped ? RECORD_HDR : size;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  always @(negedge clk) begin
+    while (u_sink.records.size() > 0) begin
+      automatic logic [AXIS_W-1:0] seen[$];
+      seen = u_sink.records.pop_front();
+      check_record(seen);
+    end
+  end
+
+  task automatic check_record(ref logic [AXIS_W-1:0] seen[$]);
+    tb_line line;
+    logic [AXIS_W-1:0] expected[$];
+    bit seen_drop;
+    int mismatches = 0;
+    records_checked++;
+    if (expected_lines.size() == 0) begin
+      check(0, $sformatf(
+            "record of %0d beats with no fired line (beat 0 = 0x%016h)", seen.size(), seen[0]));
+      return;
+    end
+    line = expected_lines.pop_front();
+    seen_drop = seen.size() == RECORD_HDR && seen[0][3:0] == REC_DROP;
+    if (line.drop_unsure) begin
+      unsure_drops++;
+      line.dropped = seen_drop;
+    end
+    model.expected_record(line, expected, capture_on);
+    if (capture_on && !line.dropped) write_capture(line, seen);
+    if (line.dropped) begin
+      drops_checked++;
+      drops_since_reset++;
+    end else begin
+      lines_checked++;
+      if (model.flag_over != 0) overrange_lines++;
+    end
+    if (keep_seen && !line.dropped && seen.size() == expected.size()) begin
+      longint words[];
+      payload_words(seen, line.cfg.samples, words);
+      seen_lines.push_back(line);
+      seen_words.push_back(words);
+      seen_trailer.push_back(seen[$]);
+    end
+    if (seen.size() != expected.size()) begin
+      check(0, $sformatf(
+            "line %0d (zones 0x%0h, N %0d, %s): %0d beats, expected %0d, beat 0 0x%016h expected 0x%016h",
+            line.number,
+            line.cfg.zone_mask,
+            line.cfg.samples,
+            line.dropped ? "drop" : "line",
+            seen.size(),
+            expected.size(),
+            seen[0],
+            expected[0]
+            ));
+      return;
+    end
+    foreach (expected[b]) begin
+      if (seen[b] !== expected[b]) begin
+        mismatches++;
+        if (mismatches <= 4)
+          check(0, $sformatf(
+                "line %0d (zones 0x%0h, N %0d) beat %0d of %0d: 0x%016h, expected 0x%016h%s",
+                line.number,
+                line.cfg.zone_mask,
+                line.cfg.samples,
+                b,
+                expected.size(),
+                seen[b],
+                expected[b],
+                describe_beat(
+                    line, b, seen, expected
+                )
+                ));
+      end
+    end
+    check(mismatches == 0, $sformatf("line %0d: %0d beats differ", line.number, mismatches));
+  endtask
+
+  function automatic string describe_beat(tb_line line, int b, logic [AXIS_W-1:0] seen[$],
+                                          logic [AXIS_W-1:0] expected[$]);
+    int first;
+    longint seen_words[], expected_words[];
+    if (b < RECORD_HDR || b == expected.size() - 1) return "";
+    first = ((b - RECORD_HDR) * AXIS_W) / PAYLOAD_W;
+    payload_words(seen, first + 1, seen_words);
+    payload_words(expected, first + 1, expected_words);
+    return $sformatf(
+        " (sample %0d: %0d, expected %0d)", first, seen_words[first], expected_words[first]
+    );
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Capture for the float model
+  // ---------------------------------------------------------------------------
+  function automatic void write_capture(tb_line line, ref logic [AXIS_W-1:0] seen[$]);
+    string name = $sformatf("%s/line_%s_%04d.json", capture_dir, build_name, capture_count++);
+    int file = $fopen(name, "w");
+    tb_config cfg = line.cfg;
+    int z = line.firings[0].zone;
+    longint words[];
+    if (file == 0) begin
+      check(0, $sformatf("cannot open %s", name));
+      return;
+    end
+    $fwrite(file, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
+            NUM_RINGS, SPC);
+    $fwrite(file, "  \"samples\": %0d,\n  \"tone_freq\": %0.6f,\n  \"acq_first\": %0d,\n",
+            cfg.samples, u_front_end.tone_freq, ACQ_FIRST);
+    $fwrite(file, "  \"rho_sq\": [%s],\n", join_ring(cfg.rho_sq));
+    $fwrite(file, "  \"sag\": [%s],\n", join_ring(cfg.sag));
+    $fwrite(file, "  \"join\": [%s],\n", join_ring_int(cfg.join_depth, 0));
+    $fwrite(file, "  \"ramp\": [%s],\n", join_ring_int(cfg.ramp_len, 0));
+    $fwrite(file, "  \"ramp_inc\": [%s],\n", join_ring_int(cfg.ramp_len, 1));
+    $fwrite(file, "  \"coef\": [\n");
+    for (int p = 0; p < PHASES; p++) begin
+      string row = "";
+      for (int t = 0; t < TAPS; t++)
+      row = {row, $sformatf("%0d%s", cfg.coef[z][p][t], (t < TAPS - 1) ? ", " : "")};
+      $fwrite(file, "    [%s]%s\n", row, (p < PHASES - 1) ? "," : "");
+    end
+    $fwrite(file, "  ],\n  \"acq\": [\n");
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      $fwrite(file, "    [");
+      foreach (model.acq_capture[r][i])
+      $fwrite(
+          file, "%0d%s", model.acq_capture[r][i], (i < model.acq_capture[r].size() - 1) ? ", " : ""
+      );
+      $fwrite(file, "]%s\n", (r < NUM_RINGS - 1) ? "," : "");
+    end
+    payload_words(seen, cfg.samples, words);
+    $fwrite(file, "  ],\n  \"out\": [");
+    for (int i = 0; i < cfg.samples; i++)
+    $fwrite(file, "%0d%s", words[i], (i < cfg.samples - 1) ? ", " : "");
+    $fwrite(file, "]\n}\n");
+    $fclose(file);
+  endfunction
+
+  function automatic string join_ring(longint values[MAX_RINGS]);
+    string text = "";
+    for (int r = 0; r < NUM_RINGS; r++)
+    text = {text, $sformatf("%0d%s", values[r], (r < NUM_RINGS - 1) ? ", " : "")};
+    return text;
+  endfunction
+
+  function automatic string join_ring_int(int values[MAX_RINGS], bit as_inc);
+    string text = "";
+    for (int r = 0; r < NUM_RINGS; r++)
+    text = {
+      text,
+      $sformatf("%0d%s", as_inc ? ramp_inc(values[r]) : values[r], (r < NUM_RINGS - 1) ? ", " : "")
+    };
+    return text;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Asserted at a random point inside the period and released one unit after
+  // a rising edge, which is the synchronous release the block asks for.
+  task automatic apply_reset(int cycles, bit keep_aligned = 1);
+    @(posedge clk);
+    #($urandom_range(2 * HALF_PERIOD - 2) + 1);
+    rst_n = 1'b0;
+    expected_lines.delete();
+    admit_pending.delete();
+    u_sink.flush();
+    u_pulser.flush();
+    u_front_end.echo_time.delete();
+    u_front_end.echo_amp.delete();
+    u_front_end.echo_ring.delete();
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    scan.reset(cycle);
+    count_offset      = u_encoder.position;
+    reserved_beats    = 0;
+    popped_base       = u_sink.beats;
+    drops_since_reset = 0;
+    overrange_lines   = 0;
+    u_apb.shadow.reset();
+    u_apb.scan_dirty = 0;
+    fired_log.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration helpers
+  // ---------------------------------------------------------------------------
+  function automatic void sinc_bank(output int coef[PHASES][TAPS], input real gain);
+    real pi = 3.14159265358979;
+    for (int p = 0; p < PHASES; p++) begin
+      real taps[TAPS];
+      real total = 0.0;
+      for (int t = 0; t < TAPS; t++) begin
+        real x = real'(t) - 3.0 - real'(p) / 16.0;
+        real sinc = (x == 0.0) ? 1.0 : $sin(pi * x) / (pi * x);
+        real window = 0.42 + 0.5 * $cos(pi * x / 4.5) + 0.08 * $cos(2.0 * pi * x / 4.5);
+        taps[t] = sinc * window;
+        total += taps[t];
+      end
+      for (int t = 0; t < TAPS; t++)
+      coef[p][t] = int'($floor(gain * 32768.0 * taps[t] / total + 0.5));
+    end
+  endfunction
+
+  task automatic load_banks(bit perturb);
+    int coef[PHASES][TAPS];
+    for (int b = 0; b < BANKS; b++) begin
+      sinc_bank(coef, 0.9);
+      if (perturb) foreach (coef[p, t]) coef[p][t] += $urandom_range(800) - 400;
+      u_apb.bf_load_fd(b, coef);
+    end
+  endtask
+
+  task automatic load_patterns();
+    int code[PATTERN_LEN_MAX];
+    int choice;
+    for (int p = 0; p < PATTERNS; p++) begin
+      for (int i = 0; i < PATTERN_LEN_MAX; i++) begin
+        choice = $urandom_range(2);
+        case (choice)
+          0: code[i] = PULSE_OFF;
+          1: code[i] = PULSE_POS;
+          default: code[i] = PULSE_NEG;
+        endcase
+      end
+      code[0] = PULSE_POS;
+      u_apb.bf_pattern(p, (p == 0) ? 0 : $urandom_range(1, PATTERN_LEN_MAX), code);
+    end
+  endtask
+
+  // legal ring geometry on the register grid
+  function automatic void random_geometry(int ring, output longint rho_sq, output longint sag);
+    if (ring == 0 && $urandom_range(1)) begin
+      rho_sq = 0;
+      sag    = -longint'($urandom_range(400));
+    end else begin
+      rho_sq = RHO_SQ_MIN + longint'($urandom_range(3 * RHO_SQ_MIN));
+      sag    = longint'($urandom_range(2400)) - 1200;
+    end
+  endfunction
+
+  task automatic random_rings();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      longint rho_sq, sag;
+      random_geometry(r, rho_sq, sag);
+      u_apb.bf_ring(r, rho_sq, sag, $urandom_range(60), $urandom_range(40));
+    end
+  endtask
+
+  task automatic random_zone(int zone, int start_depth, int blend_len);
+    int delays[MAX_RINGS];
+    foreach (delays[r]) delays[r] = $urandom_range(160);
+    u_apb.bf_zone(zone, delays, $urandom_range(PATTERNS - 1), start_depth, blend_len,
+                  $urandom_range(400));
+  endtask
+
+  task automatic random_deskew();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      int value = $urandom_range(DESKEW_MAX);
+      u_apb.bf_deskew(r, value);
+      u_front_end.latency[r] = value;
+    end
+  endtask
+
+  // zones of a line with ascending starts and no overlapping crossfades
+  task automatic random_zones(int samples, int count, output int mask);
+    int zones[$];
+    int previous_start = 0;
+    int previous_blend = 0;
+    mask = 0;
+    while (zones.size() < count) begin
+      int z = $urandom_range(ZONES - 1);
+      if (!mask[z]) begin
+        mask |= 1 << z;
+        zones.push_back(z);
+      end
+    end
+    zones.sort();
+    foreach (zones[j]) begin
+      int start_depth = 0;
+      int blend_len = 0;
+      if (j > 0) begin
+        int low = (j == 1) ? 1 : previous_start + previous_blend;
+        int high = samples - (count - j) * 8;
+        if (low <= previous_start) low = previous_start + 1;
+        start_depth = $urandom_range(high, low);
+        blend_len   = $urandom_range((samples - start_depth) / (count - j + 1) + 1);
+      end
+      random_zone(zones[j], start_depth, blend_len);
+      previous_start = start_depth;
+      previous_blend = blend_len;
+    end
+  endtask
+
+  task automatic scan_table(int first, int spacing, int count, bit bidirectional);
+    longint entries[$];
+    for (int i = 0; i < count; i++) entries.push_back(first + spacing * i);
+    u_apb.bf_scan(entries, bidirectional);
+  endtask
+
+  // commit with scanning disabled, applied once STATUS.BUSY clears
+  task automatic commit_now();
+    longint armed_cycle;
+    u_apb.bf_commit(armed_cycle);
+    scan.arm_commit(u_apb.shadow, armed_cycle, u_apb.scan_dirty);
+    u_apb.scan_dirty = 0;
+    scan.apply_now(cycle);
+  endtask
+
+  // commit left armed for the sequencer to apply at a frame end
+  task automatic commit_armed();
+    longint armed_cycle;
+    u_apb.bf_commit(armed_cycle, 0);
+    scan.arm_commit(u_apb.shadow, armed_cycle, u_apb.scan_dirty);
+    u_apb.scan_dirty = 0;
+  endtask
+
+  task automatic set_scan(bit enable);
+    u_apb.write(REG_CTRL, 32'(enable) << CTRL_SCAN_ENABLE);
+    scan.set_enabled(enable);
+  endtask
+
+  task automatic set_reverse_distance(int distance);
+    u_apb.write(REG_ENC_REVERSE, 32'(distance));
+    scan.reverse_distance = distance;
+  endtask
+
+  task automatic set_filter(int filter);
+    u_apb.write(REG_ENC_FILTER, 32'(filter));
+    scan.filter = filter;
+  endtask
+
+  // load the count from ENC_PRESET while the encoder rests
+  task automatic preset_count(longint value);
+    u_apb.write(REG_ENC_PRESET, 32'(value & 24'hFF_FFFF));
+    u_apb.write(REG_CMD, 32'(1 << CMD_ENC_PRESET));
+    scan.load_count(value);
+    count_offset = u_encoder.position - value;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Motion
+  // ---------------------------------------------------------------------------
+  // the model count trails the pins by the decoder latency, so use the pins
+  function automatic bit next_step_crosses(int direction);
+    longint count_now = u_encoder.position - count_offset;
+    longint count_next = count_now + direction;
+    for (int i = 0; i < scan.active.scan_count; i++) begin
+      if (direction > 0 && count_next == scan.active.scan[i]) return 1;
+      if (direction < 0 && count_now == scan.active.scan[i]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Steps towards the target. Before a step that crosses an entry it waits until
+  // the previous line is done and its minimum period has passed.
+  task automatic travel(longint target, int period, int jitter = 0, int stop_after = -1,
+                        int margin = 40);
+    while (u_encoder.position != target) begin
+      int direction = (target > u_encoder.position) ? 1 : -1;
+      bit crosses = next_step_crosses(direction);
+      if (stop_after >= 0 && scan.count_fired >= stop_after) break;
+      if (crosses) begin
+        while (scan.last_fired != null &&
+               (cycle + TX_TO_DECODE <= scan.last_fired.done_cycle + margin ||
+                cycle + TX_TO_DECODE - scan.last_fired.decode_cycle <=
+                scan.active.min_period + margin))
+        @(posedge clk);
+      end
+      u_encoder.step(direction);
+      u_encoder.hold(period - 1 + ((jitter > 0) ? $urandom_range(jitter) : 0));
+
+      // the model decides a crossing only when the decoder sees it
+      if (crosses) u_encoder.hold(TX_TO_DECODE + 2);
+    end
+    u_encoder.hold(TX_TO_DECODE + 4);
+  endtask
+
+  task automatic wait_records(int limit = DRAIN_LIMIT);
+    longint start = cycle;
+    while (expected_lines.size() > 0 || (scan.last_fired != null &&
+                                         cycle <= scan.last_fired.done_cycle)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        check(0, $sformatf(
+              "%0d records missing after %0d cycles (next line %0d)",
+              expected_lines.size(),
+              limit,
+              expected_lines[0].number
+              ));
+        expected_lines.delete();
+        break;
+      end
+    end
+    repeat (20) @(posedge clk);
+    #1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Common set-up
+  // ---------------------------------------------------------------------------
+  task automatic base_setup(int samples, int zone_count, int table_size = 32, int spacing = 4,
+                            bit bidirectional = 0);
+    int mask;
+    load_banks(1);
+    load_patterns();
+    random_rings();
+    random_deskew();
+    random_zones(samples, zone_count, mask);
+    u_apb.bf_line(samples, mask, 0, $urandom_range(8), $urandom_range(12));
+    scan_table(8, spacing, table_size, bidirectional);
+    commit_now();
+    set_reverse_distance(3);
+  endtask
+
+  task automatic source_random();
+    u_front_end.random_data = 1;
+    scatter_depth.delete();
+    scatter_amp.delete();
+  endtask
+
+  task automatic source_echoes(int count, real amplitude, int samples);
+    u_front_end.random_data = 0;
+    u_front_end.noise       = 6.0;
+    scatter_depth.delete();
+    scatter_amp.delete();
+    for (int i = 0; i < count; i++) begin
+      int whole = 16 + $urandom_range(samples - 32);
+      int sixteenths = $urandom_range(15);
+      int percent = $urandom_range(100);
+      scatter_depth.push_back(real'(whole) + real'(sixteenths) / 16.0);
+      scatter_amp.push_back(amplitude * (0.5 + 0.005 * real'(percent)));
+    end
+  endtask
+
+  // sweeps through the table and back, one line per crossing that may fire
+  task automatic run_lines(int lines, int period, bit both_ways = 0, int jitter = 0);
+    int goal = scan.count_fired + lines;
+    int n = scan.active.scan_count;
+    longint offset = count_offset;
+    longint low = scan.active.scan[0] - 4 + offset;
+    longint high = scan.active.scan[n-1] + 4 + offset;
+    int idle_sweeps = 0;
+    while (scan.count_fired < goal) begin
+      int fired_before = scan.count_fired;
+      longint target;
+      if (u_encoder.position >= high) target = low;
+      else if (u_encoder.position <= low) target = high;
+      else target = scan.reverse ? low : high;
+      travel(target, (both_ways || target == high) ? period : 2, jitter, goal);
+      if (scan.count_fired == fired_before) idle_sweeps++;
+      if (idle_sweeps > 4) begin
+        check(0, $sformatf(
+              "no line fires (count %0d, armed %0b, enabled %0b)",
+              scan.count,
+              scan.armed,
+              scan.enabled
+              ));
+        break;
+      end
+    end
+  endtask
+
+  // pattern 1 pulses ring 0 at T0, so the first active pulser word is C_T0
+  task automatic pulse_marker();
+    int code[PATTERN_LEN_MAX];
+    foreach (code[i]) code[i] = (i < 4) ? PULSE_POS : PULSE_OFF;
+    u_apb.bf_pattern(1, 4, code);
+    for (int z = 0; z < ZONES; z++) begin
+      int delays[MAX_RINGS];
+      foreach (delays[r]) delays[r] = (r == 0) ? 0 : $urandom_range(60) + 8;
+      u_apb.bf_zone(z, delays, 1, u_apb.shadow.start_depth[z], u_apb.shadow.blend_len[z],
+                    u_apb.shadow.rx_origin[z]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  `include "tb_tests.svh"
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    int lines_fired, dropped, overranged, refused;
+    build_name = (BUILD == BUILD_LARGE) ? "large" : "small";
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "rf_single_zone";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("capture_dir=%s", capture_dir)) capture_dir = ".";
+    process::self().srandom(seed);
+
+    // the BFMs build their objects at time 0
+    #1;
+    model.history  = u_front_end.history;
+    u_pulser.model = model;
+
+    apply_reset(5);
+    if (known_test(test_name)) begin
+      test_started = 1;
+      wait (test_finished);
+    end else check(0, $sformatf("unknown test %s", test_name));
+
+    wait_records();
+    check(expected_lines.size() == 0, "records outstanding at the end");
+    final_counters();
+    passed += u_apb.passed + u_pulser.passed + u_sink.passed;
+    failed += u_apb.failed + u_pulser.failed + u_sink.failed;
+    $display("tb_top %s %s: %0d passed, %0d failed", test_name, build_name, passed, failed);
+    if (failed > 0) $fatal(1, "tb_top %s %s failed", test_name, build_name);
+    $finish;
+  end
+
+endmodule
