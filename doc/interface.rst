@@ -210,7 +210,9 @@ Ring r's focused sample for output sample k of a firing of zone z is
 
 where x are the acquired 12-bit samples, c[b][p][t] is the Q1.15 coefficient
 of bank b, phase p and tap t, the shift is arithmetic and sat16 limits to
--32768 .. 32767. A saturation sets the line's saturation flag.
+-32768 .. 32767. A saturation sets the line's saturation flag. Every computed
+sample raises the flags, including those of the last word at or beyond
+E\ :sub:`j`.
 
 4.8 Apodization and ring summation
 ----------------------------------
@@ -541,7 +543,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0028     ENC_INDEX_POSITION  RO     31:0 count at the last index edge, sign-extended
    0x002C     ENC_FILTER          RW     3:0
    0x0030     ENC_REVERSE         RW     7:0
-   0x0034     TIMESTAMP           RO     31:0 cycles since reset, wrapping
+   0x0034     TIMESTAMP           RO     31:0 cycles since reset, wrapping (0 in the first cycle after reset)
    0x0038     LINE_NUMBER         RO     31:0 number of the next line
    0x0040     CNT_FIRED           RO     31:0
    0x0044     CNT_REFUSED         RO     31:0

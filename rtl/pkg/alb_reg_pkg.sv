@@ -91,7 +91,7 @@ package alb_reg_pkg;
 
   localparam int STATUS_BUSY        = 0;
   localparam int STATUS_ARMED       = 1;
-  localparam int STATUS_RESYNC      = 2;
+  localparam int STATUS_REFILL      = 2;
   localparam int STATUS_IN_FLIGHT   = 3;
   localparam int STATUS_SCAN_ARMED  = 4;
   localparam int STATUS_REVERSE     = 5;

@@ -218,7 +218,7 @@ module alb_regfile
     status_word                    = '0;
     status_word[STATUS_BUSY]       = armed || refill;
     status_word[STATUS_ARMED]      = armed;
-    status_word[STATUS_RESYNC]     = refill;
+    status_word[STATUS_REFILL]     = refill;
     status_word[STATUS_IN_FLIGHT]  = line_in_flight_i;
     status_word[STATUS_SCAN_ARMED] = scan_armed_i;
     status_word[STATUS_REVERSE]    = reverse_i;

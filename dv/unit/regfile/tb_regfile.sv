@@ -939,7 +939,7 @@ module tb_regfile
     apb_read('h0000);
     while (1) begin
       apb_peek('h0010);
-      if (last_rdata[STATUS_RESYNC] === 1'b0) break;
+      if (last_rdata[STATUS_REFILL] === 1'b0) break;
     end
     check(cycle - start <= REFILL_LIMIT, $sformatf(
           "table clear after reset took %0d cycles", cycle - start));
@@ -1198,7 +1198,7 @@ module tb_regfile
     check(apply_cycle > 0, "first commit of the pair not applied");
     apb_write('h108, $urandom());
     apb_read('h0010);
-    check(last_rdata[STATUS_RESYNC] === 1'b1, "STATUS.REFILL low just after a swap");
+    check(last_rdata[STATUS_REFILL] === 1'b1, "STATUS.REFILL low just after a swap");
     commit_and_wait(refused, cycles);
     check(cycles > 100, $sformatf("commit armed in the refill was ready after %0d cycles", cycles));
     apply_at_frame_end();
