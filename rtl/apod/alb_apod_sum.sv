@@ -35,6 +35,11 @@ module alb_apod_sum
   // verilog_format: off
   localparam int STAGES      = 6;
   localparam int TREE_LEAVES = 1 << GUARD_BITS;
+  localparam int LOW_W       = WEIGHT_W / 2;
+  localparam int HIGH_W      = WEIGHT_W - LOW_W;
+  localparam int PART_W      = FIR_W + HIGH_W + 1;
+  localparam int PAIR_W      = PART_W + 2;
+  localparam int HALF_W      = PART_W + 3;
   localparam int PROD_W      = FIR_W + WEIGHT_W;
   localparam int SUM_W       = PROD_W + GUARD_BITS;
   localparam int SHIFTED_W   = SUM_W - SUM_SHIFT;
@@ -101,19 +106,26 @@ module alb_apod_sum
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: weighted samples and range flag
+  // Stage 3: partial products and range flag
   // ---------------------------------------------------------------------------
+  // The 16x17 multiply is split over the weight halves to meet the slow
+  // corner. Each half has its own adder tree, and the halves meet in stage 5.
   localparam int RANGE_STAGES = STAGES - 2;
 
-  logic signed [PROD_W-1:0] prod_q  [         SPC] [NUM_RINGS];
+  logic signed [  HIGH_W:0] weight_high[         SPC] [NUM_RINGS];
+  logic signed [   LOW_W:0] weight_low [         SPC] [NUM_RINGS];
+  logic signed [PART_W-1:0] high_q     [         SPC] [NUM_RINGS];
+  logic signed [PART_W-1:0] low_q      [         SPC] [NUM_RINGS];
   logic                     range_d;
-  logic                     range_q [RANGE_STAGES];
+  logic                     range_q    [RANGE_STAGES];
 
   always_comb begin
     range_d = 1'b0;
     for (int r = 0; r < NUM_RINGS; r++) begin
       for (int l = 0; l < SPC; l++) begin
         range_d |= clamp2_q[r][l] && (weight[r][l] != '0);
+        weight_high[l][r] = {1'b0, weight[r][l][WEIGHT_W-1:LOW_W]};
+        weight_low[l][r]  = {1'b0, weight[r][l][LOW_W-1:0]};
       end
     end
   end
@@ -121,7 +133,8 @@ module alb_apod_sum
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < SPC; l++) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        prod_q[l][r] <= PROD_W'($signed(data2_q[r][l]) * $signed({1'b0, weight[r][l]}));
+        high_q[l][r] <= PART_W'($signed(data2_q[r][l]) * weight_high[l][r]);
+        low_q[l][r]  <= PART_W'($signed(data2_q[r][l]) * weight_low[l][r]);
       end
     end
   end
@@ -134,40 +147,63 @@ module alb_apod_sum
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 4 and 5: ring adder tree
+  // Stage 4: first two tree levels
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] leaf    [SPC][  TREE_LEAVES];
-  logic signed [ SUM_W-1:0] level1_q[SPC][TREE_LEAVES/2];
-  logic signed [ SUM_W-1:0] level2_q[SPC][TREE_LEAVES/4];
+  logic signed [PART_W-1:0] high_leaf  [SPC][TREE_LEAVES];
+  logic signed [PART_W-1:0] low_leaf   [SPC][TREE_LEAVES];
+  logic signed [PAIR_W-1:0] high_pair_q[SPC][TREE_LEAVES/4];
+  logic signed [PAIR_W-1:0] low_pair_q [SPC][TREE_LEAVES/4];
 
   always_comb begin
     for (int l = 0; l < SPC; l++) begin
       for (int r = 0; r < TREE_LEAVES; r++) begin
-        leaf[l][r] = '0;
+        high_leaf[l][r] = '0;
+        low_leaf[l][r]  = '0;
       end
       for (int r = 0; r < NUM_RINGS; r++) begin
-        leaf[l][r] = prod_q[l][r];
+        high_leaf[l][r] = high_q[l][r];
+        low_leaf[l][r]  = low_q[l][r];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < SPC; l++) begin
-      for (int i = 0; i < TREE_LEAVES / 2; i++) begin
-        level1_q[l][i] <= SUM_W'(leaf[l][2*i]) + SUM_W'(leaf[l][2*i+1]);
-      end
       for (int i = 0; i < TREE_LEAVES / 4; i++) begin
-        level2_q[l][i] <= level1_q[l][2*i] + level1_q[l][2*i+1];
+        high_pair_q[l][i] <= (PAIR_W'(high_leaf[l][4*i]) + PAIR_W'(high_leaf[l][4*i+1]))
+                           + (PAIR_W'(high_leaf[l][4*i+2]) + PAIR_W'(high_leaf[l][4*i+3]));
+        low_pair_q[l][i]  <= (PAIR_W'(low_leaf[l][4*i]) + PAIR_W'(low_leaf[l][4*i+1]))
+                           + (PAIR_W'(low_leaf[l][4*i+2]) + PAIR_W'(low_leaf[l][4*i+3]));
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: last tree level, rounding and saturation
+  // Stage 5: last tree level and recombined halves
+  // ---------------------------------------------------------------------------
+  logic signed [HALF_W-1:0] high_sum[SPC];
+  logic signed [HALF_W-1:0] low_sum [SPC];
+  logic signed [ SUM_W-1:0] total_q [SPC];
+
+  always_comb begin
+    for (int l = 0; l < SPC; l++) begin
+      high_sum[l] = HALF_W'(high_pair_q[l][0]) + HALF_W'(high_pair_q[l][1]);
+      low_sum[l]  = HALF_W'(low_pair_q[l][0]) + HALF_W'(low_pair_q[l][1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < SPC; l++) begin
+      total_q[l] <= (SUM_W'(high_sum[l]) <<< LOW_W) + SUM_W'(low_sum[l]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: rounding and saturation
   // ---------------------------------------------------------------------------
   // Eight rings at full scale reach BEAM_MIN at most, so the sum cannot
   // saturate in either build. The limits stay as part of the rounding rule.
-  logic signed [    SUM_W-1:0]             total     [SPC];
+  logic signed [    SUM_W-1:0]             rounded   [SPC];
   logic signed [SHIFTED_W-1:0]             shifted   [SPC];
   logic signed [      SPC-1:0][BEAM_W-1:0] beam_d;
   logic        [      SPC-1:0]             sum_sat_d;
@@ -175,8 +211,8 @@ module alb_apod_sum
 
   always_comb begin
     for (int l = 0; l < SPC; l++) begin
-      total[l]     = level2_q[l][0] + level2_q[l][1] + ROUND_HALF;
-      shifted[l]   = SHIFTED_W'(total[l] >>> SUM_SHIFT);
+      rounded[l]   = total_q[l] + ROUND_HALF;
+      shifted[l]   = SHIFTED_W'(rounded[l] >>> SUM_SHIFT);
       sum_sat_d[l] = 1'b1;
       if (shifted[l] > BEAM_MAX) begin
         beam_d[l] = BEAM_MAX[BEAM_W-1:0];

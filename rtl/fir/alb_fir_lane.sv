@@ -24,10 +24,12 @@ module alb_fir_lane
   // ---------------------------------------------------------------------------
   // verilog_format: off
   localparam int MAX_OFFSET = WIN - TAPS;
-  localparam int PROD_W     = COEF_W + ADC_W;
-  localparam int LEVEL1_W   = PROD_W + 1;
-  localparam int LEVEL2_W   = PROD_W + 2;
-  localparam int ACC_W      = PROD_W + 3;
+  localparam int LOW_W      = COEF_W / 2;
+  localparam int HIGH_W     = COEF_W - LOW_W;
+  localparam int PART_W     = ADC_W + HIGH_W;
+  localparam int PAIR_W     = PART_W + 2;
+  localparam int HALF_W     = PART_W + 3;
+  localparam int ACC_W      = COEF_W + ADC_W + 3;
   localparam int ROUND_W    = ACC_W + 1;
   localparam int SHIFTED_W  = ROUND_W - FIR_SHIFT;
 
@@ -60,44 +62,69 @@ module alb_fir_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: products
+  // Stage 2: partial products
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] prod_q[TAPS];
+  // The 12x16 multiply is split over the coefficient halves to meet the slow
+  // corner. Each half has its own adder tree, and the halves meet in stage 4.
+  logic signed [PART_W-1:0] high_q[TAPS];
+  logic signed [PART_W-1:0] low_q [TAPS];
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < TAPS; t++) begin
-      prod_q[t] <= PROD_W'($signed(tap_q[t]) * $signed(coef_q[t]));
+      high_q[t] <= PART_W'($signed(tap_q[t]) * $signed(coef_q[t][COEF_W-1:LOW_W]));
+      low_q[t]  <= PART_W'($signed(tap_q[t]) * $signed({1'b0, coef_q[t][LOW_W-1:0]}));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 3 to 5: adder tree
+  // Stage 3: first two tree levels
   // ---------------------------------------------------------------------------
-  logic signed [LEVEL1_W-1:0] level1_q[TAPS/2];
-  logic signed [LEVEL2_W-1:0] level2_q[TAPS/4];
-  logic signed [   ACC_W-1:0] acc_q;
+  logic signed [PAIR_W-1:0] high_pair_q[TAPS/4];
+  logic signed [PAIR_W-1:0] low_pair_q [TAPS/4];
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < TAPS / 2; i++) begin
-      level1_q[i] <= LEVEL1_W'(prod_q[2*i]) + LEVEL1_W'(prod_q[2*i+1]);
-    end
     for (int i = 0; i < TAPS / 4; i++) begin
-      level2_q[i] <= LEVEL2_W'(level1_q[2*i]) + LEVEL2_W'(level1_q[2*i+1]);
+      high_pair_q[i] <= (PAIR_W'(high_q[4*i]) + PAIR_W'(high_q[4*i+1]))
+                      + (PAIR_W'(high_q[4*i+2]) + PAIR_W'(high_q[4*i+3]));
+      low_pair_q[i]  <= (PAIR_W'(low_q[4*i]) + PAIR_W'(low_q[4*i+1]))
+                      + (PAIR_W'(low_q[4*i+2]) + PAIR_W'(low_q[4*i+3]));
     end
-    acc_q <= ACC_W'(level2_q[0]) + ACC_W'(level2_q[1]);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: rounding and saturation
+  // Stage 4: last tree level and recombined halves
   // ---------------------------------------------------------------------------
-  logic signed [  ROUND_W-1:0] rounded;
+  logic signed [HALF_W-1:0] high_sum;
+  logic signed [HALF_W-1:0] low_sum;
+  logic signed [ ACC_W-1:0] acc_q;
+
+  always_comb begin
+    high_sum = HALF_W'(high_pair_q[0]) + HALF_W'(high_pair_q[1]);
+    low_sum  = HALF_W'(low_pair_q[0]) + HALF_W'(low_pair_q[1]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    acc_q <= (ACC_W'(high_sum) <<< LOW_W) + ACC_W'(low_sum);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: rounding
+  // ---------------------------------------------------------------------------
+  logic signed [ROUND_W-1:0] rounded_q;
+
+  always_ff @(posedge clk_i) begin
+    rounded_q <= ROUND_W'(acc_q) + ROUND_HALF;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: saturation
+  // ---------------------------------------------------------------------------
   logic signed [SHIFTED_W-1:0] shifted;
   logic signed [    FIR_W-1:0] data_d;
   logic                        sat_d;
 
   always_comb begin
-    rounded = ROUND_W'(acc_q) + ROUND_HALF;
-    shifted = SHIFTED_W'(rounded >>> FIR_SHIFT);
+    shifted = SHIFTED_W'(rounded_q >>> FIR_SHIFT);
     sat_d   = 1'b1;
     if (shifted > FIR_MAX) begin
       data_d = FIR_MAX[FIR_W-1:0];
