@@ -257,8 +257,22 @@ module alb_apod_sum
   `ALB_ASSERT(first_word_a, fir_tag_i.valid && fir_tag_i.first |-> fir_tag_i.word == '0)
   `ALB_ASSERT(word_per_clock_a, fir_tag_i.valid && !fir_tag_i.first |-> $past(fir_tag_i.valid)
                                 && (fir_tag_i.word == $past(fir_tag_i.word) + 1'b1))
+`ifndef SYNTHESIS
+  // A reset empties the pipeline, so words taken in before it never come out
+  logic [APOD_LATENCY-1:0] settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= {settled_q[APOD_LATENCY-2:0], 1'b1};
+    end
+  end
+`endif
+
   // An unknown history before the first clocks counts as no word.
-  `ALB_ASSERT(tag_latency_a, beam_tag_o.valid == ($past(fir_tag_i.valid, APOD_LATENCY) === 1'b1))
+  `ALB_ASSERT(tag_latency_a, &settled_q |-> beam_tag_o.valid == ($past
+                             (fir_tag_i.valid, APOD_LATENCY) === 1'b1))
   `ALB_ASSERT(tag_match_a, beam_tag_o.valid |-> beam_tag_o == $past(fir_tag_i, APOD_LATENCY))
 
 endmodule

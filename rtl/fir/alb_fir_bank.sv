@@ -130,8 +130,22 @@ module alb_fir_bank
   `ALB_ASSERT(first_word_a, win_tag_i.valid && win_tag_i.first |-> win_tag_i.word == '0)
   `ALB_ASSERT(word_per_clock_a, win_tag_i.valid && !win_tag_i.first |-> $past(win_tag_i.valid)
                                 && (win_tag_i.word == $past(win_tag_i.word) + 1'b1))
+`ifndef SYNTHESIS
+  // A reset empties the pipeline, so words taken in before it never come out
+  logic [FIR_LATENCY-1:0] settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= {settled_q[FIR_LATENCY-2:0], 1'b1};
+    end
+  end
+`endif
+
   // An unknown history before the first clocks counts as no word.
-  `ALB_ASSERT(tag_latency_a, fir_tag_o.valid == ($past(win_tag_i.valid, FIR_LATENCY) === 1'b1))
+  `ALB_ASSERT(tag_latency_a, &settled_q |-> fir_tag_o.valid == ($past(win_tag_i.valid, FIR_LATENCY)
+                             === 1'b1))
   `ALB_ASSERT(tag_match_a, fir_tag_o.valid |-> fir_tag_o == $past(win_tag_i, FIR_LATENCY))
   `ALB_ASSERT(bank_idle_a, fire_i.valid |-> !pipe_busy)
 
