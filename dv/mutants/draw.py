@@ -25,7 +25,8 @@ DECLARATION = re.compile(
     r"^(logic|wire|reg|bit|int|integer|input|output|inout|parameter|localparam|"
     r"typedef|import|export|module|endmodule|function|endfunction|task|endtask|"
     r"genvar|package|endpackage|struct|enum|begin|end|endcase|endgenerate|"
-    r"generate|default:\s*$|`|\)|\}|[A-Za-z_]\w*\s*;|[A-Za-z_]\w*\s+[A-Za-z_]\w*\s*(\[|;|,|=))"
+    r"generate|default:\s*$|`|\)|\}|[A-Za-z_]\w*\s*;|[A-Za-z_]\w*\s+[A-Za-z_]\w*\s*(\[|;|,|=)|"
+    r"[A-Za-z_]\w*(\s*\[[^\]]*\])+\s+[A-Za-z_]\w*)"
 )
 STATEMENT = re.compile(r"^(assign|always\w*|if|else|end else|case|unique|for|return)\b|<=")
 ASSERTION = re.compile(r"`ALB_(ASSERT|COVER)|\b(assert|assume|cover)\b")
@@ -149,8 +150,15 @@ def candidates(root, units):
                 continue
             lines = source.read_text().splitlines()
             in_block_comment = False
+            assertion_depth = 0
             for number, text in enumerate(lines, start=1):
                 stripped = text.strip()
+                # Lines of a multi-line assertion are no logic
+                if assertion_depth > 0 or ASSERTION.search(stripped):
+                    code = stripped.split("//")[0]
+                    assertion_depth += code.count("(") - code.count(")")
+                    assertion_depth = max(assertion_depth, 0)
+                    continue
                 if in_block_comment:
                     in_block_comment = "*/" not in stripped
                     continue
