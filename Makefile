@@ -40,7 +40,8 @@ VL_OPT    := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 build_param = $(if $(filter small,$(1)),1,0)
 slang_param = alb_pkg::BUILD_$(if $(filter small,$(1)),SMALL,LARGE)
 
-.PHONY: all lint elab test test-jobs sim-elab mutants synth versions check-tools clean FORCE
+.PHONY: all lint elab test test-jobs sim-elab mutants synth versions check-tools clean FORCE \
+  delay-accuracy accuracy latency line-rate figures
 
 all: lint elab test
 
@@ -151,6 +152,60 @@ sim-elab:
 	exit $$status
 
 FORCE:
+
+# =============================================================================
+# Measured targets
+# =============================================================================
+
+FIGURE_DIR := $(BUILD_DIR)/figures
+
+# Build parameter of the shell loop variable build
+shell_param = [ "$$build" = small ] && echo 1 || echo 0
+
+# $(call RUN_FIGURE,test,build,extra plusargs)
+RUN_FIGURE = mkdir -p $(FIGURE_DIR)/$(1)/$(2) && cd $(FIGURE_DIR)/$(1)/$(2) && \
+  timeout 3000 $(call SIM_RUN,$(ALB_ROOT)/dv/tb/files.f,tb_top,$$($(shell_param)),$(SEED),+TEST=$(1) $(3)) \
+  > run.log 2>&1 && grep -E "^tb_top $(1) $(2): [0-9]+ passed, 0 failed" run.log > /dev/null
+
+# RF error against the float delay-and-sum model, tones up to 0.3 fs
+accuracy:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  ( $(call RUN_FIGURE,accuracy,$$build,+capture_dir=.) ) || { echo "accuracy $$build: simulation failed"; status=1; }; \
+	  python3 $(ALB_ROOT)/dv/model/float_das.py $(FIGURE_DIR)/accuracy/$$build || status=1; \
+	done; \
+	exit $$status
+
+# Transmit latency over 10,000 lines with stalls and register traffic
+latency:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  ( $(call RUN_FIGURE,latency_long,$$build,) ) || { echo "latency $$build: failed"; status=1; }; \
+	  grep -h "^tb_top latency" $(FIGURE_DIR)/latency_long/$$build/run.log; \
+	done; \
+	exit $$status
+
+# 32 kHz line rate with 4,096-sample lines and 60% random ready
+line-rate:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  ( $(call RUN_FIGURE,line_rate,$$build,) ) || { echo "line-rate $$build: failed"; status=1; }; \
+	  grep -h "^tb_top line_rate" $(FIGURE_DIR)/line_rate/$$build/run.log; \
+	done; \
+	exit $$status
+
+# Applied delay against the exact law over random legal geometries
+delay-accuracy:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  mkdir -p $(FIGURE_DIR)/focus/$$build && cd $(FIGURE_DIR)/focus/$$build && \
+	  timeout 1200 $(call SIM_RUN,$(ALB_ROOT)/dv/unit/focus/files.f,tb_focus,$$($(shell_param)),$(SEED),) \
+	    > run.log 2>&1 || status=1; \
+	  grep -h "^focus accuracy" run.log || { echo "delay-accuracy $$build: no figure"; status=1; }; \
+	done; \
+	exit $$status
+
+figures: delay-accuracy accuracy latency line-rate
 
 # =============================================================================
 # Mutants
