@@ -163,7 +163,7 @@ FIGURE_DIR := $(BUILD_DIR)/figures
 shell_param = [ "$$build" = small ] && echo 1 || echo 0
 
 # $(call RUN_FIGURE,test,build,extra plusargs)
-RUN_FIGURE = mkdir -p $(FIGURE_DIR)/$(1)/$(2) && cd $(FIGURE_DIR)/$(1)/$(2) && \
+RUN_FIGURE = rm -rf $(FIGURE_DIR)/$(1)/$(2) && mkdir -p $(FIGURE_DIR)/$(1)/$(2) && cd $(FIGURE_DIR)/$(1)/$(2) && \
   timeout 3000 $(call SIM_RUN,$(ALB_ROOT)/dv/tb/files.f,tb_top,$$($(shell_param)),$(SEED),+TEST=$(1) $(3)) \
   > run.log 2>&1 && grep -E "^tb_top $(1) $(2): [0-9]+ passed, 0 failed" run.log > /dev/null
 
