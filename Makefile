@@ -248,3 +248,5 @@ versions:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+include $(ALB_ROOT)/dv/formal/formal.mk

@@ -1,0 +1,224 @@
+=====================================
+Alaotra-BF Formal Verification
+=====================================
+
+1. Design
+=========
+
+Four units carry SymbiYosys proofs of the properties that simulation finds
+hardest to hit: ordering through the output FIFO, one record and one
+``line_done_o`` for every line, the firing and commit rules of the scan
+sequencer, and the commit of the register file. Each proof lives in
+``dv/formal/<proof>/`` as a harness ``tb_formal_<proof>.sv``, a property module
+``tb_<proof>_props.sv`` and a file ``<proof>.sby``. The property module holds every property twice: as a clocked
+assertion of one expression for the proof (under ``FORMAL``), and as a
+concurrent assertion (``ALB_ASSERT``) for simulation, where a bind file
+attaches it to the unit inside its own testbench.
+
+The proofs are listed below. An unbounded result holds for every reachable
+state. A bounded result holds for the stated number of cycles after reset.
+
+.. table:: Proofs
+
+   ======== ================= ====== ============================= =========== ============== =======
+   Proof    Unit              Build  Size                          Engine      Result         Time
+   ======== ================= ====== ============================= =========== ============== =======
+   fifo     alb_out_fifo      (1)    1,024 words, 2,048 beats      k-induction unbounded      8 s
+   packer   alb_line_packer   LARGE  N from 64 to 4,096            k-induction unbounded      2 s
+   packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction unbounded      2 s
+   packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14 cycles      20 s
+   packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18 cycles      28 s
+   scan     alb_scan_seq      LARGE  full                          PDR         unbounded      3 s
+   scan     alb_scan_seq      SMALL  full                          PDR         unbounded      3 s
+   commit   alb_regfile       LARGE  full, four registers used     PDR         unbounded      60 s
+   commit   alb_regfile       SMALL  full, four registers used     PDR         unbounded      50 s
+   ======== ================= ====== ============================= =========== ============== =======
+
+(1) The FIFO has no build parameter and no depth parameter, so it is proved at
+its real size. Times are wall-clock times of one task.
+
+The unbounded packer rows cover ``done_in_line`` and ``done_latency``, and the
+bounded rows cover every packer property of section 3.
+
+2. Output FIFO
+==============
+
+The harness writes zero, one or two beats a cycle with free data and free
+``m_axis_tready_i``, and keeps the writer contract: at most two beats a cycle
+and never more than 2,048 beats between write and pop. Beats are numbered in
+write order modulo 4,096. The proof tracks one beat whose number is a free
+constant, stores its data and ``TLAST`` at the write, and checks them at the
+pop of that number. Because the number is free, the result holds for every
+beat, and it shows that beats leave in the order written, with none lost or
+duplicated. The properties are listed below.
+
+.. table:: FIFO properties
+
+   ======================== ==================================================================
+   Property                 Statement
+   ======================== ==================================================================
+   beat_order               the pop of the tracked number carries the tracked beat
+   number_free              a number is never written again while its beat is stored
+   no_phantom               ``m_axis_tvalid_o`` only while beats are written and not popped
+   pop_rule                 ``pop_o`` equals ``m_axis_tvalid_o`` and ``m_axis_tready_i``
+   progress                 a stored beat raises ``m_axis_tvalid_o`` within 3 cycles
+   axis_stable              ``TVALID``, ``TDATA`` and ``TLAST`` hold while ``TREADY`` is low
+   no_overflow              the RAM pointers never pass each other
+   no_underflow             no read is issued from an empty RAM
+   hold_behind_output       the hold register is used only behind a full output register
+   hold_free_on_arrival     a read never arrives at a full hold register
+   no_collision             the RAM never sees a read and a write of one address in a cycle
+   ======================== ==================================================================
+
+The induction is closed by lemmas (``*_l`` in the harness) that tie the harness
+beat counts to the FIFO pointers and place the tracked beat in the RAM, the
+read register, the output register or the hold register.
+
+3. Line packer
+==============
+
+The harness plays the scan sequencer and the datapath. A first fire strobe is
+given only when no line is open, the line metadata is held from that strobe,
+and payload words follow from the next cycle with free gaps: SPC words each in
+RF mode, and 1 to SPC words each in IQ mode, up to 2N/D words. A first strobe
+is given only while ``credit_o`` is high, as the sequencer does. The
+properties are listed below.
+
+.. table:: Packer properties
+
+   ======================== ============ =================================================================
+   Property                 Result       Statement
+   ======================== ============ =================================================================
+   done_in_line             unbounded    ``line_done_o`` only while a line is open
+   done_latency             unbounded    ``line_done_o`` exactly 4 cycles after the last word, and never
+                                         otherwise, so every line gets exactly one, in order
+   record_frame             bounded      the last-beat flag is set on the last beat of a record only, which
+                                         is beat 2 of a drop record and beat 3 + ceil(18 W / 64) of a line
+                                         record with W payload words
+   record_header            bounded      header type is line or drop, and the word count is W or 0
+   one_record               bounded      one record per line, written while the line is open
+   record_at_done           bounded      at ``line_done_o`` the record is complete in the FIFO, and
+                                         ``line_dropped_o`` matches its type
+   fifo_room                bounded      the packer never writes more beats than the FIFO can hold
+   space_accounting         bounded      level, promised beats and free space add up to 2,048
+   write_within_promise     bounded      every written beat was reserved at admission
+   record_complete_at_done  bounded      no reserved beat is left unwritten at ``line_done_o``
+   ======================== ============ =================================================================
+
+A drop never truncates an admitted record, because an admitted record is
+framed to its full length and the FIFO has room for it.
+
+4. Scan sequencer
+=================
+
+The harness drives free encoder steps (the encoder outputs are cut), free
+scan-table data, free ``credit_i`` and ``commit_ready_i``, and a free active
+set with a non-zero zone mask that changes only at the edge of
+``commit_apply_o``. ``commit_done_i`` follows ``commit_apply_o`` by one cycle.
+``firing_done_i`` is given only while a firing is active, and ``line_done_i``
+only after the last firing of the line is done. The properties are listed
+below.
+
+.. table:: Sequencer properties
+
+   ======================== ==================================================================
+   Property                 Statement
+   ======================== ==================================================================
+   first_fire_idle          no first fire strobe while a line is open
+   fire_per_done            no fire strobe while a firing is active, so at most one fire per
+                            ``firing_done_i``
+   later_fire_in_line       a later strobe only inside a line and before its last firing
+   in_flight_flag           ``line_in_flight_o`` is high from the cycle after the first strobe
+                            through the cycle of ``line_done_i``
+   apply_idle               ``commit_apply_o`` never while a line is open or in the cycle of a
+                            first strobe
+   apply_ready              ``commit_apply_o`` only while ``commit_ready_i`` is high
+   apply_once               ``commit_apply_o`` is one cycle long
+   fire_idle                the walk fires only when its own line state is idle
+   done_ends_line           ``line_done_i`` meets no active or remaining firing
+   ======================== ==================================================================
+
+5. Register file commit
+=======================
+
+The harness is an APB master that starts transfers at free times to
+``LINE_ZONE_MASK``, ``LINE_SAMPLES``, ``CMD`` and ``STATUS`` with free data,
+direction and strobes, and holds them until ``pready_o``. ``commit_apply_i``
+is free but, as the scan proof shows for the sequencer, it is given only while
+``commit_ready_o`` is high, for one cycle and with no line in flight. The
+sequencer scan port and the event inputs are idle. The properties are listed
+below, on the zone mask.
+
+.. table:: Commit properties
+
+   ======================== ==================================================================
+   Property                 Statement
+   ======================== ==================================================================
+   active_after_apply       the active mask changes only in the cycle after ``commit_apply_i``
+   applied_as_committed     in that cycle the active mask equals the shadow mask
+   shadow_frozen            the shadow mask never changes while a commit is armed
+   locked_error             a mask write whose setup sees an armed commit ends with PSLVERR
+   locked_no_effect         that write leaves the shadow mask unchanged
+   ======================== ==================================================================
+
+6. Abstractions
+===============
+
+The proofs use the abstractions below. Each admits every behaviour of the real
+design and more, so a pass carries over to the design.
+
+.. table:: Abstractions
+
+   ======================== ====================================================================
+   Abstraction              Use
+   ======================== ====================================================================
+   one-address RAM          ``dv/formal/common/alb_ram_2p.sv`` and ``alb_ram_1p.sv`` replace
+                            the wrappers in the fifo, packer and commit proofs. Each stores the
+                            word of one free address and reads free data at every other
+                            address. The fifo harness points it at the tracked beat.
+   payload cut              the packer proof replaces the packed payload beats with free data.
+                            Beat counts and header beats are kept.
+   encoder cut              the scan proof replaces the encoder step, count and direction
+                            outputs with free values.
+   ======================== ====================================================================
+
+7. Simulation pairing
+=====================
+
+Every property of sections 2 to 5 exists as an ``ALB_ASSERT`` of the same name
+with the suffix ``_a`` (``_f`` in the proof), in the property module, or in the
+RTL for the internal invariants (``alb_out_fifo``, ``alb_line_packer``,
+``alb_scan_seq``, ``alb_scan_walk``, ``alb_ram_2p``). The property modules are bound into the
+unit testbenches listed below. The environment rules that the property
+modules assume in a proof (suffix ``_m``) are checked there as assertions on
+the testbench.
+
+.. table:: Bound testbenches
+
+   ======== ============================ ===================
+   Proof    Bind file                    Testbench
+   ======== ============================ ===================
+   fifo     tb_fifo_bind.sv              tb_packer
+   packer   tb_packer_bind.sv            tb_packer
+   scan     tb_scan_bind.sv              tb_scan
+   commit   tb_commit_bind.sv            tb_regfile
+   ======== ============================ ===================
+
+8. Running
+==========
+
+``dv/formal/formal.mk`` defines ``formal``, which runs every task of every
+``.sby`` file on at most two cores and fails if any task fails or is left
+undecided, and ``formal-sim``, which runs the bound testbenches in the
+simulator for both builds. It is included at the end of the top Makefile,
+after the tool settings. Results go to ``build/formal``.
+
+9. Not covered
+==============
+
+The commit proof covers the zone mask only, and no commit is applied within a
+bounded cover because the check takes hundreds of cycles, so the apply path
+rests on the unbounded proof and on the regfile testbench. The packer record
+properties are bounded, with N limited to 64, so a drop record (which needs a
+full FIFO) is not reached in the proof and is covered only in simulation. The payload content and the trailer fields are checked by
+the unit testbench, not by a proof.

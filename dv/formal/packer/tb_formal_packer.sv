@@ -1,0 +1,202 @@
+// =============================================================================
+// tb_formal_packer.sv : proof harness of the line packer
+// =============================================================================
+
+module tb_formal_packer
+  import alb_pkg::*;
+#(
+    parameter  build_e BUILD       = BUILD_LARGE,
+    parameter  int     MAX_SAMPLES = LINE_MAX,
+    localparam int     NUM_RINGS   = rings_of(BUILD),
+    localparam int     SPC         = spc_of(BUILD)
+) (
+    input logic                                    clk_i,
+    input fire_t                                   fire_in,
+    input line_meta_t                              meta_in,
+    input logic                                    word_in,
+    input logic        [          2:0]             count_in,
+    input logic signed [      SPC-1:0][BEAM_W-1:0] data_in,
+    input logic                                    range_in,
+    input logic                                    sat_in,
+    input logic        [NUM_RINGS-1:0]             overrange_in,
+    input logic                                    tready
+);
+
+  localparam int COUNT_W = 3;
+
+  typedef enum logic [1:0] {
+    IDLE,
+    LINE,
+    TAIL
+  } phase_e;
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle
+  // ---------------------------------------------------------------------------
+  logic rst_ni;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q;
+
+  // ---------------------------------------------------------------------------
+  // Line sequence
+  // ---------------------------------------------------------------------------
+  phase_e                    phase_q;
+  line_meta_t                meta_q;
+  logic        [DEPTH_W-1:0] total_q;
+  logic        [DEPTH_W-1:0] sent_q;
+  logic        [ WORD_W-1:0] word_q;
+  fire_t                     fire;
+  line_meta_t                meta;
+  word_tag_t                 tag;
+  logic        [COUNT_W-1:0] count;
+  logic                      first_fire;
+  logic                      credit;
+  logic                      line_done;
+  logic                      line_dropped;
+  line_flags_t               line_flags;
+  logic        [DEPTH_W-1:0] total;
+
+  assign total = (meta_in.mode == MODE_IQ) ? meta_in.samples >> meta_in.decim : meta_in.samples;
+
+  always_comb begin
+    fire       = fire_in;
+    fire.valid = fire_in.valid && (fire_in.first ? phase_q == IDLE : phase_q == LINE);
+    first_fire = fire.valid && fire.first;
+    meta       = first_fire ? meta_in : meta_q;
+
+    count      = (meta.mode == MODE_IQ) ? count_in : COUNT_W'(SPC);
+    tag        = '0;
+    tag.valid  = word_in && phase_q == LINE;
+    tag.first  = word_q == '0;
+    tag.last   = sent_q + DEPTH_W'(count) == total_q;
+    tag.word   = word_q;
+  end
+
+  // Legal line settings, credit at the fire and whole words
+  always_comb begin
+    if (first_fire) begin
+      samples_legal_m :
+      assume (meta_in.samples >= LINE_MIN && meta_in.samples <= MAX_SAMPLES &&
+              meta_in.samples[3:0] == '0);
+      decim_legal_m : assume (meta_in.mode == MODE_RF || meta_in.decim != DECIM_RSVD);
+      credit_m : assume (credit);
+    end
+    if (tag.valid) begin
+      count_legal_m :
+      assume (count != '0 && 32'(count) <= SPC && sent_q + DEPTH_W'(count) <= total_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= IDLE;
+      meta_q  <= '0;
+      total_q <= '0;
+      sent_q  <= '0;
+      word_q  <= '0;
+    end else begin
+      meta_q <= meta;
+      if (first_fire) begin
+        phase_q <= LINE;
+        total_q <= total;
+        sent_q  <= '0;
+        word_q  <= '0;
+      end else if (tag.valid) begin
+        sent_q <= sent_q + DEPTH_W'(count);
+        word_q <= word_q + 1'b1;
+        if (tag.last) begin
+          phase_q <= TAIL;
+        end
+      end else if (phase_q == TAIL && line_done) begin
+        phase_q <= IDLE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design and properties
+  // ---------------------------------------------------------------------------
+  logic [AXIS_W-1:0] tdata;
+  logic              tvalid;
+  logic              tlast;
+
+  alb_line_packer #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fire_i          (fire),
+      .meta_i          (meta),
+      .in_tag_i        (tag),
+      .in_data_i       (data_in),
+      .in_count_i      (count),
+      .in_range_i      (range_in),
+      .in_sat_i        (sat_in),
+      .line_overrange_i(overrange_in),
+      .m_axis_tdata_o  (tdata),
+      .m_axis_tvalid_o (tvalid),
+      .m_axis_tready_i (tready),
+      .m_axis_tlast_o  (tlast),
+      .credit_o        (credit),
+      .line_done_o     (line_done),
+      .line_dropped_o  (line_dropped),
+      .line_flags_o    (line_flags)
+  );
+
+  tb_packer_props #(
+      .SPC(SPC)
+  ) u_props (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fire_i        (fire),
+      .meta_i        (meta),
+      .in_tag_i      (tag),
+      .line_done_o   (line_done),
+      .line_dropped_o(line_dropped),
+      .wr_count_q    (u_dut.wr_count_q),
+      .wr_data_q     (u_dut.wr_data_q),
+      .wr_last_q     (u_dut.wr_last_q),
+      .pop           (u_dut.pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Internal invariants
+  // ---------------------------------------------------------------------------
+  space_accounting_f :
+  assert property (@(posedge clk_i)
+      !rst_ni ||
+      32'(u_dut.level_q) + 32'(u_dut.pending_q) + 32'(u_dut.free_q) == 2 * FIFO_WORDS);
+  write_within_promise_f :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.wr_count_q <= u_dut.pending_q);
+  record_complete_at_done_f :
+  assert property (@(posedge clk_i) !rst_ni || !line_done || u_dut.pending_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Induction lemmas
+  // ---------------------------------------------------------------------------
+  end_chain_l :
+  assert property (@(posedge clk_i)
+      !rst_ni || {u_dut.end_merge_q, u_dut.end_flush_q, u_dut.end_write_q, line_done} ==
+      {u_props.last_hist_q[0], u_props.last_hist_q[1], u_props.last_hist_q[2],
+       u_props.last_hist_q[3]});
+  open_phase_l :
+  assert property (@(posedge clk_i) !rst_ni || u_props.open_q == (phase_q != IDLE));
+  tail_phase_l :
+  assert property (@(posedge clk_i) !rst_ni || u_props.last_hist_q == '0 || phase_q == TAIL);
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  // A drop needs a full FIFO, which is far beyond the bounded depth
+  line_record_c :
+  cover property (@(posedge clk_i) rst_ni && line_done && !line_dropped);
+  second_line_c :
+  cover property (@(posedge clk_i) rst_ni && first_fire && u_props.rec_closed_q);
+
+endmodule

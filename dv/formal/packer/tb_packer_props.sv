@@ -1,0 +1,179 @@
+// =============================================================================
+// tb_packer_props.sv : line packer record properties
+// =============================================================================
+
+`include "alb_assert.svh"
+
+module tb_packer_props
+  import alb_pkg::*;
+#(
+    parameter int SPC = 4
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input fire_t                        fire_i,
+    input line_meta_t                   meta_i,
+    input word_tag_t                    in_tag_i,
+    input logic                         line_done_o,
+    input logic                         line_dropped_o,
+    input logic       [1:0]             wr_count_q,
+    input logic       [1:0][AXIS_W-1:0] wr_data_q,
+    input logic       [1:0]             wr_last_q,
+    input logic                         pop
+);
+
+  localparam int BEATS = 2 * FIFO_WORDS;
+  localparam int LEVEL_W = $clog2(BEATS) + 1;
+  localparam int FIELD_W = 16;
+  localparam int TYPE_W = 4;
+  localparam int TRAILER = 1;
+
+  typedef logic [LEVEL_W-1:0] beats_t;
+
+  function automatic beats_t line_beats(logic [DEPTH_W-1:0] words);
+    int bits;
+    bits = int'(words) * PAYLOAD_W;
+    return beats_t'(RECORD_HDR + (bits + AXIS_W - 1) / AXIS_W + TRAILER);
+  endfunction
+
+  // 2N/D payload words in IQ mode, with D = 2, 4 or 8 for codes 0, 1 and 2
+  function automatic logic [DEPTH_W-1:0] payload_words(line_meta_t meta);
+    return (meta.mode == MODE_IQ) ? meta.samples >> meta.decim : meta.samples;
+  endfunction
+
+  logic first_fire;
+  logic last_word;
+
+  assign first_fire = fire_i.valid && fire_i.first;
+  assign last_word  = in_tag_i.valid && in_tag_i.last;
+
+  // ---------------------------------------------------------------------------
+  // Line state
+  // ---------------------------------------------------------------------------
+  logic                         open_q;
+  logic [          DEPTH_W-1:0] words_q;
+  logic [LINE_DONE_LATENCY-1:0] last_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= 1'b0;
+      words_q     <= '0;
+      last_hist_q <= '0;
+    end else begin
+      last_hist_q <= {last_hist_q[LINE_DONE_LATENCY-2:0], last_word};
+      if (first_fire) begin
+        open_q  <= 1'b1;
+        words_q <= payload_words(meta_i);
+      end else if (line_done_o) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records written into the FIFO
+  // ---------------------------------------------------------------------------
+  // Up to two beats arrive in a cycle, slot 0 first
+  beats_t              rec_beats_q;
+  logic   [TYPE_W-1:0] rec_type_q;
+  logic                rec_closed_q;
+  logic                rec_drop_q;
+  beats_t              beats;
+  logic   [TYPE_W-1:0] rec_type;
+  logic                closed;
+  logic                drop;
+  logic                frame_error;
+  logic                header_error;
+  logic                extra_record;
+
+  always_comb begin
+    beats        = rec_beats_q;
+    rec_type     = rec_type_q;
+    closed       = rec_closed_q;
+    drop         = rec_drop_q;
+    frame_error  = 1'b0;
+    header_error = 1'b0;
+    extra_record = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (2'(slot) < wr_count_q) begin
+        if (beats == '0) begin
+          rec_type     = wr_data_q[slot][TYPE_W-1:0];
+          extra_record = extra_record || closed || !open_q;
+          if (rec_type == REC_LINE) begin
+            header_error = header_error || wr_data_q[slot][FIELD_W+:FIELD_W] != FIELD_W'(words_q);
+          end else begin
+            header_error = header_error || rec_type != REC_DROP ||
+                wr_data_q[slot][FIELD_W+:FIELD_W] != '0;
+          end
+        end
+        beats = beats + 1'b1;
+        frame_error = frame_error || wr_last_q[slot] !=
+            (beats == ((rec_type == REC_LINE) ? line_beats(words_q) : beats_t'(RECORD_HDR)));
+        if (wr_last_q[slot]) begin
+          beats  = '0;
+          closed = 1'b1;
+          drop   = rec_type != REC_LINE;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_beats_q  <= '0;
+      rec_type_q   <= '0;
+      rec_closed_q <= 1'b0;
+      rec_drop_q   <= 1'b0;
+    end else begin
+      rec_beats_q  <= beats;
+      rec_type_q   <= rec_type;
+      rec_closed_q <= closed && !first_fire;
+      rec_drop_q   <= drop;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIFO room
+  // ---------------------------------------------------------------------------
+  beats_t level_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q <= '0;
+    end else begin
+      level_q <= level_q + beats_t'(wr_count_q) - beats_t'(pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  done_in_line_f :
+  assert property (@(posedge clk_i) !rst_ni || !line_done_o || open_q);
+  done_latency_f :
+  assert property (@(posedge clk_i) !rst_ni || line_done_o == last_hist_q[LINE_DONE_LATENCY-1]);
+  record_frame_f :
+  assert property (@(posedge clk_i) !rst_ni || !frame_error);
+  record_header_f :
+  assert property (@(posedge clk_i) !rst_ni || !header_error);
+  one_record_f :
+  assert property (@(posedge clk_i) !rst_ni || !extra_record);
+  record_at_done_f :
+  assert property (@(posedge clk_i)
+      !rst_ni || !line_done_o || (rec_closed_q && rec_beats_q == '0 && line_dropped_o == rec_drop_q));
+  fifo_room_f :
+  assert property (@(posedge clk_i) !rst_ni || 32'(level_q) + 32'(wr_count_q) <= BEATS);
+`else
+  `ALB_ASSERT(done_in_line_a, line_done_o |-> open_q)
+  `ALB_ASSERT(done_latency_a, last_word |-> ##LINE_DONE_LATENCY line_done_o)
+  `ALB_ASSERT(done_cause_a, line_done_o |-> $past(last_word, LINE_DONE_LATENCY))
+  `ALB_ASSERT(record_frame_a, !frame_error)
+  `ALB_ASSERT(record_header_a, !header_error)
+  `ALB_ASSERT(one_record_a, !extra_record)
+  `ALB_ASSERT(record_at_done_a,
+              line_done_o |-> rec_closed_q && rec_beats_q == '0 && line_dropped_o == rec_drop_q)
+  `ALB_ASSERT(fifo_room_a, 32'(level_q) + 32'(wr_count_q) <= BEATS)
+`endif
+
+endmodule

@@ -1,0 +1,159 @@
+// =============================================================================
+// tb_formal_scan.sv : proof harness of the scan sequencer
+// =============================================================================
+
+module tb_formal_scan
+  import alb_pkg::*;
+#(
+    parameter  build_e BUILD     = BUILD_LARGE,
+    localparam int     NUM_RINGS = rings_of(BUILD),
+    localparam int     SPC       = spc_of(BUILD)
+) (
+    input logic                    clk_i,
+    input logic                    enc_a,
+    input logic                    enc_b,
+    input logic                    enc_index,
+    input line_cfg_t               line_cfg_in,
+    input zone_cfg_t   [ZONES-1:0] zone_cfg_in,
+    input scan_cfg_t               scan_cfg_in,
+    input enc_cfg_t                enc_cfg,
+    input logic                    scan_enable,
+    input logic                    enc_preset,
+    input logic signed [POS_W-1:0] scan_rd_data,
+    input logic                    commit_ready,
+    input logic                    commit_scan_in,
+    input logic                    credit,
+    input logic                    firing_done,
+    input logic                    line_done
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle
+  // ---------------------------------------------------------------------------
+  logic rst_ni;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q;
+
+  // ---------------------------------------------------------------------------
+  // Active set
+  // ---------------------------------------------------------------------------
+  // The set is free at reset and changes only at the edge of commit_apply_o
+  logic                  apply;
+  logic                  apply_q;
+  logic                  load;
+  line_cfg_t             line_cfg;
+  line_cfg_t             line_cfg_q;
+  zone_cfg_t [ZONES-1:0] zone_cfg;
+  zone_cfg_t [ZONES-1:0] zone_cfg_q;
+  scan_cfg_t             scan_cfg;
+  scan_cfg_t             scan_cfg_q;
+
+  assign load     = !started_q || apply_q;
+  assign line_cfg = load ? line_cfg_in : line_cfg_q;
+  assign zone_cfg = load ? zone_cfg_in : zone_cfg_q;
+  assign scan_cfg = load ? scan_cfg_in : scan_cfg_q;
+
+  always_comb begin
+    if (load) begin
+      mask_set_m : assume (line_cfg_in.zone_mask != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    apply_q    <= apply && rst_ni;
+    line_cfg_q <= line_cfg;
+    zone_cfg_q <= zone_cfg;
+    scan_cfg_q <= scan_cfg;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design and properties
+  // ---------------------------------------------------------------------------
+  fire_t                         fire;
+  line_meta_t                    meta;
+  logic                          scan_rd_en;
+  logic        [SCAN_ADDR_W-1:0] scan_rd_addr;
+  logic                          in_flight;
+  logic                          ev_fired;
+  logic                          ev_refused;
+  logic                          ev_illegal;
+  logic signed [      POS_W-1:0] enc_position;
+  logic signed [      POS_W-1:0] index_position;
+  logic        [           31:0] line_number;
+  logic        [           31:0] timestamp;
+  logic                          scan_armed;
+  logic                          reverse;
+
+  alb_scan_seq #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enc_a_i         (enc_a),
+      .enc_b_i         (enc_b),
+      .enc_index_i     (enc_index),
+      .line_cfg_i      (line_cfg),
+      .zone_cfg_i      (zone_cfg),
+      .scan_cfg_i      (scan_cfg),
+      .enc_cfg_i       (enc_cfg),
+      .scan_enable_i   (scan_enable),
+      .enc_preset_i    (enc_preset),
+      .scan_rd_en_o    (scan_rd_en),
+      .scan_rd_addr_o  (scan_rd_addr),
+      .scan_rd_data_i  (scan_rd_data),
+      .commit_ready_i  (commit_ready),
+      .commit_apply_o  (apply),
+      .commit_done_i   (apply_q),
+      .commit_scan_i   (apply_q && commit_scan_in),
+      .credit_i        (credit),
+      .firing_done_i   (firing_done),
+      .line_done_i     (line_done),
+      .fire_o          (fire),
+      .meta_o          (meta),
+      .ev_fired_o      (ev_fired),
+      .ev_refused_o    (ev_refused),
+      .ev_illegal_o    (ev_illegal),
+      .enc_position_o  (enc_position),
+      .index_position_o(index_position),
+      .line_number_o   (line_number),
+      .timestamp_o     (timestamp),
+      .line_in_flight_o(in_flight),
+      .scan_armed_o    (scan_armed),
+      .reverse_o       (reverse)
+  );
+
+  tb_scan_props u_props (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fire_o          (fire),
+      .firing_done_i   (firing_done),
+      .line_done_i     (line_done),
+      .commit_ready_i  (commit_ready),
+      .commit_apply_o  (apply),
+      .line_in_flight_o(in_flight)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Internal invariants
+  // ---------------------------------------------------------------------------
+  fire_idle_f :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.u_walk.fire || !u_dut.u_walk.busy_q);
+  done_ends_line_f :
+  assert property (@(posedge clk_i)
+      !rst_ni || !line_done || (in_flight && !u_dut.firing_q && u_dut.remain_q == '0));
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  second_firing_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && !fire.first);
+  apply_after_line_c :
+  cover property (@(posedge clk_i) rst_ni && apply && line_number != '0);
+
+endmodule

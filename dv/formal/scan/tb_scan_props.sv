@@ -1,0 +1,115 @@
+// =============================================================================
+// tb_scan_props.sv : scan sequencer firing and commit properties
+// =============================================================================
+
+`include "alb_assert.svh"
+
+module tb_scan_props
+  import alb_pkg::*;
+(
+    input logic  clk_i,
+    input logic  rst_ni,
+    input fire_t fire_o,
+    input logic  firing_done_i,
+    input logic  line_done_i,
+    input logic  commit_ready_i,
+    input logic  commit_apply_o,
+    input logic  line_in_flight_o
+);
+
+  logic first_fire;
+  logic later_fire;
+
+  assign first_fire = fire_o.valid && fire_o.first;
+  assign later_fire = fire_o.valid && !fire_o.first;
+
+  // ---------------------------------------------------------------------------
+  // Line and firing state
+  // ---------------------------------------------------------------------------
+  // A line is open from its first strobe through the cycle of line_done_i, and
+  // a firing is active from its strobe through the cycle of firing_done_i
+  logic line_open_q;
+  logic firing_q;
+  logic last_fired_q;
+  logic last_done_q;
+  logic apply_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_open_q  <= 1'b0;
+      firing_q     <= 1'b0;
+      last_fired_q <= 1'b0;
+      last_done_q  <= 1'b0;
+      apply_q      <= 1'b0;
+    end else begin
+      apply_q <= commit_apply_o;
+      if (first_fire) begin
+        line_open_q  <= 1'b1;
+        last_fired_q <= fire_o.last;
+        last_done_q  <= 1'b0;
+      end else if (line_done_i) begin
+        line_open_q <= 1'b0;
+      end else if (later_fire) begin
+        last_fired_q <= fire_o.last;
+      end
+      if (fire_o.valid) begin
+        firing_q <= 1'b1;
+      end else if (firing_done_i) begin
+        firing_q    <= 1'b0;
+        last_done_q <= last_fired_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Datapath contract
+  // ---------------------------------------------------------------------------
+  logic done_legal;
+  logic line_done_legal;
+
+  assign done_legal      = firing_q && !fire_o.valid;
+  assign line_done_legal = line_open_q && last_done_q && !firing_q && !fire_o.valid;
+
+`ifdef FORMAL
+  always_comb begin
+    if (firing_done_i) begin
+      firing_done_m : assume (done_legal);
+    end
+    if (line_done_i) begin
+      line_done_m : assume (line_done_legal);
+    end
+  end
+`else
+  `ALB_ASSERT(firing_done_m, firing_done_i |-> done_legal)
+  `ALB_ASSERT(line_done_m, line_done_i |-> line_done_legal)
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  first_fire_idle_f :
+  assert property (@(posedge clk_i) !rst_ni || !first_fire || !line_open_q);
+  fire_per_done_f :
+  assert property (@(posedge clk_i) !rst_ni || !fire_o.valid || !firing_q);
+  later_fire_in_line_f :
+  assert property (@(posedge clk_i) !rst_ni || !later_fire || (line_open_q && !last_fired_q));
+  in_flight_flag_f :
+  assert property (@(posedge clk_i) !rst_ni || line_in_flight_o == line_open_q);
+  apply_idle_f :
+  assert property (@(posedge clk_i) !rst_ni || !commit_apply_o || (!line_open_q && !first_fire));
+  apply_ready_f :
+  assert property (@(posedge clk_i) !rst_ni || !commit_apply_o || commit_ready_i);
+  apply_once_f :
+  assert property (@(posedge clk_i) !rst_ni || !commit_apply_o || !apply_q);
+`else
+  `ALB_ASSERT(first_fire_idle_a, first_fire |-> !line_open_q)
+  `ALB_ASSERT(fire_per_done_a, fire_o.valid |-> !firing_q)
+  `ALB_ASSERT(later_fire_in_line_a, later_fire |-> line_open_q && !last_fired_q)
+  `ALB_ASSERT(in_flight_flag_a, line_in_flight_o == line_open_q)
+  `ALB_ASSERT(apply_idle_a, commit_apply_o |-> !line_open_q && !first_fire)
+  `ALB_ASSERT(apply_ready_a, commit_apply_o |-> commit_ready_i)
+  `ALB_ASSERT(apply_once_a, commit_apply_o |=> !commit_apply_o)
+`endif
+
+endmodule
