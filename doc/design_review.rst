@@ -128,10 +128,10 @@ specification before the affected unit was written.
    * - DR-18
      - One square-root pipeline is fully loaded by the anchors of the large build (64 roots in 64 clocks), and interleaving the recurrence would double the load.
      - major
-     - The recurrence is single-cycle, and the square-root throughput is sized with margin for the anchors of both builds.
+     - The recurrence is single-cycle. The large build has two square-root pipelines and the small build one, so an anchor set is ready 47 of 64 clocks (large) and 35 of 128 clocks (small) after issue.
      - focus-law unit test
    * - DR-19
      - IQ pairs had no defined depth, so the filter delay shifted the image with the decimation factor and the first pairs held the previous line's tail.
      - major
      - Pair m is centred on depth m D with odd-length symmetric filters, zeros outside the line, and no history across lines.
-     - not built yet (IQ path)
+     - IQ unit test, top-level test ``iq_lines``

@@ -372,7 +372,8 @@ A rising edge of the filtered index input copies the count into
 from ``ENC_PRESET``. ``CMD.ENC_PRESET`` loads the count from ``ENC_PRESET`` as
 well. A load disarms the scan (section 6.4). The index copy takes the count
 before a step of the same cycle. During the first 32 cycles after reset the
-decoder adopts the filtered levels without counting.
+decoder adopts the filtered A, B and index levels without counting, without an
+index copy and without counting an illegal transition.
 
 6.2 Crossings
 -------------
@@ -624,6 +625,8 @@ edges of ``clk_i``.
    Delay lead               acquisition word 0, to the delays of output word 0      LARGE 64, SMALL 130
    Receive chain            delays of output word w, to output word w at the        23
                             blender output
+   IQ pair latency          line word that holds sample m D + 4 D - 1, to pair m    12
+                            at the line packer
    Next firing              last output word of a firing, to the start of the       ``LINE_DEAD_TIME`` + 1
                             next firing of the line
    ======================== ======================================================= ===================

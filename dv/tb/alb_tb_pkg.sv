@@ -15,6 +15,15 @@ package alb_tb_pkg;
   localparam int ACQ_TAIL = L_WIN;
   localparam int TX_TO_DECODE = 16;
   localparam int DONE_AFTER = IQ_RF_LATENCY + LINE_DONE_LATENCY;
+  localparam int DECODER_SETTLE = 32;
+  localparam int SCAN_CLEAR_CYCLES = 512;
+
+  // IQ path
+  localparam int NCO_STEPS = 1024;
+  localparam int NCO_SHIFT = NCO_W - $clog2(NCO_STEPS);
+  localparam int MIX_SHIFT = 15;
+  localparam int IQ_SHIFT = 15;
+  localparam int IQ_PAIR_LATENCY = 12;
 
   // blender output of word 0, counted from C_T0 + floor(rx_origin / SPC)
   function automatic int receive_latency(int spc);
@@ -171,6 +180,19 @@ package alb_tb_pkg;
       return twin;
     endfunction
 
+    function int factor();
+      return 2 << decim;
+    endfunction
+
+    // payload words of a line record
+    function int words();
+      return (mode == MODE_IQ) ? 2 * samples / factor() : samples;
+    endfunction
+
+    function int record_beats();
+      return RECORD_HDR + (PAYLOAD_W * words() + AXIS_W - 1) / AXIS_W + 1;
+    endfunction
+
     function int played_length(int p);
       return (length[p] > PATTERN_LEN_MAX) ? PATTERN_LEN_MAX : length[p];
     endfunction
@@ -195,7 +217,7 @@ package alb_tb_pkg;
         fired++;
       end
       if (samples < LINE_MIN || samples > LINE_MAX || (samples % LINE_STEP) != 0) result |= 1 << 3;
-      if (mode != 0 || decim == 3) result |= 1 << 4;
+      if (mode == MODE_IQ && decim == DECIM_RSVD) result |= 1 << 4;
       if (scan_count > SCAN_ENTRIES) result |= 1 << 5;
       else for (int i = 1; i < scan_count; i++) if (scan[i] <= scan[i-1]) result |= 1 << 5;
       for (int r = 0; r < rings; r++) if (!geometry_legal(rho_sq[r], sag[r])) result |= 1 << 6;
@@ -280,15 +302,68 @@ package alb_tb_pkg;
 
     // last computed line, kept for captures and peak checks
     longint        beam_out   [];
-    int            acq_capture[MAX_RINGS][];
+    int            acq_capture[MAX_RINGS] [];
     bit            flag_range;
     bit            flag_sat;
     int            flag_over;
 
+    // NCO tables from their definition, not from the generated package
+    int            cos_tab    [NCO_STEPS];
+    int            sin_tab    [NCO_STEPS];
+
     function new(int rings_in, int spc_in, tb_adc_history history_in);
+      real pi = 3.14159265358979323846;
       rings   = rings_in;
       spc     = spc_in;
       history = history_in;
+      for (int u = 0; u < NCO_STEPS; u++) begin
+        cos_tab[u] = round_real(32767.0 * $cos(2.0 * pi * real'(u) / real'(NCO_STEPS)));
+        sin_tab[u] = round_real(32767.0 * $sin(2.0 * pi * real'(u) / real'(NCO_STEPS)));
+      end
+    endfunction
+
+    function int round_real(real value);
+      return (value < 0.0) ? -int'($floor(-value + 0.5)) : int'($floor(value + 0.5));
+    endfunction
+
+    function int filter_tap(int factor, int index);
+      case (factor)
+        2: return int'(alb_iq_table_pkg::FILTER_2[index]);
+        4: return int'(alb_iq_table_pkg::FILTER_4[index]);
+        default: return int'(alb_iq_table_pkg::FILTER_8[index]);
+      endcase
+    endfunction
+
+    // payload words of an IQ line, I then Q for every pair
+    function void demodulate(tb_config cfg, longint line[], ref longint words[]);
+      int factor = cfg.factor();
+      int half = 4 * factor - 1;
+      int pairs = cfg.samples / factor;
+      longint mixed_i[], mixed_q[];
+      mixed_i = new[cfg.samples];
+      mixed_q = new[cfg.samples];
+      foreach (line[k]) begin
+        longint phase = (longint'(k) * cfg.nco) & 16'hFFFF;
+        int u = int'(phase >> NCO_SHIFT);
+        mixed_i[k] = (line[k] * cos_tab[u] + (1 << (MIX_SHIFT - 1))) >>> MIX_SHIFT;
+        mixed_q[k] = (-line[k] * sin_tab[u] + (1 << (MIX_SHIFT - 1))) >>> MIX_SHIFT;
+      end
+      words = new[2 * pairs];
+      for (int m = 0; m < pairs; m++) begin
+        longint acc_i = 0;
+        longint acc_q = 0;
+        for (int t = -half; t <= half; t++) begin
+          int k = m * factor + t;
+          if (k < 0 || k >= cfg.samples) continue;
+          acc_i += longint'(filter_tap(factor, t + half)) * mixed_i[k];
+          acc_q += longint'(filter_tap(factor, t + half)) * mixed_q[k];
+        end
+        acc_i = (acc_i + (1 << (IQ_SHIFT - 1))) >>> IQ_SHIFT;
+        acc_q = (acc_q + (1 << (IQ_SHIFT - 1))) >>> IQ_SHIFT;
+        if (is_sat(acc_i, BEAM_W) || is_sat(acc_q, BEAM_W)) flag_sat = 1;
+        words[2*m]   = sat(acc_i, BEAM_W);
+        words[2*m+1] = sat(acc_q, BEAM_W);
+      end
     endfunction
 
     // firing sequence and its cycles, from T0 of the first firing
@@ -319,11 +394,19 @@ package alb_tb_pkg;
       line.done_cycle = line.firings[$].last_word_cycle + DONE_AFTER;
       line.admit_cycle = line.firings[$].t0_cycle + cfg.rx_origin[line.firings[$].zone] / spc +
           receive_latency(spc) + IQ_RF_LATENCY;
+
+      // the first pair waits for sample 4 D - 1, the last for 3 D - 1 samples of zeros
+      if (cfg.mode == MODE_IQ) begin
+        int factor = cfg.factor();
+        line.done_cycle = line.firings[$].last_word_cycle + IQ_PAIR_LATENCY +
+            (3 * factor - 1) / spc + 1 + LINE_DONE_LATENCY;
+        line.admit_cycle += IQ_PAIR_LATENCY - IQ_RF_LATENCY + (4 * factor - 1) / spc;
+      end
     endfunction
 
     function int record_beats(tb_line line);
       if (line.dropped) return RECORD_HDR;
-      return RECORD_HDR + (PAYLOAD_W * line.cfg.samples + AXIS_W - 1) / AXIS_W + 1;
+      return line.cfg.record_beats();
     endfunction
 
     // acquired sample after blanking, and the overrange flag it contributes
@@ -435,7 +518,7 @@ package alb_tb_pkg;
       beat[4]     = line.cfg.mode[0];
       beat[11:8]  = line.cfg.zone_mask[3:0];
       beat[12]    = line.reverse;
-      beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.samples);
+      beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.words());
       beat[63:32] = 32'(line.number);
       return beat;
     endfunction
@@ -457,8 +540,12 @@ package alb_tb_pkg;
       beats.push_back(header1(line));
       if (line.dropped) return;
       line_samples(line, out, keep_acq);
+      if (line.cfg.mode == MODE_IQ) begin
+        longint samples[] = out;
+        demodulate(line.cfg, samples, out);
+      end
       begin
-        int payload_beats = (PAYLOAD_W * line.cfg.samples + AXIS_W - 1) / AXIS_W;
+        int payload_beats = (PAYLOAD_W * line.cfg.words() + AXIS_W - 1) / AXIS_W;
         logic [AXIS_W-1:0] payload[] = new[payload_beats];
         foreach (payload[b]) payload[b] = '0;
         foreach (out[i]) begin
@@ -559,6 +646,9 @@ package alb_tb_pkg;
     int          count_illegal;
     int          steps;
 
+    // FIFO room kept up to date by the scoreboard
+    longint      fifo_room;
+
     function new(int rings_in, int spc_in, tb_ref_model model_in);
       rings = rings_in;
       spc   = spc_in;
@@ -603,6 +693,7 @@ package alb_tb_pkg;
       count_refused = 0;
       count_illegal = 0;
       steps         = 0;
+      fifo_room     = FIFO_BEATS;
     endfunction
 
     function bit in_flight(longint cycle);
@@ -710,6 +801,16 @@ package alb_tb_pkg;
         end
       end
 
+      // the decoder takes the levels as they are while it settles after reset
+      if (cycle - reset_cycle <= DECODER_SETTLE) begin
+        decoder_a     = new_a;
+        decoder_b     = new_b;
+        decoder_index = new_index;
+        try_commit(cycle);
+        check_arm();
+        return;
+      end
+
       if (new_index && !decoder_index) begin
         index_position = count;
         if (index_preset) load_count(preset_value);
@@ -787,7 +888,8 @@ package alb_tb_pkg;
         candidate_seen[entry] = 1;
         if (in_flight(
                 cycle
-            ) || (last_fired != null && cycle - last_fired.decode_cycle < active.min_period)) begin
+            ) || fifo_room < RECORD_HDR ||
+                (last_fired != null && cycle - last_fired.decode_cycle < active.min_period)) begin
           count_refused++;
         end else begin
           fire(cycle, entry, delta < 0);

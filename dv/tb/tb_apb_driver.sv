@@ -69,7 +69,7 @@ module tb_apb_driver
     if (ok) passed++;
     else begin
       failed++;
-      $error("apb: %s", what);
+      $display("[%0d] apb: error: %s", cycle_i, what);
     end
   endfunction
 
@@ -105,7 +105,12 @@ module tb_apb_driver
       @(negedge clk_i);
       if (pready_i === 1'b1) break;
       waits++;
-      if (waits > WAIT_LIMIT) $fatal(1, "apb: no pready at 0x%04h", address);
+
+      // give up on the transfer and let the testbench report the failure
+      if (waits > WAIT_LIMIT) begin
+        check(0, $sformatf("no pready at 0x%04h after %0d cycles", address, WAIT_LIMIT));
+        break;
+      end
       @(posedge clk_i);
       #1;
     end
@@ -254,7 +259,10 @@ module tb_apb_driver
     do begin
       read(REG_STATUS, status);
       polls++;
-      if (polls > limit) $fatal(1, "apb: STATUS.BUSY stuck");
+      if (polls > limit) begin
+        check(0, $sformatf("STATUS.BUSY stuck, STATUS 0x%08h", status));
+        break;
+      end
     end while (status[STATUS_BUSY]);
   endtask
 

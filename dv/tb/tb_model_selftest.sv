@@ -19,7 +19,7 @@ module tb_model_selftest
     if (ok) passed++;
     else begin
       failed++;
-      $error("tb_model_selftest: %s", what);
+      $display("tb_model_selftest: error: %s", what);
     end
   endfunction
 
@@ -153,6 +153,72 @@ module tb_model_selftest
   endtask
 
   // ---------------------------------------------------------------------------
+  // IQ mode
+  // ---------------------------------------------------------------------------
+  task automatic iq_mode();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    longint flat[];
+    longint words[];
+    logic [AXIS_W-1:0] beats[$];
+
+    // tables from their formula against the generated quarter wave
+    for (int u = 0; u <= alb_iq_table_pkg::QUARTER; u++) begin
+      int table_value = int'(alb_iq_table_pkg::QUARTER_SINE[u]);
+      check(
+          model.sin_tab[u] == table_value && model.cos_tab[alb_iq_table_pkg::QUARTER-u] ==
+                table_value && model.sin_tab[NCO_STEPS/2-u] == table_value &&
+                model.cos_tab[(NCO_STEPS-u)%NCO_STEPS] == model.cos_tab[u],
+          $sformatf(
+          "NCO tables at u = %0d: sin %0d, cos %0d, generated %0d",
+          u,
+          model.sin_tab[u],
+          model.cos_tab[alb_iq_table_pkg::QUARTER-u],
+          table_value
+          ));
+    end
+
+    // a flat line without rotation keeps its level inside and loses the cut taps at 0
+    line.cfg = centre_config(64);
+    line.cfg.mode = MODE_IQ;
+    line.cfg.decim = DECIM_2;
+    flat = new[64];
+    foreach (flat[k]) flat[k] = 1000;
+    model.demodulate(line.cfg, flat, words);
+    expect_value(words.size(), 64, "IQ words of 64 samples by 2");
+    expect_value(words[0], 750, "I0 of a flat line");
+    expect_value(words[1], 0, "Q0 of a flat line");
+    expect_value(words[20], 1000, "I10 of a flat line");
+    expect_value(words[21], 0, "Q10 of a flat line");
+
+    // a quarter turn a sample puts sample 1 into Q with its sign turned
+    line.cfg.nco = 16'h4000;
+    foreach (flat[k]) flat[k] = (k == 1) ? 32768 : 0;
+    model.demodulate(line.cfg, flat, words);
+    expect_value(words[0], 0, "I0 of sample 1 at a quarter turn");
+    expect_value(words[1], (longint'(-32767) * 9856 + 16384) >>> 15,
+                 "Q0 of sample 1 at a quarter turn");
+
+    // header and record size
+    line.cfg.decim = DECIM_8;
+    line.number = 1;
+    model.schedule(line, 100);
+    model.expected_record(line, beats);
+    expect_value(beats.size(), 2 + (18 * 16 + 63) / 64 + 1, "beats of a 64-sample line by 8");
+    expect_value(beats[0][31:16], 16, "payload word count by 8");
+    expect_value(beats[0][4], 1, "IQ mode bit");
+    check(line.admit_cycle > line.firings[0].last_word_cycle - 64 / SPC + 1,
+          "IQ admission after the first line word");
+
+    // decimation code 3 is refused in IQ mode only
+    line.cfg.decim = DECIM_RSVD;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 4, "causes of IQ with code 3");
+    line.cfg.mode = MODE_RF;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of RF with code 3");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scan sequencer
   // ---------------------------------------------------------------------------
   task automatic scan_firing();
@@ -160,6 +226,12 @@ module tb_model_selftest
     tb_ref_model   model = new(NUM_RINGS, SPC, history);
     tb_scan_model  scan = new(NUM_RINGS, SPC, model);
     bit a = 0, b = 0;
+    scan.reset(0);
+
+    // a step while the decoder settles moves nothing
+    scan.tick(1, 1, 0, 0);
+    for (longint c = 2; c < 60; c++) scan.tick(c, 1, 0, 0);
+    expect_value(scan.count, 0, "count after a step during the settle");
     scan.reset(0);
     scan.active.scan_count = 2;
     scan.active.scan[0] = 2;
@@ -193,6 +265,7 @@ module tb_model_selftest
     arithmetic();
     single_zone();
     two_zones();
+    iq_mode();
     scan_firing();
     $display("tb_model_selftest %s: %0d passed, %0d failed",
              (BUILD == BUILD_LARGE) ? "large" : "small", passed, failed);

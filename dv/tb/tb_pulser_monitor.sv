@@ -101,7 +101,7 @@ module tb_pulser_monitor
         failed++;
         if (error_reports < 20) begin
           error_reports++;
-          $error("pulser: cycle %0d:%s", cycle_i, detail);
+          $display("pulser: error: cycle %0d:%s", cycle_i, detail);
         end
       end
       if (any_on) words_on++;

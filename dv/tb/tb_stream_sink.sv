@@ -72,13 +72,13 @@ module tb_stream_sink
     end else begin
       if (tvalid_i !== 1'b0 && tvalid_i !== 1'b1) begin
         failed++;
-        $error("sink: tvalid unknown at cycle %0d", cycle_i);
+        $display("sink: error: tvalid unknown at cycle %0d", cycle_i);
       end
       if (held_valid) begin
         if (tvalid_i === 1'b1 && tdata_i === held_data && tlast_i === held_last) passed++;
         else begin
           failed++;
-          $error("sink: beat changed or withdrawn before tready at cycle %0d", cycle_i);
+          $display("sink: error: beat changed or withdrawn before tready at cycle %0d", cycle_i);
         end
       end
       if (tvalid_i === 1'b1 && tready_o) begin

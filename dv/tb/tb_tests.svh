@@ -806,7 +806,14 @@ endtask
 task automatic test_encoder_errors();
   logic [31:0] data;
   longint count_now;
-  // a step in the first cycles after reset counts
+
+  // a step seen while the decoder settles is not counted, one after it is
+  u_encoder.step(1);
+  count_offset += 1;
+  while (cycle < scan.reset_cycle + DECODER_SETTLE + 8) @(posedge clk);
+  #1;
+  u_apb.read_check(REG_ENC_POSITION, 32'd0);
+  check(scan.count == 0, $sformatf("model count %0d after a step during the settle", scan.count));
   u_encoder.step(1);
   u_encoder.hold(40);
   u_apb.read_check(REG_ENC_POSITION, 32'd1);
@@ -904,12 +911,39 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_regs();
   logic [31:0] data;
+  longint held_until;
+
+  // scan table clear after reset
+  u_apb.read_check(REG_STATUS, 32'(1 << STATUS_BUSY) | 32'(1 << STATUS_REFILL));
+  check(u_apb.last_wait == 0, $sformatf(
+        "STATUS read %0d cycles after reset took %0d wait states",
+        u_apb.last_done_cycle - scan.reset_cycle,
+        u_apb.last_wait
+        ));
+  u_apb.write(REG_LINE_NCO, 32'h0000_1234);
+  check(u_apb.last_wait == 0, $sformatf(
+        "shadow register write during the scan clear took %0d wait states", u_apb.last_wait));
+  u_apb.read_check(TBL_SCAN + 16'(4 * 5), 32'h0);
+  held_until = u_apb.last_done_cycle - scan.reset_cycle;
+  check(held_until >= SCAN_CLEAR_CYCLES && held_until <= SCAN_CLEAR_CYCLES + 8, $sformatf(
+        "scan-table read after reset completed %0d cycles after reset (%0d waits), expected %0d to %0d",
+        held_until,
+        u_apb.last_wait,
+        SCAN_CLEAR_CYCLES,
+        SCAN_CLEAR_CYCLES + 8
+        ));
+  u_apb.read_check(REG_STATUS, 32'h0);
+  u_apb.read_check(TBL_SCAN + 16'(4 * 5), 32'h0);
+  check(u_apb.last_wait == 1, $sformatf(
+        "scan-table read after the clear took %0d wait states", u_apb.last_wait));
+
+  // reset values
   u_apb.read_check(REG_ID, ID_VALUE);
   u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'(BLOCK_VERSION) << 16));
   u_apb.read_check(REG_LINE_SAMPLES, 32'd1024);
   u_apb.read_check(REG_LINE_ZONE_MASK, 32'h1);
   u_apb.read_check(REG_ENC_REVERSE, 32'h1);
-  u_apb.read_check(REG_STATUS, 32'h0, 32'h0F);
+  u_apb.read_check(REG_LINE_NCO, 32'h0000_1234);
 
   // access errors
   u_apb.write(REG_ID, 32'h1234_5678, 4'hF, 1);
@@ -942,6 +976,151 @@ task automatic test_regs();
   u_apb.bf_line(128, 1);
   commit_now();
   u_apb.read_check(REG_LINE_SAMPLES, 32'd128);
+endtask
+
+// ---------------------------------------------------------------------------
+// IQ mode
+// ---------------------------------------------------------------------------
+task automatic test_iq_lines();
+  int lines_before = lines_checked;
+  int expected_lines_total = 0;
+  longint peak = 0;
+  keep_seen = 1;
+  for (int decim = DECIM_2; decim <= DECIM_8; decim++) begin
+    for (int zones = 1; zones <= 3; zones += 2) begin
+      int nco = $urandom_range(16'hFFFF);
+      int samples = random_samples((zones == 1) ? 64 : 96, 256);
+      base_setup(samples, zones, 32, 4, 0, MODE_IQ, decim, nco);
+      if (zones == 1) source_echoes(4, 900.0, samples);
+      else source_random();
+      u_sink.ready_percent = 30 + $urandom_range(60);
+      set_scan(1);
+      run_lines(2, 4);
+      u_sink.stall(200 + $urandom_range(800));
+      run_lines(1, 4);
+      wait_records();
+      set_scan(0);
+      expected_lines_total += 3;
+    end
+  end
+  u_sink.ready_percent = 100;
+
+  // the comparison means little if every pair is near zero
+  foreach (seen_words[i])
+    foreach (seen_words[i][w])
+      if (seen_words[i][w] > peak || -seen_words[i][w] > peak)
+        peak = (seen_words[i][w] < 0) ? -seen_words[i][w] : seen_words[i][w];
+  check(peak >= 1000, $sformatf("largest IQ word %0d, below 1000", peak));
+  clear_seen();
+  check(lines_checked - lines_before == expected_lines_total, $sformatf(
+        "%0d IQ line records checked, expected %0d",
+        lines_checked - lines_before,
+        expected_lines_total
+        ));
+endtask
+
+// commits applied at frame ends that change the mode or the factor
+task automatic test_iq_rf_switch();
+  int modes [] = '{MODE_IQ, MODE_IQ, MODE_RF, MODE_IQ, MODE_IQ};
+  int decims[] = '{DECIM_4, DECIM_8, DECIM_RSVD, DECIM_2, DECIM_4};
+  int mask;
+  base_setup(128, 1, 16, 4, 0);
+  mask = scan.active.zone_mask;
+  source_random();
+  set_scan(1);
+  run_lines(2, 4);
+  foreach (modes[i]) begin
+    int applied = scan.commit_applied;
+    int tries = 0;
+    int samples = random_samples(64, 192);
+    u_apb.bf_line(samples, mask, 0, $urandom_range(8), $urandom_range(12), modes[i], decims[i],
+                  $urandom_range(16'hFFFF));
+    commit_armed();
+    repeat (scan.READY_BOUND + 200) @(posedge clk);
+    #1;
+    while (scan.commit_applied == applied && tries < 40) begin
+      run_lines(1, 4);
+      tries++;
+    end
+    check(scan.commit_applied == applied + 1, $sformatf(
+          "commit %0d (mode %0d, decimation code %0d) not applied after %0d lines",
+          i,
+          modes[i],
+          decims[i],
+          tries
+          ));
+    run_lines(2, 4);
+    check(scan.last_fired.cfg.mode == modes[i] && scan.last_fired.cfg.decim == decims[i], $sformatf(
+          "line %0d fired with mode %0d code %0d, expected mode %0d code %0d",
+          scan.last_fired.number,
+          scan.last_fired.cfg.mode,
+          scan.last_fired.cfg.decim,
+          modes[i],
+          decims[i]
+          ));
+  end
+  wait_records();
+  set_scan(0);
+
+  // decimation code 3 is refused in IQ mode only
+  u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
+  u_apb.bf_line(128, mask, 0, 0, 0, MODE_IQ, DECIM_RSVD, 16'h1000);
+  commit_now();
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'(1 << CAUSE_MODE));
+  u_apb.read_check(REG_ERROR, 32'(1 << ERR_CONFIG), 32'(1 << ERR_CONFIG));
+  check(scan.active.mode == modes[modes.size()-1] && scan.active.decim == decims[decims.size()-1],
+        "refused commit changed the model's active set");
+  set_scan(1);
+  run_lines(2, 4);
+  wait_records();
+endtask
+
+// ---------------------------------------------------------------------------
+// FIFO room
+// ---------------------------------------------------------------------------
+// With N = 1024 a record is 291 beats, so seven records and five drop
+// records leave one beat of room and every later crossing is refused.
+task automatic test_fifo_refusal();
+  logic [31:0] error;
+  int drops = 0;
+  int refused_before;
+  int fired_before;
+  int lines_before;
+  base_setup(1024, 1, 32, 4, 0);
+  source_random();
+  u_sink.stopped = 1;
+  set_scan(1);
+  run_lines(12, 3);
+  while (cycle <= scan.last_fired.done_cycle + 20) @(posedge clk);
+  #1;
+  foreach (expected_lines[i]) if (expected_lines[i].dropped) drops++;
+  check(drops == 5, $sformatf("stall set-up gives %0d drops, intended 5", drops));
+
+  // the rest of the sweep crosses entries with no room for a drop record
+  refused_before = scan.count_refused;
+  fired_before   = scan.count_fired;
+  travel(scan.active.scan[scan.active.scan_count-1] + 4 + count_offset, 4);
+  repeat (200) @(posedge clk);
+  #1;
+  check(scan.count_refused - refused_before >= 10, $sformatf(
+        "%0d crossings refused with the FIFO full, expected 10 or more",
+        scan.count_refused - refused_before
+        ));
+  check(scan.count_fired == fired_before, "model fired a line with the FIFO full");
+  u_apb.read_check(REG_CNT_REFUSED, 32'(scan.count_refused));
+  u_apb.read_check(REG_CNT_FIRED, 32'(scan.count_fired));
+  u_apb.read(REG_ERROR, error);
+  check(error[ERR_REFUSED] == 1'b1, $sformatf("ERROR 0x%08h without REFUSED", error));
+  check(u_sink.records.size() == 0, "record delivered while the stream was stalled");
+
+  // records resume once the FIFO drains
+  lines_before   = lines_checked;
+  u_sink.stopped = 0;
+  wait_records();
+  run_lines(3, 3);
+  wait_records();
+  check(lines_checked - lines_before == 10, $sformatf(
+        "%0d line records after the stall, expected 10", lines_checked - lines_before));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -999,6 +1178,9 @@ endtask
 `TB_TEST("encoder_errors", test_encoder_errors())
 `TB_TEST("tp_ramp", test_tp_ramp())
 `TB_TEST("delay_range_sat", test_delay_range_sat())
+`TB_TEST("iq_lines", test_iq_lines())
+`TB_TEST("iq_rf_switch", test_iq_rf_switch())
+`TB_TEST("fifo_refusal", test_fifo_refusal())
 
 function automatic bit known_test(string name);
   string names[] = '{
@@ -1027,7 +1209,10 @@ function automatic bit known_test(string name);
       "acq_timing",
       "encoder_errors",
       "tp_ramp",
-      "delay_range_sat"
+      "delay_range_sat",
+      "iq_lines",
+      "iq_rf_switch",
+      "fifo_refusal"
   };
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;

@@ -39,7 +39,11 @@ module tb_top
     watchdog_limit = 2_000_000;
     forever begin
       @(posedge clk);
-      if (cycle > watchdog_limit) $fatal(1, "tb_top: watchdog expired at cycle %0d", cycle);
+      if (cycle > watchdog_limit) begin
+        check(0, $sformatf("watchdog expired at cycle %0d", cycle));
+        summary();
+        $fatal(1, "tb_top: watchdog expired at cycle %0d", cycle);
+      end
     end
   end
 
@@ -224,15 +228,25 @@ module tb_top
     rst_n             = 1'b0;
   end
 
+  // Mismatches are printed, not raised, because Verilator stops at the first
+  // $error and the summary line must still appear.
   function automatic void check(bit ok, string what);
     if (ok) passed++;
     else begin
       failed++;
       if (error_reports < 40) begin
         error_reports++;
-        $error("tb_top %s %s: %s", test_name, build_name, what);
+        $display("[%0d] tb_top %s %s: error: %s", cycle, test_name, build_name, what);
       end
     end
+  endfunction
+
+  function automatic void summary();
+    int total_passed = passed + u_apb.passed + u_pulser.passed + u_sink.passed;
+    int total_failed = failed + u_apb.failed + u_pulser.failed + u_sink.failed;
+    $display("tb_top %s %s: %0d passed, %0d failed", test_name, build_name, total_passed,
+             total_failed);
+    failed = total_failed;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -241,6 +255,7 @@ module tb_top
   // pins read here are the levels that the next rising edge samples
   always @(negedge clk) begin
     if (rst_n === 1'b1 && model.history != null) begin
+      scan.fifo_room = FIFO_BEATS - (reserved_beats - (u_sink.beats - popped_base));
       scan.tick(cycle + 1, enc_a, enc_b, enc_index);
       while (scan.fired.size() > 0) begin
         automatic tb_line line = scan.fired.pop_front();
@@ -277,7 +292,7 @@ module tb_top
       tb_line line = admit_pending.pop_front();
       longint used = reserved_beats - (u_sink.beats - popped_base);
       longint room = FIFO_BEATS - used;
-      int size = RECORD_HDR + (PAYLOAD_W * line.cfg.samples + AXIS_W - 1) / AXIS_W + 1;
+      int size = line.cfg.record_beats();
       line.dropped = room < size;
       line.drop_unsure = (room - size < 8) && (size - room <= 8);
       reserved_beats += line.dropped ? RECORD_HDR : size;
@@ -323,7 +338,7 @@ module tb_top
     end
     if (keep_seen && !line.dropped && seen.size() == expected.size()) begin
       longint words[];
-      payload_words(seen, line.cfg.samples, words);
+      payload_words(seen, line.cfg.words(), words);
       seen_lines.push_back(line);
       seen_words.push_back(words);
       seen_trailer.push_back(seen[$]);
@@ -688,14 +703,14 @@ module tb_top
   // Common set-up
   // ---------------------------------------------------------------------------
   task automatic base_setup(int samples, int zone_count, int table_size = 32, int spacing = 4,
-                            bit bidirectional = 0);
+                            bit bidirectional = 0, int mode = 0, int decim = 0, int nco = 0);
     int mask;
     load_banks(1);
     load_patterns();
     random_rings();
     random_deskew();
     random_zones(samples, zone_count, mask);
-    u_apb.bf_line(samples, mask, 0, $urandom_range(8), $urandom_range(12));
+    u_apb.bf_line(samples, mask, 0, $urandom_range(8), $urandom_range(12), mode, decim, nco);
     scan_table(8, spacing, table_size, bidirectional);
     commit_now();
     set_reverse_distance(3);
@@ -792,9 +807,7 @@ module tb_top
     wait_records();
     check(expected_lines.size() == 0, "records outstanding at the end");
     final_counters();
-    passed += u_apb.passed + u_pulser.passed + u_sink.passed;
-    failed += u_apb.failed + u_pulser.failed + u_sink.failed;
-    $display("tb_top %s %s: %0d passed, %0d failed", test_name, build_name, passed, failed);
+    summary();
     if (failed > 0) $fatal(1, "tb_top %s %s failed", test_name, build_name);
     $finish;
   end
