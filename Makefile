@@ -250,3 +250,4 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include $(ALB_ROOT)/dv/formal/formal.mk
+include $(ALB_ROOT)/dv/coverage/coverage.mk
