@@ -23,3 +23,5 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - The record-format properties of the line packer are proved to 14 cycles (large) and 18 cycles (small) with lines of at most 64 words, so drop records are covered by simulation only.
    * - Commit request path is combinational across two units
      - ``commit_apply`` goes from the register file through the scan sequencer's same-cycle firing decision and back. Unit synthesis meets the clock, and the full-size timing of this path is part of the open timing item above.
+   * - Mutant row 27 is waived without a finished proof
+     - The mutant of the scan table walk survives every test. It is argued equivalent because the slot it changes only stands for entries past the table end, but its sequential equivalence proof did not finish, so the waiver rests on that argument.

@@ -991,6 +991,68 @@ module tb_scan
     checkpoint("random");
   endtask
 
+  task automatic case_table_end();
+    int sizes[3] = '{1, 2, 3};
+    int earlier;
+    int last;
+    int first;
+    int offset;
+    $display("tb_scan: short tables, arming at the top end and dither at the last entry");
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    shadow.scan.bidirectional = 1'b1;
+    shadow.line.min_period = '0;
+    set_zones(4'b0001);
+    foreach (sizes[k]) begin
+      // Encoder presets in earlier cases leave the count apart from the pin
+      // position, so the table is placed in count units and driven in pins.
+      wait_idle();
+      offset = model_count - pin_position;
+      set_table(200, 8, 12, sizes[k]);
+      first = shadow.positions[0] - offset;
+      last = shadow.positions[sizes[k]-1] - offset;
+
+      // arm above the last entry
+      scan_enable = 1'b0;
+      enc_goto(last + 6, 20);
+      commit_disabled();
+      check(scan_armed, $sformatf("%0d entries: scan must arm above the last entry", sizes[k]));
+
+      // down and up through the whole table
+      earlier = model_lines;
+      enc_goto(first - 6, 20);
+      checkpoint("table end, reverse sweep");
+      check(model_lines - earlier == sizes[k], $sformatf(
+            "%0d entries: reverse sweep from the top fired %0d lines, expected %0d",
+            sizes[k],
+            model_lines - earlier,
+            sizes[k]
+            ));
+      earlier = model_lines;
+      enc_goto(last + 6, 20);
+      checkpoint("table end, forward sweep");
+      check(model_lines - earlier == sizes[k], $sformatf(
+            "%0d entries: forward sweep fired %0d lines, expected %0d",
+            sizes[k],
+            model_lines - earlier,
+            sizes[k]
+            ));
+
+      // dither at the last entry, then full sweeps
+      for (int turn = 0; turn < 4; turn++) begin
+        enc_goto(last - 4, 20);
+        enc_goto(last + 4, 20);
+      end
+      checkpoint("table end, dither");
+      enc_goto(first - 6, 20);
+      enc_goto(last + 6, 20);
+      enc_goto(first - 6, 20);
+      checkpoint("table end, return");
+    end
+    enc_goto(0, 12);
+    checkpoint("table end");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1027,6 +1089,7 @@ module tb_scan
     case_encoder();
     case_fast();
     case_random(400);
+    case_table_end();
     wait_idle();
 
     $display("tb_scan: %0d lines, %0d refusals, %0d illegal transitions, %0d commits (%0d swaps)",
