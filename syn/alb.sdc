@@ -6,7 +6,8 @@
 # Clock
 # =============================================================================
 
-set clock_period   15.625
+# Synthesis may aim at a shorter period to keep margin at 64 MHz
+set clock_period   [expr {[info exists ::env(ALB_SYNTH_PERIOD)] ? $::env(ALB_SYNTH_PERIOD) : 15.625}]
 set clock_margin   0.30
 set clock_slew     0.15
 
