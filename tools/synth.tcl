@@ -83,6 +83,9 @@ read_rtl {*}$options {*}$files
 set_reset_inputs rst_ni
 set_tie_cells -high {sg13g2_tiehi L_HI} -low {sg13g2_tielo L_LO}
 set_design_rules -same_polarity
+# Synthesis aims at 12 ns so that the reports at 15.625 ns keep margin, because
+# at the real period it spends all spare time on area
+set ::env(ALB_SYNTH_PERIOD) 12.0
 read_sdc $root/syn/alb.sdc
 
 # =============================================================================
@@ -90,6 +93,8 @@ read_sdc $root/syn/alb.sdc
 # =============================================================================
 
 synthesize -effort medium
+unset ::env(ALB_SYNTH_PERIOD)
+read_sdc $root/syn/alb.sdc
 
 file mkdir $out_dir
 write_netlist $out_dir/alb_top.v
