@@ -66,8 +66,8 @@ named with it. The targets are the requirements' figures.
 | RF error against the float delay-and-sum, full-scale tones 0.03 to 0.3 fs | < -66 dBFS RMS | -104.2 to -105.3 dBFS | -105.5 to -106.8 dBFS | `make accuracy` |
 | Encoder edge to T0 over 10,000 lines, both directions, random stalls and APB traffic | one cycle count, zero variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | `make latency` |
 | 32 kHz line rate, 4,096-sample lines, 60% random ready | no lost samples | 0 refused, 0 dropped | 8 of 16 crossings refused, line in flight 2,322 cycles (known issue) | `make line-rate` |
-| One-line RTL faults caught by the unit tests (both builds share the table) | 30 drawn, at most 2 waived | 28 killed, 2 waived (one proved equivalent, one argued) | | `make mutants` |
-| Synthesis at the slow corner (1.08 V, 125 C), 64 MHz | timing met | 745,674 cells, 14.06 mm2 with SRAM macros, placement estimate +0.12 ns, ideal-clock report -4.54 ns | 340,997 cells, 8.16 mm2, placement estimate +0.18 ns, ideal-clock report -3.83 ns | `make synth` |
+| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 28 killed, 2 waived (one proved equivalent, one argued) | | `make mutants` |
+| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | timing met | 751,655 cells, 14.09 mm2 with SRAM macros, worst setup slack -0.08 ns (APB address to read data) | 343,279 cells, 8.17 mm2, worst setup slack +0.09 ns | `make synth` |
 
 The open items, the small build's line rate and timing sign-off among them,
 are listed in `doc/known_issues.rst`. Layout, equivalence of routed netlists
@@ -86,7 +86,7 @@ and gate-level simulation have not been run.
 
 ## Use
 
-`make lint`, `make elab`, `make test`, `make formal`, `make formal-sim` and
-`make mutants` are what CI runs through `.ci/run`, which installs what they
-need. The commands and versions of the team's simulator, synthesis,
+`make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
+`make mutants` and `make coverage` are what CI runs through `.ci/run`, which
+installs what they need. The commands and versions of the team's simulator, synthesis,
 equivalence and layout tools are in `tools/README.rst`.
