@@ -7,7 +7,7 @@ set -euo pipefail
 build=$1
 log=$2
 root=${ALB_ROOT:?ALB_ROOT must point at the repository}
-sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+sram=${PDK_ROOT:?PDK_ROOT must name the folder of the process kits}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 waivers=$root/tools/elab.waive
 
 case $build in

@@ -4,7 +4,7 @@
 
 lassign $argv build out_dir
 set root    $::env(ALB_ROOT)
-set pdk     [expr {[info exists ::env(PDK_ROOT)] ? $::env(PDK_ROOT) : "/opt/pdk"}]/ihp-sg13g2
+set pdk     $::env(PDK_ROOT)/ihp-sg13g2
 set cells   $pdk/libs.ref/sg13g2_stdcell
 set sram    $pdk/libs.ref/sg13g2_sram
 set threads [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 2}]
