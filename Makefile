@@ -24,7 +24,6 @@ TEST_TIMEOUT    ?= 600
 COMPILE_TIMEOUT ?= 3000
 VL_BUILD_JOBS   ?= 2
 KNOWN_FAILURES  ?= $(ALB_ROOT)/dv/known_failures.txt
-PDK_ROOT        ?= /opt/pdk
 
 export KNOWN_FAILURES TEST_TIMEOUT PDK_ROOT
 
@@ -240,6 +239,7 @@ check-tools:
 	for tool in $(VERILATOR) $(SLANG) verible-verilog-format $(TOOL_COMMANDS); do \
 	  if ! command -v $$tool > /dev/null; then echo "missing tool: $$tool"; status=1; fi; \
 	done; \
+	if [ ! -d "$(PDK_ROOT)/ihp-sg13g2" ]; then echo "PDK_ROOT does not hold ihp-sg13g2"; status=1; fi; \
 	exit $$status
 
 versions:

@@ -23,7 +23,6 @@ TEST_TIMEOUT    ?= 600
 KNOWN_FAILURES  ?= $(ALB_ROOT)/dv/known_failures.txt
 TOP_LIST        ?= $(ALB_ROOT)/dv/tests/top_tests.txt
 RUNNER          ?= $(ALB_ROOT)/dv/testrun.sh
-PDK_ROOT        ?= /opt/pdk
 
 # The runs go through a make of this file alone, which takes these from the
 # environment
