@@ -25,3 +25,5 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``commit_apply`` goes from the register file through the scan sequencer's same-cycle firing decision and back. Full-size synthesis (``make synth``) reports no failing path through it, but no layout has confirmed that.
    * - Mutant row 27 is waived without a finished proof
      - The mutant of the scan table walk survives every test. It is argued equivalent because the slot it changes only stands for entries past the table end, but its sequential equivalence proof did not finish, so the waiver rests on that argument.
+   * - The test plan has no cover points yet
+     - The coverage target counts cover properties and testbench counters, but the RTL holds no ``ALB_COVER`` properties and the testbenches no covergroups, so only line and branch figures are measured.

@@ -735,7 +735,10 @@ task automatic test_acq_timing();
   wait_records();
   foreach (seen_lines[i]) begin
     longint t0 = seen_lines[i].firings[0].t0_cycle;
-    longint offset = seen_words[i][8] / 4 - ((SPC * t0 + 37 + 8 + 3) & 12'hFFF);
+    longint offset = seen_words[i][8] / 4 - (SPC * t0 + 37 + 8 + 3) % 4096;
+    // The ramp wraps at 4,096, so the offset is taken modulo the ramp
+    offset = ((offset % 4096) + 4096) % 4096;
+    if (offset >= 2048) offset -= 4096;
     $display(
         "tb_top acq_timing %s: line %0d T0 cycle %0d, sample 8 = %0d, acquisition offset %0d samples",
         build_name, seen_lines[i].number, t0, seen_words[i][8], offset);

@@ -67,6 +67,7 @@ named with it. The targets are the requirements' figures.
 | Encoder edge to T0 over 10,000 lines, both directions, random stalls and APB traffic | one cycle count, zero variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | `make latency` |
 | 32 kHz line rate, 4,096-sample lines, 60% random ready | no lost samples | 0 refused, 0 dropped | 8 of 16 crossings refused, line in flight 2,322 cycles (known issue) | `make line-rate` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 28 killed, 2 waived (one proved equivalent, one argued) | | `make mutants` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 90%, exclusions with reasons | 631 of 631 line points and 513 of 513 branch points after 12 exclusions | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | timing met | 751,655 cells, 14.09 mm2 with SRAM macros, worst setup slack -0.08 ns (APB address to read data) | 343,279 cells, 8.17 mm2, worst setup slack +0.09 ns | `make synth` |
 
 The open items, the small build's line rate and timing sign-off among them,
