@@ -124,11 +124,29 @@ The scan sequencer reads the active scan half through ``scan_rd_en_i`` and
 every time, because the sequencer has priority over the refill.
 
 ``commit_ready_o`` is high while an armed commit has passed its check and
-holds its derived values. The sequencer raises ``commit_apply_i`` for one
-cycle when the set is to be applied (section 6.6 of the interface
-specification), and only while ``commit_ready_o`` is high. The active values
-change at that clock edge. In the next cycle ``commit_done_o`` pulses, and
-``commit_scan_o`` is high with it if the scan halves swapped.
+holds its derived values. With it, ``commit_line_o``, ``commit_zone_o`` and
+``commit_scan_cfg_o`` carry the committed set (the frozen shadow), and
+``commit_swap_o`` is high if the apply will swap the scan halves. The
+sequencer decides the apply in the cycle in which a step meets the line state
+(section 6.6 of the interface specification) and raises ``commit_apply_i``
+from a register in the next cycle, for one cycle, and only while
+``commit_ready_o`` is high. The active values change at the edge that ends
+that cycle. In the next cycle ``commit_done_o`` pulses, and ``commit_scan_o``
+is high with it if the scan halves swapped.
+
+Every signal of the handshake leaves its unit from a register, so no
+combinational path runs from the register file through the sequencer and
+back. Because the active set turns one cycle after the decision, the
+sequencer takes what it needs (the minimum period, the zone depths, the
+scan count and the direction flag) from the commit port in the cycle of
+``commit_apply_i``. The
+crossing of that cycle, which is the first one after the decision, therefore
+already uses the new set, as section 6.6 of the interface specification
+requires, and a line fired by it starts with the new active set.
+
+The APB slave registers each transfer in its setup phase and decodes it in
+the first access cycle, so the APB inputs drive flip-flops only. The write
+data and strobes are registered with the address.
 
 The event inputs are one-cycle strobes: ``ev_fired_i``, ``ev_refused_i``,
 ``ev_illegal_i``, ``ev_focus_i``, ``ev_tp_error_i[r]``, and ``line_done_i``

@@ -112,9 +112,15 @@ framed to its full length and the FIFO has room for it.
 =================
 
 The harness drives free encoder steps (the encoder outputs are cut), free
-scan-table data, free ``credit_i`` and ``commit_ready_i``, and a free active
-set with a non-zero zone mask that changes only at the edge of
-``commit_apply_o``. ``commit_done_i`` follows ``commit_apply_o`` by one cycle.
+scan-table data and free ``credit_i``. The active set is free at reset, with a
+non-zero zone mask, and takes the committed set at the edge that ends the
+cycle of ``commit_apply_o``, as the register file does. The committed set on
+the commit port is free, has a non-zero zone mask and holds still while
+``commit_ready_i`` is high (assumption ``commit_frozen``). ``commit_ready_i``
+stays high until the apply and falls right after it (assumptions
+``ready_held`` and ``ready_dropped``). ``commit_done_i`` follows
+``commit_apply_o`` by one cycle, and ``commit_scan_i`` follows the offered
+``commit_swap_i``.
 ``firing_done_i`` is given only while a firing is active, and ``line_done_i``
 only after the last firing of the line is done. The properties are listed
 below.
@@ -157,7 +163,7 @@ below, on the zone mask.
    active_after_apply       the active mask changes only in the cycle after ``commit_apply_i``
    applied_as_committed     in that cycle the active mask equals the shadow mask
    shadow_frozen            the shadow mask never changes while a commit is armed
-   locked_error             a mask write whose setup sees an armed commit ends with PSLVERR
+   locked_error             a mask write whose first access cycle sees an armed commit ends with PSLVERR
    locked_no_effect         that write leaves the shadow mask unchanged
    ======================== ==================================================================
 

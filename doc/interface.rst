@@ -459,7 +459,9 @@ registers act at once.
 A write of 1 to ``CMD.COMMIT`` arms a commit. From then until it is applied or
 refused, every shadow write is answered with PSLVERR and has no effect
 (``ERROR.LOCKED`` is set), so the set that is applied is exactly the set that
-was committed. A write to ``CMD.COMMIT`` while a commit is armed has no effect
+was committed. A write counts as a shadow write while armed when the
+commit is armed in its first access cycle. A write to ``CMD.COMMIT`` while a
+commit is armed has no effect
 and no error.
 
 The armed set is first checked and its derived values (the ramp increments
@@ -513,9 +515,23 @@ that a write changes, and unused bits read as 0. An access to an unmapped
 address, a write to a read-only register and a shadow write while a commit is
 armed complete with PSLVERR and no effect. Reads of write-only registers
 return 0. Ring, deskew and ``TP_ERRORS`` entries of rings the build does not
-have, and transmit delays of those rings, are unmapped. Register accesses complete with
-no wait state, scan-table accesses with one, and a scan-table access during a
-refill is held until the refill ends.
+have, and transmit delays of those rings, are unmapped.
+
+The slave registers the address, direction and strobes in the setup phase and
+decodes them in the first access cycle, so no path runs from an APB input
+through the decode. The number of wait states (access cycles with
+``pready_o`` low) of each access type is given below. PSLVERR, when it is
+given, comes with ``pready_o`` after the same wait.
+
+.. table:: Wait states
+
+   ======================================================= ===========
+   Access                                                  Wait states
+   ======================================================= ===========
+   Register, table other than the scan table, or unmapped  exactly 1
+   Scan table, no refill running                           exactly 2
+   Scan table during a refill                              held until the refill ends, then 2
+   ======================================================= ===========
 
 8.2 Map
 -------

@@ -68,6 +68,10 @@ module alb_top
   logic                                     commit_apply;
   logic                                     commit_done;
   logic                                     commit_scan;
+  line_cfg_t                                commit_line;
+  zone_cfg_t [ZONES-1:0]                    commit_zone;
+  scan_cfg_t                                commit_scan_cfg;
+  logic                                     commit_swap;
 
   // ---------------------------------------------------------------------------
   // Sequencing
@@ -174,6 +178,10 @@ module alb_top
       .commit_apply_i  (commit_apply),
       .commit_done_o   (commit_done),
       .commit_scan_o   (commit_scan),
+      .commit_line_o   (commit_line),
+      .commit_zone_o   (commit_zone),
+      .commit_scan_cfg_o(commit_scan_cfg),
+      .commit_swap_o   (commit_swap),
       .ev_fired_i      (ev_fired),
       .ev_refused_i    (ev_refused),
       .ev_illegal_i    (ev_illegal),
@@ -213,6 +221,10 @@ module alb_top
       .scan_rd_addr_o  (scan_rd_addr),
       .scan_rd_data_i  (scan_rd_data),
       .commit_ready_i  (commit_ready),
+      .commit_line_i   (commit_line),
+      .commit_zone_i   (commit_zone),
+      .commit_scan_cfg_i(commit_scan_cfg),
+      .commit_swap_i   (commit_swap),
       .commit_apply_o  (commit_apply),
       .commit_done_i   (commit_done),
       .commit_scan_i   (commit_scan),
@@ -429,5 +441,12 @@ module alb_top
   `ALB_ASSERT(first_fire_idle_a, fire.valid && fire.first |-> !line_in_flight)
   `ALB_ASSERT(axis_hold_a, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
               m_axis_tdata_o) && $stable(m_axis_tlast_o))
+
+  // Cover points
+`ifndef SYNTHESIS
+  // Reset is the event watched here, so this cover has no disable iff
+  cov_reset_in_stalled_line :
+  cover property (@(posedge clk_i) rst_ni && line_in_flight && !m_axis_tready_i ##1 !rst_ni);
+`endif
 
 endmodule

@@ -50,6 +50,10 @@ module alb_regfile
     input  logic                                                   commit_apply_i,
     output logic                                                   commit_done_o,
     output logic                                                   commit_scan_o,
+    output line_cfg_t                                              commit_line_o,
+    output zone_cfg_t   [       ZONES-1:0]                         commit_zone_o,
+    output scan_cfg_t                                              commit_scan_cfg_o,
+    output logic                                                   commit_swap_o,
     // Events
     input  logic                                                   ev_fired_i,
     input  logic                                                   ev_refused_i,
@@ -210,8 +214,9 @@ module alb_regfile
   logic                                                 dec_scan;
   logic      [APB_DATA_W-1:0]                           dec_rdata;
   logic      [APB_DATA_W-1:0]                           status_word;
+  addr_t                                                addr_q;
 
-  assign bus_addr   = {paddr_i[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  assign bus_addr   = addr_q;
   assign bus_fields = split(bus_addr[FIELD_BITS-1:0]);
 
   always_comb begin
@@ -452,31 +457,52 @@ module alb_regfile
   // ===========================================================================
   // APB transfer
   // ===========================================================================
-  // Decode and register reads are taken in the setup phase, so a register
-  // access completes in its first access cycle.
-  logic                   xfer_q;
-  logic                   capture;
-  addr_t                  addr_q;
-  logic                   write_q;
-  logic                   error_q;
-  logic                   locked_q;
-  logic                   scan_q;
-  logic                   scan_issued_q;
-  logic                   pready_q;
-  logic  [APB_DATA_W-1:0] rdata_q;
-  logic                   scan_req;
-  logic                   scan_gnt;
-  logic                   scan_ack;
-  logic  [     POS_W-1:0] scan_apb_rdata;
+  // The setup phase only registers the transfer. The decode and the register
+  // read run in the first access cycle, so no APB input reaches the decode.
+  logic                  xfer_q;
+  logic                  decode_q;
+  logic                  capture;
+  logic                  write_q;
+  logic [APB_DATA_W-1:0] wdata_q;
+  logic [WORD_BYTES-1:0] strb_q;
+  logic                  error_q;
+  logic                  locked_q;
+  logic                  scan_q;
+  logic                  scan_issued_q;
+  logic                  pready_q;
+  logic [APB_DATA_W-1:0] rdata_q;
+  logic                  scan_req;
+  logic                  scan_gnt;
+  logic                  scan_ack;
+  logic [     POS_W-1:0] scan_apb_rdata;
 
   assign capture  = psel_i && !xfer_q;
-  assign scan_req = (capture && dec_scan) || (xfer_q && scan_q && !scan_issued_q);
+  assign scan_req = decode_q ? dec_scan : (xfer_q && scan_q && !scan_issued_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xfer_q        <= 1'b0;
-      addr_q        <= '0;
-      write_q       <= 1'b0;
+      xfer_q   <= 1'b0;
+      decode_q <= 1'b0;
+      addr_q   <= '0;
+      write_q  <= 1'b0;
+      wdata_q  <= '0;
+      strb_q   <= '0;
+    end else begin
+      decode_q <= capture;
+      if (capture) begin
+        xfer_q  <= 1'b1;
+        addr_q  <= {paddr_i[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+        write_q <= pwrite_i;
+        wdata_q <= pwdata_i;
+        strb_q  <= pstrb_i;
+      end else if (pready_q) begin
+        xfer_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       error_q       <= 1'b0;
       locked_q      <= 1'b0;
       scan_q        <= 1'b0;
@@ -485,12 +511,9 @@ module alb_regfile
       rdata_q       <= '0;
     end else begin
       pready_q <= 1'b0;
-      if (capture) begin
-        xfer_q        <= 1'b1;
-        addr_q        <= bus_addr;
-        write_q       <= pwrite_i;
-        error_q       <= !dec_mapped || (pwrite_i && dec_read_only);
-        locked_q      <= pwrite_i && dec_mapped && dec_shadow && armed;
+      if (decode_q) begin
+        error_q       <= !dec_mapped || (write_q && dec_read_only);
+        locked_q      <= write_q && dec_mapped && dec_shadow && armed;
         scan_q        <= dec_scan;
         scan_issued_q <= scan_gnt;
         rdata_q       <= dec_rdata;
@@ -503,9 +526,6 @@ module alb_regfile
           rdata_q  <= APB_DATA_W'(scan_apb_rdata);
           pready_q <= 1'b1;
         end
-      end
-      if (pready_q) begin
-        xfer_q <= 1'b0;
       end
     end
   end
@@ -524,15 +544,15 @@ module alb_regfile
 
   always_comb begin
     for (int b = 0; b < WORD_BYTES; b++) begin
-      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
+      byte_mask[8*b+:8] = {8{strb_q[b]}};
     end
   end
 
   // Strobed writes merge into rdata_q, which holds the old value read in the
-  // setup phase.
+  // first access cycle.
   assign reg_write = pready_q && write_q && !error_q && !locked_q && !scan_q;
-  assign wr_word   = strobe_merge(rdata_q, pwdata_i, pstrb_i);
-  assign wr_bits   = pwdata_i & byte_mask;
+  assign wr_word   = strobe_merge(rdata_q, wdata_q, strb_q);
+  assign wr_bits   = wdata_q & byte_mask;
 
   logic                  commit_req;
   logic [CLEAR_BITS-1:0] cnt_clear;
@@ -636,8 +656,8 @@ module alb_regfile
       .apb_req_i     (scan_req),
       .apb_addr_i    (bus_addr[WORD_LSB+:SCAN_ADDR_W]),
       .apb_write_i   (write_q && !locked_q),
-      .apb_wdata_i   (pwdata_i),
-      .apb_strb_i    (pstrb_i),
+      .apb_wdata_i   (wdata_q),
+      .apb_strb_i    (strb_q),
       .apb_gnt_o     (scan_gnt),
       .apb_ack_o     (scan_ack),
       .apb_rdata_o   (scan_apb_rdata),
@@ -647,6 +667,7 @@ module alb_regfile
       .check_data_o  (check_data),
       .apply_i       (apply),
       .swapped_o     (commit_scan_o),
+      .dirty_o       (commit_swap_o),
       .refill_o      (refill)
   );
 
@@ -679,6 +700,12 @@ module alb_regfile
       .ramp_inc_o      (ramp_inc),
       .blend_inc_o     (blend_inc)
   );
+
+  // The frozen shadow set goes with commit_ready_o, so that the sequencer can
+  // use it in the cycle of its registered apply, before the active set turns.
+  assign commit_line_o     = line_shadow;
+  assign commit_zone_o     = zone_shadow;
+  assign commit_scan_cfg_o = scan_cfg_shadow;
 
   // ===========================================================================
   // Counters, errors and interrupt
@@ -735,8 +762,10 @@ module alb_regfile
                             (pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
   `ALB_ASSERT(apb_ready_in_access_a, pready_o |-> psel_i && penable_i)
   `ALB_ASSERT(apb_error_with_ready_a, pslverr_o |-> pready_o)
-  `ALB_ASSERT(register_no_wait_a, capture && !dec_scan |=> pready_o)
-  `ALB_ASSERT(scan_one_wait_a, scan_gnt |=> !pready_o ##1 pready_o)
+  `ALB_ASSERT(decode_not_ready_a, decode_q |-> !pready_o)
+  `ALB_ASSERT(register_one_wait_a, decode_q && !dec_scan |-> !pready_o ##1 pready_o)
+  `ALB_ASSERT(scan_held_by_refill_a, scan_req |-> scan_gnt == !refill)
+  `ALB_ASSERT(scan_two_waits_a, scan_gnt |-> !pready_o ##1 !pready_o ##1 pready_o)
 
   // Commit
   `ALB_ASSERT(apply_when_ready_a, commit_apply_i |-> commit_ready_o)
@@ -744,5 +773,10 @@ module alb_regfile
   `ALB_ASSERT(shadow_frozen_a, armed |-> !(reg_write && (addr_q >= REG_LINE_SAMPLES)))
   `ALB_ASSERT(done_after_apply_a, apply |=> commit_done_o)
   `ALB_ASSERT(scan_swap_with_done_a, commit_scan_o |-> commit_done_o)
+  `ALB_ASSERT(swap_as_offered_a, commit_apply_i |=> commit_scan_o == $past(commit_swap_o))
+  `ALB_ASSERT(commit_set_frozen_a, commit_ready_o |-> $stable(commit_line_o) && $stable
+                                   (commit_zone_o) && $stable(commit_scan_cfg_o))
+
+  `ALB_COVER(cov_locked_write, pready_q && locked_q)
 
 endmodule

@@ -235,6 +235,7 @@ module alb_regfile_commit
   logic                  check_end;
   logic                  refused_q;
   logic                  done_q;
+  logic                  ready_q;
 
   assign check_start = (state_q == ST_WAIT) && !refill_i;
   assign check_end   = checking && div_all_done && scan_done;
@@ -247,6 +248,7 @@ module alb_regfile_commit
       cause_q   <= '0;
       refused_q <= 1'b0;
       done_q    <= 1'b0;
+      ready_q   <= 1'b0;
     end else begin
       refused_q <= 1'b0;
       done_q    <= apply_o;
@@ -270,21 +272,26 @@ module alb_regfile_commit
               refused_q <= 1'b1;
             end else begin
               state_q <= ST_READY;
+              ready_q <= 1'b1;
             end
           end
         end
         ST_READY: begin
           if (apply_o) begin
             state_q <= ST_IDLE;
+            ready_q <= 1'b0;
           end
         end
-        default: state_q <= ST_IDLE;
+        default: begin
+          state_q <= ST_IDLE;
+          ready_q <= 1'b0;
+        end
       endcase
     end
   end
 
   assign armed_o   = (state_q != ST_IDLE);
-  assign ready_o   = (state_q == ST_READY);
+  assign ready_o   = ready_q;
   assign refused_o = refused_q;
   assign done_o    = done_q;
   assign cause_o   = cause_q;
@@ -302,5 +309,15 @@ module alb_regfile_commit
   `ALB_ASSERT(check_after_refill_a, checking |-> !refill_i)
   `ALB_ASSERT(check_bounded_a, $rose(checking) |-> ##[1:1023] !checking)
   `ALB_ASSERT(scan_read_in_range_a, check_req_o |-> scan_index_q < SCAN_COUNT_W'(SCAN_ENTRIES))
+  `ALB_ASSERT(ready_in_state_a, ready_q == (state_q == ST_READY))
+
+  `ALB_COVER(cov_commit_applied, apply_o)
+  `ALB_COVER(cov_refused_empty_mask, refused_q && cause_q[CAUSE_EMPTY_MASK])
+  `ALB_COVER(cov_refused_zone_order, refused_q && cause_q[CAUSE_ZONE_ORDER])
+  `ALB_COVER(cov_refused_overlap, refused_q && cause_q[CAUSE_OVERLAP])
+  `ALB_COVER(cov_refused_length, refused_q && cause_q[CAUSE_LENGTH])
+  `ALB_COVER(cov_refused_mode, refused_q && cause_q[CAUSE_MODE])
+  `ALB_COVER(cov_refused_scan, refused_q && cause_q[CAUSE_SCAN])
+  `ALB_COVER(cov_refused_geometry, refused_q && cause_q[CAUSE_GEOMETRY])
 
 endmodule

@@ -34,6 +34,7 @@ module alb_regfile_scan
     // Commit
     input  logic                           apply_i,
     output logic                           swapped_o,
+    output logic                           dirty_o,
     output logic                           refill_o
 );
 
@@ -58,8 +59,10 @@ module alb_regfile_scan
   // Clear after reset and refill after a swap
   // ---------------------------------------------------------------------------
   // Both halves are cleared after reset because the tables reset to 0, and
-  // SRAM has no reset. The clear and the refill step aside whenever the
-  // sequencer reads, so each of its reads adds one cycle to them.
+  // SRAM has no reset. The clear takes exactly 512 cycles, and a sequencer
+  // read in that time returns the reset value 0 without a RAM access. The
+  // refill steps aside whenever the sequencer reads, so each of its reads adds
+  // one cycle to it.
   logic                   clear_q;
   logic                   refill_q;
   logic [      PTR_W-1:0] fill_ptr_q;
@@ -71,7 +74,7 @@ module alb_regfile_scan
   logic                   fill_ptr_end;
 
   assign fill_ptr_end = fill_ptr_q[SCAN_ADDR_W];
-  assign clear_write  = clear_q && !scan_rd_en_i;
+  assign clear_write  = clear_q;
   assign refill_read  = refill_q && !fill_ptr_end && !scan_rd_en_i;
   assign refill_write = copy_valid_q;
   assign refill_o     = clear_q || refill_q;
@@ -174,16 +177,19 @@ module alb_regfile_scan
   // A read in the apply cycle returns the entry of the half that was active
   // in that cycle.
   logic seq_half_q;
+  logic seq_cleared_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_half_q <= 1'b0;
+      seq_half_q    <= 1'b0;
+      seq_cleared_q <= 1'b0;
     end else if (scan_rd_en_i) begin
-      seq_half_q <= active_q;
+      seq_half_q    <= active_q;
+      seq_cleared_q <= clear_q;
     end
   end
 
-  assign scan_rd_data_o = ram_rdata[seq_half_q];
+  assign scan_rd_data_o = seq_cleared_q ? '0 : ram_rdata[seq_half_q];
 
   // ---------------------------------------------------------------------------
   // RAM halves
@@ -247,13 +253,13 @@ module alb_regfile_scan
   end
 
   assign swapped_o = swapped_q;
+  assign dirty_o   = dirty_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `ALB_ASSERT_INIT(entries_a, SCAN_ENTRIES == (1 << SCAN_ADDR_W))
   `ALB_ASSERT(refill_not_on_read_a, refill_read |-> !scan_rd_en_i)
-  `ALB_ASSERT(clear_not_on_read_a, clear_write |-> !scan_rd_en_i)
   `ALB_ASSERT(shadow_one_user_a, $onehot0({refill_write, apb_gnt_o, apb_write_now, check_gnt_o}))
   `ALB_ASSERT(apb_write_after_read_a, apb_write_now |-> apb_half_q == shadow)
   `ALB_ASSERT(no_swap_in_refill_a, apply_i |-> !refill_o)

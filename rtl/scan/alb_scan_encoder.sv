@@ -238,4 +238,6 @@ module alb_scan_encoder
   `ALB_ASSERT(illegal_holds_count_a, illegal && !load |=> count_q == $past(count_q))
   `ALB_ASSERT(turn_on_step_a, turn |-> step_q)
 
+  `ALB_COVER(cov_dither_in_distance, step_q && !load_q && (step_up_q == direction_q) && !turn)
+
 endmodule

@@ -28,6 +28,13 @@ module alb_scan_seq
     output logic        [SCAN_ADDR_W-1:0] scan_rd_addr_o,
     input  logic signed [      POS_W-1:0] scan_rd_data_i,
     input  logic                          commit_ready_i,
+    // The committed set is needed in the apply cycle only, and partly.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  line_cfg_t                     commit_line_i,
+    input  zone_cfg_t   [      ZONES-1:0] commit_zone_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  scan_cfg_t                     commit_scan_cfg_i,
+    input  logic                          commit_swap_i,
     output logic                          commit_apply_o,
     input  logic                          commit_done_i,
     input  logic                          commit_scan_i,
@@ -66,6 +73,14 @@ module alb_scan_seq
   logic                     start;
   logic signed [ POS_W-1:0] start_position;
   logic                     start_reverse;
+
+  logic                     apply;
+  scan_cfg_t                scan_cfg;
+  // Only the zone depths and the minimum period are read from these
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_cfg_t                line_cfg;
+  zone_cfg_t   [ ZONES-1:0] zone_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic        [ ZONES-1:0] next_set;
   depth_t      [ ZONES-1:0] reach_q;
@@ -114,6 +129,17 @@ module alb_scan_seq
   );
 
   // ---------------------------------------------------------------------------
+  // Configuration in use
+  // ---------------------------------------------------------------------------
+  // The register file turns its active set in the cycle of commit_apply_o, so
+  // for that cycle the walk and the zone depths read the committed set from
+  // the commit port. No line starts in that cycle, so the firing sequence
+  // keeps the active set.
+  assign line_cfg = apply ? commit_line_i : line_cfg_i;
+  assign zone_cfg = apply ? commit_zone_i : zone_cfg_i;
+  assign scan_cfg = apply ? commit_scan_cfg_i : scan_cfg_i;
+
+  // ---------------------------------------------------------------------------
   // Table walk
   // ---------------------------------------------------------------------------
   alb_scan_walk u_walk (
@@ -126,14 +152,16 @@ module alb_scan_seq
       .count_prev_i   (count_prev),
       .reverse_i      (reverse),
       .new_sweep_i    (new_sweep),
-      .min_period_i   (line_cfg_i.min_period),
-      .scan_cfg_i     (scan_cfg_i),
+      .min_period_i   (line_cfg.min_period),
+      .scan_cfg_i     (scan_cfg),
       .scan_enable_i  (scan_enable_i),
       .scan_rd_en_o   (scan_rd_en_o),
       .scan_rd_addr_o (scan_rd_addr_o),
       .scan_rd_data_i (scan_rd_data_i),
       .commit_ready_i (commit_ready_i),
-      .commit_apply_o (commit_apply_o),
+      .commit_swap_i  (commit_swap_i),
+      .commit_count_i (commit_scan_cfg_i.count),
+      .commit_apply_o (apply),
       .commit_done_i  (commit_done_i),
       .commit_scan_i  (commit_scan_i),
       .credit_i       (credit_i),
@@ -157,7 +185,7 @@ module alb_scan_seq
     end
     for (int z = 0; z < ZONES; z++) begin
       for (int k = z + 1; k < ZONES; k++) begin
-        if (line_cfg_i.zone_mask[k]) begin
+        if (line_cfg.zone_mask[k]) begin
           next_set[z] = 1'b1;
         end
       end
@@ -169,8 +197,8 @@ module alb_scan_seq
       reach_q[z]    <= '0;
       has_next_q[z] <= next_set[z];
       for (int k = ZONES - 1; k > z; k--) begin
-        if (line_cfg_i.zone_mask[k]) begin
-          reach_q[z] <= DEPTH_W'(zone_cfg_i[k].start_depth) + DEPTH_W'(zone_cfg_i[k].blend_len);
+        if (line_cfg.zone_mask[k]) begin
+          reach_q[z] <= DEPTH_W'(zone_cfg[k].start_depth) + DEPTH_W'(zone_cfg[k].blend_len);
         end
       end
     end
@@ -278,6 +306,7 @@ module alb_scan_seq
   assign line_number_o    = line_number_q;
   assign timestamp_o      = timestamp_q;
   assign line_in_flight_o = in_flight_q;
+  assign commit_apply_o   = apply;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -300,5 +329,8 @@ module alb_scan_seq
   `ALB_ASSERT(ev_fired_first_a, ev_fired_q == (fire_q.valid && fire_q.first))
   `ALB_ASSERT(apply_idle_a, commit_apply_o |-> commit_ready_i && !in_flight_q)
   `ALB_ASSERT(done_ends_line_a, line_done_i |-> in_flight_q && !firing_q && remain_q == '0)
+  `ALB_ASSERT(active_as_committed_a, apply |=> line_cfg_i == $past(commit_line_i)
+                                     && scan_cfg_i == $past(commit_scan_cfg_i))
+  `ALB_ASSERT(no_line_at_apply_a, apply |-> !start && !later && !fire_q.valid && !in_flight_q)
 
 endmodule

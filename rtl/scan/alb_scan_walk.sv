@@ -7,32 +7,34 @@
 module alb_scan_walk
   import alb_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          step_i,
-    input  logic                          step_up_i,
-    input  logic                          load_i,
-    input  logic signed [      POS_W-1:0] count_i,
-    input  logic signed [      POS_W-1:0] count_prev_i,
-    input  logic                          reverse_i,
-    input  logic                          new_sweep_i,
-    input  logic        [   PERIOD_W-1:0] min_period_i,
-    input  scan_cfg_t                     scan_cfg_i,
-    input  logic                          scan_enable_i,
-    output logic                          scan_rd_en_o,
-    output logic        [SCAN_ADDR_W-1:0] scan_rd_addr_o,
-    input  logic signed [      POS_W-1:0] scan_rd_data_i,
-    input  logic                          commit_ready_i,
-    output logic                          commit_apply_o,
-    input  logic                          commit_done_i,
-    input  logic                          commit_scan_i,
-    input  logic                          credit_i,
-    input  logic                          line_done_i,
-    output logic                          fire_o,
-    output logic signed [      POS_W-1:0] fire_position_o,
-    output logic                          fire_reverse_o,
-    output logic                          refused_o,
-    output logic                          armed_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           step_i,
+    input  logic                           step_up_i,
+    input  logic                           load_i,
+    input  logic signed [       POS_W-1:0] count_i,
+    input  logic signed [       POS_W-1:0] count_prev_i,
+    input  logic                           reverse_i,
+    input  logic                           new_sweep_i,
+    input  logic        [    PERIOD_W-1:0] min_period_i,
+    input  scan_cfg_t                      scan_cfg_i,
+    input  logic                           scan_enable_i,
+    output logic                           scan_rd_en_o,
+    output logic        [ SCAN_ADDR_W-1:0] scan_rd_addr_o,
+    input  logic signed [       POS_W-1:0] scan_rd_data_i,
+    input  logic                           commit_ready_i,
+    input  logic                           commit_swap_i,
+    input  logic        [SCAN_COUNT_W-1:0] commit_count_i,
+    output logic                           commit_apply_o,
+    input  logic                           commit_done_i,
+    input  logic                           commit_scan_i,
+    input  logic                           credit_i,
+    input  logic                           line_done_i,
+    output logic                           fire_o,
+    output logic signed [       POS_W-1:0] fire_position_o,
+    output logic                           fire_reverse_o,
+    output logic                           refused_o,
+    output logic                           armed_o
 );
 
   localparam int SLOTS = 4;
@@ -72,6 +74,7 @@ module alb_scan_walk
   index_t                   mark_d;
   index_t                   mark_now;
   index_t                   entries_q;
+  index_t                   last_q;
   index_t                   entries;
   index_t                   entry;
   logic                     armed_q;
@@ -87,11 +90,13 @@ module alb_scan_walk
   logic   [     SLOT_W-1:0] reload_slot_q;
   logic                     reload_issue;
   logic                     table_changed;
+  logic                     table_change_q;
 
   logic                     busy_q;
   logic                     frame_q;
   logic                     frame_d;
   logic   [   PERIOD_W-1:0] since_q;
+  logic                     apply;
   logic                     apply_q;
   logic                     fire_q;
   logic                     refused_q;
@@ -101,6 +106,8 @@ module alb_scan_walk
   logic                     cross_up;
   logic                     cross_down;
   logic                     cross_along;
+  logic                     mark_ok;
+  logic                     period_ok;
   logic                     candidate;
   logic                     refuse;
   logic                     fire;
@@ -149,13 +156,17 @@ module alb_scan_walk
   // younger step after it, which is the order of the two steps.
   assign frame_d = ((frame_q && !fire) || frame_end) || (step_i && new_sweep_i);
 
-  assign commit_apply_o = commit_ready_i && !apply_q && !(busy_q || fire) &&
-                          (!scan_enable_i || frame_d);
+  // The decision is registered, so the register file applies the set one cycle
+  // later. In that cycle the sequencer already runs on the committed set, which
+  // it takes from the commit port, and the younger step crosses with it.
+  assign apply = commit_ready_i && !apply_q && !(busy_q || fire) && (!scan_enable_i || frame_d);
+
+  assign commit_apply_o = apply_q;
 
   // ---------------------------------------------------------------------------
   // End entries
   // ---------------------------------------------------------------------------
-  assign table_changed = (commit_done_i && commit_scan_i) || (entries != entries_q);
+  assign table_changed = table_change_q;
   assign reload_issue = reload_q && (reload_count_q < (SLOT_W + 1)'(ENDS));
 
   always_comb begin
@@ -170,6 +181,8 @@ module alb_scan_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entries_q        <= '0;
+      last_q           <= '1;
+      table_change_q   <= 1'b0;
       reload_q         <= 1'b1;
       reload_count_q   <= '0;
       reload_capture_q <= 1'b0;
@@ -177,6 +190,8 @@ module alb_scan_walk
       ends_valid_q     <= 1'b0;
     end else begin
       entries_q        <= entries;
+      last_q           <= entries - 1'b1;
+      table_change_q   <= apply && (commit_swap_i || (commit_count_i != entries));
       reload_capture_q <= reload_issue && !table_changed;
       reload_slot_q    <= reload_count_q[SLOT_W-1:0];
       if (table_changed) begin
@@ -219,13 +234,17 @@ module alb_scan_walk
                       (window_q[1] == count_prev_q);
   assign entry = cross_up ? idx_q : idx_q - 1'b1;
 
+  // The crossed entry is idx_q forward and idx_q - 1 in reverse, and the
+  // checks below compare idx_q itself to keep the subtraction off the firing
+  // path. A new sweep passes every entry, since idx_q never exceeds the count.
   assign cross_along = reverse_q ? cross_down : cross_up;
   assign mark_now = new_sweep_q ? (reverse_q ? entries_q : '0) : mark_q;
-  assign candidate   = cross_along && (!reverse_q || scan_cfg_i.bidirectional) &&
-                       (reverse_q ? (entry < mark_now) : (entry >= mark_now));
-  assign refuse = candidate && (in_flight_q || (since_q < min_period_i) || !credit_q);
+  assign mark_ok = new_sweep_q || (reverse_q ? (idx_q <= mark_q) : (idx_q >= mark_q));
+  assign period_ok = since_q >= min_period_i;
+  assign candidate = cross_along && (!reverse_q || scan_cfg_i.bidirectional) && mark_ok;
+  assign refuse = candidate && (in_flight_q || !period_ok || !credit_q);
   assign fire = candidate && !refuse;
-  assign frame_end = cross_along && (reverse_q ? (entry == '0) : (entry == entries_q - 1'b1));
+  assign frame_end = cross_along && (reverse_q ? (idx_q == index_t'(1)) : (idx_q == last_q));
 
   assign below_first = count_q < ends_q[0];
   assign above_last = count_q >= ends_q[3];
@@ -312,7 +331,7 @@ module alb_scan_walk
     end else begin
       busy_q    <= (busy_q && !line_done_i) || fire;
       frame_q   <= frame_d;
-      apply_q   <= commit_apply_o;
+      apply_q   <= apply;
       fire_q    <= fire;
       refused_q <= refuse;
       if (fire) begin
@@ -346,8 +365,20 @@ module alb_scan_walk
   `ALB_ASSERT(fire_idle_a, fire |-> !busy_q)
   `ALB_ASSERT(apply_ready_a, commit_apply_o |-> commit_ready_i && !busy_q)
   `ALB_ASSERT(apply_once_a, commit_apply_o |=> !commit_apply_o)
+  `ALB_ASSERT(done_after_apply_a, commit_apply_o |=> commit_done_i)
+  `ALB_ASSERT(scan_as_offered_a, commit_done_i |-> commit_scan_i == $past(commit_swap_i, 2))
+  `ALB_ASSERT(entry_in_mark_a, candidate |-> (reverse_q ? (entry < mark_now) : (entry >= mark_now)))
+  `ALB_ASSERT(frame_end_entry_a,
+              frame_end |-> (reverse_q ? (entry == '0) : (entry == entries_q - 1'b1)))
+  `ALB_ASSERT(count_change_seen_a, armed_q && (entries != entries_q) |-> table_changed)
   `ALB_ASSERT(fire_period_a, fire |-> since_q >= min_period_i)
   `ALB_ASSERT(arm_with_ends_a, !armed_q && armed_d |-> ends_valid_q)
   `ALB_ASSERT(empty_never_armed_a, entries_q == '0 |-> !armed_q)
+
+  `ALB_COVER(cov_refused_in_flight, candidate && in_flight_q)
+  `ALB_COVER(cov_refused_period, candidate && !period_ok)
+  `ALB_COVER(cov_refused_credit, candidate && !credit_q)
+  `ALB_COVER(cov_frame_end_reversal, step_i && new_sweep_i)
+  `ALB_COVER(cov_frame_end_table, frame_end)
 
 endmodule

@@ -26,8 +26,9 @@ module tb_commit_props
   // ---------------------------------------------------------------------------
   // History
   // ---------------------------------------------------------------------------
-  // A mask write is locked when its setup cycle sees an armed commit
+  // A mask write is locked when its first access cycle sees an armed commit
   logic             setup;
+  logic             setup_q;
   logic             apply_q;
   logic [ZONES-1:0] active_mask_q;
   logic [ZONES-1:0] shadow_mask_q;
@@ -40,13 +41,15 @@ module tb_commit_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apply_q        <= 1'b0;
+      setup_q        <= 1'b0;
       mask_write_q   <= 1'b0;
       locked_write_q <= 1'b0;
       locked_done_q  <= 1'b0;
     end else begin
       apply_q       <= commit_apply_i;
+      setup_q       <= setup;
       locked_done_q <= pready_o && locked_write_q;
-      if (setup) begin
+      if (setup_q) begin
         mask_write_q   <= pwrite_i && paddr_i == REG_LINE_ZONE_MASK;
         locked_write_q <= pwrite_i && paddr_i == REG_LINE_ZONE_MASK && armed;
       end else if (pready_o) begin

@@ -21,7 +21,10 @@ module tb_formal_scan
     input logic                    enc_preset,
     input logic signed [POS_W-1:0] scan_rd_data,
     input logic                    commit_ready,
-    input logic                    commit_scan_in,
+    input line_cfg_t               commit_line,
+    input zone_cfg_t   [ZONES-1:0] commit_zone,
+    input scan_cfg_t               commit_scan_cfg,
+    input logic                    commit_swap,
     input logic                    credit,
     input logic                    firing_done,
     input logic                    line_done
@@ -40,35 +43,55 @@ module tb_formal_scan
   assign rst_ni = started_q;
 
   // ---------------------------------------------------------------------------
-  // Active set
+  // Active set and commit port
   // ---------------------------------------------------------------------------
-  // The set is free at reset and changes only at the edge of commit_apply_o
+  // The active set is free at reset and takes the committed set at the edge
+  // that ends the cycle of commit_apply_o, as the register file does. The
+  // committed set holds still while commit_ready is high.
   logic                  apply;
   logic                  apply_q;
-  logic                  load;
+  logic                  swap_q;
+  logic                  ready_q;
   line_cfg_t             line_cfg;
   line_cfg_t             line_cfg_q;
   zone_cfg_t [ZONES-1:0] zone_cfg;
   zone_cfg_t [ZONES-1:0] zone_cfg_q;
   scan_cfg_t             scan_cfg;
   scan_cfg_t             scan_cfg_q;
+  line_cfg_t             commit_line_q;
+  zone_cfg_t [ZONES-1:0] commit_zone_q;
+  scan_cfg_t             commit_scan_cfg_q;
+  logic                  commit_swap_q;
 
-  assign load     = !started_q || apply_q;
-  assign line_cfg = load ? line_cfg_in : line_cfg_q;
-  assign zone_cfg = load ? zone_cfg_in : zone_cfg_q;
-  assign scan_cfg = load ? scan_cfg_in : scan_cfg_q;
+  assign line_cfg = started_q ? line_cfg_q : line_cfg_in;
+  assign zone_cfg = started_q ? zone_cfg_q : zone_cfg_in;
+  assign scan_cfg = started_q ? scan_cfg_q : scan_cfg_in;
 
   always_comb begin
-    if (load) begin
+    if (!started_q) begin
       mask_set_m : assume (line_cfg_in.zone_mask != '0);
+    end
+    if (commit_ready) begin
+      commit_mask_set_m : assume (commit_line.zone_mask != '0);
+    end
+    if (rst_ni && ready_q && commit_ready) begin
+      commit_frozen_m :
+      assume (commit_line == commit_line_q && commit_zone == commit_zone_q &&
+              commit_scan_cfg == commit_scan_cfg_q && commit_swap == commit_swap_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    apply_q    <= apply && rst_ni;
-    line_cfg_q <= line_cfg;
-    zone_cfg_q <= zone_cfg;
-    scan_cfg_q <= scan_cfg;
+    apply_q           <= apply && rst_ni;
+    swap_q            <= apply && commit_swap;
+    ready_q           <= commit_ready && rst_ni;
+    line_cfg_q        <= apply ? commit_line : line_cfg;
+    zone_cfg_q        <= apply ? commit_zone : zone_cfg;
+    scan_cfg_q        <= apply ? commit_scan_cfg : scan_cfg;
+    commit_line_q     <= commit_line;
+    commit_zone_q     <= commit_zone;
+    commit_scan_cfg_q <= commit_scan_cfg;
+    commit_swap_q     <= commit_swap;
   end
 
   // ---------------------------------------------------------------------------
@@ -93,39 +116,43 @@ module tb_formal_scan
       .NUM_RINGS(NUM_RINGS),
       .SPC      (SPC)
   ) u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .enc_a_i         (enc_a),
-      .enc_b_i         (enc_b),
-      .enc_index_i     (enc_index),
-      .line_cfg_i      (line_cfg),
-      .zone_cfg_i      (zone_cfg),
-      .scan_cfg_i      (scan_cfg),
-      .enc_cfg_i       (enc_cfg),
-      .scan_enable_i   (scan_enable),
-      .enc_preset_i    (enc_preset),
-      .scan_rd_en_o    (scan_rd_en),
-      .scan_rd_addr_o  (scan_rd_addr),
-      .scan_rd_data_i  (scan_rd_data),
-      .commit_ready_i  (commit_ready),
-      .commit_apply_o  (apply),
-      .commit_done_i   (apply_q),
-      .commit_scan_i   (apply_q && commit_scan_in),
-      .credit_i        (credit),
-      .firing_done_i   (firing_done),
-      .line_done_i     (line_done),
-      .fire_o          (fire),
-      .meta_o          (meta),
-      .ev_fired_o      (ev_fired),
-      .ev_refused_o    (ev_refused),
-      .ev_illegal_o    (ev_illegal),
-      .enc_position_o  (enc_position),
-      .index_position_o(index_position),
-      .line_number_o   (line_number),
-      .timestamp_o     (timestamp),
-      .line_in_flight_o(in_flight),
-      .scan_armed_o    (scan_armed),
-      .reverse_o       (reverse)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enc_a_i          (enc_a),
+      .enc_b_i          (enc_b),
+      .enc_index_i      (enc_index),
+      .line_cfg_i       (line_cfg),
+      .zone_cfg_i       (zone_cfg),
+      .scan_cfg_i       (scan_cfg),
+      .enc_cfg_i        (enc_cfg),
+      .scan_enable_i    (scan_enable),
+      .enc_preset_i     (enc_preset),
+      .scan_rd_en_o     (scan_rd_en),
+      .scan_rd_addr_o   (scan_rd_addr),
+      .scan_rd_data_i   (scan_rd_data),
+      .commit_ready_i   (commit_ready),
+      .commit_line_i    (commit_line),
+      .commit_zone_i    (commit_zone),
+      .commit_scan_cfg_i(commit_scan_cfg),
+      .commit_swap_i    (commit_swap),
+      .commit_apply_o   (apply),
+      .commit_done_i    (apply_q),
+      .commit_scan_i    (apply_q && swap_q),
+      .credit_i         (credit),
+      .firing_done_i    (firing_done),
+      .line_done_i      (line_done),
+      .fire_o           (fire),
+      .meta_o           (meta),
+      .ev_fired_o       (ev_fired),
+      .ev_refused_o     (ev_refused),
+      .ev_illegal_o     (ev_illegal),
+      .enc_position_o   (enc_position),
+      .index_position_o (index_position),
+      .line_number_o    (line_number),
+      .timestamp_o      (timestamp),
+      .line_in_flight_o (in_flight),
+      .scan_armed_o     (scan_armed),
+      .reverse_o        (reverse)
   );
 
   tb_scan_props u_props (

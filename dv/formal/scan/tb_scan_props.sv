@@ -33,6 +33,7 @@ module tb_scan_props
   logic last_fired_q;
   logic last_done_q;
   logic apply_q;
+  logic ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,8 +42,10 @@ module tb_scan_props
       last_fired_q <= 1'b0;
       last_done_q  <= 1'b0;
       apply_q      <= 1'b0;
+      ready_q      <= 1'b0;
     end else begin
       apply_q <= commit_apply_o;
+      ready_q <= commit_ready_i;
       if (first_fire) begin
         line_open_q  <= 1'b1;
         last_fired_q <= fire_o.last;
@@ -60,6 +63,24 @@ module tb_scan_props
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Register file contract
+  // ---------------------------------------------------------------------------
+  // A ready commit stays ready until its apply and is withdrawn right after it
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni && ready_q && !apply_q) begin
+      ready_held_m : assume (commit_ready_i);
+    end
+    if (rst_ni && apply_q) begin
+      ready_dropped_m : assume (!commit_ready_i);
+    end
+  end
+`else
+  `ALB_ASSERT(ready_held_m, ready_q && !apply_q |-> commit_ready_i)
+  `ALB_ASSERT(ready_dropped_m, apply_q |-> !commit_ready_i)
+`endif
 
   // ---------------------------------------------------------------------------
   // Datapath contract

@@ -27,6 +27,11 @@ module tb_regfile
   localparam int COUNTERS = 5;
   localparam int TP_MAX = 16'hFFFF;
 
+  // Wait states of the access rules and the refill length after a swap
+  localparam int REGISTER_WAITS = 1;
+  localparam int SCAN_WAITS = 2;
+  localparam int REFILL_CYCLES = 513;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -67,6 +72,10 @@ module tb_regfile
   logic                                                   commit_apply;
   logic                                                   commit_done;
   logic                                                   commit_scan;
+  line_cfg_t                                              commit_line;
+  zone_cfg_t   [       ZONES-1:0]                         commit_zone;
+  scan_cfg_t                                              commit_scan_cfg;
+  logic                                                   commit_swap;
   logic                                                   ev_fired;
   logic                                                   ev_refused;
   logic                                                   ev_illegal;
@@ -87,52 +96,56 @@ module tb_regfile
       .NUM_RINGS(NUM_RINGS),
       .SPC      (SPC)
   ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .paddr_i         (paddr),
-      .psel_i          (psel),
-      .penable_i       (penable),
-      .pwrite_i        (pwrite),
-      .pwdata_i        (pwdata),
-      .pstrb_i         (pstrb),
-      .pprot_i         (pprot),
-      .pready_o        (pready),
-      .prdata_o        (prdata),
-      .pslverr_o       (pslverr),
-      .irq_o           (irq),
-      .line_cfg_o      (line_cfg),
-      .ring_cfg_o      (ring_cfg),
-      .zone_cfg_o      (zone_cfg),
-      .pattern_o       (pattern),
-      .fir_coef_o      (fir_coef),
-      .deskew_o        (deskew),
-      .scan_cfg_o      (scan_cfg),
-      .enc_cfg_o       (enc_cfg),
-      .scan_enable_o   (scan_enable),
-      .enc_preset_o    (enc_preset),
-      .tp_enable_o     (tp_enable),
-      .scan_rd_en_i    (scan_rd_en),
-      .scan_rd_addr_i  (scan_rd_addr),
-      .scan_rd_data_o  (scan_rd_data),
-      .commit_ready_o  (commit_ready),
-      .commit_apply_i  (commit_apply),
-      .commit_done_o   (commit_done),
-      .commit_scan_o   (commit_scan),
-      .ev_fired_i      (ev_fired),
-      .ev_refused_i    (ev_refused),
-      .ev_illegal_i    (ev_illegal),
-      .ev_focus_i      (ev_focus),
-      .ev_tp_error_i   (ev_tp_error),
-      .line_done_i     (line_done),
-      .line_dropped_i  (line_dropped),
-      .line_flags_i    (line_flags),
-      .enc_position_i  (enc_position),
-      .index_position_i(index_position),
-      .line_number_i   (line_number),
-      .timestamp_i     (timestamp),
-      .line_in_flight_i(line_in_flight),
-      .scan_armed_i    (scan_armed),
-      .reverse_i       (reverse)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .paddr_i          (paddr),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pprot_i          (pprot),
+      .pready_o         (pready),
+      .prdata_o         (prdata),
+      .pslverr_o        (pslverr),
+      .irq_o            (irq),
+      .line_cfg_o       (line_cfg),
+      .ring_cfg_o       (ring_cfg),
+      .zone_cfg_o       (zone_cfg),
+      .pattern_o        (pattern),
+      .fir_coef_o       (fir_coef),
+      .deskew_o         (deskew),
+      .scan_cfg_o       (scan_cfg),
+      .enc_cfg_o        (enc_cfg),
+      .scan_enable_o    (scan_enable),
+      .enc_preset_o     (enc_preset),
+      .tp_enable_o      (tp_enable),
+      .scan_rd_en_i     (scan_rd_en),
+      .scan_rd_addr_i   (scan_rd_addr),
+      .scan_rd_data_o   (scan_rd_data),
+      .commit_ready_o   (commit_ready),
+      .commit_apply_i   (commit_apply),
+      .commit_done_o    (commit_done),
+      .commit_scan_o    (commit_scan),
+      .commit_line_o    (commit_line),
+      .commit_zone_o    (commit_zone),
+      .commit_scan_cfg_o(commit_scan_cfg),
+      .commit_swap_o    (commit_swap),
+      .ev_fired_i       (ev_fired),
+      .ev_refused_i     (ev_refused),
+      .ev_illegal_i     (ev_illegal),
+      .ev_focus_i       (ev_focus),
+      .ev_tp_error_i    (ev_tp_error),
+      .line_done_i      (line_done),
+      .line_dropped_i   (line_dropped),
+      .line_flags_i     (line_flags),
+      .enc_position_i   (enc_position),
+      .index_position_i (index_position),
+      .line_number_i    (line_number),
+      .timestamp_i      (timestamp),
+      .line_in_flight_i (line_in_flight),
+      .scan_armed_i     (scan_armed),
+      .reverse_i        (reverse)
   );
 
   // ===========================================================================
@@ -438,17 +451,41 @@ module tb_regfile
     return (length == 0) ? 16'd0 : 16'(32768 / length);
   endfunction
 
+  function automatic line_cfg_t line_of(input logic [31:0] map[MAP_WORDS]);
+    line_cfg_t line;
+    line.samples     = map['h100/4][12:0];
+    line.mode        = mode_e'(map['h104/4][0]);
+    line.decim       = decim_e'(map['h104/4][5:4]);
+    line.nco         = map['h108/4][15:0];
+    line.zone_mask   = map['h10C/4][3:0];
+    line.min_period  = map['h110/4][19:0];
+    line.dead_time   = map['h114/4][15:0];
+    line.blank_guard = map['h118/4][7:0];
+    return line;
+  endfunction
+
+  function automatic scan_cfg_t scan_cfg_of(input logic [31:0] map[MAP_WORDS]);
+    scan_cfg_t scan;
+    scan.count         = map['h11C/4][9:0];
+    scan.bidirectional = map['h11C/4][16];
+    return scan;
+  endfunction
+
+  // Zone fields that the commit port carries to the sequencer
+  function automatic bit zone_fields_match(input logic [31:0] map[MAP_WORDS],
+                                           zone_cfg_t [ZONES-1:0] zone);
+    bit ok;
+    ok = 1;
+    for (int z = 0; z < ZONES; z++) begin
+      ok &= zone[z].start_depth == map[('h304+64*z)/4][11:0];
+      ok &= zone[z].blend_len == map[('h308+64*z)/4][11:0];
+    end
+    return ok;
+  endfunction
+
   function automatic void refresh_expected();
-    exp_line.samples           = m.active_m['h100/4][12:0];
-    exp_line.mode              = mode_e'(m.active_m['h104/4][0]);
-    exp_line.decim             = decim_e'(m.active_m['h104/4][5:4]);
-    exp_line.nco               = m.active_m['h108/4][15:0];
-    exp_line.zone_mask         = m.active_m['h10C/4][3:0];
-    exp_line.min_period        = m.active_m['h110/4][19:0];
-    exp_line.dead_time         = m.active_m['h114/4][15:0];
-    exp_line.blank_guard       = m.active_m['h118/4][7:0];
-    exp_scan_cfg.count         = m.active_m['h11C/4][9:0];
-    exp_scan_cfg.bidirectional = m.active_m['h11C/4][16];
+    exp_line     = line_of(m.active_m);
+    exp_scan_cfg = scan_cfg_of(m.active_m);
     for (int r = 0; r < NUM_RINGS; r++) begin
       exp_deskew[r]          = m.active_m[('h140+4*r)/4][4:0];
       exp_ring[r].rho_sq     = m.active_m[('h200+16*r)/4][23:0];
@@ -572,6 +609,13 @@ module tb_regfile
             ));
       m.expect_done_m = 0;
       check(!(commit_ready && !m.armed_m), "commit_ready_o high with no commit armed");
+      if (commit_ready === 1'b1) begin
+        check(commit_line === line_of(m.committed_m) && commit_scan_cfg === scan_cfg_of(
+              m.committed_m) && zone_fields_match(m.committed_m, commit_zone), $sformatf(
+              "commit port %h %h differs from the committed set", commit_line, commit_scan_cfg));
+        check(commit_swap === m.committed_dirty_m, $sformatf(
+              "commit_swap_o %b, expected %b", commit_swap, m.committed_dirty_m));
+      end
       check(!(commit_ready && m.predicted_cause_m != '0), $sformatf(
             "commit_ready_o high for a set with causes %b", m.predicted_cause_m));
       if (read_pending) begin
@@ -594,6 +638,7 @@ module tb_regfile
   } hook_e;
 
   hook_e        hook;
+  int           last_setup;
   int           last_waits;
   logic  [31:0] last_rdata;
   bit           last_err;
@@ -690,19 +735,20 @@ module tb_regfile
     bit              expect_err;
     forever begin
       wait (requests.size() != 0);
-      request  = requests.pop_front();
-      kind     = m.kind_of(request.addr & 'hFFFC);
-      expected = model_read(request.addr & 'hFFFC);
-      locked   = m.armed_m;
+      request    = requests.pop_front();
+      kind       = m.kind_of(request.addr & 'hFFFC);
+      expected   = model_read(request.addr & 'hFFFC);
+      locked     = m.armed_m;
 
       // Setup and access phases
-      psel     = 1'b1;
-      penable  = 1'b0;
-      pwrite   = (request.op == OP_WRITE);
-      paddr    = APB_ADDR_W'(request.addr);
-      pwdata   = (request.op == OP_WRITE) ? request.data : $urandom();
-      pstrb    = (request.op == OP_WRITE) ? request.strb : 4'h0;
-      pprot    = 3'($urandom_range(7));
+      psel       = 1'b1;
+      penable    = 1'b0;
+      pwrite     = (request.op == OP_WRITE);
+      paddr      = APB_ADDR_W'(request.addr);
+      pwdata     = (request.op == OP_WRITE) ? request.data : $urandom();
+      pstrb      = (request.op == OP_WRITE) ? request.strb : 4'h0;
+      pprot      = 3'($urandom_range(7));
+      last_setup = cycle;
       @(negedge clk);
       penable    = 1'b1;
       last_waits = 0;
@@ -716,10 +762,10 @@ module tb_regfile
       last_rdata = prdata;
       last_err   = pslverr;
       if (kind == K_SCAN) begin
-        check(last_waits == 1 || cycle <= m.refill_end_m, $sformatf(
-              "scan access to %h took %0d wait states outside a refill", request.addr, last_waits));
+        check(last_waits == SCAN_WAITS || (last_waits > SCAN_WAITS && cycle <= m.refill_end_m),
+              $sformatf("scan access to %h took %0d wait states", request.addr, last_waits));
       end else begin
-        check(last_waits == 0, $sformatf(
+        check(last_waits == REGISTER_WAITS, $sformatf(
               "register access to %h took %0d wait states", request.addr, last_waits));
       end
 
@@ -1246,6 +1292,73 @@ module tb_regfile
     apb_write('h0014, '1);
   endtask
 
+  task automatic expect_waits(int waits, string what);
+    check(last_waits == waits, $sformatf(
+          "%s: %0d wait states, expected %0d", what, last_waits, waits));
+  endtask
+
+  // Exact wait states of every access type, a refill included
+  task automatic test_wait_states();
+    int          cycles;
+    int          held;
+    bit          refused;
+    logic [31:0] entry;
+    phase      = "wait states";
+    read_rate  = 0;
+    sweep_next = -1;
+    while (cycle <= m.refill_end_m) idle(16);
+    write_valid_config(4, 0);
+
+    apb_read('h0008);
+    expect_waits(REGISTER_WAITS, "register read");
+    apb_write('h0024, $urandom());
+    expect_waits(REGISTER_WAITS, "register write");
+    apb_read('h0014);
+    expect_waits(REGISTER_WAITS, "W1C read");
+    apb_write('h0014, 32'h0);
+    expect_waits(REGISTER_WAITS, "W1C write");
+    apb_read('h3000 + 4 * $urandom_range(255));
+    expect_waits(REGISTER_WAITS, "unmapped read");
+    apb_write('hF000, $urandom());
+    expect_waits(REGISTER_WAITS, "unmapped write");
+    apb_write('h0000, $urandom());
+    expect_waits(REGISTER_WAITS, "read-only write");
+    apb_read(FIR_BASE + 4 * $urandom_range(511));
+    expect_waits(REGISTER_WAITS, "FIR table read");
+    apb_write('h0400, $urandom_range(64));
+    expect_waits(REGISTER_WAITS, "pattern table write");
+
+    apb_read(SCAN_BASE + 4 * $urandom_range(511));
+    expect_waits(SCAN_WAITS, "scan read");
+    entry = m.shadow_m[SCAN_WORD];
+    apb_write(SCAN_BASE, entry, 4'($urandom_range(15, 1)));
+    expect_waits(SCAN_WAITS, "scan write");
+
+    // Shadow write while the commit is armed
+    apb_write('h000C, 32'h1);
+    expect_waits(REGISTER_WAITS, "commit write");
+    apb_write('h0100, $urandom());
+    expect_waits(REGISTER_WAITS, "locked shadow write");
+    check(last_err === 1'b1, "shadow write while armed without PSLVERR");
+    apb_write(SCAN_BASE + 4, $urandom());
+    expect_waits(SCAN_WAITS, "locked scan write");
+    check(last_err === 1'b1, "scan write while armed without PSLVERR");
+    commit_and_wait(refused, cycles);
+    check(!refused, "wait-state set refused");
+
+    // The scan write swaps the halves, and the refill holds the next access
+    apply_at_frame_end();
+    apb_read(SCAN_BASE + 4 * $urandom_range(511));
+    held = apply_cycle + REFILL_CYCLES + 1 - (last_setup + 1);
+    check(held > 0, $sformatf(
+          "scan read started %0d cycles after the swap", last_setup - apply_cycle));
+    expect_waits(held + SCAN_WAITS, "scan read in a refill");
+    apb_write(SCAN_BASE + 4 * $urandom_range(3, 511), $urandom());
+    expect_waits(SCAN_WAITS, "scan write after the refill");
+    apb_read('h0010);
+    check(last_rdata[STATUS_REFILL] === 1'b0, "REFILL still set after the held access");
+  endtask
+
   task automatic test_increments();
     int cycles;
     int lengths[$];
@@ -1465,6 +1578,7 @@ module tb_regfile
     test_in_flight();
     test_back_to_back();
     test_freeze();
+    test_wait_states();
     test_increments();
     test_counters();
     test_reset_in_access();

@@ -41,6 +41,10 @@ module tb_scan
   logic                          commit_apply;
   logic                          commit_done = 1'b0;
   logic                          commit_scan = 1'b0;
+  line_cfg_t                     commit_line;
+  zone_cfg_t   [      ZONES-1:0] commit_zone;
+  scan_cfg_t                     commit_scan_cfg;
+  logic                          commit_swap;
   logic                          credit = 1'b1;
   logic                          firing_done = 1'b0;
   logic                          line_done = 1'b0;
@@ -63,39 +67,43 @@ module tb_scan
       .NUM_RINGS(NUM_RINGS),
       .SPC      (SPC)
   ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .enc_a_i         (enc_a),
-      .enc_b_i         (enc_b),
-      .enc_index_i     (enc_index),
-      .line_cfg_i      (line_cfg),
-      .zone_cfg_i      (zone_cfg),
-      .scan_cfg_i      (scan_cfg),
-      .enc_cfg_i       (enc_cfg),
-      .scan_enable_i   (scan_enable),
-      .enc_preset_i    (enc_preset),
-      .scan_rd_en_o    (scan_rd_en),
-      .scan_rd_addr_o  (scan_rd_addr),
-      .scan_rd_data_i  (scan_rd_data),
-      .commit_ready_i  (commit_ready),
-      .commit_apply_o  (commit_apply),
-      .commit_done_i   (commit_done),
-      .commit_scan_i   (commit_scan),
-      .credit_i        (credit),
-      .firing_done_i   (firing_done),
-      .line_done_i     (line_done),
-      .fire_o          (fire),
-      .meta_o          (meta),
-      .ev_fired_o      (ev_fired),
-      .ev_refused_o    (ev_refused),
-      .ev_illegal_o    (ev_illegal),
-      .enc_position_o  (enc_position),
-      .index_position_o(index_position),
-      .line_number_o   (line_number),
-      .timestamp_o     (timestamp),
-      .line_in_flight_o(line_in_flight),
-      .scan_armed_o    (scan_armed),
-      .reverse_o       (reverse)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .enc_a_i          (enc_a),
+      .enc_b_i          (enc_b),
+      .enc_index_i      (enc_index),
+      .line_cfg_i       (line_cfg),
+      .zone_cfg_i       (zone_cfg),
+      .scan_cfg_i       (scan_cfg),
+      .enc_cfg_i        (enc_cfg),
+      .scan_enable_i    (scan_enable),
+      .enc_preset_i     (enc_preset),
+      .scan_rd_en_o     (scan_rd_en),
+      .scan_rd_addr_o   (scan_rd_addr),
+      .scan_rd_data_i   (scan_rd_data),
+      .commit_ready_i   (commit_ready),
+      .commit_line_i    (commit_line),
+      .commit_zone_i    (commit_zone),
+      .commit_scan_cfg_i(commit_scan_cfg),
+      .commit_swap_i    (commit_swap),
+      .commit_apply_o   (commit_apply),
+      .commit_done_i    (commit_done),
+      .commit_scan_i    (commit_scan),
+      .credit_i         (credit),
+      .firing_done_i    (firing_done),
+      .line_done_i      (line_done),
+      .fire_o           (fire),
+      .meta_o           (meta),
+      .ev_fired_o       (ev_fired),
+      .ev_refused_o     (ev_refused),
+      .ev_illegal_o     (ev_illegal),
+      .enc_position_o   (enc_position),
+      .index_position_o (index_position),
+      .line_number_o    (line_number),
+      .timestamp_o      (timestamp),
+      .line_in_flight_o (line_in_flight),
+      .scan_armed_o     (scan_armed),
+      .reverse_o        (reverse)
   );
 
   // ===========================================================================
@@ -115,9 +123,16 @@ module tb_scan
   int       commits_applied = 0;
   int       commits_swapped = 0;
 
-  assign line_cfg = active.line;
-  assign zone_cfg = active.zone;
-  assign scan_cfg = active.scan;
+  assign line_cfg        = active.line;
+  assign zone_cfg        = active.zone;
+  assign scan_cfg        = active.scan;
+
+  // The committed set is the shadow, which the cases change only while no
+  // commit is requested or ready.
+  assign commit_line     = shadow.line;
+  assign commit_zone     = shadow.zone;
+  assign commit_scan_cfg = shadow.scan;
+  assign commit_swap     = shadow_dirty;
 
   always @(posedge clk) begin
     if (scan_rd_en) begin
@@ -171,6 +186,7 @@ module tb_scan
   bit               model_busy = 1'b0;
   bit               model_frame = 1'b1;
   bit               model_out_flight = 1'b0;
+  bit               model_apply_q = 1'b0;
   int               model_last_fire = -100_000_000;
   int               model_lines = 0;
   int               model_strobes = 0;
@@ -342,19 +358,13 @@ module tb_scan
       end
     end
 
-    // commit
-    apply = commit_ready && !model_busy && (!scan_enable || model_frame);
-    if (apply || commit_apply) begin
-      check(apply == commit_apply, $sformatf(
-            "commit apply expected %0b seen %0b (ready %0b, in flight %0b, enable %0b, frame ended %0b)",
-            apply,
-            commit_apply,
-            commit_ready,
-            model_busy,
-            scan_enable,
-            model_frame
-            ));
+    // commit, decided in this cycle and seen at commit_apply_o in the next
+    apply = commit_ready && !model_apply_q && !model_busy && (!scan_enable || model_frame);
+    if (model_apply_q || commit_apply) begin
+      check(model_apply_q == commit_apply, $sformatf(
+            "commit apply expected %0b seen %0b", model_apply_q, commit_apply));
     end
+    model_apply_q = apply;
     swap = 1'b0;
     if (apply) begin
       swap = shadow_dirty || (shadow.scan.count != model_cfg.scan.count);
