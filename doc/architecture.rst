@@ -121,28 +121,33 @@ and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 
 The scan sequencer reads the active scan half through ``scan_rd_en_i`` and
 ``scan_rd_addr_i``. The entry is on ``scan_rd_data_o`` in the next cycle,
-every time, because the sequencer has priority over the refill.
+every time, because the sequencer has priority over the refill. On the shadow
+half the refill comes first, then APB accesses, then the reads of the commit
+check, and the check never runs during a refill.
 
 ``commit_ready_o`` is high while an armed commit has passed its check and
 holds its derived values. With it, ``commit_line_o``, ``commit_zone_o`` and
 ``commit_scan_cfg_o`` carry the committed set (the frozen shadow), and
 ``commit_swap_o`` is high if the apply will swap the scan halves. The
-sequencer decides the apply in the cycle in which a step meets the line state
-(section 6.6 of the interface specification) and raises ``commit_apply_i``
-from a register in the next cycle, for one cycle, and only while
-``commit_ready_o`` is high. The active values change at the edge that ends
-that cycle. In the next cycle ``commit_done_o`` pulses, and ``commit_scan_o``
-is high with it if the scan halves swapped.
+sequencer evaluates the apply condition in every cycle. Its decision in cycle
+D (section 6.6 of the interface specification) raises ``commit_apply_i`` from
+a register in D + 1 for one cycle, only while ``commit_ready_o`` is high, and
+the decision is blocked in D + 1. The active values change, the commit
+disarms and ``commit_ready_o`` falls at the edge that ends D + 1. The refill
+of a swap starts in D + 2, and ``commit_done_o`` pulses in D + 2 with
+``commit_scan_o`` high if the scan halves swapped.
 
 Every signal of the handshake leaves its unit from a register, so no
 combinational path runs from the register file through the sequencer and
-back. Because the active set turns one cycle after the decision, the
-sequencer takes what it needs (the minimum period, the zone depths, the
-scan count and the direction flag) from the commit port in the cycle of
-``commit_apply_i``. The
-crossing of that cycle, which is the first one after the decision, therefore
-already uses the new set, as section 6.6 of the interface specification
-requires, and a line fired by it starts with the new active set.
+back. The sequencer registers the line state and the credit of a step in its
+decision cycle D and evaluates the step's crossing in D + 1. Because the
+active set turns one cycle after the decision, it takes what that crossing
+needs (the minimum period, the zone depths, the scan count and the direction
+flag) from the commit port in the cycle of ``commit_apply_i``. A swap offered
+on ``commit_swap_o`` or a new count, seen at the decision, disarms the scan
+before that crossing. The crossing of the deciding step therefore uses the new
+set, as section 6.6 of the interface specification requires, and a line fired
+by it starts in D + 3 with the new active set.
 
 The APB slave registers each transfer in its setup phase and decodes it in
 the first access cycle, so the APB inputs drive flip-flops only. The write
@@ -162,8 +167,10 @@ is high while the output FIFO has room for a drop record. ``firing_done_i``
 from the blender marks the last word of a firing, and the next firing of the
 line starts ``LINE_DEAD_TIME`` + 1 cycles later. ``line_done_i`` ends the
 line. ``line_in_flight_o`` is high from the cycle after the first fire strobe
-through the cycle of ``line_done_i``. ``ev_fired_o`` pulses with the first fire
-strobe of each line.
+through the cycle of ``line_done_i``. For its own decisions the sequencer
+counts a line in flight from the cycle after the decision of its firing step,
+so steps decided in the two cycles before the fire strobe already see it. ``ev_fired_o`` pulses with the first fire strobe of each
+line.
 
 5.3 Transmit generator
 ----------------------
@@ -190,6 +197,13 @@ fire strobe, waits for ``rx_start_i`` and then delivers one word of delays
 per clock (``delay_tag_o``, ``delay_o[r][lane]``). The anchors of the next
 256-sample interval are computed one interval ahead. ``focus_error_o`` pulses
 when a lane leaves its correction window.
+
+Each lane keeps its predicted root, its margin and its drift term in
+carry-save form, so the only carry chains inside the one-clock loop are the
+signs of the five candidate compares, and the correction selects one of four
+next states that are built from rows of full adders. The root is resolved
+once per word in the output register. The square-root pipelines retire one
+digit per stage, which keeps each stage to one subtraction.
 
 5.6 Delay memory
 ----------------

@@ -128,7 +128,7 @@ specification before the affected unit was written.
    * - DR-18
      - One square-root pipeline is fully loaded by the anchors of the large build (64 roots in 64 clocks), and interleaving the recurrence would double the load.
      - major
-     - The recurrence is single-cycle. The large build has two square-root pipelines and the small build one, so an anchor set is ready 47 of 64 clocks (large) and 35 of 128 clocks (small) after issue.
+     - The recurrence is single-cycle. The large build has two square-root pipelines and the small build one, so an anchor set is ready 55 of 64 clocks (large) and 43 of 128 clocks (small) after issue.
      - focus-law unit test
    * - DR-19
      - IQ pairs had no defined depth, so the filter delay shifted the image with the decimation factor and the first pairs held the previous line's tail.

@@ -275,7 +275,7 @@ module alb_focus_law
   logic        [        LANE_W-1:0] pair_lane_q;
   logic        [        ROOT_W-1:0] pair_root_q;
   logic signed [        STEP_W-1:0] pair_step_q;
-  logic signed [      MARGIN_W-1:0] pair_margin_q;
+  logic signed [      MARGIN_W-1:0] pair_base_q;
   logic signed [ANCHOR_DRIFT_W-1:0] pair_drift_q;
   logic signed [          ROOT_W:0] pair_step_full;
 
@@ -290,12 +290,12 @@ module alb_focus_law
   end
 
   always_ff @(posedge clk_i) begin
-    pair_ring_q   <= pair_in_ring;
-    pair_lane_q   <= pair_in_lane;
-    pair_root_q   <= first_root;
-    pair_step_q   <= STEP_W'(pair_step_full);
-    pair_margin_q <= MARGIN_W'(first_residual) - MARGIN_W'({1'b0, first_root});
-    pair_drift_q  <= ANCHOR_DRIFT_W'(second_residual) - ANCHOR_DRIFT_W'(first_residual);
+    pair_ring_q  <= pair_in_ring;
+    pair_lane_q  <= pair_in_lane;
+    pair_root_q  <= first_root;
+    pair_step_q  <= STEP_W'(pair_step_full);
+    pair_base_q  <= MARGIN_W'(second_residual) - MARGIN_W'({1'b0, first_root});
+    pair_drift_q <= ANCHOR_DRIFT_W'(second_residual) - ANCHOR_DRIFT_W'(first_residual);
   end
 
   // ---------------------------------------------------------------------------
@@ -318,7 +318,7 @@ module alb_focus_law
           anchor_q[r][l].root    <= pair_root_q;
           anchor_q[r][l].step    <= pair_step_q;
           anchor_q[r][l].step_sq <= STEP_SQ_W'(pair_step_sq);
-          anchor_q[r][l].margin  <= pair_margin_q;
+          anchor_q[r][l].base    <= pair_base_q;
           anchor_q[r][l].drift   <= pair_drift_q;
         end
       end

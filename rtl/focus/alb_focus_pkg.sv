@@ -39,13 +39,15 @@ package alb_focus_pkg;
   //   root    G(k)
   //   step    G(k + SPC) - G(k)
   //   step_sq step squared
-  //   margin  Q(k) - G(k)^2 - G(k), inside (-2 G(k), 0]
+  //   base    margin plus drift, the residual at k + SPC minus G(k)
   //   drift   residual at k + SPC minus residual at k
+  // The margin Q(k) - G(k)^2 - G(k) lies in (-2 G(k), 0], and the base in
+  // (-G(k) - G(k + SPC), G(k + SPC)], so both fit MARGIN_W.
   typedef struct packed {
     logic [ROOT_W-1:0]                root;
     logic signed [STEP_W-1:0]         step;
     logic [STEP_SQ_W-1:0]             step_sq;
-    logic signed [MARGIN_W-1:0]       margin;
+    logic signed [MARGIN_W-1:0]       base;
     logic signed [ANCHOR_DRIFT_W-1:0] drift;
   } anchor_t;
 

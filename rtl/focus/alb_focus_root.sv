@@ -25,7 +25,7 @@ module alb_focus_root
 );
 
   // verilog_format: off
-  localparam int DIGITS_PER_STAGE = 2;
+  localparam int DIGITS_PER_STAGE = 1;
   localparam int ROOT_STAGES      = (ROOT_W + DIGITS_PER_STAGE - 1) / DIGITS_PER_STAGE;
   localparam int REM_W            = ROOT_W + 3;
   localparam int PRE_STAGES       = 3;
@@ -75,7 +75,7 @@ module alb_focus_root
   end
 
   // ---------------------------------------------------------------------------
-  // Digit-by-digit root, two digits per stage
+  // Digit-by-digit root, one digit per stage
   // ---------------------------------------------------------------------------
   logic [RADICAND_W-1:0] rad_q [ROOT_STAGES+1];
   logic [     REM_W-1:0] rem_q [ROOT_STAGES+1];
