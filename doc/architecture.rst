@@ -169,8 +169,8 @@ line starts ``LINE_DEAD_TIME`` + 1 cycles later. ``line_done_i`` ends the
 line. ``line_in_flight_o`` is high from the cycle after the first fire strobe
 through the cycle of ``line_done_i``. For its own decisions the sequencer
 counts a line in flight from the cycle after the decision of its firing step,
-so steps decided in the two cycles before the fire strobe already see it. ``ev_fired_o`` pulses with the first fire strobe of each
-line.
+so steps decided in the two cycles before the fire strobe already see it.
+``ev_fired_o`` pulses with the first fire strobe of each line.
 
 5.3 Transmit generator
 ----------------------

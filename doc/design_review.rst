@@ -135,3 +135,71 @@ specification before the affected unit was written.
      - major
      - Pair m is centred on depth m D with odd-length symmetric filters, zeros outside the line, and no history across lines.
      - IQ unit test, top-level test ``iq_lines``
+
+4. Findings of the review of the registered handshakes
+======================================================
+
+The APB decode and the commit handshake were moved behind registers to meet
+64 MHz, which changed the architecture, so the changed plan was read again by
+a reviewer who had no part in the change and who had only the requirements
+and the documents. Every finding was then worked through the RTL in a
+directed unit test. None showed a fault of the RTL. Each showed a case that
+the documents left open or stated wrongly, and the documents now give the
+outcome cycle by cycle. D is the cycle in which a step or a commit is
+decided, and A1 is the first access cycle of an APB transfer. The reviewer's
+severity is given first where the case, once specified, turned out to be
+less serious.
+
+.. list-table:: Review of the registered handshakes
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - A reversal step that crosses an entry while a commit is ready seemed to be judged in D with the old set, so a change of the bidirectional flag, the minimum period or the table could fire or refuse the wrong line.
+     - critical, major once specified
+     - The crossing is judged in D + 1 with the committed set from the commit port. The interface specification (section 6.6) gives the cycles.
+     - sequencer unit test (reversal variants), top-level test ``reversal_commit``
+   * - DR-21
+     - A line seemed to count as in flight only from its fire strobe in D + 3, so two crossings in adjacent cycles could fire overlapping lines, and a commit could split a frame.
+     - critical, major once specified
+     - A line is in flight from D + 1 of its firing step through line done, and a fire blocks the apply.
+     - sequencer unit test (adjacent crossings, last-entry commit)
+   * - DR-22
+     - A swap was not among the values taken at the apply, so the next step could fire on an entry of the old table.
+     - major, minor once specified
+     - A swap or a count change seen in D disarms the crossing judged in D + 1, and the end entries are read again from D + 2.
+     - sequencer unit test (swap at the next step)
+   * - DR-23
+     - The apply looked tied to a step, so a commit with the encoder parked would never apply, and "applied" had no single cycle.
+     - major, minor once specified
+     - The apply condition is checked in every cycle. The set is in effect and ``STATUS.ARMED`` is clear from D + 2.
+     - sequencer unit test (commit without a step), register-file unit test (accesses around the apply)
+   * - DR-24
+     - A second decision seemed possible while the first apply was pending, because ``commit_ready_o`` is a register.
+     - major, minor once specified
+     - No decision is taken in D + 1, and ``commit_ready_o`` falls at the end of D + 1. Assertions check one apply per ready.
+     - sequencer unit test (two commits in a row)
+   * - DR-25
+     - The start of the scan refill was not given, so a scan write straddling the swap could be lost to the refill.
+     - major, minor once specified
+     - The refill runs from D + 2. A scan write with A1 up to D + 1 is locked, and one with A1 from D + 2 is held until the refill ends.
+     - register-file unit test (accesses around the apply)
+   * - DR-26
+     - The commit check and APB reads share the shadow scan half, and the 1,024-cycle budget of the check had no start.
+     - minor
+     - APB takes precedence over the check's reads, and the check starts in the cycle after arming or after the refill ends.
+     - register-file unit test (check during traffic)
+   * - DR-27
+     - With two or more access cycles, the cycle in which a write takes effect and the cycle a read samples were undefined.
+     - minor
+     - A write takes effect at the edge that ends its last access cycle, and a read returns the value of A1.
+     - register-file unit test (access cycles)
+   * - DR-28
+     - A transfer whose setup phase falls in reset had no defined outcome.
+     - minor
+     - The first access cycle after the release is taken as the setup phase, so the transfer completes with one more wait state.
+     - register-file unit test (access across reset)

@@ -125,9 +125,11 @@ of the last word at or beyond E\ :sub:`j` are computed and discarded.
 The first firing starts when a crossing fires the line (section 6). A later
 firing starts ``LINE_DEAD_TIME`` + 1 cycles after the previous firing has
 produced its last output word. Every unit times itself from the start of the
-firing, with the fixed counts of section 9. A line is in flight from the start
-of its first firing until its record or drop record has been written into the
-output FIFO, and lines never overlap.
+firing, with the fixed counts of section 9. A line is in flight from the
+cycle after the decision of the step that fires it (section 6.6) through the
+cycle of its line done, in which its record or drop record is complete in the
+output FIFO. ``STATUS.IN_FLIGHT`` is set from the cycle after the first firing
+starts through the cycle of line done. Lines never overlap.
 
 4.3 Transmit
 ------------
@@ -407,8 +409,10 @@ A sweep is the travel between two changes of direction.
 After reset, when scanning is enabled, after a load of the count and after a
 commit that swapped the scan table, the position in the table is unknown and
 the scan is disarmed. A commit that changes ``SCAN_CONFIG.COUNT`` disarms the
-scan as a swap does. After a swap the scan arms no earlier than 8 cycles after
-the commit is applied, because the new end entries must be read first. A
+scan as a swap does. For a commit decided in cycle D (section 6.6), the
+crossing of the step decided in D is the first to see the scan disarmed, and
+the scan can arm again no earlier than cycle D + 8, because the new end entries
+must be read first. ``STATUS.SCAN_ARMED`` then reads 1 from D + 9 on. A
 disarmed scan fires nothing. It arms in the first cycle
 in which the count is below e\ :sub:`0` or at or above e\ :sub:`n-1`, and the
 crossing of that cycle does not fire. From then on lines fire once the sweep
@@ -423,24 +427,45 @@ crossing is in the current direction of travel, it is forward or
 ``SCAN_CONFIG.BIDIRECTIONAL`` is set, and the entry has not been a candidate
 before in the current sweep. A dithering encoder therefore fires each entry at
 most once per sweep. A candidate is refused when a line is in flight, when
-fewer than ``LINE_MIN_PERIOD`` cycles have passed since the crossing of the
-previous fired line, or when the output FIFO has no room for a drop record. A
+fewer than ``LINE_MIN_PERIOD`` cycles separate the decision of its step from
+that of the previous fired line, or when the output FIFO has no room for a drop
+record. The line state and the FIFO room are those of the decision cycle. A
 refused candidate fires nothing, yields no record, counts in ``CNT_REFUSED``
 and sets ``ERROR.REFUSED``. Any other candidate fires a line.
 
 6.6 Order within one step
 -------------------------
 
-A count step is evaluated in this order:
+Each count step is decided in one cycle D, 19 cycles after the first edge
+that samples its encoder level (section 9), and at most one step is decided in
+a cycle. The step is evaluated in this order:
 
 1. the direction is updated, which may end a frame;
 2. an armed commit that is ready is applied if a frame has ended since the last
    fired line and no line is in flight (section 7.2);
 3. the crossing, if any, is evaluated with the configuration now active, and a
-   scan table swapped in step 2 disarms the scan first;
+   commit of step 2 that swaps the scan table or changes ``SCAN_CONFIG.COUNT``
+   disarms the scan first;
 4. a crossing of the last entry in the current direction ends the frame.
 
-A crossing at a reversal therefore belongs to the new configuration.
+A crossing at a reversal therefore belongs to the new configuration. For the
+step decided in D, a line is in flight if a step decided before D fired it and
+its line done is not before D. The commit decision of step 2 is also made in a
+cycle without a step. The cycles that follow a decision in D are given below.
+
+.. table:: Cycles after a decision in D
+
+   ========= ====================================================================
+   Cycle     Event
+   ========= ====================================================================
+   D         step and commit decided, with the line state and FIFO room of D
+   D + 1     first cycle in which a line fired in D counts as in flight
+   D + 2     committed set in effect, ``STATUS.ARMED`` clear, refill of a swap started
+   D + 3     first firing of a line fired in D starts
+   D + 4     ``STATUS.IN_FLIGHT`` set for a line fired in D
+   D + 7     C\ :sub:`T0` of the first firing
+   D + 8     earliest arming after a commit that swapped or changed the count
+   ========= ====================================================================
 
 7. Configuration and commit
 ===========================
@@ -456,33 +481,44 @@ registers act at once.
 7.2 Commit
 ----------
 
-A write of 1 to ``CMD.COMMIT`` arms a commit. From then until it is applied or
-refused, every shadow write is answered with PSLVERR and has no effect
-(``ERROR.LOCKED`` is set), so the set that is applied is exactly the set that
-was committed. A write counts as a shadow write while armed when the
+A write of 1 to ``CMD.COMMIT`` arms a commit, and ``STATUS.ARMED`` is set from
+the cycle after the write takes effect (section 8.1). From then until it is
+applied or refused, every shadow write is answered with PSLVERR and has no
+effect (``ERROR.LOCKED`` is set), so the set that is applied is exactly the set
+that was committed. A write counts as a shadow write while armed when the
 commit is armed in its first access cycle. A write to ``CMD.COMMIT`` while a
-commit is armed has no effect
-and no error.
+commit is armed has no effect and no error.
 
 The armed set is first checked and its derived values (the ramp increments
-floor(32768 / L) of the rings and zones) are computed, which takes at most
-1,024 cycles. An invalid set is refused: ``ERROR.CONFIG`` is set,
-``CONFIG_CAUSE`` shows every failed check, the commit is disarmed and the
-active set is unchanged. A valid set is ready. With scanning enabled, a ready
-set is applied in the first cycle in which a frame has ended since the last
-fired line and no line is in flight, so a frame is never split. With scanning
-disabled it is applied as soon as it is ready and no line is in flight.
-Disabling scanning stops new crossings only, and a line in flight completes
-with the set it started with. After reset no line has fired, so a ready
-commit is applied without waiting for a frame end.
+floor(32768 / L) of the rings and zones) are computed. The check starts in the
+cycle after ``STATUS.ARMED`` is set, or in the cycle after ``STATUS.REFILL``
+clears if a refill runs, and it ends at most 1,024 cycles later. APB accesses
+to the scan table take precedence over the reads of the check, so they keep
+their wait states of section 8.1. An invalid set is refused: ``ERROR.CONFIG``
+is set, ``CONFIG_CAUSE`` shows every failed check, the commit is disarmed and
+the active set is unchanged. A valid set is ready.
 
-All active values change in one cycle. The scan halves swap only if a scan
-entry was written since the previous commit. After a swap the new shadow half
-is refilled from the active half in the background, which takes 513 cycles plus
-one for each sequencer read in that time. During that time an APB access to the scan table is held with
-``pready_o`` low, and a commit that is armed waits for the refill to end
-before its check starts. ``STATUS.BUSY`` is set while a commit is armed or a
-refill runs.
+A ready set is applied by a decision in cycle D, the first cycle in which the
+set is ready, no line is in flight and, with scanning enabled, a frame has
+ended since the last fired line, so a frame is never split. The decision does
+not wait for a step, so with scanning disabled, or with the encoder standing
+after a frame end, a ready set is applied at once. Each commit is applied by
+exactly one decision. Disabling scanning stops new crossings only, and a line
+in flight completes with the set it started with. After reset no line has
+fired, so a ready commit is applied without waiting for a frame end.
+
+All active values change together and are in effect from cycle D + 2, and the
+crossing of the step decided in D already uses them (section 6.6).
+``STATUS.ARMED`` clears in D + 2. The scan halves swap only if a scan entry was
+written since the previous commit. After a swap the new shadow half is
+refilled from the active half in the background. ``STATUS.REFILL`` is set from
+D + 2 for 513 cycles plus one for each sequencer read in that time. A scan-table
+access whose first access cycle falls in the refill is held with ``pready_o``
+low until the refill ends, and one whose first access cycle is before D + 2
+completes with its normal wait states, a read returning the committed entry. A
+commit that is armed during a refill waits for it to end before its check
+starts. ``STATUS.BUSY`` is set while a commit is armed or a refill runs, so it
+stays set from the arm through the end of the refill.
 
 7.3 Checks
 ----------
@@ -522,6 +558,14 @@ decodes them in the first access cycle, so no path runs from an APB input
 through the decode. The number of wait states (access cycles with
 ``pready_o`` low) of each access type is given below. PSLVERR, when it is
 given, comes with ``pready_o`` after the same wait.
+
+A register write takes effect at the edge that ends its last access cycle, the
+cycle in which ``pready_o`` is high. A read returns the value that the register
+holds in the first access cycle, and a scan-table read the entry held in its
+first access cycle that is not held by a refill. A transfer whose setup phase
+or first access cycle falls in reset is taken up in its first access cycle
+after the release as if that cycle were its setup phase, so it completes
+normally with one more wait state than the table below gives.
 
 .. table:: Wait states
 
@@ -599,12 +643,14 @@ A pattern length above 64 is stored as written and plays 64 samples.
 ----------------------
 
 The counters saturate at their maximum. A write of 1 to a ``CNT_CLEAR`` bit
-clears that counter (bit TP clears every ``TP_ERRORS`` entry). An event in the
-cycle of its clear is counted after the clear, so the counter reads 1. The
-``ERROR`` bits are sticky until written with 1, and an event in the cycle of
-that write leaves the bit set. ``CONFIG_CAUSE`` holds the causes of the last
-refused commit until the next commit is armed. ``irq_o`` is high while any
-``ERROR`` bit is set whose ``IRQ_ENABLE`` bit is set.
+clears that counter (bit TP clears every ``TP_ERRORS`` entry) in the last
+access cycle of the write (section 8.1). An event in that cycle is counted
+after the clear, so the counter reads 1, and an event in an earlier cycle of
+the transfer is cleared. The ``ERROR`` bits are sticky until written with 1,
+and an event in the last access cycle of that write leaves the bit set.
+``CONFIG_CAUSE`` holds the causes of the last refused commit until the next
+commit is armed. ``irq_o`` is high while any ``ERROR`` bit is set whose
+``IRQ_ENABLE`` bit is set.
 
 8.4 Ramp test pattern
 ---------------------
@@ -632,9 +678,10 @@ edges of ``clk_i``.
    ======================== ======================================================= ===================
    Transmit latency         first edge that samples an encoder level that makes a   26
                             fired crossing, to C\ :sub:`T0` of the line
-   Step decision            first edge that samples an encoder level, to the cycle  19
-                            in which its step meets the line state, the credit
-                            and a ready commit
+   Step decision            first edge that samples an encoder level, to the        19
+                            decision D of its step (section 6.6)
+   Commit in effect         decision D of a commit, to the first cycle in which     2
+                            the committed set is in effect
    Firing to T0             start of a firing, to its C\ :sub:`T0`                  4
    Acquisition latency      C\ :sub:`T0` + floor(``rx_origin`` / SPC), to           LARGE 10, SMALL 15
                             acquisition word 0 at the delay memory
@@ -710,12 +757,15 @@ below.
    ================================================ ==========================================================
    Shadow write while a commit is armed             refused with PSLVERR, the armed set is applied unchanged
    Second ``CMD.COMMIT`` while armed                no effect, no error
-   Commit armed while a line is in flight           applied at the first later frame end with no line in flight
+   Commit armed while a line is in flight           applied by the first decision after its line done, if a frame has ended since the line fired
    Commit armed during a scan refill                check starts when the refill ends
    Frame end and crossing in the same step          the commit is applied first, the crossing uses the new set
    Scan-table access during a refill                held with ``pready_o`` low until the refill ends
-   Counter event in the cycle of its clear          counter reads 1
-   Error event in the cycle of its W1C              bit stays set
+   Shadow write around an apply decided in D        refused with PSLVERR if its first access cycle is D + 1 or earlier
+   Scan-table access around a swap decided in D     held until the refill ends if its first access cycle is D + 2 or later
+   Counter event in the last access cycle of clear  counter reads 1
+   Error event in the last access cycle of W1C      bit stays set
+   Transfer with its setup phase in reset           taken up after the release, one more wait state
    Index edge and ``CMD.ENC_PRESET`` in one cycle   the count is loaded from ``ENC_PRESET`` once
    Encoder step and a count load in one cycle       the load wins and the step is lost
    ``ENC_FILTER`` written during a scan             takes effect at once, latency unchanged

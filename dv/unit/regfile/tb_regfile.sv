@@ -1525,6 +1525,259 @@ module tb_regfile
   endtask
 
   // ===========================================================================
+  // Accesses driven cycle by cycle
+  // ===========================================================================
+  // Drives one transfer on the pins with its setup phase in the cycle after
+  // the current falling edge. An apply is requested at edge apply_edge and an
+  // event pulse driven at edge event_edge (edge 0 is the setup phase, 1 the
+  // first access cycle, -1 and below come before the setup). Returns the wait
+  // states, read data and PSLVERR.
+  localparam int NO_APPLY = APB_TIMEOUT + 1;
+
+  typedef enum {
+    EVENT_NONE,
+    EVENT_ALL,
+    EVENT_TIMESTAMP
+  } event_e;
+
+  task automatic pin_access(input bit write, input int addr, input logic [31:0] data,
+                            input int apply_edge, input event_e event_kind, input int event_edge,
+                            output int setup_cycle, output int waits, output logic [31:0] rdata,
+                            output bit err);
+    int first;
+    first = -2;
+    if (apply_edge < first) first = apply_edge;
+    waits = -1;
+    setup_cycle = cycle - first;
+    for (int edge_index = first; waits < 0; edge_index++) begin
+      if (edge_index == apply_edge) frame_end_pending = 1;
+      if (event_kind == EVENT_ALL) drive_events(edge_index == event_edge);
+      if (event_kind == EVENT_TIMESTAMP) timestamp = 32'(1000 + edge_index);
+      if (edge_index == 0) begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = write;
+        paddr   = APB_ADDR_W'(addr);
+        pwdata  = data;
+        pstrb   = write ? 4'hF : 4'h0;
+      end
+      if (edge_index == 1) penable = 1'b1;
+      if (edge_index >= 1 && pready === 1'b1) begin
+        waits = edge_index - 1;
+        rdata = prdata;
+        err   = pslverr;
+      end
+      if (edge_index > APB_TIMEOUT) $fatal(1, "tb_regfile: pin access to %h never completed", addr);
+      @(negedge clk);
+    end
+    drive_events(0);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Accesses around a swapping apply
+  // ---------------------------------------------------------------------------
+  // The decision is in cycle D, commit_apply_i in D + 1. The lock is judged in
+  // the first access cycle A1, and ARMED falls and the refill starts at D + 2,
+  // for 513 cycles. Each access type is run with A1 from D to D + 3.
+  typedef enum {
+    AROUND_SCAN_WRITE,
+    AROUND_SCAN_READ,
+    AROUND_SHADOW_WRITE,
+    AROUND_STATUS_READ
+  } around_e;
+
+  task automatic test_access_around_apply();
+    int          cycles;
+    int          waits;
+    int          want_waits;
+    int          addr;
+    int          setup_cycle;
+    bit          refused;
+    bit          err;
+    bit          armed_in_first;
+    logic [31:0] rdata;
+    logic [31:0] data;
+    logic [31:0] expected;
+    phase      = "accesses around an apply";
+    read_rate  = 0;
+    sweep_next = -1;
+    apb_write('h0018, 0);
+    apb_write('h11C, 0);
+    for (int kind = AROUND_SCAN_WRITE; kind <= AROUND_STATUS_READ; kind++) begin
+      for (int offset = 0; offset < 4; offset++) begin
+        while (cycle <= m.refill_end_m) idle(16);
+        apb_write(SCAN_BASE + 4 * $urandom_range(511), $urandom());
+        commit_and_wait(refused, cycles);
+        check(!refused, "set for the apply boundary refused");
+        idle(2);
+
+        case (kind)
+          AROUND_SCAN_WRITE, AROUND_SCAN_READ: addr = SCAN_BASE + 4 * $urandom_range(511);
+          AROUND_SHADOW_WRITE: addr = 'h108;
+          default: addr = 'h010;
+        endcase
+        data     = $urandom();
+        expected = m.shadow_m[addr/4];
+
+        // A1 = D + offset with the apply in D + 1, so the apply is requested
+        // at edge 2 - offset
+        pin_access(kind inside {AROUND_SCAN_WRITE, AROUND_SHADOW_WRITE}, addr, data, 2 - offset,
+                   EVENT_NONE, 0, setup_cycle, waits, rdata, err);
+        check(apply_count > 0 && apply_cycle == setup_cycle + 2 - offset, $sformatf(
+              "apply in cycle %0d, setup in %0d", apply_cycle, setup_cycle));
+        armed_in_first = (offset <= 1);
+        if (kind inside {AROUND_SCAN_WRITE, AROUND_SCAN_READ}) begin
+          want_waits = armed_in_first ? SCAN_WAITS :
+              REFILL_CYCLES + 1 + apply_cycle - (setup_cycle + 1) + SCAN_WAITS;
+        end else begin
+          want_waits = REGISTER_WAITS;
+        end
+        check(waits == want_waits, $sformatf(
+              "access type %0d with A1 = D + %0d: %0d wait states, expected %0d",
+              kind,
+              offset,
+              waits,
+              want_waits
+              ));
+
+        case (kind)
+          AROUND_SCAN_WRITE, AROUND_SHADOW_WRITE: begin
+            check(err == m.model_write(addr, data, 4'hF, armed_in_first, cycle), $sformatf(
+                  "write type %0d with A1 = D + %0d: PSLVERR %b", kind, offset, err));
+            check(err == armed_in_first, $sformatf(
+                  "write type %0d with A1 = D + %0d: locked %b, expected %b",
+                  kind,
+                  offset,
+                  err,
+                  armed_in_first
+                  ));
+          end
+          AROUND_SCAN_READ: begin
+            check(!err && rdata[23:0] === expected[23:0], $sformatf(
+                  "scan read with A1 = D + %0d: %h, expected the committed %h",
+                  offset,
+                  rdata,
+                  expected
+                  ));
+          end
+          default: begin
+            check(
+                !err && rdata[STATUS_ARMED] === armed_in_first &&
+                  rdata[STATUS_REFILL] === !armed_in_first && rdata[STATUS_BUSY] === 1'b1,
+                $sformatf("STATUS with A1 = D + %0d: %h", offset, rdata));
+          end
+        endcase
+        idle(1);
+        apb_read(addr);
+        apb_read('h0014);
+      end
+    end
+    while (cycle <= m.refill_end_m) idle(16);
+    apb_write('h0014, '1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle of a write and of a read
+  // ---------------------------------------------------------------------------
+  // A write takes effect at the edge that ends its last access cycle, so an
+  // event in that cycle is counted after a clear and an earlier one is
+  // cleared. A read returns the value of its first access cycle.
+  task automatic test_access_cycles();
+    int          waits;
+    int          setup_cycle;
+    bit          err;
+    logic [31:0] rdata;
+    phase = "cycle of an access";
+    apb_write('h0018, 0);
+
+    // event before the setup phase, in it, in A1 and in A2, the last cycle
+    for (int event_edge = -1; event_edge <= 2; event_edge++) begin
+      apb_write('h0054, 32'h3F);
+      pin_access(1'b1, 'h0054, 32'h3F, NO_APPLY, EVENT_ALL, event_edge, setup_cycle, waits, rdata,
+                 err);
+      for (int i = 0; i < COUNTERS; i++) m.cnt_m[i] = '0;
+      for (int r = 0; r < NUM_RINGS; r++) m.tp_m[r] = '0;
+      if (event_edge == 2) model_all_events();
+      for (int a = 'h40; a <= 'h50; a += 4) apb_read(a);
+      apb_read('h0060);
+
+      apb_write('h0014, '1);
+      pin_access(1'b1, 'h0014, '1, NO_APPLY, EVENT_ALL, event_edge, setup_cycle, waits, rdata, err);
+      m.error_m = '0;
+      if (event_edge == 2) model_all_events();
+      apb_read('h0014);
+    end
+    apb_write('h0054, 32'h3F);
+    apb_write('h0014, '1);
+    for (int i = 0; i < COUNTERS; i++) m.cnt_m[i] = '0;
+    for (int r = 0; r < NUM_RINGS; r++) m.tp_m[r] = '0;
+
+    // TIMESTAMP counts on every edge here, the read returns its A1 value
+    pin_access(1'b0, 'h0034, '0, NO_APPLY, EVENT_TIMESTAMP, 0, setup_cycle, waits, rdata, err);
+    check(!err && rdata == 32'd1001, $sformatf(
+          "TIMESTAMP read %0d, expected its A1 value 1001", rdata));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Transfer across the reset release
+  // ---------------------------------------------------------------------------
+  // A transfer whose setup phase or first access cycle falls in reset is
+  // taken up in its first access cycle after the release as if that were the
+  // setup phase, so it completes normally with one more wait state.
+  task automatic test_access_across_reset();
+    int          waits;
+    logic [31:0] data;
+    phase = "transfer across the reset release";
+    for (int variant = 0; variant < 2; variant++) begin
+      data = 32'($urandom());
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = 16'h0108;
+      pwdata  = data;
+      pstrb   = 4'hF;
+      if (variant == 0) begin
+        rst_n      = 1'b0;
+        monitor_on = 0;
+        @(negedge clk);
+      end else begin
+        @(negedge clk);
+        penable    = 1'b1;
+        rst_n      = 1'b0;
+        monitor_on = 0;
+        @(negedge clk);
+      end
+      m.model_reset(cycle);
+      refresh_expected();
+      rst_n      = 1'b1;
+      monitor_on = 1;
+      penable    = 1'b1;
+      waits      = 0;
+      while (pready !== 1'b1) begin
+        @(negedge clk);
+        waits++;
+        if (waits > APB_TIMEOUT) $fatal(1, "tb_regfile: transfer across reset never completed");
+      end
+      check(waits == REGISTER_WAITS + 1 && pslverr === 1'b0, $sformatf(
+            "transfer %0d across the reset release: %0d wait states, PSLVERR %b",
+            variant,
+            waits,
+            pslverr
+            ));
+      void'(m.model_write('h108, data, 4'hF, 1'b0, cycle));
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      apb_read('h0108);
+    end
+    test_reset_values();
+  endtask
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
   initial begin
@@ -1581,7 +1834,10 @@ module tb_regfile
     test_wait_states();
     test_increments();
     test_counters();
+    test_access_around_apply();
+    test_access_cycles();
     test_reset_in_access();
+    test_access_across_reset();
     test_random_access();
 
     idle(4);

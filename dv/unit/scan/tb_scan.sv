@@ -877,6 +877,287 @@ module tb_scan
     set_zones(4'b0001);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Commit against the crossing of one step
+  // ---------------------------------------------------------------------------
+  // Table at counts 100, 200 and 300 with a reversal distance of 1. The count
+  // is driven up to entry 200 and parked, the new set is made ready, and the
+  // one step back to 199 both ends the frame and crosses entry 200 in reverse.
+  // The expected outcome of that step is given by the caller from the rule
+  // that the crossing is judged with the set the step applied.
+  task automatic reversal_step(string what, bit bidir_before, bit bidir_after, int period_before,
+                               int period_after, bit new_table, int want_lines, int want_refused);
+    int offset;
+    int lines;
+    int refused;
+    int swaps;
+    $display("tb_scan: reversal step applying a commit, %s", what);
+    wait_idle();
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = '0;
+    offset = model_count - pin_position;
+    set_zones(4'b0001);
+    shadow.line.min_period = PERIOD_W'(period_before);
+    shadow.scan.bidirectional = bidir_before;
+    set_table(100, 100, 100, 3);
+    enc_goto(90 - offset, 6);
+    commit_disabled();
+    check(scan_armed, $sformatf("%s: scan must arm below the table", what));
+    if (period_before > 1000) tick(period_before);
+    enc_goto(200 - offset, 6);
+    wait_idle();
+    tick(3000);
+
+    shadow.scan.bidirectional = bidir_after;
+    shadow.line.min_period = PERIOD_W'(period_after);
+    set_zones(4'b0011);
+    if (new_table) set_table(150, 100, 100, 3);
+    request_commit(3);
+    tick(40);
+    check(commit_ready, $sformatf("%s: the commit must wait for the frame end", what));
+    lines   = model_lines;
+    refused = model_refused;
+    swaps   = commits_swapped;
+    enc_step(1'b0, 60);
+    wait_idle();
+    check(!commit_ready, $sformatf("%s: the reversal must apply the commit", what));
+    check(model_lines - lines == want_lines && model_refused - refused == want_refused, $sformatf(
+          "%s: reversal step made %0d lines and %0d refusals, expected %0d and %0d",
+          what,
+          model_lines - lines,
+          model_refused - refused,
+          want_lines,
+          want_refused
+          ));
+    if (want_lines != 0) begin
+      check(
+          last_meta.reverse && last_meta.position == POS_W'(200) && last_meta.zone_mask == 4'b0011,
+          $sformatf("%s: reversal line must be entry 200 in reverse with the new set", what));
+    end
+    if (new_table) begin
+      check(commits_swapped == swaps + 1 && !scan_armed, $sformatf(
+            "%s: the swap must disarm the scan", what));
+    end
+    checkpoint(what);
+    enc_goto(60 - offset, 6);
+    shadow.line.min_period = '0;
+    set_zones(4'b0001);
+    checkpoint({what, ", back below the table"});
+  endtask
+
+  task automatic case_reversal_variants();
+    reversal_step("bidirectional turned on", 1'b0, 1'b1, 0, 0, 1'b0, 1, 0);
+    reversal_step("bidirectional turned off", 1'b1, 1'b0, 0, 0, 1'b0, 0, 0);
+    reversal_step("minimum period shortened", 1'b1, 1'b1, 20_000, 1_000, 1'b0, 1, 0);
+    reversal_step("minimum period lengthened", 1'b1, 1'b1, 1_000, 20_000, 1'b0, 0, 1);
+    reversal_step("scan table swapped", 1'b1, 1'b1, 0, 0, 1'b1, 0, 0);
+  endtask
+
+  // A swapping commit applied by a reversal step, and the next step one cycle
+  // later crossing an old entry in the new direction. The swap disarms the
+  // scan before that crossing, so nothing fires.
+  task automatic case_swap_next_step();
+    int offset;
+    int lines;
+    int refused;
+    $display("tb_scan: swap applied by a step, crossing on the next cycle");
+    wait_idle();
+    enc_cfg.filter = '0;
+    enc_cfg.reverse_distance = '0;
+    offset = model_count - pin_position;
+    set_zones(4'b0001);
+    shadow.scan.bidirectional = 1'b1;
+    set_table(100, 1, 1, 3);
+    enc_goto(90 - offset, 6);
+    commit_disabled();
+    enc_goto(104 - offset, 6);
+    wait_idle();
+
+    set_table(50, 100, 100, 3);
+    request_commit(3);
+    tick(40);
+    lines   = model_lines;
+    refused = model_refused;
+    enc_step(1'b0, 1);
+    enc_step(1'b0, 60);
+    wait_idle();
+    check(!commit_ready && model_lines == lines && model_refused == refused && !scan_armed,
+          $sformatf(
+          "swap then crossing: %0d lines, %0d refusals, armed %0b",
+          model_lines - lines,
+          model_refused - refused,
+          scan_armed
+          ));
+    checkpoint("swap then crossing");
+    enc_cfg.filter = FILTER_W'(2);
+    enc_goto(60 - offset, 6);
+    checkpoint("swap then crossing, back below the table");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Line in flight
+  // ---------------------------------------------------------------------------
+  // Adjacent entries crossed in consecutive cycles. The first line is in
+  // flight for the second crossing whatever the minimum period.
+  task automatic case_adjacent_crossings();
+    int offset;
+    int lines;
+    int refused;
+    $display("tb_scan: adjacent entries crossed in consecutive cycles");
+    wait_idle();
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    offset = model_count - pin_position;
+    set_zones(4'b0001);
+    shadow.scan.bidirectional = 1'b0;
+    set_table(100, 1, 1, 2);
+    for (int period = 0; period < 2; period++) begin
+      shadow.line.min_period = PERIOD_W'(period);
+      enc_cfg.filter = FILTER_W'(2);
+      enc_goto(90 - offset, 6);
+      commit_disabled();
+      enc_goto(99 - offset, 6);
+      wait_idle();
+      enc_cfg.filter = '0;
+      tick(30);
+      lines   = model_lines;
+      refused = model_refused;
+      enc_step(1'b1, 1);
+      enc_step(1'b1, 60);
+      wait_idle();
+      check(model_lines - lines == 1 && model_refused - refused == 1, $sformatf(
+            "minimum period %0d: adjacent crossings made %0d lines and %0d refusals, not 1 and 1",
+            period,
+            model_lines - lines,
+            model_refused - refused
+            ));
+      checkpoint("adjacent crossings");
+    end
+    shadow.line.min_period = '0;
+    enc_cfg.filter = FILTER_W'(2);
+    enc_goto(60 - offset, 6);
+    checkpoint("adjacent crossings, back below the table");
+  endtask
+
+  // The line fired on the last entry ends the frame with a commit ready. It
+  // carries the old set, the commit applies after its line done, and the
+  // first line of the reverse sweep carries the new set.
+  task automatic case_last_entry_commit();
+    int offset;
+    int applied;
+    $display("tb_scan: last entry fired with a commit ready");
+    wait_idle();
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(3);
+    offset = model_count - pin_position;
+    set_zones(4'b0001);
+    shadow.scan.bidirectional = 1'b1;
+    set_table(100, 20, 20, 4);
+    enc_goto(90 - offset, 6);
+    commit_disabled();
+    enc_goto(150 - offset, 6);
+    wait_idle();
+    set_zones(4'b0101);
+    request_commit(3);
+    tick(40);
+    applied = commits_applied;
+    line_done_delay = 300;
+    enc_goto(160 - offset, 6);
+    tick(FIRE_LATENCY + 2);
+    check(line_in_flight && last_meta.position == POS_W'(160) && last_meta.zone_mask == 4'b0001,
+          "the last-entry line must carry the old set");
+    check(commits_applied == applied, "the commit must wait for the last-entry line");
+    wait_idle();
+    line_done_delay = LINE_DONE_LATENCY;
+    check(commits_applied == applied + 1, "the commit must apply after the last-entry line");
+    enc_goto(130 - offset, 6);
+    checkpoint("last entry");
+    check(last_meta.reverse && last_meta.position == POS_W'(140) && last_meta.zone_mask == 4'b0101,
+          "the first reverse line must carry the new set");
+    set_zones(4'b0001);
+    enc_goto(60 - offset, 6);
+    checkpoint("last entry, back below the table");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commit without a step
+  // ---------------------------------------------------------------------------
+  // A ready commit applies in the cycle after it becomes ready when scanning
+  // is disabled, and when a frame has ended and the encoder stands still. Two
+  // commits in a row apply once each.
+  task automatic case_commit_without_step();
+    int offset;
+    int applied;
+    int ready_at;
+    int apply_at;
+    int armed_at;
+    bit disarmed;
+    $display("tb_scan: commits with a still encoder");
+    wait_idle();
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    offset = model_count - pin_position;
+    set_zones(4'b0001);
+    set_table(100, 20, 20, 3);
+    enc_goto(90 - offset, 6);
+
+    // scanning disabled, twice in a row
+    scan_enable = 1'b0;
+    tick(10);
+    for (int k = 0; k < 2; k++) begin
+      applied = commits_applied;
+      request_commit(1);
+      ready_at = -1;
+      apply_at = -1;
+      for (int i = 0; i < 40; i++) begin
+        tick(1);
+        if (commit_ready && ready_at < 0) ready_at = cycle;
+        if (commit_apply && apply_at < 0) apply_at = cycle;
+      end
+      check(commits_applied == applied + 1 && apply_at == ready_at + 1, $sformatf(
+            "scanning disabled: ready at %0d, apply at %0d, %0d applies",
+            ready_at,
+            apply_at,
+            commits_applied - applied
+            ));
+    end
+    scan_enable = 1'b1;
+    tick(30);
+
+    // parked past the last entry after its line
+    enc_goto(160 - offset, 6);
+    wait_idle();
+    set_zones(4'b0010);
+    applied = commits_applied;
+    request_commit(1);
+    tick(40);
+    check(commits_applied == applied + 1,
+          "a parked encoder after the frame end must not hold the commit");
+    checkpoint("commit without a step");
+
+    // a swap below the table arms 8 cycles after commit_apply
+    enc_goto(90 - offset, 6);
+    wait_idle();
+    set_table(110, 20, 20, 3);
+    request_commit(1);
+    apply_at = -1;
+    armed_at = -1;
+    disarmed = 1'b0;
+    for (int i = 0; i < 40; i++) begin
+      tick(1);
+      if (commit_apply && apply_at < 0) apply_at = cycle;
+      if (apply_at >= 0 && !scan_armed) disarmed = 1'b1;
+      if (disarmed && scan_armed && armed_at < 0) armed_at = cycle;
+    end
+    check(
+        disarmed && armed_at - apply_at == 8, $sformatf(
+        "swap applied at %0d, scan armed again at %0d, expected 8 cycles later", apply_at, armed_at
+        ));
+    checkpoint("arming after a swap");
+    set_zones(4'b0001);
+    enc_goto(60 - offset, 6);
+    checkpoint("commit without a step, back below the table");
+  endtask
+
   task automatic case_encoder();
     int earlier;
     $display("tb_scan: illegal transitions, index and presets");
@@ -1096,6 +1377,11 @@ module tb_scan
     case_reversal_commit();
     case_mid_table();
     case_zones();
+    case_reversal_variants();
+    case_swap_next_step();
+    case_adjacent_crossings();
+    case_last_entry_commit();
+    case_commit_without_step();
     case_encoder();
     case_fast();
     case_random(400);
