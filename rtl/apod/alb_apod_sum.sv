@@ -275,4 +275,45 @@ module alb_apod_sum
                              (fir_tag_i.valid, APOD_LATENCY) === 1'b1))
   `ALB_ASSERT(tag_match_a, beam_tag_o.valid |-> beam_tag_o == $past(fir_tag_i, APOD_LATENCY))
 
+  // Cover points
+`ifndef SYNTHESIS
+  // A ring joins in the lane of its first non-zero weight, lane 0 judged
+  // against the top lane of the word before it
+  logic [      SPC-1:0] ring_joined;
+  logic [NUM_RINGS-1:0] top_weight_zero_q;
+
+  always_comb begin
+    ring_joined = '0;
+    if (tag_q[1].valid) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (!tag_q[1].first && top_weight_zero_q[r] && weight[r][0] != '0) begin
+          ring_joined[0] = 1'b1;
+        end
+        for (int l = 1; l < SPC; l++) begin
+          if (weight[r][l-1] == '0 && weight[r][l] != '0) begin
+            ring_joined[l] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_weight_zero_q <= '0;
+    end else if (tag_q[1].valid) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        top_weight_zero_q[r] <= weight[r][SPC-1] == '0;
+      end
+    end
+  end
+`endif
+
+  `ALB_COVER(cov_ring_join_lane0, ring_joined[0])
+  `ALB_COVER(cov_ring_join_lane1, ring_joined[1])
+  if (SPC > 2) begin : g_wide_cover
+    `ALB_COVER(cov_ring_join_lane2, ring_joined[2])
+    `ALB_COVER(cov_ring_join_lane3, ring_joined[3])
+  end
+
 endmodule

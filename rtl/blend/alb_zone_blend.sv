@@ -414,4 +414,30 @@ module alb_zone_blend
   `ALB_ASSERT(last_firing_never_writes_a, wr_en_q |-> !line_tag_o.valid)
   `ALB_ASSERT(done_with_last_word_a, firing_done_o |-> line_tag_o.last)
 
+  // Cover points
+`ifndef SYNTHESIS
+  logic [2:0] firings_q;
+  logic [2:0] line_zones;
+  logic       fade_ends_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      firings_q <= '0;
+    end else if (fire_i.valid) begin
+      firings_q <= line_zones;
+    end
+  end
+
+  assign line_zones = fire_i.first ? 3'd1 : firings_q + 3'd1;
+  assign fade_ends_line = zone_cfg_i[fire_i.zone].blend_len != '0 &&
+      fire_ramp_end == (DEPTH_W + 1)'(fire_i.end_sample);
+`endif
+
+  `ALB_COVER(cov_crossfade_at_line_end,
+             fire_i.valid && fire_i.last && !fire_i.first && fade_ends_line)
+  `ALB_COVER(cov_zones_1, fire_i.valid && fire_i.last && line_zones == 3'd1)
+  `ALB_COVER(cov_zones_2, fire_i.valid && fire_i.last && line_zones == 3'd2)
+  `ALB_COVER(cov_zones_3, fire_i.valid && fire_i.last && line_zones == 3'd3)
+  `ALB_COVER(cov_zones_4, fire_i.valid && fire_i.last && line_zones == 3'd4)
+
 endmodule

@@ -397,6 +397,66 @@ module alb_delay_mem
       `ALB_ASSERT(taps_loaded_a, win_tag_o.valid |-> taps_loaded(loaded_q[r], win_offset_o[r][l]))
     end
   end
+
+  // Cover points
+  // The word of the lowest tap is compared between neighbouring samples,
+  // lane 0 against the top lane of the word before it
+  localparam int TAP_FIRST = PRE_ROLL - TAPS_BEFORE;
+
+  logic  [      SPC-1:0] word_crossed;
+  logic                  index_stepped;
+  last_t [NUM_RINGS-1:0] top_tap_word_q;
+
+  function automatic last_t tap_word(logic [DINT_W-1:0] index);
+    return LAST_W'((index + DINT_W'(TAP_FIRST)) >> SPC_SHIFT);
+  endfunction
+
+  always_comb begin
+    word_crossed = '0;
+    if (tag_q[1].valid) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (!tag_q[1].first && tap_word(clamped_index[r][0]) != top_tap_word_q[r]) begin
+          word_crossed[0] = 1'b1;
+        end
+        for (int l = 1; l < SPC; l++) begin
+          if (tap_word(clamped_index[r][l]) != tap_word(clamped_index[r][l-1])) begin
+            word_crossed[l] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_tap_word_q <= '0;
+    end else if (tag_q[1].valid) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        top_tap_word_q[r] <= tap_word(clamped_index[r][SPC-1]);
+      end
+    end
+  end
+
+  always_comb begin
+    index_stepped = 1'b0;
+    if (delay_tag_i.valid) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int l = 1; l < SPC; l++) begin
+          if (delay_i[r][l].index != delay_i[r][l-1].index) begin
+            index_stepped = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  `ALB_COVER(cov_word_cross_lane0, word_crossed[0])
+  `ALB_COVER(cov_word_cross_lane1, word_crossed[1])
+  if (SPC > 2) begin : g_wide_cover
+    `ALB_COVER(cov_word_cross_lane2, word_crossed[2])
+    `ALB_COVER(cov_word_cross_lane3, word_crossed[3])
+  end
+  `ALB_COVER(cov_index_step_mid_word, index_stepped)
 `endif
 
 endmodule

@@ -342,4 +342,9 @@ module alb_adc_ingest
     `ALB_ASSERT(shift_range_a, state_q == ACQ_RUN |-> shift_q[r] <= SHIFT_W'(SHIFT_MAX))
   end
 
+  // Cover points
+  `ALB_COVER(cov_overrange_seen, |word_ovr)
+  `ALB_COVER(cov_overrange_blanked, sel_tag_q.valid && |(sel_ovr_q & sel_blank_q))
+  `ALB_COVER(cov_test_pattern_mismatch, |tp_error_q)
+
 endmodule

@@ -302,4 +302,9 @@ module alb_iq_demod
               iq_factor(decim_q), SPC))
 `endif
 
+  // Cover points
+  `ALB_COVER(cov_decim_2, iq_out_tag_q.valid && iq_out_tag_q.last && decim_q == DECIM_2)
+  `ALB_COVER(cov_decim_4, iq_out_tag_q.valid && iq_out_tag_q.last && decim_q == DECIM_4)
+  `ALB_COVER(cov_decim_8, iq_out_tag_q.valid && iq_out_tag_q.last && decim_q == DECIM_8)
+
 endmodule

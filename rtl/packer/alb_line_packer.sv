@@ -334,4 +334,11 @@ module alb_line_packer
   `ALB_ASSERT(record_complete_at_done_a, line_done_o |-> pending_q == '0)
   `ALB_ASSERT(no_pop_when_empty_a, pop |-> level_q != '0)
 
+  // Cover points
+  `ALB_COVER(cov_fifo_full, level_q == SPACE_W'(FIFO_BEATS))
+  `ALB_COVER(cov_fifo_no_credit, !credit_o)
+  `ALB_COVER(cov_fifo_within_record, admit && free_q - record_beats_q < record_beats_q)
+  `ALB_COVER(cov_admit_while_stalled, admit && m_axis_tvalid_o && !m_axis_tready_i)
+  `ALB_COVER(cov_drop_while_stalled, first_word && !admit && m_axis_tvalid_o && !m_axis_tready_i)
+
 endmodule
