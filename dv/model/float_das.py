@@ -4,72 +4,252 @@
 # =============================================================================
 """Compares captured RF lines with a float delay-and-sum of the same input.
 
-The model uses the programmed geometry, the same focus law, clamp rule,
-coefficient bank and apodization ramps as the block, in float arithmetic with
-no rounding or saturation. The error is reported relative to the RMS of a
-full-scale sine at the 18-bit output (2^17 / sqrt(2)).
+The model takes the programmed geometry and apodization ramps and the
+coefficient bank of the capture, and sums in float arithmetic with no rounding
+or saturation. The delay of each ring is the focus law on the 1/16-sample grid
+of the bank's phases. The error is given relative to the RMS of a full-scale
+sine at the 18-bit output (2^17 / sqrt(2)), over every sample of the line.
 """
 
 import argparse
 import glob
 import json
 import math
+import os
 import sys
 
 import numpy as np
 
 TARGET_DBFS = -66.0
 FULL_SCALE = 2.0**17
+PLAN_NAME = "accuracy_plan.json"
+
+# Constants of the interface specification
+PHASES = 16
+TAPS = 8
+PRE_ROLL = 8
 WIN_LOW = 224
 WIN_HIGH = 256
+WEIGHT_ONE = 32768
+ADC_MIN, ADC_MAX = -2048, 2047
+BEAM_MIN, BEAM_MAX = -(2**17), 2**17 - 1
+COEF_MIN, COEF_MAX = -(2**15), 2**15 - 1
+SAG_MIN, SAG_MAX = -4096, 4095
+RHO_SQ_MIN, RHO_SQ_MAX = 2**20, 2**24 - 1
+REGISTER_MAX = 4095
+
+# Input check, a full-scale tone within rounding
+TONE_MIN_AMPLITUDE = 2000.0
+TONE_MAX_RESIDUAL = 0.5
 
 
-def ramp(k, start, length, inc):
-    weight = np.where(k < start, 0, (k - start) * inc)
-    return np.where(k >= start + length, 32768, weight).astype(float)
+class MeasureError(Exception):
+    pass
 
 
-def beamform(capture):
+# =============================================================================
+# Capture and plan
+# =============================================================================
+
+def load(path):
+    if not os.path.isfile(path):
+        raise MeasureError(f"missing file {os.path.basename(path)}")
+    try:
+        with open(path, encoding="ascii") as handle:
+            return json.load(handle)
+    except (OSError, UnicodeDecodeError, json.JSONDecodeError) as error:
+        raise MeasureError(f"malformed file {os.path.basename(path)}: {error}") from error
+
+
+def field(record, key, what):
+    if not isinstance(record, dict) or key not in record:
+        raise MeasureError(f"{what}: field {key} missing")
+    return record[key]
+
+
+def integers(values, shape, low, high, what):
+    try:
+        array = np.array(values)
+    except ValueError as error:
+        raise MeasureError(f"{what}: ragged array") from error
+    if array.shape != shape:
+        raise MeasureError(f"{what}: shape {array.shape}, expected {shape}")
+    if array.size and array.dtype.kind not in "iu":
+        raise MeasureError(f"{what}: not all integers")
+    array = array.astype(np.int64)
+    if array.size and (array.min() < low or array.max() > high):
+        raise MeasureError(f"{what}: value outside {low} .. {high}")
+    return array
+
+
+def legal(rho_sq, sag):
+    if sag < SAG_MIN or sag > SAG_MAX:
+        return False
+    return (rho_sq == 0 and sag <= 0) or rho_sq >= RHO_SQ_MIN
+
+
+def read_plan(directory):
+    plan = load(os.path.join(directory, PLAN_NAME))
+    header = {key: field(plan, key, PLAN_NAME)
+              for key in ("build", "rings", "spc", "samples", "seed", "geometries", "tones")}
+    lines = field(plan, "lines", PLAN_NAME)
+    if not isinstance(lines, list) or not lines:
+        raise MeasureError(f"{PLAN_NAME}: no lines")
+    pairs = {(field(line, "geometry", PLAN_NAME), field(line, "tone", PLAN_NAME)) for line in lines}
+    expected = header["geometries"] * header["tones"]
+    if len(lines) != expected or len(pairs) != expected:
+        raise MeasureError(f"{PLAN_NAME}: {len(lines)} lines, expected "
+                           f"{header['geometries']} geometries x {header['tones']} tones")
+    return header, lines
+
+
+def check_capture(capture, header, line):
+    name = line["file"]
+    for key in ("build", "rings", "spc", "samples"):
+        if field(capture, key, name) != header[key]:
+            raise MeasureError(f"{name}: {key} {capture[key]}, plan {header[key]}")
+    if abs(field(capture, "tone_freq", name) - line["tone"]) > 1e-6:
+        raise MeasureError(f"{name}: tone {capture['tone_freq']}, plan {line['tone']}")
+    if field(capture, "acq_first", name) != -PRE_ROLL:
+        raise MeasureError(f"{name}: acquisition starts at {capture['acq_first']}")
+    rings = header["rings"]
+    for key in ("rho_sq", "sag", "join", "ramp"):
+        values = integers(field(capture, key, name), (rings,), -2**31, 2**31, f"{name} {key}")
+        planned = integers(field(line, key, PLAN_NAME), (rings,), -2**31, 2**31,
+                           f"{PLAN_NAME} {key}")
+        if not np.array_equal(values, planned):
+            raise MeasureError(f"{name}: {key} {values.tolist()}, plan {planned.tolist()}")
+    for ring in range(rings):
+        if not legal(capture["rho_sq"][ring], capture["sag"][ring]):
+            raise MeasureError(f"{name}: ring {ring} geometry outside the legal range")
+        if not 0 <= capture["join"][ring] <= REGISTER_MAX or \
+                not 0 <= capture["ramp"][ring] <= REGISTER_MAX:
+            raise MeasureError(f"{name}: ring {ring} ramp outside the register range")
+
+
+# =============================================================================
+# Float delay-and-sum
+# =============================================================================
+
+def focus_delay(rho_sq, sag, k):
+    """Focus law in 1/16 sample, with the square root rounded to the nearest integer."""
+    q = rho_sq + (8 * k - sag) ** 2
+    root = np.floor(np.sqrt(q.astype(float))).astype(np.int64)
+    root -= (root * root > q).astype(np.int64)
+    root += ((root + 1) * (root + 1) <= q).astype(np.int64)
+    return 8 * k + root + (q - root * root > root).astype(np.int64)
+
+
+def ramp(k, start, length):
+    if length == 0:
+        return np.where(k < start, 0.0, float(WEIGHT_ONE))
+    weight = (k - start) * float(WEIGHT_ONE // length)
+    return np.where(k < start, 0.0, np.where(k >= start + length, float(WEIGHT_ONE), weight))
+
+
+def check_tone(acq, tone, name, ring):
+    """The acquired input must be the full-scale tone of the plan."""
+    a = np.arange(acq.size)
+    basis = np.stack([np.sin(2 * np.pi * tone * a), np.cos(2 * np.pi * tone * a),
+                      np.ones(acq.size)], axis=1)
+    solution, *_ = np.linalg.lstsq(basis, acq, rcond=None)
+    amplitude = math.hypot(solution[0], solution[1])
+    residual = math.sqrt(np.mean((acq - basis @ solution) ** 2))
+    if amplitude < TONE_MIN_AMPLITUDE or residual > TONE_MAX_RESIDUAL:
+        raise MeasureError(f"{name}: ring {ring} input is not a full-scale tone at {tone} fs "
+                           f"(amplitude {amplitude:.1f}, residual {residual:.2f} RMS)")
+
+
+def beamform(capture, name):
     samples = capture["samples"]
-    first = capture["acq_first"]
-    coef = np.array(capture["coef"], dtype=float)
-    k = np.arange(samples)
+    rings = capture["rings"]
+    span = samples + PRE_ROLL + WIN_HIGH
+    coef = integers(field(capture, "coef", name), (PHASES, TAPS), COEF_MIN, COEF_MAX,
+                    f"{name} coef").astype(float)
+    acq_all = integers(field(capture, "acq", name), (rings, span), ADC_MIN, ADC_MAX, f"{name} acq")
+    k = np.arange(samples, dtype=np.int64)
     beam = np.zeros(samples)
-    for ring in range(capture["rings"]):
-        acq = np.array(capture["acq"][ring], dtype=float)
-        q = capture["rho_sq"][ring] + (8.0 * k - capture["sag"][ring]) ** 2
-        delay = 8 * k + np.rint(np.sqrt(q)).astype(np.int64)
+    for ring in range(rings):
+        acq = acq_all[ring].astype(float)
+        check_tone(acq, capture["tone_freq"], name, ring)
+        delay = focus_delay(capture["rho_sq"][ring], capture["sag"][ring], k)
         index = delay >> 4
         phase = delay & 15
-        index = np.maximum(np.minimum(index, k + WIN_HIGH - 4), k - WIN_LOW + 3)
-        taps = index[:, None] + np.arange(8)[None, :] - 3 - first
-        focused = (coef[phase] * acq[taps]).sum(axis=1) / 2.0**11
-        weight = ramp(k, capture["join"][ring], capture["ramp"][ring], capture["ramp_inc"][ring])
-        beam += focused * weight / 2.0**16
+        weight = ramp(k, capture["join"][ring], capture["ramp"][ring])
+        live = weight != 0
+
+        # A weighted tap outside the delay window is clamped by the block, which
+        # no delay-and-sum matches, so the geometry does not measure.
+        outside = live & ((index - 3 < k - WIN_LOW) | (index + 4 > k + WIN_HIGH))
+        if outside.any():
+            raise MeasureError(f"{name}: ring {ring} leaves the delay window at "
+                               f"{int(outside.sum())} weighted samples from {int(k[outside][0])}")
+
+        taps = index[live, None] + np.arange(TAPS)[None, :] - 3 + PRE_ROLL
+        focused = (coef[phase[live]] * acq[taps]).sum(axis=1) / 2.0**11
+        beam[live] += focused * weight[live] / 2.0**16
     return beam
+
+
+# =============================================================================
+# Measure
+# =============================================================================
+
+def measure(directory):
+    header, lines = read_plan(directory)
+    build = header["build"]
+    samples = header["samples"]
+    planned = {line["file"] for line in lines}
+    for path in sorted(glob.glob(os.path.join(directory, "line_*.json"))):
+        if os.path.basename(path) not in planned:
+            raise MeasureError(f"capture {os.path.basename(path)} is not in the plan")
+
+    worst = None
+    failed = 0
+    for line in lines:
+        name = field(line, "file", PLAN_NAME)
+        where = f"accuracy {build} geometry {line['geometry']} tone {line['tone']:.3f} fs"
+        try:
+            capture = load(os.path.join(directory, name))
+            check_capture(capture, header, line)
+            out = integers(field(capture, "out", name), (samples,), BEAM_MIN, BEAM_MAX,
+                           f"{name} out")
+            error = out - beamform(capture, name)
+        except MeasureError as problem:
+            print(f"{where}: error: {problem}, FAIL")
+            failed += 1
+            continue
+        rms = math.sqrt(np.mean(error**2))
+        dbfs = 20 * math.log10(max(rms, 1e-12) / (FULL_SCALE / math.sqrt(2)))
+        verdict = "pass" if dbfs < TARGET_DBFS else "FAIL"
+        failed += verdict == "FAIL"
+        print(f"{where}: {dbfs:6.1f} dBFS RMS error over samples 0..{samples - 1}, "
+              f"target < {TARGET_DBFS:.0f} dBFS, {verdict}")
+        if verdict == "FAIL":
+            print(f"accuracy {build} geometry {line['geometry']}: rho_sq {capture['rho_sq']} "
+                  f"sag {capture['sag']} join {capture['join']} ramp {capture['ramp']}")
+        if worst is None or dbfs > worst[0]:
+            worst = (dbfs, line["geometry"], line["tone"])
+
+    verdict = "FAIL" if failed else "pass"
+    figure = "none measured" if worst is None else \
+        f"{worst[0]:.1f} dBFS RMS error (geometry {worst[1]}, tone {worst[2]:.3f} fs)"
+    print(f"accuracy {build} worst: {figure}, "
+          f"{header['geometries']} geometries x {header['tones']} tones "
+          f"x {samples} samples, seed {header['seed']}, target < {TARGET_DBFS:.0f} dBFS, "
+          f"{len(lines) - failed} passed, {failed} failed, {verdict}")
+    return 1 if failed else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("capture_dir")
     args = parser.parse_args()
-    files = sorted(glob.glob(f"{args.capture_dir}/*.json"))
-    if not files:
-        print(f"accuracy: no capture in {args.capture_dir}")
+    try:
+        return measure(args.capture_dir)
+    except MeasureError as error:
+        print(f"accuracy: error: {error}")
         return 1
-    failed = 0
-    for name in files:
-        with open(name, encoding="ascii") as handle:
-            capture = json.load(handle)
-        error = np.array(capture["out"], dtype=float) - beamform(capture)
-        rms = math.sqrt(np.mean(error**2))
-        dbfs = 20 * math.log10(max(rms, 1e-12) / (FULL_SCALE / math.sqrt(2)))
-        verdict = "pass" if dbfs < TARGET_DBFS else "FAIL"
-        failed += verdict == "FAIL"
-        print(f"accuracy {capture['build']} tone {capture['tone_freq']:.3f} fs: "
-              f"{dbfs:7.1f} dBFS RMS error, target < {TARGET_DBFS:.0f} dBFS, {verdict}")
-    print(f"accuracy: {len(files) - failed} passed, {failed} failed")
-    return 1 if failed else 0
 
 
 if __name__ == "__main__":

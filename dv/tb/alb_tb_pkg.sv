@@ -25,6 +25,19 @@ package alb_tb_pkg;
   localparam int IQ_SHIFT = 15;
   localparam int IQ_PAIR_LATENCY = 12;
 
+  // seed of the run, given as +seed=N
+  function automatic int run_seed();
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    return seed;
+  endfunction
+
+  // Every process that draws numbers seeds itself from the run seed, because a
+  // process started by the simulator otherwise keeps its own fixed stream.
+  function automatic void seed_process(int stream);
+    process::self().srandom(run_seed() + 7919 * stream);
+  endfunction
+
   // blender output of word 0, counted from C_T0 + floor(rx_origin / SPC)
   function automatic int receive_latency(int spc);
     return acq_latency(spc) + delay_lead(spc) + CHAIN_LATENCY;

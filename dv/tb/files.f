@@ -6,4 +6,5 @@ ${ALB_ROOT}/dv/tb/tb_encoder.sv
 ${ALB_ROOT}/dv/tb/tb_front_end.sv
 ${ALB_ROOT}/dv/tb/tb_pulser_monitor.sv
 ${ALB_ROOT}/dv/tb/tb_stream_sink.sv
+${ALB_ROOT}/dv/tb/tb_cover.sv
 ${ALB_ROOT}/dv/tb/tb_top.sv

@@ -10,6 +10,7 @@ module tb_apb_driver
     parameter int NUM_RINGS = 8
 ) (
     input  logic                      clk_i,
+    input  logic                      rst_ni,
     input  longint                    cycle_i,
     output logic   [  APB_ADDR_W-1:0] paddr_o,
     output logic                      psel_o,
@@ -30,8 +31,13 @@ module tb_apb_driver
   time      edge_time;
   int       idle_max;
   int       transfers;
+  int       aborted;
+
+  // last transfer: wait states, setup edge, ready edge, cut by reset
   int       last_wait;
+  longint   last_setup_cycle;
   longint   last_done_cycle;
+  bit       last_aborted;
   tb_config shadow;
   bit       scan_dirty;
 
@@ -40,6 +46,7 @@ module tb_apb_driver
     failed     = 0;
     idle_max   = 0;
     transfers  = 0;
+    aborted    = 0;
     shadow     = new();
     scan_dirty = 0;
     idle();
@@ -73,6 +80,16 @@ module tb_apb_driver
     end
   endfunction
 
+  // A master is reset with the block, so a transfer that meets a reset is
+  // dropped from the bus and reported as cut instead of checked.
+  function automatic void abort(output logic [APB_DATA_W-1:0] read_data, output bit error);
+    idle();
+    read_data    = 'x;
+    error        = 1'b0;
+    last_aborted = 1;
+    aborted++;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Bus transfers
   // ---------------------------------------------------------------------------
@@ -82,10 +99,15 @@ module tb_apb_driver
                           output logic [APB_DATA_W-1:0] read_data, output bit error);
     int waits = 0;
     int idle_cycles = (idle_max > 0) ? $urandom_range(idle_max) : 0;
+    last_aborted = 0;
     align();
     repeat (idle_cycles) begin
       @(posedge clk_i);
       #1;
+    end
+    if (rst_ni !== 1'b1) begin
+      abort(read_data, error);
+      return;
     end
 
     // setup phase
@@ -97,13 +119,23 @@ module tb_apb_driver
     pstrb_o   = write ? strobe : 4'h0;
     pprot_o   = 3'($urandom);
     @(posedge clk_i);
+    last_setup_cycle = cycle_i;
     #1;
+    if (rst_ni !== 1'b1) begin
+      abort(read_data, error);
+      return;
+    end
 
-    // access phase
+    // access phase, one wait state for every edge that samples pready low
     penable_o = 1'b1;
     forever begin
       @(negedge clk_i);
+      if (rst_ni !== 1'b1) begin
+        abort(read_data, error);
+        return;
+      end
       if (pready_i === 1'b1) break;
+      if (pready_i !== 1'b0) check(0, $sformatf("pready unknown at 0x%04h", address));
       waits++;
 
       // give up on the transfer and let the testbench report the failure
@@ -116,6 +148,8 @@ module tb_apb_driver
     end
     read_data = prdata_i;
     error     = pslverr_i;
+    if (pslverr_i !== 1'b0 && pslverr_i !== 1'b1)
+      check(0, $sformatf("pslverr unknown at 0x%04h", address));
     @(posedge clk_i);
     #1;
     last_wait       = waits;
@@ -129,6 +163,7 @@ module tb_apb_driver
     logic [31:0] unused;
     bit error;
     transfer(1'b1, address, data, strobe, unused, error);
+    if (last_aborted) return;
     check(error == expect_error, $sformatf(
           "write 0x%04h = 0x%08h strobe %h: pslverr %0b, expected %0b",
           address,
@@ -143,6 +178,7 @@ module tb_apb_driver
                       input bit expect_error = 0);
     bit error;
     transfer(1'b0, address, '0, 4'h0, data, error);
+    if (last_aborted) return;
     check(error == expect_error, $sformatf(
           "read 0x%04h: pslverr %0b, expected %0b", address, error, expect_error));
   endtask
@@ -151,6 +187,7 @@ module tb_apb_driver
                             input logic [31:0] mask = 32'hFFFF_FFFF);
     logic [31:0] data;
     read(address, data);
+    if (last_aborted) return;
     check((data & mask) == (expected & mask), $sformatf(
           "read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h", address, data, expected, mask
           ));

@@ -21,6 +21,7 @@ module tb_front_end
   localparam real PULSE_SPAN = 12.0;
 
   tb_adc_history history;
+  bit            seeded;
 
   // source settings
   int            latency        [MAX_RINGS];
@@ -43,6 +44,7 @@ module tb_front_end
 
   initial begin
     history = new(NUM_RINGS, SPC);
+    seeded  = 0;
     quiet();
     adc_data_o = '0;
     adc_ovr_o  = '0;
@@ -121,6 +123,10 @@ module tb_front_end
     automatic longint next_cycle = cycle_i + 1;
     automatic logic [NUM_RINGS-1:0][SPC-1:0][ADC_W-1:0] data;
     automatic logic [NUM_RINGS-1:0][SPC-1:0] over;
+    if (!seeded) begin
+      seed_process(1);
+      seeded = 1;
+    end
     prune(SPC * next_cycle);
     for (int r = 0; r < NUM_RINGS; r++) begin
       for (int lane = 0; lane < SPC; lane++) begin

@@ -32,6 +32,7 @@ module tb_stream_sink
   logic                 held_valid;
   logic    [AXIS_W-1:0] held_data;
   logic                 held_last;
+  bit                   seeded;
 
   initial begin
     ready_percent = 100;
@@ -43,6 +44,7 @@ module tb_stream_sink
     ready_cycles  = 0;
     total_cycles  = 0;
     held_valid    = 0;
+    seeded        = 0;
     tready_o      = 1'b0;
   end
 
@@ -58,6 +60,10 @@ module tb_stream_sink
 
   always @(posedge clk_i) begin
     automatic bit ready;
+    if (!seeded) begin
+      alb_tb_pkg::seed_process(2);
+      seeded = 1;
+    end
     ready = !stopped && cycle_i >= stop_until && ($urandom_range(99) < ready_percent);
     #1;
     tready_o = ready;

@@ -5,6 +5,15 @@
 // ---------------------------------------------------------------------------
 // Shared steps
 // ---------------------------------------------------------------------------
+// wait states of a register access and of a scan-table access with no refill
+localparam int REG_WAITS = 1;
+localparam int SCAN_WAITS = 2;
+
+function automatic void check_waits(string what, int expected);
+  check(u_apb.last_wait == expected, $sformatf(
+        "%s: %0d wait states, expected %0d", what, u_apb.last_wait, expected));
+endfunction
+
 function automatic int random_samples(int low, int high);
   return LINE_STEP * $urandom_range(high / LINE_STEP, low / LINE_STEP);
 endfunction
@@ -297,25 +306,117 @@ task automatic test_corner_reversal();
   wait_records();
 endtask
 
-task automatic test_reset_mid_line();
+// back-to-back reads and writes, ended by a reset that cuts a transfer
+bit busy_stop;
+
+task automatic busy_traffic();
   logic [31:0] data;
+  logic [APB_ADDR_W-1:0] reads[] = '{
+      REG_STATUS,
+      REG_ERROR,
+      REG_TIMESTAMP,
+      REG_CNT_FIRED,
+      REG_LINE_SAMPLES,
+      TBL_FIR,
+      TBL_SCAN
+  };
+  int choice;
+  while (!busy_stop) begin
+    choice = $urandom_range(2);
+    case (choice)
+      0: u_apb.write(REG_IRQ_ENABLE, 32'h3FF);
+      1: u_apb.write(REG_ENC_FILTER, 32'h0);
+      default: u_apb.read(reads[$urandom_range(reads.size()-1)], data);
+    endcase
+    if (u_apb.last_aborted) break;
+  end
+endtask
+
+task automatic test_reset_mid_line();
+  bit first_write = $urandom_range(1);
+  logic [31:0] first_value = 32'($urandom_range(16'hFFFF));
+  int aborted_before;
+  longint reset_cycle;
   base_setup(512, 2);
   source_random();
   u_sink.stopped = 1;
   set_scan(1);
-  run_lines(1, 3);
-  while (cycle < scan.last_fired.firings[0].last_word_cycle - 20) @(posedge clk);
+  run_lines(2, 3);
 
-  // encoder rests on a multiple of four, so its pins read 00 after reset
-  apply_reset(3 + $urandom_range(5));
-  u_apb.read_check(REG_ID, ID_VALUE);
+  // a commit armed behind the fired lines, a locked write and its interrupt
+  u_apb.write(REG_IRQ_ENABLE, 32'(1 << ERR_LOCKED));
+  u_apb.write(REG_CMD, 32'(1 << CMD_COMMIT));
+  scan.arm_commit(u_apb.shadow, u_apb.last_done_cycle, u_apb.scan_dirty);
+  u_apb.write(REG_LINE_NCO, 32'h1, 4'hF, 1);
+  u_apb.read_check(REG_ERROR, 32'(1 << ERR_LOCKED), 32'(1 << ERR_LOCKED));
+  check(irq === 1'b1, "irq_o low with ERROR.LOCKED enabled");
+
+  // reset near the end of the second line's first firing, with the first
+  // record held by the stalled stream and the bus busy
+  busy_stop = 0;
+  fork
+    busy_traffic();
+  join_none
+  reset_cycle = scan.last_fired.firings[0].last_word_cycle - 10 - longint'($urandom_range(40));
+  while (cycle < reset_cycle) @(posedge clk);
+  check(scan.in_flight(cycle), "no line in flight at the reset");
+  check(tvalid === 1'b1 && tready === 1'b0, $sformatf(
+        "stream not stalled at the reset (tvalid %b, tready %b)", tvalid, tready));
+  aborted_before = u_apb.aborted;
+
+  // encoder steps while in reset are ignored
+  fork
+    begin
+      wait (rst_n === 1'b0);
+      u_encoder.step(1);
+      u_encoder.step(1);
+    end
+  join_none
+  apply_reset(4 + $urandom_range(6));
+  busy_stop = 1;
+
+  // setup phase in the first cycle after the release
+  if (first_write) u_apb.write(REG_LINE_NCO, first_value);
+  else u_apb.read_check(REG_ID, ID_VALUE);
+  check(u_apb.last_setup_cycle == scan.reset_cycle + 1 && !u_apb.last_aborted, $sformatf(
+        "first access after reset: setup edge %0d, reset released after edge %0d",
+        u_apb.last_setup_cycle,
+        scan.reset_cycle
+        ));
+  check(u_apb.aborted == aborted_before + 1, $sformatf(
+        "%0d transfers cut by the reset, expected 1", u_apb.aborted - aborted_before));
+
+  // reset values, counters and flags
+  u_apb.read_check(REG_STATUS, 32'(1 << STATUS_BUSY) | 32'(1 << STATUS_REFILL));
+  u_apb.read_check(REG_LINE_NCO, first_write ? first_value : 32'h0);
   u_apb.read_check(REG_LINE_SAMPLES, 32'd1024);
+  u_apb.read_check(REG_LINE_ZONE_MASK, 32'h1);
+  u_apb.read_check(REG_SCAN_CONFIG, 32'h0);
+  u_apb.read_check(REG_ENC_REVERSE, 32'h1);
+  u_apb.read_check(REG_CTRL, 32'h0);
+  u_apb.read_check(REG_IRQ_ENABLE, 32'h0);
+  u_apb.read_check(REG_ERROR, 32'h0);
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'h0);
   u_apb.read_check(REG_CNT_FIRED, 32'd0);
+  u_apb.read_check(REG_CNT_REFUSED, 32'd0);
+  u_apb.read_check(REG_CNT_DROPPED, 32'd0);
+  u_apb.read_check(REG_CNT_OVERRANGE, 32'd0);
+  u_apb.read_check(REG_CNT_ILLEGAL, 32'd0);
+  u_apb.read_check(REG_LINE_NUMBER, 32'd0);
+  for (int r = 0; r < NUM_RINGS; r++) u_apb.read_check(REG_TP_ERRORS + 16'(4 * r), 32'd0);
+  check(irq === 1'b0, "irq_o high after reset");
+  while (cycle < scan.reset_cycle + DECODER_SETTLE + TX_TO_DECODE + 8) @(posedge clk);
+  #1;
+  u_apb.read_check(REG_ENC_POSITION, 32'h0);
+
+  // nothing of the cut line leaves the stream
   u_sink.stopped = 0;
   repeat (50) @(posedge clk);
   #1;
   check(u_sink.records.size() == 0 && u_sink.partial.size() == 0,
         "stream activity after reset with no line fired");
+
+  // the block works normally again
   u_encoder.move_to(u_encoder.position & ~longint'(3), 4);
   u_encoder.hold(40);
   preset_count(u_encoder.position);
@@ -683,35 +784,128 @@ task automatic test_latency_constant(int lines);
 endtask
 
 task automatic test_accuracy();
-  int mask;
+  int full = 0;
+  int geometries;
+  int samples;
   int coef[PHASES][TAPS];
   real freqs[] = '{0.03, 0.1, 0.17, 0.23, 0.3};
+  int plan;
+  int entries = 0;
+  int status;
+
+  // the short line keeps the suite fast, the full set is for the figure
+  void'($value$plusargs("accuracy_full=%d", full));
+  geometries = full ? 8 : 1;
+  samples = full ? LINE_MAX : 512;
+
   sinc_bank(coef, 0.97);
   for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
   load_patterns();
-  gentle_rings(0);
   for (int r = 0; r < NUM_RINGS; r++) begin
     u_apb.bf_deskew(r, 0);
     u_front_end.latency[r] = 0;
   end
   quiet_zone(0, 0, 0, 100, 0);
-  u_apb.bf_line(256, 1, 0, 0, 0);
+  u_apb.bf_line(samples, 1, 0, 0, 0);
   scan_table(8, 4, 16, 0);
-  commit_now();
   u_front_end.random_data = 0;
+  u_front_end.noise = 0.0;
   u_front_end.tone_amplitude = 2040.0;
+
+  // plan of the expected captures
+  plan = $fopen({capture_dir, "/accuracy_plan.json"}, "w");
+  check(plan != 0, $sformatf("cannot open %s/accuracy_plan.json", capture_dir));
+  if (plan == 0) return;
+  $fwrite(plan, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
+          NUM_RINGS, SPC);
+  $fwrite(plan, "  \"samples\": %0d,\n  \"seed\": %0d,\n  \"geometries\": %0d,\n", samples, seed,
+          geometries);
+  $fwrite(plan, "  \"tones\": %0d,\n  \"lines\": [", freqs.size());
+
   capture_on = 1;
-  foreach (freqs[f]) begin
-    u_front_end.tone_freq = freqs[f];
-    for (int r = 0; r < NUM_RINGS; r++) u_front_end.tone_phase[r] = 0.7 * r;
-    set_scan(1);
-    run_lines(1, 4);
-    wait_records();
-    set_scan(0);
+  for (int g = 0; g < geometries; g++) begin
+    longint rho_sq[MAX_RINGS];
+    longint sag[MAX_RINGS];
+    int join_depth[MAX_RINGS];
+    int ramp_len[MAX_RINGS];
+    accuracy_geometry(samples, rho_sq, sag, join_depth, ramp_len);
+    commit_now();
+    foreach (freqs[f]) begin
+      int first = capture_count;
+      u_front_end.tone_freq = freqs[f];
+      for (int r = 0; r < NUM_RINGS; r++)
+      u_front_end.tone_phase[r] = 2.0 * 3.14159265358979 * real'($urandom_range(65535)) / 65536.0;
+      set_scan(1);
+      run_lines(1, 4);
+      wait_records();
+      set_scan(0);
+      check(capture_count == first + 1, $sformatf(
+            "geometry %0d tone %0.2f: %0d captures, expected 1", g, freqs[f], capture_count - first
+            ));
+      $fwrite(plan, "%s\n    {\"file\": \"line_%s_%04d.json\", \"geometry\": %0d, \"tone\": %0.6f,",
+              (entries > 0) ? "," : "", build_name, first, g, freqs[f]);
+      $fwrite(plan, " \"rho_sq\": [%s], \"sag\": [%s],", join_ring(rho_sq), join_ring(sag));
+      $fwrite(plan, " \"join\": [%s], \"ramp\": [%s]}", join_ring_int(join_depth, 0),
+              join_ring_int(ramp_len, 0));
+      entries++;
+    end
   end
   capture_on = 0;
   u_front_end.tone_amplitude = 0.0;
+  $fwrite(plan, "\n  ]\n}\n");
+  $fclose(plan);
+
+  // The float model runs inside the test as well, so that the test fails with it.
+  status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/float_das.py\" \"%s\"", capture_dir));
+  check(status == 0, $sformatf("float model exit status %0d on %s", status, capture_dir));
 endtask
+
+// legal geometry on the register grid, mid-word joins and ramps inside the line
+task automatic accuracy_geometry(input int samples, output longint rho_sq[MAX_RINGS],
+                                 output longint sag[MAX_RINGS], output int join_depth[MAX_RINGS],
+                                 output int ramp_len[MAX_RINGS]);
+  int draw_limit = 10000;
+  for (int r = 0; r < MAX_RINGS; r++) begin
+    rho_sq[r] = 0;
+    sag[r] = 0;
+    join_depth[r] = 0;
+    ramp_len[r] = 0;
+  end
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    int draws = 0;
+    bit found = 0;
+
+    // ring 0 joins on a word boundary, every other ring inside a word
+    join_depth[r] = $urandom_range(samples / 2, SPC);
+    if (r == 0) join_depth[r] -= join_depth[r] % SPC;
+    else if (join_depth[r] % SPC == 0) join_depth[r] += 1 + $urandom_range(SPC - 2);
+    ramp_len[r] = ($urandom_range(7) == 0) ? 0 : $urandom_range(samples / 4, 1);
+
+    // Draws whose weighted taps would leave the delay window are redrawn,
+    // because the block clamps them and no delay-and-sum can match that.
+    while (!found && draws < draw_limit) begin
+      if ($urandom_range(3) == 0) begin
+        rho_sq[r] = 0;
+        sag[r] = -longint'($urandom_range(-SAG_MIN));
+      end else begin
+        rho_sq[r] = RHO_SQ_MIN + longint'($urandom_range((1 << RHO_SQ_W) - 1 - RHO_SQ_MIN));
+        sag[r] = SAG_MIN + longint'($urandom_range(SAG_MAX - SAG_MIN));
+      end
+      found = accuracy_in_window(rho_sq[r], sag[r], join_depth[r], samples);
+      draws++;
+    end
+    check(found && geometry_legal(rho_sq[r], sag[r]), $sformatf(
+          "ring %0d: no legal geometry inside the delay window after %0d draws", r, draws));
+    u_apb.bf_ring(r, rho_sq[r], sag[r], join_depth[r], ramp_len[r]);
+  end
+endtask
+
+// n - k never rises with k, so its ends bound the whole weighted span
+function automatic bit accuracy_in_window(longint rho_sq, longint sag, int join_depth, int samples);
+  longint first = focus_delay(rho_sq, sag, join_depth) >>> 4;
+  longint last = focus_delay(rho_sq, sag, samples - 1) >>> 4;
+  return first + 4 <= join_depth + WIN_HIGH && last - 3 >= samples - 1 - WIN_LOW;
+endfunction
 
 // centre ring through a unit tap, fed with the ramp, shows the acquisition time
 task automatic test_acq_timing();
@@ -918,14 +1112,11 @@ task automatic test_regs();
 
   // scan table clear after reset
   u_apb.read_check(REG_STATUS, 32'(1 << STATUS_BUSY) | 32'(1 << STATUS_REFILL));
-  check(u_apb.last_wait == 0, $sformatf(
-        "STATUS read %0d cycles after reset took %0d wait states",
-        u_apb.last_done_cycle - scan.reset_cycle,
-        u_apb.last_wait
-        ));
+  check_waits($sformatf(
+              "STATUS read %0d cycles after reset", u_apb.last_done_cycle - scan.reset_cycle),
+              REG_WAITS);
   u_apb.write(REG_LINE_NCO, 32'h0000_1234);
-  check(u_apb.last_wait == 0, $sformatf(
-        "shadow register write during the scan clear took %0d wait states", u_apb.last_wait));
+  check_waits("shadow register write during the scan clear", REG_WAITS);
   u_apb.read_check(TBL_SCAN + 16'(4 * 5), 32'h0);
   held_until = u_apb.last_done_cycle - scan.reset_cycle;
   check(held_until >= SCAN_CLEAR_CYCLES && held_until <= SCAN_CLEAR_CYCLES + 8, $sformatf(
@@ -937,12 +1128,11 @@ task automatic test_regs();
         ));
   u_apb.read_check(REG_STATUS, 32'h0);
   u_apb.read_check(TBL_SCAN + 16'(4 * 5), 32'h0);
-  check(u_apb.last_wait == 1, $sformatf(
-        "scan-table read after the clear took %0d wait states", u_apb.last_wait));
+  check_waits("scan-table read after the clear", SCAN_WAITS);
 
   // reset values
   u_apb.read_check(REG_ID, ID_VALUE);
-  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'(BLOCK_VERSION) << 16));
+  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'h1 << 20));
   u_apb.read_check(REG_LINE_SAMPLES, 32'd1024);
   u_apb.read_check(REG_LINE_ZONE_MASK, 32'h1);
   u_apb.read_check(REG_ENC_REVERSE, 32'h1);
@@ -982,6 +1172,315 @@ task automatic test_regs();
 endtask
 
 // ---------------------------------------------------------------------------
+// APB wait states
+// ---------------------------------------------------------------------------
+// sequencer reads that may lengthen a refill with the encoder at rest
+localparam int REFILL_READS_MAX = 8;
+localparam int REFILL_CYCLES = 513;
+
+typedef enum int {
+  ACCESS_RO,
+  ACCESS_RW,
+  ACCESS_WO,
+  ACCESS_W1C,
+  ACCESS_SHADOW,
+  ACCESS_TABLE,
+  ACCESS_SCAN,
+  ACCESS_UNMAPPED
+} access_e;
+
+// one access of a known type, checked for PSLVERR, wait states and read data
+task automatic typed_access(logic [APB_ADDR_W-1:0] address, access_e kind, bit write);
+  logic [31:0] data;
+  bit error = (kind == ACCESS_UNMAPPED) || (kind == ACCESS_RO && write);
+  int waits = (kind == ACCESS_SCAN) ? SCAN_WAITS : REG_WAITS;
+  string what = $sformatf("%s %s 0x%04h", kind.name(), write ? "write" : "read", address);
+  if (write) begin
+    case (kind)
+      ACCESS_RW: begin
+        if (address == REG_CTRL) data = 32'(1 << CTRL_TP_ENABLE);
+        else if (address == REG_ENC_FILTER) begin
+          data = 32'($urandom_range(15));
+          scan.filter = int'(data);
+        end else if (address == REG_ENC_REVERSE) begin
+          data = 32'($urandom_range(1, 255));
+          scan.reverse_distance = int'(data);
+        end else data = $urandom;
+      end
+      ACCESS_WO: data = (address == REG_CMD) ? 32'(1 << CMD_ENC_PRESET) : 32'h3F;
+      default:   data = $urandom;
+    endcase
+    u_apb.write(address, data, 4'hF, error);
+    check_waits(what, waits);
+    if (address == REG_CMD) preset_model();
+  end else begin
+    u_apb.read(address, data, error);
+    if (kind == ACCESS_WO)
+      check(data == 32'h0, $sformatf("%s returned 0x%08h, expected 0", what, data));
+    if (address == REG_ID) check(data == ID_VALUE, $sformatf("%s returned 0x%08h", what, data));
+    check_waits(what, waits);
+  end
+endtask
+
+// the model follows a count load from ENC_PRESET with the encoder at rest
+task automatic preset_model();
+  logic [31:0] preset;
+  u_apb.read(REG_ENC_PRESET, preset);
+  scan.load_count(sign_extend(longint'(preset), POS_W));
+  count_offset = u_encoder.position - scan.count;
+endtask
+
+function automatic void access_list(ref logic [APB_ADDR_W-1:0] addresses[$], ref access_e kinds[$]);
+  logic [APB_ADDR_W-1:0] ro[] = '{
+      REG_ID,
+      REG_BUILD,
+      REG_STATUS,
+      REG_CONFIG_CAUSE,
+      REG_ENC_POSITION,
+      REG_ENC_INDEX_POS,
+      REG_TIMESTAMP,
+      REG_LINE_NUMBER,
+      REG_CNT_FIRED,
+      REG_CNT_ILLEGAL
+  };
+  logic [APB_ADDR_W-1:0] rw[] = '{
+      REG_CTRL,
+      REG_IRQ_ENABLE,
+      REG_ENC_PRESET,
+      REG_ENC_FILTER,
+      REG_ENC_REVERSE
+  };
+  logic [APB_ADDR_W-1:0] shadow[] = '{
+      REG_LINE_SAMPLES,
+      REG_LINE_MODE,
+      REG_LINE_NCO,
+      REG_LINE_BLANK,
+      REG_SCAN_CONFIG
+  };
+  logic [APB_ADDR_W-1:0] unmapped[] = '{
+      16'h003C,
+      16'h0058,
+      16'h0FFC,
+      REG_DESKEW + 16'(4 * NUM_RINGS),
+      TBL_RING + 16'(RING_STRIDE * NUM_RINGS),
+      REG_TP_ERRORS + 16'(4 * NUM_RINGS),
+      TBL_ZONE + 16'h0010,
+      TBL_PATTERN + 16'h0004
+  };
+  int ring = $urandom_range(NUM_RINGS - 1);
+  int zone = $urandom_range(ZONES - 1);
+  int pattern = $urandom_range(PATTERNS - 1);
+  foreach (ro[i]) begin
+    addresses.push_back(ro[i]);
+    kinds.push_back(ACCESS_RO);
+  end
+  addresses.push_back(REG_TP_ERRORS + 16'(4 * ring));
+  kinds.push_back(ACCESS_RO);
+  foreach (rw[i]) begin
+    addresses.push_back(rw[i]);
+    kinds.push_back(ACCESS_RW);
+  end
+  addresses.push_back(REG_CMD);
+  kinds.push_back(ACCESS_WO);
+  addresses.push_back(REG_CNT_CLEAR);
+  kinds.push_back(ACCESS_WO);
+  addresses.push_back(REG_ERROR);
+  kinds.push_back(ACCESS_W1C);
+  foreach (shadow[i]) begin
+    addresses.push_back(shadow[i]);
+    kinds.push_back(ACCESS_SHADOW);
+  end
+  addresses.push_back(REG_DESKEW + 16'(4 * ring));
+  addresses.push_back(TBL_RING + 16'(RING_STRIDE * ring) + 16'($urandom_range(3) * 4));
+  addresses.push_back(TBL_ZONE + 16'(ZONE_STRIDE * zone) + 16'($urandom_range(3) * 4));
+  addresses.push_back(TBL_ZONE + 16'(ZONE_STRIDE * zone) + 16'(ZONE_TX_DELAY + 4 * ring));
+  addresses.push_back(TBL_PATTERN + 16'(PATTERN_STRIDE * pattern));
+  addresses.push_back(
+      TBL_PATTERN + 16'(PATTERN_STRIDE * pattern + PATTERN_CODE) + 16'(4 * $urandom_range(3)));
+  addresses.push_back(TBL_FIR + 16'(4 * $urandom_range(BANKS * PHASES * TAPS - 1)));
+  repeat (7) kinds.push_back(ACCESS_TABLE);
+  addresses.push_back(TBL_SCAN + 16'(4 * $urandom_range(SCAN_ENTRIES - 1)));
+  kinds.push_back(ACCESS_SCAN);
+  foreach (unmapped[i]) begin
+    addresses.push_back(unmapped[i]);
+    kinds.push_back(ACCESS_UNMAPPED);
+  end
+  if (NUM_RINGS < MAX_RINGS) begin
+    addresses.push_back(TBL_ZONE + 16'(ZONE_STRIDE * zone) + 16'(ZONE_TX_DELAY + 4 * NUM_RINGS));
+    kinds.push_back(ACCESS_UNMAPPED);
+  end
+endfunction
+
+// Reads STATUS back to back until the bits of mask read as value. The change
+// lies after the setup edge of the last read that did not show it and no later
+// than the ready edge of the first read that did.
+task automatic poll_status(logic [31:0] mask, logic [31:0] value, output longint low,
+                           output longint high);
+  logic [31:0] status;
+  int polls = 0;
+  low = cycle;
+  do begin
+    u_apb.read(REG_STATUS, status);
+    check_waits("STATUS read", REG_WAITS);
+    if ((status & mask) != value) low = u_apb.last_setup_cycle;
+    polls++;
+  end while ((status & mask) != value && polls < 2000);
+  high = u_apb.last_done_cycle;
+  check((status & mask) == value, $sformatf(
+        "STATUS 0x%08h, bits 0x%08h never read as 0x%08h", status, mask, value));
+endtask
+
+// a written scan entry makes the commit swap the halves and start a refill
+task automatic swap_commit(int entry, logic [31:0] value, output longint apply_low,
+                           output longint apply_high);
+  longint unused;
+  u_apb.write(TBL_SCAN + 16'(4 * entry), value);
+  check_waits("scan-table write", SCAN_WAITS);
+  u_apb.read_check(TBL_SCAN + 16'(4 * entry), value);
+  check_waits("scan-table read", SCAN_WAITS);
+  u_apb.shadow.scan[entry] = sign_extend(longint'(value), POS_W);
+  u_apb.write(REG_CMD, 32'(1 << CMD_COMMIT));
+  check_waits("CMD.COMMIT write", REG_WAITS);
+  scan.arm_commit(u_apb.shadow, u_apb.last_done_cycle, 1);
+  poll_status(32'(1 << STATUS_ARMED) | 32'(1 << STATUS_REFILL), 32'(1 << STATUS_REFILL), apply_low,
+              apply_high);
+  scan.apply_now(cycle);
+endtask
+
+task automatic test_apb_waits();
+  logic [APB_ADDR_W-1:0] addresses[$];
+  access_e kinds[$];
+  int entry = $urandom_range(SCAN_ENTRIES - 1);
+  logic [31:0] value = 32'($urandom_range(24'hFF_FFFF));
+  longint clear_low, clear_high, apply_low, apply_high, end_low, end_high;
+  longint refill_low, refill_high, done_low, done_high;
+
+  // register read with its setup phase in the first cycle after reset
+  apply_reset(2 + $urandom_range(6));
+  u_apb.read_check(REG_ID, ID_VALUE);
+  check(u_apb.last_setup_cycle == scan.reset_cycle + 1, $sformatf(
+        "first read after reset: setup edge %0d, reset released after edge %0d",
+        u_apb.last_setup_cycle,
+        scan.reset_cycle
+        ));
+  check_waits("ID read in the first cycle after reset", REG_WAITS);
+
+  // end of the scan-table clear after reset, seen in STATUS.REFILL
+  poll_status(32'(1 << STATUS_REFILL), 32'h0, clear_low, clear_high);
+  clear_low -= scan.reset_cycle;
+  clear_high -= scan.reset_cycle;
+  $display("tb_top apb_waits %s: scan clear after reset ends %0d..%0d cycles after reset",
+           build_name, clear_low, clear_high);
+  check(clear_low <= SCAN_CLEAR_CYCLES && clear_high >= SCAN_CLEAR_CYCLES, $sformatf(
+        "scan clear after reset ends %0d..%0d cycles after reset, expected %0d",
+        clear_low,
+        clear_high,
+        SCAN_CLEAR_CYCLES
+        ));
+
+  // scan-table read in the first cycle after reset, held by the clear
+  apply_reset(2 + $urandom_range(6));
+  u_apb.read_check(TBL_SCAN + 16'(4 * entry), 32'h0);
+  check(u_apb.last_setup_cycle == scan.reset_cycle + 1, $sformatf(
+        "first scan read after reset: setup edge %0d, reset released after edge %0d",
+        u_apb.last_setup_cycle,
+        scan.reset_cycle
+        ));
+  $display(
+      "tb_top apb_waits %s: scan read from the first cycle after reset, ready edge %0d after reset, %0d wait states",
+      build_name, u_apb.last_done_cycle - scan.reset_cycle, u_apb.last_wait);
+  check(u_apb.last_done_cycle - scan.reset_cycle == SCAN_CLEAR_CYCLES + SCAN_WAITS + 1, $sformatf(
+        "scan read held by the clear after reset: ready edge %0d after reset, expected %0d",
+        u_apb.last_done_cycle - scan.reset_cycle,
+        SCAN_CLEAR_CYCLES + SCAN_WAITS + 1
+        ));
+  done_low  = clear_low + SCAN_WAITS;
+  done_high = clear_high + SCAN_WAITS + 1;
+  check(
+      u_apb.last_done_cycle - scan.reset_cycle >= done_low &&
+        u_apb.last_done_cycle - scan.reset_cycle <= done_high,
+      $sformatf(
+      "scan read held by the clear after reset: ready edge %0d after reset, the clear ends %0d..%0d, expected %0d..%0d",
+      u_apb.last_done_cycle - scan.reset_cycle,
+      clear_low,
+      clear_high,
+      done_low,
+      done_high
+      ));
+  u_apb.read_check(REG_STATUS, 32'h0);
+  check_waits("STATUS read after the clear", REG_WAITS);
+
+  // length of a refill after a swap, with the encoder at rest
+  swap_commit(entry, value, apply_low, apply_high);
+  poll_status(32'(1 << STATUS_REFILL), 32'h0, end_low, end_high);
+  refill_low  = end_low - apply_high;
+  refill_high = end_high - apply_low;
+  $display("tb_top apb_waits %s: refill after a swap lasts %0d..%0d cycles", build_name,
+           refill_low, refill_high);
+  check(refill_high >= REFILL_CYCLES && refill_low <= REFILL_CYCLES + REFILL_READS_MAX, $sformatf(
+        "refill after a swap lasts %0d..%0d cycles, expected %0d plus the sequencer reads",
+        refill_low,
+        refill_high,
+        REFILL_CYCLES
+        ));
+  u_apb.bf_wait_idle();
+
+  // second swap, and a commit that waits for its refill, so the set stays locked
+  value = 32'($urandom_range(24'hFF_FFFF));
+  swap_commit(entry, value, apply_low, apply_high);
+  u_apb.write(REG_CMD, 32'(1 << CMD_COMMIT));
+  scan.arm_commit(u_apb.shadow, u_apb.last_done_cycle, 0);
+  u_apb.read_check(REG_STATUS,
+                   32'(1 << STATUS_BUSY) | 32'(1 << STATUS_ARMED) | 32'(1 << STATUS_REFILL), 32'h7);
+  u_apb.write(REG_LINE_NCO, $urandom, 4'hF, 1);
+  check_waits("locked shadow register write", REG_WAITS);
+  u_apb.write(TBL_FIR + 16'(4 * $urandom_range(BANKS * PHASES * TAPS - 1)), $urandom, 4'hF, 1);
+  check_waits("locked FIR table write", REG_WAITS);
+  u_apb.write(TBL_RING + 16'(RING_STRIDE * $urandom_range(NUM_RINGS - 1)), $urandom, 4'hF, 1);
+  check_waits("locked ring table write", REG_WAITS);
+  u_apb.write(REG_IRQ_ENABLE, 32'h0);
+  check_waits("IRQ_ENABLE write while a commit is armed", REG_WAITS);
+  u_apb.read_check(REG_ERROR, 32'(1 << ERR_LOCKED), 32'(1 << ERR_LOCKED));
+
+  // scan-table read held until the refill ends, then the usual wait
+  u_apb.read_check(TBL_SCAN + 16'(4 * entry), value);
+  done_low  = apply_low + refill_low + SCAN_WAITS;
+  done_high = apply_high + refill_high + SCAN_WAITS + 1;
+  $display(
+      "tb_top apb_waits %s: scan read during a refill, swap at %0d..%0d, ready edge %0d, %0d wait states",
+      build_name, apply_low, apply_high, u_apb.last_done_cycle, u_apb.last_wait);
+  check(u_apb.last_done_cycle >= done_low && u_apb.last_done_cycle <= done_high, $sformatf(
+        "scan read during a refill: ready edge %0d, expected %0d..%0d (swap at %0d..%0d)",
+        u_apb.last_done_cycle,
+        done_low,
+        done_high,
+        apply_low,
+        apply_high
+        ));
+  check(u_apb.last_wait > SCAN_WAITS, $sformatf(
+        "scan read during a refill not held (%0d wait states)", u_apb.last_wait));
+  u_apb.read_check(REG_STATUS, 32'h0, 32'(1 << STATUS_REFILL));
+  u_apb.bf_wait_idle();
+  scan.apply_now(cycle);
+  u_apb.read_check(TBL_SCAN + 16'(4 * entry), value);
+  check_waits("scan-table read after the refill", SCAN_WAITS);
+
+  // every access type, then the same in random order and direction, with no
+  // refill and no commit armed; the shadow set is not committed after this
+  access_list(addresses, kinds);
+  foreach (addresses[i]) begin
+    typed_access(addresses[i], kinds[i], 0);
+    typed_access(addresses[i], kinds[i], 1);
+  end
+  for (int i = 0; i < 80; i++) begin
+    int pick = $urandom_range(addresses.size() - 1);
+    typed_access(addresses[pick], kinds[pick], $urandom_range(1));
+  end
+  u_apb.write(REG_IRQ_ENABLE, 32'h0);
+  u_apb.write(REG_CTRL, 32'h0);
+endtask
+
+// ---------------------------------------------------------------------------
 // IQ mode
 // ---------------------------------------------------------------------------
 task automatic test_iq_lines();
@@ -990,7 +1489,7 @@ task automatic test_iq_lines();
   longint peak = 0;
   keep_seen = 1;
   for (int decim = DECIM_2; decim <= DECIM_8; decim++) begin
-    for (int zones = 1; zones <= 3; zones += 2) begin
+    for (int zones = 1; zones <= ZONES; zones++) begin
       int nco = $urandom_range(16'hFFFF);
       int samples = random_samples((zones == 1) ? 64 : 96, 256);
       base_setup(samples, zones, 32, 4, 0, MODE_IQ, decim, nco);
@@ -1150,12 +1649,14 @@ endtask
   initial begin \
     wait (test_started); \
     if (test_name == NAME) begin \
+      seed_process(3); \
       CALL; \
       test_finished = 1; \
     end \
   end
 
 `TB_TEST("regs", test_regs())
+`TB_TEST("apb_waits", test_apb_waits())
 `TB_TEST("rf_single_zone", test_rf_single_zone())
 `TB_TEST("multi_zone", test_multi_zone())
 `TB_TEST("stall_traffic", test_stall_traffic())
@@ -1188,6 +1689,7 @@ endtask
 function automatic bit known_test(string name);
   string names[] = '{
       "regs",
+      "apb_waits",
       "rf_single_zone",
       "multi_zone",
       "stall_traffic",

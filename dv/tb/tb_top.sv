@@ -75,8 +75,11 @@ module tb_top
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
+  // A synthesized netlist is built for one build and has no parameter
   alb_top #(
+`ifndef ALB_NETLIST
       .BUILD(BUILD)
+`endif
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -110,6 +113,7 @@ module tb_top
       .NUM_RINGS(NUM_RINGS)
   ) u_apb (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .cycle_i  (cycle),
       .paddr_o  (paddr),
       .psel_o   (psel),
@@ -161,6 +165,71 @@ module tb_top
       .tlast_i (tlast)
   );
 
+  tb_cover u_cover (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .paddr_i  (paddr),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pwdata_i (pwdata),
+      .pstrb_i  (pstrb),
+      .pready_i (pready),
+      .pslverr_i(pslverr),
+      .tdata_i  (tdata),
+      .tvalid_i (tvalid),
+      .tready_i (tready),
+      .tlast_i  (tlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ports in reset
+  // ---------------------------------------------------------------------------
+  // codes 00 and 10 are both off, so only bit 0 of each code may not be set
+  localparam logic [NUM_RINGS-1:0][SPC-1:0][PULSE_W-1:0] PULSE_ACTIVE_BITS = {
+    (NUM_RINGS * SPC) {2'b01}
+  };
+
+  longint reset_edges;
+
+  initial reset_edges = 0;
+
+  always @(posedge clk) if (rst_n === 1'b0) reset_edges++;
+
+  // Sampled on both clock edges, because the reset is asserted at any point of
+  // the period and must act at once.
+  property in_reset_p(logic quiet);
+    !rst_n |-> quiet === 1'b1;
+  endproperty
+
+  reset_apb_rise_a :
+  assert property (@(posedge clk) in_reset_p(pready === 1'b0 && pslverr === 1'b0))
+  else check(0, $sformatf("in reset: pready %b pslverr %b", pready, pslverr));
+  reset_apb_fall_a :
+  assert property (@(negedge clk) in_reset_p(pready === 1'b0 && pslverr === 1'b0))
+  else check(0, $sformatf("in reset: pready %b pslverr %b", pready, pslverr));
+
+  reset_stream_rise_a :
+  assert property (@(posedge clk) in_reset_p(tvalid === 1'b0))
+  else check(0, $sformatf("in reset: m_axis_tvalid %b", tvalid));
+  reset_stream_fall_a :
+  assert property (@(negedge clk) in_reset_p(tvalid === 1'b0))
+  else check(0, $sformatf("in reset: m_axis_tvalid %b", tvalid));
+
+  reset_pulse_rise_a :
+  assert property (@(posedge clk) in_reset_p((tx_pulse & PULSE_ACTIVE_BITS) === '0))
+  else check(0, $sformatf("in reset: tx_pulse 0x%0h", tx_pulse));
+  reset_pulse_fall_a :
+  assert property (@(negedge clk) in_reset_p((tx_pulse & PULSE_ACTIVE_BITS) === '0))
+  else check(0, $sformatf("in reset: tx_pulse 0x%0h", tx_pulse));
+
+  reset_irq_rise_a :
+  assert property (@(posedge clk) in_reset_p(irq === 1'b0))
+  else check(0, $sformatf("in reset: irq %b", irq));
+  reset_irq_fall_a :
+  assert property (@(negedge clk) in_reset_p(irq === 1'b0))
+  else check(0, $sformatf("in reset: irq %b", irq));
+
   // ---------------------------------------------------------------------------
   // Models and scoreboard state
   // ---------------------------------------------------------------------------
@@ -173,6 +242,7 @@ module tb_top
   int                  passed;
   int                  failed;
   int                  error_reports;
+  int                  report_limit;
 
   tb_line              expected_lines    [$];
   tb_line              admit_pending     [$];
@@ -211,6 +281,7 @@ module tb_top
     passed            = 0;
     failed            = 0;
     error_reports     = 0;
+    report_limit      = 40;
     records_checked   = 0;
     lines_checked     = 0;
     drops_checked     = 0;
@@ -226,6 +297,13 @@ module tb_top
     test_started      = 0;
     test_finished     = 0;
     rst_n             = 1'b0;
+
+    // A falling edge before the first clock edge, so that a two-state start
+    // applies the reset at once as well.
+    #1;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
   end
 
   // Mismatches are printed, not raised, because Verilator stops at the first
@@ -234,7 +312,7 @@ module tb_top
     if (ok) passed++;
     else begin
       failed++;
-      if (error_reports < 40) begin
+      if (error_reports < report_limit) begin
         error_reports++;
         $display("[%0d] tb_top %s %s: error: %s", cycle, test_name, build_name, what);
       end
@@ -791,7 +869,9 @@ module tb_top
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rf_single_zone";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("capture_dir=%s", capture_dir)) capture_dir = ".";
+    void'($value$plusargs("report_limit=%d", report_limit));
     process::self().srandom(seed);
+    $display("tb_top %s %s: seed %0d", test_name, build_name, seed);
 
     // the BFMs build their objects at time 0
     #1;
@@ -806,6 +886,7 @@ module tb_top
 
     wait_records();
     check(expected_lines.size() == 0, "records outstanding at the end");
+    check(reset_edges > 0, "no clock edge sampled the ports in reset");
     final_counters();
     summary();
     if (failed > 0) $fatal(1, "tb_top %s %s failed", test_name, build_name);

@@ -1,0 +1,269 @@
+// =============================================================================
+// tb_cover.sv : configuration coverage seen at the block's ports
+// =============================================================================
+
+module tb_cover
+  import alb_pkg::*;
+  import alb_reg_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic [  APB_ADDR_W-1:0] paddr_i,
+    input logic                    psel_i,
+    input logic                    penable_i,
+    input logic                    pwrite_i,
+    input logic [  APB_DATA_W-1:0] pwdata_i,
+    input logic [APB_DATA_W/8-1:0] pstrb_i,
+    input logic                    pready_i,
+    input logic                    pslverr_i,
+    input logic [      AXIS_W-1:0] tdata_i,
+    input logic                    tvalid_i,
+    input logic                    tready_i,
+    input logic                    tlast_i
+);
+
+  // ---------------------------------------------------------------------------
+  // Classes
+  // ---------------------------------------------------------------------------
+  localparam longint LONG_STALL = 200;
+  localparam int SHORT_MAX = 256;
+  localparam int HISTORY = 8;
+
+  localparam int FORMAT_RF = 0;
+  localparam int FORMAT_IQ2 = 1;
+  localparam int FORMAT_IQ4 = 2;
+  localparam int FORMAT_IQ8 = 3;
+
+  localparam int READY_ALWAYS = 0;
+  localparam int READY_HIGH = 1;
+  localparam int READY_LOW = 2;
+  localparam int READY_STALL = 3;
+
+  localparam int LENGTH_SHORT = 0;
+  localparam int LENGTH_MID = 1;
+  localparam int LENGTH_FULL = 2;
+
+  int zones;
+  int format;
+  int length_class;
+  int record_type;
+  int direction;
+  int ready_level;
+
+  // ---------------------------------------------------------------------------
+  // Covergroups
+  // ---------------------------------------------------------------------------
+  // Every bin is listed and the cross is plain, because Verilator's automatic
+  // bins ignore enum values and it ignores binsof.
+  covergroup cg_line;
+    cp_zones: coverpoint zones {bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
+    cp_format: coverpoint format {
+      bins rf = {FORMAT_RF};
+      bins iq_decim_2 = {FORMAT_IQ2};
+      bins iq_decim_4 = {FORMAT_IQ4};
+      bins iq_decim_8 = {FORMAT_IQ8};
+    }
+    cr_zones_format: cross cp_zones, cp_format;
+    cp_length: coverpoint length_class {
+      bins short_line = {LENGTH_SHORT};
+      bins mid_line = {LENGTH_MID};
+      bins full_line = {LENGTH_FULL};
+    }
+  endgroup
+
+  covergroup cg_record;
+    cp_type: coverpoint record_type {bins line = {REC_LINE}; bins drop = {REC_DROP};}
+    cp_direction: coverpoint direction {bins forward = {0}; bins reverse = {1};}
+    cp_ready: coverpoint ready_level {
+      bins always_ready = {READY_ALWAYS};
+      bins random_high = {READY_HIGH};
+      bins random_low = {READY_LOW};
+      bins long_stall = {READY_STALL};
+    }
+  endgroup
+
+  cg_line   line_cover;
+  cg_record record_cover;
+
+  initial begin
+    line_cover   = new();
+    record_cover = new();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Committed line settings
+  // ---------------------------------------------------------------------------
+  // The header gives no decimation factor, so an IQ record is matched by word
+  // count against the last two commits written before its line fired. The
+  // newer may still be armed, so a record that both match with different
+  // settings is left unsampled.
+  typedef struct {
+    longint cycle;
+    int     samples;
+    int     mode;
+    int     decim;
+  } line_set_t;
+
+  logic      [APB_DATA_W-1:0] shadow_samples;
+  logic      [APB_DATA_W-1:0] shadow_mode;
+  line_set_t                  committed      [$];
+  longint                     now;
+
+  function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old_value);
+    logic [APB_DATA_W-1:0] value = old_value;
+    for (int b = 0; b < APB_DATA_W / 8; b++) begin
+      if (pstrb_i[b]) value[8*b+:8] = pwdata_i[8*b+:8];
+    end
+    return value;
+  endfunction
+
+  // now follows TIMESTAMP, which is 0 in the first cycle after reset
+  always @(negedge clk_i) begin
+    if (rst_ni !== 1'b1) begin
+      shadow_samples = '0;
+      shadow_mode    = '0;
+      now            = -1;
+      committed.delete();
+    end else begin
+      now++;
+    end
+    if (rst_ni === 1'b1 && psel_i && penable_i && pready_i && pwrite_i && !pslverr_i) begin
+      if (paddr_i == REG_LINE_SAMPLES) shadow_samples = merge(shadow_samples);
+      if (paddr_i == REG_LINE_MODE) shadow_mode = merge(shadow_mode);
+      if (paddr_i == REG_CMD && pstrb_i[0] && pwdata_i[CMD_COMMIT]) begin
+        line_set_t entry;
+        entry.cycle   = now;
+        entry.samples = int'(shadow_samples[DEPTH_W-1:0]);
+        entry.mode    = int'(shadow_mode[0]);
+        entry.decim   = int'(shadow_mode[DECIM_LSB+:2]);
+        committed.push_front(entry);
+        if (committed.size() > HISTORY) void'(committed.pop_back());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  logic   [AXIS_W-1:0] header;
+  logic   [AXIS_W-1:0] place;
+  int                  beat;
+  bit                  in_record;
+  longint              record_cycles;
+  longint              ready_cycles;
+  longint              low_run;
+  longint              longest_low;
+  int                  line_records;
+  int                  drop_records;
+  int                  unsampled;
+
+  initial begin
+    in_record    = 0;
+    line_records = 0;
+    drop_records = 0;
+    unsampled    = 0;
+  end
+
+  // A record cut by a reset is discarded, as a consumer must do
+  always @(negedge clk_i) begin
+    if (rst_ni !== 1'b1) begin
+      in_record = 0;
+    end else begin
+      if (!in_record && tvalid_i === 1'b1) begin
+        in_record     = 1;
+        beat          = 0;
+        header        = tdata_i;
+        record_cycles = 0;
+        ready_cycles  = 0;
+        low_run       = 0;
+        longest_low   = 0;
+      end
+      if (in_record) begin
+        record_cycles++;
+        if (tready_i === 1'b1) begin
+          ready_cycles++;
+          low_run = 0;
+        end else begin
+          low_run++;
+          if (low_run > longest_low) longest_low = low_run;
+        end
+        if (tvalid_i === 1'b1 && tready_i === 1'b1) begin
+          if (beat == 1) place = tdata_i;
+          beat++;
+          if (tlast_i === 1'b1) begin
+            in_record = 0;
+            record_done();
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit fits_words(line_set_t entry, int words);
+    return entry.mode == int'(MODE_IQ) && entry.decim <= 2 && (entry.samples >> entry.decim) == words;
+  endfunction
+
+  function automatic void record_done();
+    int        words = int'(header[31:16]);
+    int        samples = -1;
+    longint    fired = longint'(place[63:32]);
+    line_set_t candidates                     [$];
+    line_set_t matched                        [$];
+    bit        same_length;
+
+    record_type = int'(header[3:0]);
+    direction   = int'(header[12]);
+    zones       = $countones(header[8+:ZONES]);
+    if (longest_low >= LONG_STALL) ready_level = READY_STALL;
+    else if (ready_cycles == record_cycles) ready_level = READY_ALWAYS;
+    else if (2 * ready_cycles >= record_cycles) ready_level = READY_HIGH;
+    else ready_level = READY_LOW;
+    record_cover.sample();
+
+    if (record_type != int'(REC_LINE)) begin
+      drop_records++;
+      return;
+    end
+    line_records++;
+
+    // RF words are samples, IQ words are N >> decimation code
+    if (header[4] == MODE_RF) begin
+      format  = FORMAT_RF;
+      samples = words;
+    end else begin
+      foreach (committed[i]) begin
+        if (committed[i].cycle < fired && candidates.size() < 2) candidates.push_back(committed[i]);
+      end
+      foreach (candidates[i]) begin
+        if (fits_words(candidates[i], words)) matched.push_back(candidates[i]);
+      end
+      if (matched.size() == 2) begin
+        same_length = length_of(matched[0].samples) == length_of(matched[1].samples);
+        if (matched[0].decim != matched[1].decim || !same_length) matched.delete();
+      end
+      if (matched.size() > 0) begin
+        format  = FORMAT_IQ2 + matched[0].decim;
+        samples = matched[0].samples;
+      end
+    end
+    if (samples < 0) begin
+      unsampled++;
+      return;
+    end
+
+    length_class = length_of(samples);
+    line_cover.sample();
+  endfunction
+
+  function automatic int length_of(int samples);
+    if (samples == LINE_MAX) return LENGTH_FULL;
+    if (samples <= SHORT_MAX) return LENGTH_SHORT;
+    return LENGTH_MID;
+  endfunction
+
+  final begin
+    $display("tb_cover: %0d line records, %0d drop records, %0d IQ records not sampled",
+             line_records, drop_records, unsampled);
+  end
+
+endmodule
