@@ -7,7 +7,15 @@
 # =============================================================================
 
 # $(call SIM_RUN,files,top,build,seed,plusargs)
-SIM_RUN = poppy sim -f $(1) --top $(2) -GBUILD=$(3) +seed=$(4) $(5)
+SIM_RUN = poppy sim -f $(1) --top $(2) -GBUILD=$(3) +seed=$(4) $(5) $(call SIM_RANDOM_START,$(2),$(4))
+
+# Every instance of the modules in DUT_<top> starts from random two-state
+# values drawn from the seed. The simulator silently ignores a module name it
+# does not find, so a testbench without such a list stops the run.
+# $(call SIM_RANDOM_START,top,seed)
+SIM_RANDOM_START = $(if $(strip $(DUT_$(1))), \
+  --two-state=random:$(2) $(foreach module,$(DUT_$(1)),--two-state-module $(module)), \
+  $(error no design under test listed for $(1)))
 
 # $(call SIM_ELAB,files,top,build)
 SIM_ELAB = poppy elab -f $(1) --top $(2) -GBUILD=$(3)

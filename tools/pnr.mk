@@ -1,0 +1,59 @@
+# =============================================================================
+# pnr.mk : unit layout and equivalence sign-off targets
+# =============================================================================
+
+.PHONY: pnr equiv pnr-runs equiv-runs
+
+PNR_DIR    ?= $(BUILD_DIR)/pnr
+PNR_BUILDS ?= large small
+PNR_JOBS   ?= 1
+PNR_UNITS  ?= alb_tx_gen alb_adc_ingest alb_delay_mem alb_fir_bank alb_apod_sum \
+  alb_zone_blend alb_iq_demod alb_line_packer alb_regfile alb_scan_seq alb_focus_law
+
+# =============================================================================
+# Run sizes
+# =============================================================================
+
+# Rings of the units that are too large for one run. Units up to about
+# 160,000 cells are laid out whole.
+PNR_RINGS.large.alb_fir_bank := 1
+
+pnr_rings = $(or $(PNR_RINGS.$(1).$(2)),$(if $(filter small,$(1)),5,8))
+pnr_spc   = $(if $(filter small,$(1)),2,4)
+
+PNR_RUNS := $(foreach b,$(PNR_BUILDS),$(foreach u,$(PNR_UNITS),$(b)/$(u)))
+
+run_build = $(word 1,$(subst /, ,$(1)))
+run_unit  = $(word 2,$(subst /, ,$(1)))
+run_args  = $(call run_unit,$(1)) $(call pnr_rings,$(call run_build,$(1)),$(call run_unit,$(1))) \
+  $(call pnr_spc,$(call run_build,$(1))) $(PNR_DIR)/$(1)
+
+PNR_UNIT = $(ALB_ROOT)/tools/pnr_unit.sh
+PNR_CHECK = python3 $(ALB_ROOT)/tools/pnr_check.py
+
+# =============================================================================
+# Targets
+# =============================================================================
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@$(MAKE) --no-print-directory -j$(PNR_JOBS) pnr-runs
+	@$(PNR_CHECK) layout $(PNR_DIR) $(PNR_RUNS)
+
+equiv:
+	@$(MAKE) --no-print-directory -j$(PNR_JOBS) equiv-runs
+	@$(PNR_CHECK) equiv $(PNR_DIR) $(PNR_RUNS)
+
+pnr-runs: $(addprefix pnr-run/,$(PNR_RUNS))
+equiv-runs: $(addprefix equiv-run/,$(PNR_RUNS))
+
+# A failed run leaves its reports incomplete, and the check then fails it
+pnr-run/%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $*"
+	@( $(PNR_UNIT) synth $(call run_args,$*) && $(PNR_UNIT) layout $(call run_args,$*) ) \
+	  || echo "pnr $*: run failed"
+
+equiv-run/%:
+	@echo "equiv $*"
+	@$(PNR_UNIT) equiv $(call run_args,$*) || echo "equiv $*: exit $$?"
