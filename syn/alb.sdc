@@ -26,7 +26,7 @@ set output_min    -0.5
 set input_slew     0.20
 set output_load    0.02
 
-set async_inputs   [get_ports {enc_a_i enc_b_i enc_index_i}]
+set async_inputs   [get_ports -quiet {enc_a_i enc_b_i enc_index_i}]
 set data_inputs    {}
 foreach port [all_inputs] {
   set name [get_name $port]
@@ -49,8 +49,11 @@ set_load             $output_load [all_outputs]
 # Exceptions
 # =============================================================================
 
-# The encoder inputs are asynchronous and enter through alb_sync
-set_false_path -from $async_inputs
+# The encoder inputs are asynchronous and enter through alb_sync. A unit
+# laid out alone may have none of them.
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}
 
 # The reset net has no buffer tree before placement, so it is timed only
 # after placement, where the layout flow sets ALB_TIME_RESET to 1.
