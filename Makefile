@@ -18,6 +18,10 @@ BUILDS          ?= large small
 SIMS            ?= sim verilator
 TESTS           ?=
 SEED            ?= 1
+SEEDS           ?= 11 23 37
+SEED_TESTS      ?= rf_single_zone multi_zone stall_traffic long_stall_drop iq_lines \
+                   encoder_errors dither_commit
+SEED_SIM        ?= sim
 JOBS            ?= $(shell nproc)
 LONG            ?= 0
 TEST_TIMEOUT    ?= 600
@@ -36,11 +40,34 @@ SLANG     := slang
 # Light C++ optimization keeps the top-level testbench build to minutes
 VL_OPT    := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
+# Random initial state in Verilator. Its seed 0 asks for a fresh seed on every
+# run, so SEED 0 is mapped to the largest seed it takes.
+VL_XFLAGS := --x-assign unique --x-initial unique
+vl_seed    = $(if $(filter 0,$(1)),2147483647,$(1))
+vl_random  = +verilator+rand+reset+2 +verilator+seed+$(call vl_seed,$(1))
+
+# Design under test of each testbench, which the simulator starts from a
+# random two-state value drawn from the seed
+DUT_tb_top     := alb_top
+DUT_tb_apod    := alb_apod_sum
+DUT_tb_blend   := alb_zone_blend alb_iq_demod
+DUT_tb_delay   := alb_delay_mem
+DUT_tb_fir     := alb_fir_bank
+DUT_tb_focus   := alb_focus_law
+DUT_tb_ingest  := alb_adc_ingest
+DUT_tb_iq      := alb_iq_demod
+DUT_tb_packer  := alb_line_packer
+DUT_tb_ram     := alb_ram_1p alb_ram_2p
+DUT_tb_regfile := alb_regfile
+DUT_tb_scan    := alb_scan_seq
+DUT_tb_tx      := alb_tx_gen
+DUT_MODULES    := $(sort $(foreach v,$(filter DUT_tb_%,$(.VARIABLES)),$($(v))))
+
 build_param = $(if $(filter small,$(1)),1,0)
 slang_param = alb_pkg::BUILD_$(if $(filter small,$(1)),SMALL,LARGE)
 
-.PHONY: all lint elab test test-jobs sim-elab mutants synth versions check-tools clean FORCE \
-  delay-accuracy accuracy latency line-rate figures
+.PHONY: all lint elab test test-jobs check-dut sim-elab mutants mutant-proofs synth versions \
+  check-tools clean FORCE delay-accuracy accuracy latency line-rate figures
 
 all: lint elab test
 
@@ -79,32 +106,51 @@ elab:
 # Tests
 # =============================================================================
 
-# Test entries as kind/name@build, filtered by TESTS
+# Test entries as kind/name@build, filtered by TESTS. The random top-level
+# tests run again on each of SEEDS in SEED_SIM, as kind/name-seedN@build.
 UNITS        := $(sort $(notdir $(patsubst %/,%,$(wildcard $(ALB_ROOT)/dv/unit/*/))))
 UNIT_ENTRIES := $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit/$(u)@$(b)))
 TOP_ENTRIES  := $(shell $(RUNNER) list $(TOP_LIST) "$(BUILDS)" $(LONG))
 ENTRIES      := $(UNIT_ENTRIES) $(TOP_ENTRIES)
+SEED_ENTRIES := $(foreach e,$(filter $(foreach t,$(SEED_TESTS),top/$(t)@%),$(TOP_ENTRIES)),\
+  $(foreach s,$(SEEDS),$(subst @,-seed$(s)@,$(e))))
+
+entry_test = $(firstword $(subst @, ,$(1)))
+base_test  = $(firstword $(subst -seed, ,$(1)))
 ifneq ($(strip $(TESTS)),)
-  ENTRIES := $(foreach e,$(ENTRIES),$(if $(filter $(firstword $(subst @, ,$(e))),$(TESTS)),$(e)))
+  ENTRIES      := $(foreach e,$(ENTRIES),$(if $(filter $(call entry_test,$(e)),$(TESTS)),$(e)))
+  SEED_ENTRIES := $(foreach e,$(SEED_ENTRIES),\
+    $(if $(filter $(call entry_test,$(e)) $(call base_test,$(call entry_test,$(e))),$(TESTS)),$(e)))
 endif
 
 # Jobs as sim/build/kind/name
-JOBS_LIST := $(foreach s,$(SIMS),$(foreach e,$(ENTRIES),\
-  $(s)/$(word 2,$(subst @, ,$(e)))/$(word 1,$(subst @, ,$(e)))))
+entry_job = $(1)/$(word 2,$(subst @, ,$(2)))/$(word 1,$(subst @, ,$(2)))
+JOBS_LIST := $(foreach s,$(SIMS),$(foreach e,$(ENTRIES),$(call entry_job,$(s),$(e)))) \
+  $(if $(filter $(SEED_SIM),$(SIMS)),$(foreach e,$(SEED_ENTRIES),$(call entry_job,$(SEED_SIM),$(e))))
 RESULTS   := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(JOBS_LIST)))
 
 job_word  = $(word $(2),$(subst /, ,$(1)))
 job_files = $(if $(filter unit,$(1)),$(ALB_ROOT)/dv/unit/$(2)/files.f,$(ALB_ROOT)/dv/tb/files.f)
 job_top   = $(if $(filter unit,$(1)),tb_$(2),tb_top)
-job_args  = $(if $(filter top,$(1)),+TEST=$(2))
+job_test  = $(firstword $(subst -seed, ,$(1)))
+job_seed  = $(or $(word 2,$(subst -seed, ,$(1))),$(SEED))
+job_args  = $(if $(filter top,$(1)),+TEST=$(call job_test,$(2)))
 vl_dir    = $(TEST_DIR)/verilator/$(2)/$(if $(filter unit,$(3)),unit/$(4),top)
 vl_prereq = $(if $(filter verilator,$(call job_word,$(1),1)),$(call vl_dir,,$(call job_word,$(1),2),$(call job_word,$(1),3),$(call job_word,$(1),4))/obj.done)
 
-test:
+test: check-dut
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
 	@$(MAKE) --no-print-directory -j$(JOBS) test-jobs
 	@$(RUNNER) summary $(TEST_DIR)
+
+# A module name the simulator does not find would start nothing at random
+check-dut:
+	@status=0; \
+	for module in $(DUT_MODULES); do \
+	  grep -rqE "^module $$module\b" $(ALB_ROOT)/rtl || { echo "no module $$module in rtl"; status=1; }; \
+	done; \
+	exit $$status
 
 # The top-level builds are the longest, so they start first
 VL_TOP_BUILDS := $(if $(filter verilator,$(SIMS)),$(sort $(foreach e,$(filter top/%,$(ENTRIES)),\
@@ -121,11 +167,13 @@ $(TEST_DIR)/%.result: FORCE $$(call vl_prereq,$$*)
 	@$(eval kind  := $(call job_word,$*,3))
 	@$(eval name  := $(call job_word,$*,4))
 	@$(eval top   := $(call job_top,$(kind),$(name)))
+	@$(eval seed  := $(call job_seed,$(name)))
 	@mkdir -p $(TEST_DIR)/$*
 	@cd $(TEST_DIR)/$* && $(RUNNER) run $@ $(kind)/$(name) $(build) $(sim) $(top) -- \
 	  $(if $(filter verilator,$(sim)), \
-	    $(call vl_dir,,$(build),$(kind),$(name))/obj/V$(top) +seed=$(SEED) $(call job_args,$(kind),$(name)), \
-	    $(call SIM_RUN,$(call job_files,$(kind),$(name)),$(top),$(call build_param,$(build)),$(SEED),$(call job_args,$(kind),$(name))))
+	    $(call vl_dir,,$(build),$(kind),$(name))/obj/V$(top) +seed=$(seed) $(call vl_random,$(seed)) \
+	      $(call job_args,$(kind),$(name)), \
+	    $(call SIM_RUN,$(call job_files,$(kind),$(name)),$(top),$(call build_param,$(build)),$(seed),$(call job_args,$(kind),$(name))))
 
 # Verilator build, one per testbench and build
 $(TEST_DIR)/verilator/%/obj.done:
@@ -134,7 +182,7 @@ $(TEST_DIR)/verilator/%/obj.done:
 	@$(eval name  := $(call job_word,$*,3))
 	@mkdir -p $(@D)
 	@cd $(@D) && timeout $(COMPILE_TIMEOUT) $(VERILATOR) --binary --timing --assert -Wno-fatal \
-	  -j $(VL_BUILD_JOBS) $(VL_OPT) -f $(call job_files,$(kind),$(name)) \
+	  $(VL_XFLAGS) -j $(VL_BUILD_JOBS) $(VL_OPT) -f $(call job_files,$(kind),$(name)) \
 	  --top-module $(call job_top,$(kind),$(name)) -GBUILD=$(call build_param,$(build)) \
 	  --Mdir obj > compile.log 2>&1 || echo "compile failed" >> compile.log
 	@touch $@
@@ -166,11 +214,13 @@ RUN_FIGURE = rm -rf $(FIGURE_DIR)/$(1)/$(2) && mkdir -p $(FIGURE_DIR)/$(1)/$(2) 
   timeout 3000 $(call SIM_RUN,$(ALB_ROOT)/dv/tb/files.f,tb_top,$$($(shell_param)),$(SEED),+TEST=$(1) $(3)) \
   > run.log 2>&1 && grep -E "^tb_top $(1) $(2): [0-9]+ passed, 0 failed" run.log > /dev/null
 
-# RF error against the float delay-and-sum model, tones up to 0.3 fs
+# RF error against the float delay-and-sum model, random geometries, tones up to 0.3 fs
 accuracy:
 	@status=0; \
 	for build in $(BUILDS); do \
-	  ( $(call RUN_FIGURE,accuracy,$$build,+capture_dir=.) ) || { echo "accuracy $$build: simulation failed"; status=1; }; \
+	  start=$$(date +%s); \
+	  ( $(call RUN_FIGURE,accuracy,$$build,+capture_dir=. +accuracy_full=1) ) || { echo "accuracy $$build: simulation failed"; status=1; }; \
+	  echo "accuracy $$build: simulation $$(( $$(date +%s) - start )) s"; \
 	  python3 $(ALB_ROOT)/dv/model/float_das.py $(FIGURE_DIR)/accuracy/$$build || status=1; \
 	done; \
 	exit $$status
@@ -210,11 +260,35 @@ figures: delay-accuracy accuracy latency line-rate
 # Mutants
 # =============================================================================
 
-MUTANT_TABLE ?= $(ALB_ROOT)/dv/mutants/mutants.tsv
+MUTANT_TABLE  ?= $(ALB_ROOT)/dv/mutants/mutants.tsv
+MUTANT_RUN    := $(ALB_ROOT)/dv/mutants/run.py
+MUTANT_PROOFS := $(BUILD_DIR)/mutant_proofs
+EQY_DIR       := $(ALB_ROOT)/dv/mutants/eqy
 
 mutants:
-	@python3 $(ALB_ROOT)/dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(JOBS) \
-	  --out $(BUILD_DIR)/mutants
+	@status=0; \
+	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --jobs $(JOBS) --out $(BUILD_DIR)/mutants || status=1; \
+	$(MAKE) --no-print-directory mutant-proofs || status=1; \
+	exit $$status
+
+# Equivalence proofs behind the waivers, each on a copy with the row's fault
+mutant-proofs:
+	@rm -rf $(MUTANT_PROOFS)
+	@mkdir -p $(MUTANT_PROOFS)/11 $(MUTANT_PROOFS)/27
+	@status=0; \
+	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 11 --out $(MUTANT_PROOFS)/11 && \
+	  sed 's#build/mutants_eqy/11/#$(MUTANT_PROOFS)/11/#' $(EQY_DIR)/11.eqy > $(MUTANT_PROOFS)/11/11.eqy && \
+	  ( cd $(ALB_ROOT) && eqy -f -j 2 -d $(MUTANT_PROOFS)/11/work $(MUTANT_PROOFS)/11/11.eqy ) \
+	    > $(MUTANT_PROOFS)/11.log 2>&1 || status=1; \
+	echo "mutant 11: $$(grep -h 'DONE' $(MUTANT_PROOFS)/11.log | tail -n 1)"; \
+	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 27 --out $(MUTANT_PROOFS)/27/planted && \
+	  sed 's/^module alb_scan_walk\b/module alb_scan_walk_mutant/' $(MUTANT_PROOFS)/27/planted/alb_scan_walk.sv \
+	    > $(MUTANT_PROOFS)/27/alb_scan_walk_mutant.sv && \
+	  cp $(ALB_ROOT)/rtl/include/alb_assert.svh $(ALB_ROOT)/rtl/pkg/alb_pkg.sv \
+	    $(ALB_ROOT)/rtl/scan/alb_scan_walk.sv $(EQY_DIR)/27.sby $(EQY_DIR)/27_miter.sv $(MUTANT_PROOFS)/27 && \
+	  ( cd $(MUTANT_PROOFS)/27 && sby -f 27.sby ) > $(MUTANT_PROOFS)/27.log 2>&1 || status=1; \
+	echo "mutant 27: $$(grep -h 'DONE' $(MUTANT_PROOFS)/27.log | tr '\n' ' ')"; \
+	exit $$status
 
 # =============================================================================
 # Synthesis
@@ -236,7 +310,7 @@ synth:
 
 check-tools:
 	@status=0; \
-	for tool in $(VERILATOR) $(SLANG) verible-verilog-format $(TOOL_COMMANDS); do \
+	for tool in $(VERILATOR) $(SLANG) verible-verilog-format sby eqy yices $(TOOL_COMMANDS); do \
 	  if ! command -v $$tool > /dev/null; then echo "missing tool: $$tool"; status=1; fi; \
 	done; \
 	if [ ! -d "$(PDK_ROOT)/ihp-sg13g2" ]; then echo "PDK_ROOT does not hold ihp-sg13g2"; status=1; fi; \
@@ -251,3 +325,5 @@ clean:
 
 include $(ALB_ROOT)/dv/formal/formal.mk
 include $(ALB_ROOT)/dv/coverage/coverage.mk
+include $(ALB_ROOT)/tools/pnr.mk
+include $(ALB_ROOT)/tools/gls.mk

@@ -1,5 +1,5 @@
 # =============================================================================
-# coverage.mk : line and branch coverage of the RTL
+# coverage.mk : line, branch and cover point coverage
 # =============================================================================
 
 COVERAGE_MK   := $(abspath $(lastword $(MAKEFILE_LIST)))
@@ -18,6 +18,7 @@ JOBS            ?= $(shell nproc)
 VERILATOR       ?= verilator
 VL_BUILD_JOBS   ?= 2
 VL_OPT          ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VL_XFLAGS       ?= --x-assign unique --x-initial unique
 COMPILE_TIMEOUT ?= 1800
 TEST_TIMEOUT    ?= 600
 KNOWN_FAILURES  ?= $(ALB_ROOT)/dv/known_failures.txt
@@ -26,17 +27,23 @@ RUNNER          ?= $(ALB_ROOT)/dv/testrun.sh
 
 # The runs go through a make of this file alone, which takes these from the
 # environment
-export ALB_ROOT BUILD_DIR BUILDS SEED VERILATOR VL_BUILD_JOBS VL_OPT COMPILE_TIMEOUT
+export ALB_ROOT BUILD_DIR BUILDS SEED VERILATOR VL_BUILD_JOBS VL_OPT VL_XFLAGS COMPILE_TIMEOUT
 export TEST_TIMEOUT KNOWN_FAILURES TOP_LIST RUNNER PDK_ROOT
 
 COV_DIR        ?= $(BUILD_DIR)/coverage
 COV_MIN        ?= 90
 COV_EXCLUSIONS ?= $(COVERAGE_HOME)/exclusions.txt
+COV_WAIVERS    ?= $(COVERAGE_HOME)/cover_waivers.txt
 COV_REPORT     := $(COVERAGE_HOME)/coverage_report.py
 VL_COVERAGE    ?= verilator_coverage
 
 # Line and branch points, and the cover properties of the RTL and testbenches
 COV_FLAGS := --coverage-line --coverage-user
+
+# Random initial state as in the test target, with SEED 0 mapped to the
+# largest seed Verilator takes
+vl_seed   ?= $(if $(filter 0,$(1)),2147483647,$(1))
+vl_random ?= +verilator+rand+reset+2 +verilator+seed+$(call vl_seed,$(1))
 
 # =============================================================================
 # Runs
@@ -78,7 +85,7 @@ coverage:
 
 coverage-jobs: $(COV_TOP_BUILDS) $(COV_RESULTS)
 
-# Merge, annotate and check the figures
+# Merge all runs and each build's runs, annotate and check the figures
 coverage-report:
 	@find $(COV_DIR) -name coverage.dat | sort > $(COV_DIR)/data.list
 	@if [ -s $(COV_DIR)/data.list ]; then \
@@ -86,8 +93,12 @@ coverage-report:
 	  $(VL_COVERAGE) --annotate $(COV_DIR)/annotate --annotate-points $(COV_DIR)/merged.dat \
 	    > $(COV_DIR)/annotate.log; \
 	fi
+	@$(foreach b,$(BUILDS),\
+	  rm -f $(COV_DIR)/merged_$(b).dat; files=$$(grep '^$(COV_DIR)/$(b)/' $(COV_DIR)/data.list); \
+	  if [ -n "$$files" ]; then $(VL_COVERAGE) --write $(COV_DIR)/merged_$(b).dat $$files; fi;)
 	@python3 $(COV_REPORT) --root $(ALB_ROOT) --runs $(COV_DIR) \
-	  --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) --min $(COV_MIN) \
+	  --data $(COV_DIR)/merged.dat $(foreach b,$(BUILDS),--build-data $(b)=$(COV_DIR)/merged_$(b).dat) \
+	  --exclusions $(COV_EXCLUSIONS) --waivers $(COV_WAIVERS) --min $(COV_MIN) \
 	  --expect $(words $(COV_RESULTS)) --out $(COV_DIR)/report.txt
 
 # =============================================================================
@@ -99,13 +110,14 @@ $(COV_DIR)/%.result:
 	@mkdir -p $(COV_DIR)/$*
 	@rm -f $(COV_DIR)/$*/coverage.dat
 	@cd $(COV_DIR)/$* && $(RUNNER) run $@ $(cov_kind)/$(cov_name) $(cov_build) verilator $(cov_top) -- \
-	  $(cov_obj)/V$(cov_top) +seed=$(SEED) $(cov_args) +verilator+coverage+file+coverage.dat
+	  $(cov_obj)/V$(cov_top) +seed=$(SEED) $(call vl_random,$(SEED)) $(cov_args) \
+	  +verilator+coverage+file+coverage.dat
 
 # One Verilator build per testbench and build. A failed build still leaves
 # obj.done, and its runs then fail as unable to run.
 $(COV_DIR)/%/obj.done:
 	@mkdir -p $(@D)
 	@cd $(@D) && timeout $(COMPILE_TIMEOUT) $(VERILATOR) --binary --timing --assert -Wno-fatal \
-	  $(COV_FLAGS) -j $(VL_BUILD_JOBS) $(VL_OPT) -f $(cov_files) --top-module $(cov_top) \
+	  $(VL_XFLAGS) $(COV_FLAGS) -j $(VL_BUILD_JOBS) $(VL_OPT) -f $(cov_files) --top-module $(cov_top) \
 	  -GBUILD=$(cov_param) --Mdir obj > compile.log 2>&1 || echo "compile failed" >> compile.log
 	@touch $@

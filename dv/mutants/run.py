@@ -57,21 +57,28 @@ def make(tree, target, row, simulator, timeout, log):
                               stdin=subprocess.DEVNULL).returncode
 
 
+def plant(source, target, row):
+    """Write source with the row's fault to target, False if the line is gone."""
+    lines = source.read_text().splitlines(keepends=True) if source.exists() else []
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.parent.mkdir(parents=True, exist_ok=True)
+    target.write_text("".join(lines))
+    return True
+
+
 def run_mutant(root, out, row, simulator, timeout):
     work = out / row["id"]
     tree = work / "tree"
     log = work / "run.log"
     copy_tree(root, tree)
 
-    # Plant the fault, or report the line gone
     source = tree / row["file"]
-    lines = source.read_text().splitlines(keepends=True) if source.exists() else []
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not plant(source, source, row):
         return "gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    source.write_text("".join(lines))
 
     if make(tree, "sim-elab", row, simulator, timeout, log) != 0:
         return "build-error"
@@ -98,11 +105,26 @@ def main():
     parser.add_argument("--simulator", default="sim")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--update", action="store_true", help="write the status column back")
+    parser.add_argument("--plant", metavar="ID",
+                        help="only write the RTL file of row ID with its fault into --out")
     args = parser.parse_args()
 
     root = args.root.resolve()
     out = (args.out or root / "build" / "mutants").resolve()
     rows = read_table(args.table)
+
+    # One planted copy for an equivalence proof
+    if args.plant:
+        chosen = [row for row in rows if row["id"] == args.plant]
+        if not chosen:
+            print(f"mutants: no row {args.plant} in {args.table}")
+            return 1
+        row = chosen[0]
+        target = out / Path(row["file"]).name
+        if not plant(root / row["file"], target, row):
+            print(f"mutants: row {row['id']} is gone from {row['file']}:{row['line']}")
+            return 1
+        return 0
     enabled = set(read_list(args.enabled))
     waivers = read_waivers(args.waived)
     selected = [row for row in rows if Path(row["file"]).parts[1] in enabled]

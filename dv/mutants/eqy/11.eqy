@@ -7,10 +7,8 @@
 # the same in both copies and are read as black boxes, because flattened
 # they split into thousands of partitions.
 
-# Run from the repository root:
-#   mkdir -p build/mutants_eqy/11
-#   sed '162s/value > /value >= /' rtl/iq/alb_iq_demod.sv > build/mutants_eqy/11/alb_iq_demod.sv
-#   eqy -f -j 2 -d build/mutants_eqy/11/work dv/mutants/eqy/11.eqy
+# make mutant-proofs runs it from the repository root, with the planted copy
+# in its own build folder in place of build/mutants_eqy/11/.
 
 [gold]
 read_slang -D SYNTHESIS -I rtl/include rtl/pkg/alb_pkg.sv rtl/iq/alb_iq_table_pkg.sv rtl/iq/alb_iq_pkg.sv rtl/iq/alb_iq_mixer.sv rtl/iq/alb_iq_fir.sv rtl/iq/alb_iq_decim.sv rtl/iq/alb_iq_demod.sv --top alb_iq_demod --blackboxed-module alb_iq_mixer --blackboxed-module alb_iq_decim

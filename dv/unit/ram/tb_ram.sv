@@ -24,7 +24,12 @@ module tb_ram #(
   // Checker shared by the instances
   // ===========================================================================
 
-  task automatic check(string name, logic [127:0] seen, logic [127:0] expected);
+  // A word that was never written has no expected value, in the macro model or
+  // in a random start, so its reads are not checked
+  task automatic check(string name, logic [127:0] seen, logic [127:0] expected, bit known);
+    if (!known) begin
+      return;
+    end
     if (seen === expected) begin
       passed++;
     end else begin
@@ -42,13 +47,15 @@ module tb_ram #(
     localparam int WIDTH = i == 0 ? 80 : i == 1 ? 40 : 48;
     localparam int ADDR_W = $clog2(DEPTH);
 
-    logic en_i;
-    logic we_i;
+    logic              en_i;
+    logic              we_i;
     logic [ADDR_W-1:0] addr_i;
-    logic [WIDTH-1:0] wdata_i;
-    logic [WIDTH-1:0] rdata_o;
-    logic [WIDTH-1:0] model[DEPTH];
-    logic [WIDTH-1:0] expected;
+    logic [ WIDTH-1:0] wdata_i;
+    logic [ WIDTH-1:0] rdata_o;
+    logic [ WIDTH-1:0] model          [DEPTH];
+    bit                written        [DEPTH];
+    logic [ WIDTH-1:0] expected;
+    bit                expected_known;
 
     alb_ram_1p #(
         .DEPTH(DEPTH),
@@ -68,8 +75,12 @@ module tb_ram #(
       we_i = 1'b0;
       addr_i = '0;
       wdata_i = '0;
-      expected = 'x;
-      for (int a = 0; a < DEPTH; a++) model[a] = 'x;
+      expected = '0;
+      expected_known = 1'b0;
+      for (int a = 0; a < DEPTH; a++) begin
+        model[a]   = '0;
+        written[a] = 1'b0;
+      end
     end
 
     // Stimulus on the falling edge, model on the rising edge
@@ -84,9 +95,15 @@ module tb_ram #(
 
     always @(posedge clk_i) begin
       if (rst_ni) begin
-        check($sformatf("1p %0dx%0d", DEPTH, WIDTH), 128'(rdata_o), 128'(expected));
-        if (en_i && we_i) model[addr_i] = wdata_i;
-        if (en_i && !we_i) expected = model[addr_i];
+        check($sformatf("1p %0dx%0d", DEPTH, WIDTH), 128'(rdata_o), 128'(expected), expected_known);
+        if (en_i && we_i) begin
+          model[addr_i]   = wdata_i;
+          written[addr_i] = 1'b1;
+        end
+        if (en_i && !we_i) begin
+          expected       = model[addr_i];
+          expected_known = written[addr_i];
+        end
       end
     end
   end
@@ -100,14 +117,16 @@ module tb_ram #(
     localparam int WIDTH = i == 0 ? 80 : i == 1 ? 40 : 48;
     localparam int ADDR_W = $clog2(DEPTH);
 
-    logic wr_en_i;
-    logic rd_en_i;
+    logic              wr_en_i;
+    logic              rd_en_i;
     logic [ADDR_W-1:0] wr_addr_i;
     logic [ADDR_W-1:0] rd_addr_i;
-    logic [WIDTH-1:0] wr_data_i;
-    logic [WIDTH-1:0] rd_data_o;
-    logic [WIDTH-1:0] model[DEPTH];
-    logic [WIDTH-1:0] expected;
+    logic [ WIDTH-1:0] wr_data_i;
+    logic [ WIDTH-1:0] rd_data_o;
+    logic [ WIDTH-1:0] model          [DEPTH];
+    bit                written        [DEPTH];
+    logic [ WIDTH-1:0] expected;
+    bit                expected_known;
 
     alb_ram_2p #(
         .DEPTH(DEPTH),
@@ -124,13 +143,17 @@ module tb_ram #(
     );
 
     initial begin
-      wr_en_i   = 1'b0;
-      rd_en_i   = 1'b0;
+      wr_en_i = 1'b0;
+      rd_en_i = 1'b0;
       wr_addr_i = '0;
       rd_addr_i = '0;
       wr_data_i = '0;
-      expected  = 'x;
-      for (int a = 0; a < DEPTH; a++) model[a] = 'x;
+      expected = '0;
+      expected_known = 1'b0;
+      for (int a = 0; a < DEPTH; a++) begin
+        model[a]   = '0;
+        written[a] = 1'b0;
+      end
     end
 
     // The read address never equals the write address in one cycle
@@ -150,9 +173,16 @@ module tb_ram #(
 
     always @(posedge clk_i) begin
       if (rst_ni) begin
-        check($sformatf("2p %0dx%0d", DEPTH, WIDTH), 128'(rd_data_o), 128'(expected));
-        if (rd_en_i) expected = model[rd_addr_i];
-        if (wr_en_i) model[wr_addr_i] = wr_data_i;
+        check($sformatf("2p %0dx%0d", DEPTH, WIDTH), 128'(rd_data_o), 128'(expected),
+              expected_known);
+        if (rd_en_i) begin
+          expected       = model[rd_addr_i];
+          expected_known = written[rd_addr_i];
+        end
+        if (wr_en_i) begin
+          model[wr_addr_i]   = wr_data_i;
+          written[wr_addr_i] = 1'b1;
+        end
       end
     end
   end
@@ -172,6 +202,7 @@ module tb_ram #(
     end
     #1;
     $display("tb_ram: %0d passed, %0d failed", passed, failed);
+    if (passed == 0) $fatal(1, "tb_ram: no read of a written word was checked");
     if (failed != 0) $fatal(1, "tb_ram failed");
     $finish;
   end

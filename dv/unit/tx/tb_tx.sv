@@ -15,7 +15,7 @@ module tb_tx
   localparam int MAX_ERRORS = 50;
 
   logic                                                        clk = 1'b0;
-  logic                                                        rst_n = 1'b0;
+  logic                                                        rst_n = 1'b1;
   fire_t                                                       fire = '0;
   zone_cfg_t   [          ZONES-1:0]                           zone_cfg = '0;
   pattern_t    [       PATTERNS-1:0]                           pattern = '0;
@@ -98,7 +98,7 @@ module tb_tx
           if (want != '0) nonzero_words++;
         end
       end
-    end else if (tx_pulse != '0) begin
+    end else if (tx_pulse !== '0) begin
       failed++;
       $error("tb_tx: pulser not off in reset, seen %h", tx_pulse);
     end
@@ -154,6 +154,10 @@ module tb_tx
 
   initial begin : main
     int gap;
+
+    // Reset falls after time 0 to give the generator an edge before the
+    // first clock, because its start state is random
+    #1 rst_n = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     randomize_config(1'b0);
