@@ -55,7 +55,7 @@ module alb_iq_decim
     if (!rst_ni) begin
       flush_left_q <= '0;
     end else if (tag_i.valid && tag_i.last) begin
-      flush_left_q <= IQ_FLUSH_W'(iq_flush_words(iq_factor(decim_i), SPC));
+      flush_left_q <= flush_of(decim_i);
     end else if (flush_left_q != '0) begin
       flush_left_q <= flush_left_q - IQ_FLUSH_W'(1);
     end
@@ -122,7 +122,7 @@ module alb_iq_decim
         DECIM_4: centre = pos_q + pos_t'(SPC - 1 - centre_age_of(DECIM_4, slot));
         default: centre = pos_q + pos_t'(SPC - 1 - centre_age_of(DECIM_8, slot));
       endcase
-      slot_valid[slot] = window_valid_q && (slot < iq_slots(factor, SPC)) && (centre >= 0) &&
+      slot_valid[slot] = window_valid_q && (slot < slots_of(decim_i)) && (centre >= 0) &&
           (centre < samples) && ((centre & pos_t'(factor - 1)) == '0);
       slot_first[slot] = centre == '0;
       slot_last[slot] = centre == samples - pos_t'(factor);
@@ -170,6 +170,24 @@ module alb_iq_decim
       .window_i(q_window_q),
       .sum_o   (q_sum_o)
   );
+
+  // Slot and flush counts per factor, from constants so that no divide sees
+  // the factor
+  function automatic int slots_of(decim_e decim);
+    unique case (decim)
+      DECIM_2: return iq_slots(2, SPC);
+      DECIM_4: return iq_slots(4, SPC);
+      default: return iq_slots(8, SPC);
+    endcase
+  endfunction
+
+  function automatic logic [IQ_FLUSH_W-1:0] flush_of(decim_e decim);
+    unique case (decim)
+      DECIM_2: return IQ_FLUSH_W'(iq_flush_words(2, SPC));
+      DECIM_4: return IQ_FLUSH_W'(iq_flush_words(4, SPC));
+      default: return IQ_FLUSH_W'(iq_flush_words(8, SPC));
+    endcase
+  endfunction
 
   // ===========================================================================
   // Assertions

@@ -119,7 +119,9 @@ module alb_out_fifo
 
   assign m_axis_tvalid_o = out_valid_q;
   assign m_axis_tdata_o  = out_beat_q[AXIS_W-1:0];
-  assign m_axis_tlast_o  = out_beat_q[AXIS_W];
+  // The output beat register has no reset and takes RAM data while no beat
+  // is shown, so TLAST is gated to stay known whenever TVALID is low
+  assign m_axis_tlast_o  = out_valid_q && out_beat_q[AXIS_W];
 
   // ---------------------------------------------------------------------------
   // Memory halves
