@@ -44,6 +44,11 @@
 #define ALB_BUILD_SPC_MASK            0x000000F0u
 #define ALB_BUILD_VERSION_SHIFT       16u
 #define ALB_BUILD_VERSION_MASK        0x00FF0000u
+#define ALB_BUILD_MAJOR_SHIFT         20u
+#define ALB_BUILD_MAJOR_MASK          0x00F00000u
+#define ALB_BUILD_MINOR_SHIFT         16u
+#define ALB_BUILD_MINOR_MASK          0x000F0000u
+#define ALB_BLOCK_VERSION             0x10u
 
 #define ALB_CTRL_OFFSET               0x0008u
 #define ALB_CTRL_SCAN_ENABLE_SHIFT    0u

@@ -8,7 +8,7 @@ package alb_reg_pkg;
   localparam int APB_DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE      = 32'h414C_4246;
-  localparam int          BLOCK_VERSION = 1;
+  localparam int          BLOCK_VERSION = 'h10;
 
   // ---------------------------------------------------------------------------
   // Control, status and counters

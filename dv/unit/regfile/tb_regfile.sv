@@ -417,7 +417,7 @@ module tb_regfile
   function automatic logic [31:0] model_read(int addr);
     case (addr)
       'h0000: return 32'h414C_4246;
-      'h0004: return (1 << 16) | (SPC << 4) | NUM_RINGS;
+      'h0004: return (1 << 20) | (SPC << 4) | NUM_RINGS;
       'h000C, 'h0054: return 0;
       'h0014: return 32'(m.error_m);
       'h001C: return 32'(m.cause_m);
