@@ -9,10 +9,15 @@ Line and branch coverage of the RTL is measured by Verilator, because the
 simulator counts none. Every unit testbench and every top-level test that the
 test target runs, except those tagged ``long``, is built a second time with
 ``--coverage-line`` and ``--coverage-user`` and run in both builds with
-``+seed=1``. The data of all runs are merged by ``verilator_coverage`` and
-the figures are taken over the files under ``rtl/`` only. ``make coverage``
-runs the whole measurement and fails if the total line or branch figure is
-below 90 %, or if any run fails to build, fails its checks or leaves no data.
+``+seed=1``, from the random start state of that seed (Alaotra-BF
+Verification, section 1). The data of all runs are merged by ``verilator_coverage`` and
+the figures are taken over the files under ``rtl/`` only. The same runs count
+the cover points of the test plan, which are the ``ALB_COVER`` properties of
+the RTL and the covergroup bins of the top-level testbench (section 6).
+``make coverage`` runs the whole measurement and fails if the total line or
+branch figure is below 90 %, if a cover point is not hit in a build that has
+it and is not waived, or if any run fails to build, fails its checks or leaves
+no data.
 
 The make fragment ``dv/coverage/coverage.mk`` defines the target and is
 included by the top-level Makefile. Its own settings are listed below. It
@@ -29,11 +34,13 @@ Makefile, and gives them the Makefile's defaults when it is run alone.
    COV_DIR          ``build/coverage``                builds, runs, merged data and report
    COV_MIN          90                                minimum total line and branch figure in percent
    COV_EXCLUSIONS   ``dv/coverage/exclusions.txt``    excluded points with their reasons
+   COV_WAIVERS      ``dv/coverage/cover_waivers.txt`` waived cover points with their reasons
    ================ ================================= ================================================
 
-The target writes the merged data to ``merged.dat``, the annotated sources to
-``annotate/`` and the figures with every point not reached to ``report.txt``,
-all in ``COV_DIR``.
+The target writes the data of all runs merged to ``merged.dat`` and the data of
+each build's runs to ``merged_large.dat`` and ``merged_small.dat``, the
+annotated sources to ``annotate/``, and the figures with every point not
+reached and every cover point to ``report.txt``, all in ``COV_DIR``.
 
 2. Counting
 ===========
@@ -47,7 +54,10 @@ identified by its file, line, column and kind. Its count is the sum over every
 instance, both builds and every run. A point therefore counts as reached if
 any instance reached it in any run. The line figure is the share of line points
 reached and the branch figure the share of branch points reached, after the
-exclusions of section 5.
+exclusions of section 5. The same figures are also taken for each build from
+that build's runs alone. The logic that feeds the cover properties of section 6
+is RTL under the same guard as the assertions, and its points count like any
+other.
 
 A run that fails writes no data, because the testbench stops at its first
 error. Its points therefore count only through other runs, and the failure
@@ -66,16 +76,17 @@ The runs of the measurement are listed below.
    ================================= ====== ====== ====== ======
    Unit testbenches (12)             LARGE  12     12     0
    Unit testbenches (12)             SMALL  12     12     0
-   Top-level tests (28)              LARGE  28     27     1
-   Top-level tests (28)              SMALL  28     27     1
+   Top-level tests (29)              LARGE  29     29     0
+   Top-level tests (29)              SMALL  29     29     0
    ================================= ====== ====== ====== ======
 
-The top-level test ``fifo_refusal`` fails in both builds at its own set-up
-check (the stall pattern gives 4 drops where the test intends 5), so it
-contributes no data and the target fails. Every other run passed. The whole
-target took 23 minutes of wall time with ``JOBS=8`` while other builds kept
-the load average between 20 and 37, and 10 minutes at a load average near 10.
-Most of it is the two Verilator builds of the top-level testbench.
+Every run passed.
+
+The two Verilator builds of the top-level testbench take most of the time.
+With ``JOBS=3`` they took 10 and 14 minutes at a load average near 8. While
+other builds kept the load average between 20 and 40 they took 19 to 35
+minutes, and one of them ran past the 3,000 s limit of ``COMPILE_TIMEOUT``, so
+the measurement was made with ``COMPILE_TIMEOUT=6000``.
 
 4. Figures
 ==========
@@ -88,26 +99,45 @@ measured by ``make coverage`` with ``SEED=1`` in both builds.
    ========== ========================= ========================= ================
    Unit       Lines reached             Branches reached          Target
    ========== ========================= ========================= ================
-   apod       46 / 46 (100.0 %)          6 / 6 (100.0 %)           ``coverage``
-   blend      22 / 22 (100.0 %)          16 / 16 (100.0 %)         ``coverage``
-   common     12 / 12 (100.0 %)          20 / 20 (100.0 %)         ``coverage``
-   delay      53 / 53 (100.0 %)          23 / 23 (100.0 %)         ``coverage``
-   fir        36 / 36 (100.0 %)          10 / 10 (100.0 %)         ``coverage``
-   focus      61 / 61 (100.0 %)          42 / 42 (100.0 %)         ``coverage``
-   ingest     42 / 42 (100.0 %)          28 / 28 (100.0 %)         ``coverage``
-   iq         97 / 97 (100.0 %)          62 / 62 (100.0 %)         ``coverage``
-   packer     34 / 34 (100.0 %)          46 / 46 (100.0 %)         ``coverage``
-   regfile    152 / 152 (100.0 %)        152 / 152 (100.0 %)       ``coverage``
-   scan       57 / 57 (100.0 %)          96 / 96 (100.0 %)         ``coverage``
-   top        2 / 2 (100.0 %)            0 / 0                     ``coverage``
-   tx         17 / 17 (100.0 %)          12 / 12 (100.0 %)         ``coverage``
-   total      631 / 631 (100.0 %)        513 / 513 (100.0 %)       ``coverage``
+   apod       52 / 52 (100.0 %)         14 / 14 (100.0 %)         ``coverage``
+   blend      24 / 24 (100.0 %)         20 / 20 (100.0 %)         ``coverage``
+   common     12 / 12 (100.0 %)         20 / 20 (100.0 %)         ``coverage``
+   delay      63 / 63 (100.0 %)         35 / 35 (100.0 %)         ``coverage``
+   fir        36 / 36 (100.0 %)         10 / 10 (100.0 %)         ``coverage``
+   focus      64 / 64 (100.0 %)         41 / 42 (97.6 %)          ``coverage``
+   ingest     42 / 42 (100.0 %)         28 / 28 (100.0 %)         ``coverage``
+   iq         99 / 105 (94.3 %)         62 / 62 (100.0 %)         ``coverage``
+   packer     34 / 34 (100.0 %)         46 / 46 (100.0 %)         ``coverage``
+   regfile    154 / 154 (100.0 %)       158 / 158 (100.0 %)       ``coverage``
+   scan       57 / 57 (100.0 %)         102 / 102 (100.0 %)       ``coverage``
+   top        2 / 2 (100.0 %)           0 / 0                     ``coverage``
+   tx         17 / 17 (100.0 %)         12 / 12 (100.0 %)         ``coverage``
+   total      656 / 662 (99.1 %)        548 / 549 (99.8 %)        ``coverage``
    ========== ========================= ========================= ================
 
+The figures of each build alone are listed below.
+
+.. table:: Coverage per build
+
+   ========== ========================= ========================= ================
+   Build      Lines reached             Branches reached          Target
+   ========== ========================= ========================= ================
+   LARGE      655 / 661 (99.1 %)        544 / 547 (99.5 %)        ``coverage``
+   SMALL      656 / 662 (99.1 %)        547 / 549 (99.6 %)        ``coverage``
+   ========== ========================= ========================= ================
+
+Each build alone misses a few branch points that the other build reaches. The
+large build, for example, never takes the arms that answer for rings beyond
+its own count, because it has all eight.
+
 The unit ``top`` is ``rtl/alb_top.sv`` and ``common`` holds the RAM and
-synchronizer wrappers. The package files carry no point. Without the
-exclusions of section 5 the totals are 631 of 672 line points (93.9 %) and
-513 of 526 branch points (97.5 %). The macro path of the RAM wrappers is
+synchronizer wrappers. The package files carry no point. The exclusions of
+section 5 remove 54 points. The six line points not reached are the case arms
+of the two functions of ``alb_iq_decim`` that give the slot and flush counts
+of each decimation factor, which are counted as not reached although
+``tb_iq`` runs every factor bit-exact. The cause has not been traced. The
+branch point not reached is an ``else`` arm at line 100 of
+``alb_focus_root``. The macro path of the RAM wrappers is
 reached only by the RAM unit testbench, which maps the arrays to the PDK's
 macro models.
 
@@ -132,8 +162,8 @@ The exclusions are listed below.
    ``rtl/iq/alb_iq_mixer.sv``            132-138  2       quarter-wave table, evaluated only for a localparam
    ``rtl/delay/alb_delay_mem.sv``        360      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
    ``rtl/ingest/alb_adc_ingest.sv``      166      1       default of a three-state enum, the fourth encoding is never assigned
-   ``rtl/regfile/alb_regfile_commit.sv`` 281      1       default of a four-state enum in two bits
-   ``rtl/regfile/alb_regfile.sv``        385      1       ring field default, address bits 1:0 are always zero
+   ``rtl/regfile/alb_regfile_commit.sv`` 285      1       default of a four-state enum in two bits
+   ``rtl/regfile/alb_regfile.sv``        390      1       ring field default, address bits 1:0 are always zero
    ``rtl/regfile/alb_regfile_tables.sv`` 172      1       ring field default, address bits 1:0 are always zero
    ``rtl/apod/alb_apod_sum.sv``          217      1       upper saturation of the ring sum, unreachable
    ``rtl/apod/alb_apod_sum.sv``          219      1       lower saturation of the ring sum, unreachable
@@ -144,7 +174,11 @@ The saturation limits of ``alb_apod_sum`` stay in the RTL as part of the
 rounding rule. With FIR data from -32768 to 32767 and weights up to 32768,
 eight rings sum to at most 8 (32767 x 32768), which rounds to 131068, and to at
 least 8 (-32768 x 32768), which rounds to -131072. Neither passes the 18-bit
-limits, and both arms are unreachable in either build.
+limits, and both arms are unreachable in either build from legal inputs. In
+the runs of section 3, which start from a random register state, ``tb_apod``
+nevertheless reaches both arms and ``tb_ingest`` reaches the excluded default
+of ``alb_adc_ingest``, and the report lists these exclusions as reached. The
+cause has not been traced.
 
 Verilator 5.052 does not count an ``if`` arm that holds only a ``return``
 inside a function. A reduced case with one such function, driven past both
@@ -156,29 +190,158 @@ compares every sample with its model.
 6. Cover points
 ===============
 
-The RTL declares no ``ALB_COVER`` property and the testbenches declare no
-covergroup, and ``--coverage-user`` finds no point. The verification plan
-(Alaotra-BF Verification) names no cover points of its own. The stimulus
-counters that the testbenches print at the end of a run stand in for them,
-and the report of the target lists them. Every counter was non-zero except
-the refusals and drops of ``line_rate``, which measure that test's rate
-target rather than its stimulus. Their values are listed below.
+6.1 Points
+----------
 
-.. table:: Testbench counters
+The cover points are those of the test plan (Alaotra-BF Verification,
+section 6). Cover properties are written with ``ALB_COVER`` in the assertion
+block at the end of the module whose logic they watch, so they vanish in
+synthesis and are disabled in reset. The one exception is
+``cov_reset_in_stalled_line`` in ``alb_top``, whose event is the reset itself
+and which is therefore written without the disable. The configuration space is
+covered by the covergroups of ``tb_cover``, a passive monitor in the top-level
+testbench that sees the block's ports only. It decodes every record header on
+the stream (section 5.1 of the interface specification) and measures
+``m_axis_tready_i`` from the first beat of a record until its last beat is
+taken. The header carries no decimation factor, so an IQ record is matched by
+its payload word count against the line settings of the last two commits seen
+on the APB port before its line fired, which the header timestamp gives. The
+newer of the two may still be armed. A record that neither matches, or that
+both match with a different factor or length class, is not sampled, and the
+monitor prints how many there were.
 
-   ============= ====== ==============================================================================
-   Testbench     Build  Counters
-   ============= ====== ==============================================================================
-   tb_delay      LARGE  10 firings, 6405 high and 46690 low clamps
-   tb_delay      SMALL  10 firings, 1904 high and 8864 low clamps
-   tb_ingest     LARGE  14 firings, 9298 blanked samples, 13 with overrange, 234 ramp errors
-   tb_ingest     SMALL  14 firings, 2677 blanked samples, 9 with overrange, 91 ramp errors
-   tb_iq         LARGE  93 lines, 24 RF, 11 IQ lines clipped
-   tb_iq         SMALL  93 lines, 24 RF, 11 IQ lines clipped
-   tb_packer     LARGE  68 lines admitted, 17 dropped
-   tb_packer     SMALL  74 lines admitted, 11 dropped
-   tb_scan       LARGE  226 lines, 524 refusals, 5 illegal transitions, 49 commits, 12 swaps
-   tb_scan       SMALL  205 lines, 550 refusals, 5 illegal transitions, 49 commits, 12 swaps
-   tb_top        LARGE  line_rate: 17 fired, 0 refused, 0 dropped
-   tb_top        SMALL  line_rate: 9 fired, 8 refused, 0 dropped
-   ============= ====== ==============================================================================
+The classes of the covergroup bins are listed below.
+
+.. table:: Covergroup bins
+
+   =================== =========================== ==========================================================
+   Coverpoint          Bins                        Class
+   =================== =========================== ==========================================================
+   ``cp_zones``        one, two, three, four       zones in the zone mask of a line record
+   ``cp_format``       rf, iq_decim_2, 4 and 8     output mode and, in IQ mode, the decimation factor
+   ``cr_zones_format`` 16                          cross of the two above
+   ``cp_length``       short, mid and full line    N up to 256, from 257 to 4,095, and 4,096
+   ``cp_type``         line, drop                  record type
+   ``cp_direction``    forward, reverse            direction bit of the header
+   ``cp_ready``        always, high, low, stall    ready on every cycle, on half or more, on less than
+                                                   half, or low for 200 cycles in a row
+   =================== =========================== ==========================================================
+
+6.2 Counting
+------------
+
+Verilator counts a cover property once for every clock at which it matches,
+and a covergroup bin once for every sample that falls into it. The counts are
+summed over the runs of each build. The report lists every point with its count
+in each build and the runs that hit it. A point that a build does not have
+(the lanes 2 and 3 of the small build) is shown as ``-`` and is not judged
+there. The target fails if a point is not hit in a build that has it, unless
+``dv/coverage/cover_waivers.txt`` lists it with a reason. Only a point that no
+legal input can reach may be waived, and the list is empty. The report also
+lists the counters that the testbenches print at the end of a run.
+
+Verilator merges the iterations of a generate loop into one cover point, so
+every per-lane cover property is written out once for each lane. It also
+ignores ``binsof`` and returns 0 from ``get_coverage()``, so every bin is
+listed explicitly, the cross is a plain one, and the report reads the bin
+counts from the coverage data.
+
+6.3 Results
+-----------
+
+Every cover point is hit in each build that has it, and none is waived
+(``make coverage`` in ``.ci/run``). The counts below are those of that run.
+
+The cover properties are listed below with their counts.
+
+.. table:: Cover properties
+
+   ============================= ======== ======== ======
+   Point                         LARGE    SMALL    Status
+   ============================= ======== ======== ======
+   ``cov_reset_in_stalled_line`` 1        1        hit
+   ``cov_ring_join_lane0``       905      960      hit
+   ``cov_ring_join_lane1``       1267     1276     hit
+   ``cov_ring_join_lane2``       612      -        hit
+   ``cov_ring_join_lane3``       881      -        hit
+   ``cov_crossfade_at_line_end`` 3        3        hit
+   ``cov_zones_1``               330      319      hit
+   ``cov_zones_2``               42       44       hit
+   ``cov_zones_3``               20       20       hit
+   ``cov_zones_4``               21       19       hit
+   ``cov_word_cross_lane0``      34136    62193    hit
+   ``cov_word_cross_lane1``      34782    57100    hit
+   ``cov_word_cross_lane2``      39507    -        hit
+   ``cov_word_cross_lane3``      36664    -        hit
+   ``cov_index_step_mid_word``   43130    64729    hit
+   ``cov_overrange_seen``        40       26       hit
+   ``cov_overrange_blanked``     18       12       hit
+   ``cov_test_pattern_mismatch`` 661      524      hit
+   ``cov_decim_2``               51       51       hit
+   ``cov_decim_4``               54       54       hit
+   ``cov_decim_8``               53       53       hit
+   ``cov_fifo_full``             222      240      hit
+   ``cov_fifo_no_credit``        2207     3252     hit
+   ``cov_fifo_within_record``    46       34       hit
+   ``cov_admit_while_stalled``   56       50       hit
+   ``cov_drop_while_stalled``    20       18       hit
+   ``cov_locked_write``          694      702      hit
+   ``cov_commit_applied``        138      135      hit
+   ``cov_refused_empty_mask``    3        3        hit
+   ``cov_refused_zone_order``    4        4        hit
+   ``cov_refused_overlap``       2        2        hit
+   ``cov_refused_length``        7        7        hit
+   ``cov_refused_mode``          3        3        hit
+   ``cov_refused_scan``          4        4        hit
+   ``cov_refused_geometry``      6        6        hit
+   ``cov_dither_in_distance``    578      566      hit
+   ``cov_refused_in_flight``     414      453      hit
+   ``cov_refused_period``        34       36       hit
+   ``cov_refused_credit``        148      148      hit
+   ``cov_frame_end_reversal``    401      395      hit
+   ``cov_frame_end_table``       157      154      hit
+   ============================= ======== ======== ======
+
+The covergroup bins are listed below with their counts.
+
+.. table:: Covergroup bins hit
+
+   ============================================== ======== ======== ======
+   Point                                          LARGE    SMALL    Status
+   ============================================== ======== ======== ======
+   ``cg_line.cp_zones.four``                      13       13       hit
+   ``cg_line.cp_zones.one``                       299      304      hit
+   ``cg_line.cp_zones.three``                     13       13       hit
+   ``cg_line.cp_zones.two``                       31       31       hit
+   ``cg_line.cp_format.rf``                       283      272      hit
+   ``cg_line.cp_format.iq_decim_2``               28       28       hit
+   ``cg_line.cp_format.iq_decim_4``               20       33       hit
+   ``cg_line.cp_format.iq_decim_8``               25       28       hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_2``  3        3        hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_4``  3        3        hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_8``  3        3        hit
+   ``cg_line.cr_zones_format.four_x_rf``          4        4        hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_2``   19       19       hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_4``   11       24       hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_8``   16       19       hit
+   ``cg_line.cr_zones_format.one_x_rf``           253      242      hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_2`` 3        3        hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_4`` 3        3        hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_8`` 3        3        hit
+   ``cg_line.cr_zones_format.three_x_rf``         4        4        hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_2``   3        3        hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_4``   3        3        hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_8``   3        3        hit
+   ``cg_line.cr_zones_format.two_x_rf``           22       22       hit
+   ``cg_line.cp_length.short_line``               302      315      hit
+   ``cg_line.cp_length.mid_line``                 35       35       hit
+   ``cg_line.cp_length.full_line``                19       11       hit
+   ``cg_record.cp_type.drop``                     7        7        hit
+   ``cg_record.cp_type.line``                     372      361      hit
+   ``cg_record.cp_direction.forward``             336      325      hit
+   ``cg_record.cp_direction.reverse``             43       43       hit
+   ``cg_record.cp_ready.always_ready``            256      253      hit
+   ``cg_record.cp_ready.random_high``             92       86       hit
+   ``cg_record.cp_ready.random_low``              21       23       hit
+   ``cg_record.cp_ready.long_stall``              10       6        hit
+   ============================================== ======== ======== ======

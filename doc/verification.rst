@@ -19,6 +19,17 @@ and in Verilator, in both builds, with fixed seeds and assertions on, and ends
 with one summary line of passed and failed checks. A cycle watchdog ends every
 run that hangs. ``make test`` runs them all and ``.ci/run`` calls it.
 
+Every run starts from a random state drawn from its seed. The simulator runs
+the design under test of the testbench (``alb_top``, or the unit under test) in
+two states from random values, and Verilator builds every testbench with unique
+values for X and randomizes every variable at start (``+verilator+rand+reset+2``).
+The seed is ``SEED`` (1 unless set). Seed 0 is given to Verilator as
+2147483647, because Verilator takes 0 as a request for a fresh seed. The random
+top-level tests listed in ``SEED_TESTS`` also run in the simulator on each seed
+of ``SEEDS`` (11, 23 and 37). Such a run is named after its test and seed (for
+example ``top/multi_zone-seed23``) in the results and in
+``dv/known_failures.txt``.
+
 2. Unit testbenches
 ===================
 
@@ -69,12 +80,16 @@ requirements and the design review as below.
      - Purpose
    * - ``regs``
      - register map, reset values and access rules through the top
+   * - ``apb_waits``
+     - the exact wait states of every access type (register, write-only, read-only, W1C, unmapped, locked shadow write, other tables, scan table), an access in the first cycle after reset, scan-table accesses held by the clear after reset and by a refill, in fixed and random order
    * - ``rf_single_zone``, ``multi_zone``
      - RF lines through every ring, one to four zones, against the reference model
    * - ``stall_traffic``, ``long_stall_drop``, ``fifo_refusal``
      - random stalls and APB traffic, drop records, refusal for lack of FIFO room
-   * - ``corner_word_boundary``, ``corner_join_mid_word``, ``corner_crossfade_end``, ``corner_reversal``, ``reset_mid_line``
+   * - ``corner_word_boundary``, ``corner_join_mid_word``, ``corner_crossfade_end``, ``corner_reversal``
      - the corner cases of the requirements
+   * - ``reset_mid_line``
+     - reset with a line in flight, a record held by a stalled stream, a commit armed, back-to-back APB transfers and encoder steps, then an access in the first cycle after reset, every counter and flag at its reset value, and lines against the reference model
    * - ``dr1_zone_origin``, ``dr2_stale_buffer``, ``dr4_centre_ring``, ``dr6_disable_commit``, ``dr11_full_line``, ``dr14_grid_geometry``
      - the design review findings of the same names
    * - ``dither_commit``, ``reversal_commit``
@@ -83,8 +98,10 @@ requirements and the design review as below.
      - the transmit latency over many lines in both directions under stalls and register traffic
    * - ``line_rate``
      - 32 kHz line rate with 4,096-sample lines and 60% random ready
-   * - ``accuracy``, ``acq_timing``
-     - capture for the float model, acquisition alignment
+   * - ``accuracy``
+     - one random legal geometry with ring joins and ramps inside a 512-sample line, five tones, captured and checked by the float model, which the test runs itself
+   * - ``acq_timing``
+     - acquisition alignment
    * - ``encoder_errors``, ``tp_ramp``, ``delay_range_sat``
      - illegal transitions, ramp test pattern, delay-range and saturation flags
    * - ``iq_lines``, ``iq_rf_switch``
@@ -94,7 +111,9 @@ requirements and the design review as below.
 ===================
 
 The requirements' targets are measured by the make targets below. Their
-figures are reported in the README.
+figures are reported in the README. The simulator runs of ``make
+delay-accuracy``, ``make accuracy``, ``make latency``, ``make line-rate`` and
+``make mutants`` start from the random state of ``SEED``, as the tests do.
 
 .. list-table:: Measured targets
    :header-rows: 1
@@ -104,13 +123,17 @@ figures are reported in the README.
    * - ``make delay-accuracy``
      - share of exact delays and the largest error over random legal geometries, per build
    * - ``make accuracy``
-     - RF error of captured lines against the float delay-and-sum model, tones up to 0.3 of the sample rate
+     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line
    * - ``make latency``
      - transmit latency over 10,000 lines with random stalls and register traffic, both directions
    * - ``make line-rate``
      - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready
    * - ``make mutants``
      - the 30 drawn one-line faults against the unit tests named in ``dv/mutants/mutants.tsv``
+   * - ``make gls``
+     - ``rf_single_zone`` on the synthesized netlist of each build, with the kit's cell and SRAM models, against the reference model
+   * - ``make gls-reset``
+     - every control output (``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``irq_o``, each ``tx_pulse_o`` bit) known in reset and in 500 cycles after it, netlist started from X
 
 5. Invariants
 =============
@@ -123,3 +146,148 @@ asserts (no commit applied while a line is in flight) and the sequencer tests
 check under dither and reversals. The delay error stays within its bound,
 which ``tb_focus`` checks on every sample and every top-level record checks
 through the exact model.
+
+While ``rst_ni`` is low no port may accept or give a transfer. The top-level
+testbench asserts this in every test on both clock edges (``pready_o``,
+``pslverr_o``, ``m_axis_tvalid_o`` and ``irq_o`` low, every ``tx_pulse_o``
+code off). Every random choice of the testbench derives from the run seed
+(``SEED``), so different seeds give different stimulus.
+
+6. Cover points
+===============
+
+The cover points of the plan are cover properties in the RTL and covergroup
+bins in the top-level testbench. A cover property is placed in the assertion
+block at the end of the module whose logic it watches. A per-lane point is
+written once for each lane, and lanes 2 and 3 exist in the large build only.
+The covergroups are in ``tb_cover``, a passive monitor that sees the block's
+ports only. ``make coverage`` counts every point in each build and fails on a
+point that is not hit (Alaotra-BF Code Coverage, section 6).
+
+The cover properties are listed below with the tests that hit them.
+
+.. list-table:: Cover properties
+   :header-rows: 1
+
+   * - Point
+     - Module
+     - Hit when
+     - Hit by
+   * - ``cov_fifo_full``
+     - ``alb_line_packer``
+     - every one of the 2,048 FIFO beats holds a beat not yet taken
+     - ``tb_packer``
+   * - ``cov_fifo_no_credit``
+     - ``alb_line_packer``
+     - the free space, less the beats promised to records, is below a drop record
+     - ``tb_packer``, ``fifo_refusal``
+   * - ``cov_fifo_within_record``
+     - ``alb_line_packer``
+     - a line is admitted and leaves less than its own record size free
+     - ``tb_packer``, ``line_rate``, ``dr11_full_line``, ``long_stall_drop``
+   * - ``cov_admit_while_stalled``
+     - ``alb_line_packer``
+     - a line is admitted while a beat waits with ``m_axis_tready_i`` low
+     - ``tb_packer``, ``long_stall_drop``, ``fifo_refusal``, ``stall_traffic``
+   * - ``cov_drop_while_stalled``
+     - ``alb_line_packer``
+     - a drop record is written while a beat waits with ``m_axis_tready_i`` low
+     - ``tb_packer``, ``fifo_refusal``, ``long_stall_drop``
+   * - ``cov_word_cross_lane0`` to ``cov_word_cross_lane3``
+     - ``alb_delay_mem``
+     - the word holding the lowest tap of lane l differs from that of the sample before (lane 0 against the top lane of the previous word)
+     - ``tb_delay``, ``corner_word_boundary`` and most RF tests
+   * - ``cov_index_step_mid_word``
+     - ``alb_delay_mem``
+     - the integer delay index differs between two lanes of one delay word
+     - ``tb_delay``, ``corner_word_boundary`` and most RF tests
+   * - ``cov_ring_join_lane0`` to ``cov_ring_join_lane3``
+     - ``alb_apod_sum``
+     - the first non-zero weight of a ring falls in lane l (lane 0 from the second word on)
+     - ``tb_apod``, ``corner_word_boundary`` and most RF tests (``corner_join_mid_word`` for lanes 0, 1 and 3)
+   * - ``cov_crossfade_at_line_end``
+     - ``alb_zone_blend``
+     - the last firing starts with a crossfade that ends on the last sample of the line (S + B = N, B > 0)
+     - ``corner_crossfade_end``
+   * - ``cov_zones_1`` to ``cov_zones_4``
+     - ``alb_zone_blend``
+     - the last firing of a line of one, two, three or four zones starts
+     - ``tb_blend``, ``multi_zone``
+   * - ``cov_decim_2``, ``cov_decim_4``, ``cov_decim_8``
+     - ``alb_iq_demod``
+     - the last IQ word of a line with D = 2, 4 or 8 leaves the demodulator
+     - ``tb_iq``, ``iq_lines``, ``iq_rf_switch``
+   * - ``cov_overrange_seen``
+     - ``alb_adc_ingest``
+     - an acquired sample outside the blanking window carries its overrange flag
+     - ``tb_ingest``, ``rf_single_zone``
+   * - ``cov_overrange_blanked``
+     - ``alb_adc_ingest``
+     - an overrange flag falls inside the blanking window and is ignored
+     - ``tb_ingest``
+   * - ``cov_test_pattern_mismatch``
+     - ``alb_adc_ingest``
+     - the ramp checker flags a ring
+     - ``tb_ingest``, ``tp_ramp``
+   * - ``cov_reset_in_stalled_line``
+     - ``alb_top``
+     - reset is asserted in the clock after one with a line in flight and ``m_axis_tready_i`` low
+     - ``reset_mid_line``
+   * - ``cov_commit_applied``
+     - ``alb_regfile_commit``
+     - a commit is applied
+     - ``tb_regfile`` and every top-level test that commits
+   * - ``cov_refused_empty_mask``, ``cov_refused_zone_order``, ``cov_refused_overlap``, ``cov_refused_length``, ``cov_refused_mode``, ``cov_refused_scan``, ``cov_refused_geometry``
+     - ``alb_regfile_commit``
+     - a commit is refused with that cause
+     - ``tb_regfile`` (``regs`` also refuses an empty mask and a length, ``iq_rf_switch`` a mode)
+   * - ``cov_locked_write``
+     - ``alb_regfile``
+     - a shadow write is refused while a commit is armed
+     - ``tb_regfile``, ``dither_commit``, ``reset_mid_line``
+   * - ``cov_dither_in_distance``
+     - ``alb_scan_encoder``
+     - a step against the direction stays within the reversal distance
+     - ``tb_scan``, ``dither_commit``, ``corner_reversal``
+   * - ``cov_refused_in_flight``, ``cov_refused_period``, ``cov_refused_credit``
+     - ``alb_scan_walk``
+     - a crossing is refused because a line is in flight, the minimum period has not passed, or the FIFO has no room for a drop record
+     - ``tb_scan`` (``fifo_refusal`` also for the credit)
+   * - ``cov_frame_end_reversal``, ``cov_frame_end_table``
+     - ``alb_scan_walk``
+     - a frame ends at a reversal or at the last table entry
+     - ``tb_scan``, ``corner_reversal``, ``dither_commit``
+
+The covergroup ``cg_line`` is sampled on every line record and ``cg_record``
+on every record. Their bins are listed below with the tests that hit them.
+
+.. list-table:: Covergroup bins
+   :header-rows: 1
+
+   * - Coverpoint
+     - Bins
+     - Hit by
+   * - ``cg_line.cp_zones``
+     - one, two, three, four zones
+     - ``rf_single_zone``, ``multi_zone``, ``iq_lines``
+   * - ``cg_line.cp_format``
+     - RF, IQ with D = 2, 4 and 8
+     - ``rf_single_zone``, ``iq_lines``, ``iq_rf_switch``
+   * - ``cg_line.cr_zones_format``
+     - each zone count in RF mode
+     - ``rf_single_zone``, ``multi_zone``
+   * -
+     - one to four zones in IQ mode with each factor
+     - ``iq_lines`` (one zone also ``iq_rf_switch``)
+   * - ``cg_line.cp_length``
+     - N up to 256, from 257 to 4,095, and 4,096
+     - ``rf_single_zone``, ``long_stall_drop``, ``line_rate``, ``dr11_full_line``
+   * - ``cg_record.cp_type``
+     - line and drop records
+     - ``rf_single_zone``, ``long_stall_drop``, ``fifo_refusal``
+   * - ``cg_record.cp_direction``
+     - forward and reverse crossings
+     - ``rf_single_zone``, ``corner_reversal``, ``reversal_commit``
+   * - ``cg_record.cp_ready``
+     - ready always, on half or more of the cycles, on less than half, or low for 200 cycles in a row
+     - ``rf_single_zone``, ``line_rate``, ``stall_traffic``, ``long_stall_drop``
