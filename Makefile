@@ -51,6 +51,7 @@ vl_random  = +verilator+rand+reset+2 +verilator+seed+$(call vl_seed,$(1))
 DUT_tb_top     := alb_top
 DUT_tb_apod    := alb_apod_sum
 DUT_tb_blend   := alb_zone_blend alb_iq_demod
+DUT_tb_comp    := alb_pulse_comp
 DUT_tb_delay   := alb_delay_mem
 DUT_tb_fir     := alb_fir_bank
 DUT_tb_focus   := alb_focus_law

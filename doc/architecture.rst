@@ -22,6 +22,7 @@ the parameters ``NUM_RINGS`` and ``SPC`` of the build.
    Delay memory         alb_delay_mem         512-sample ring buffer per ring, read window, clamp
    FIR bank             alb_fir_bank          8 taps by 16 phases, SPC lanes per ring
    Apodization and sum  alb_apod_sum          ramp weights, weighting, ring adder tree, rounding
+   Pulse compressor     alb_pulse_comp        chip filter, code correlator, uncoded bypass
    Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, line streaming
    IQ demodulator       alb_iq_demod          NCO mixer, decimation by 2, 4 or 8, RF bypass
    Line packer          alb_line_packer       records, dense packing, output FIFO, drops, AXI4-Stream
@@ -54,9 +55,13 @@ The scan sequencer starts every firing with a one-cycle strobe on ``fire_o``
    zone         zone index z of the firing
    first        first firing of the line
    last         last firing of the line
-   end_sample   E, output samples produced by the firing
-   prev_end     E of the previous firing, 0 for the first firing
+   shot         SHOT_A, or SHOT_B for the second firing of a pair
+   coded        the zone is coded
+   first_zone   the firing belongs to the first zone of the line
+   end_sample   E, output samples produced by the firing (the zone's end)
+   prev_end     E of the zone fired before, 0 for the first firing, E for a shot B
    out_words    O = ceil(E / SPC)
+   beam_words   W, O + 256 / SPC for a coded firing and O otherwise
    ============ ==================================================================
 
 The line metadata (``line_meta_t``) is valid with the strobe of the first
@@ -78,13 +83,16 @@ R = C\ :sub:`T0` + floor(rx_origin / SPC) + ``acq_latency(SPC)``.
    Signal                  Producer                       Valid in cycle
    ======================= ============================== ================================================
    ``tx_pulse_o`` T0 word  alb_tx_gen                     C\ :sub:`T0`
-   ``acq_tag`` word a      alb_adc_ingest                 R + a, for a = 0 .. O + acq_extra_words - 1
+   ``acq_tag`` word a      alb_adc_ingest                 R + a, for a = 0 .. W + acq_extra_words - 1
    ``rx_start``            alb_adc_ingest                 R, one cycle
-   ``delay_tag`` word w    alb_focus_law                  R + delay_lead(SPC) + w, for w = 0 .. O - 1
+   ``delay_tag`` word w    alb_focus_law                  R + delay_lead(SPC) + w, for w = 0 .. W - 1
    ``win_tag`` word w      alb_delay_mem                  delay_tag + ``DM_LATENCY``
    ``fir_tag`` word w      alb_fir_bank                   win_tag + ``FIR_LATENCY``
    ``beam_tag`` word w     alb_apod_sum                   fir_tag + ``APOD_LATENCY``
-   ``line_tag`` word w     alb_zone_blend                 beam_tag + ``BLEND_LATENCY``, last firing only
+   ``comp_tag`` word w     alb_pulse_comp                 beam_tag word w in the same cycle when uncoded,
+                                                          beam_tag word w + 256 / SPC + ``COMP_LATENCY``
+                                                          when coded, for w = 0 .. O - 1
+   ``line_tag`` word w     alb_zone_blend                 comp_tag + ``BLEND_LATENCY``, last firing only
    ``firing_done``         alb_zone_blend                 the cycle of the last word at the blender output
    ``out_tag``             alb_iq_demod                   line_tag + ``IQ_RF_LATENCY`` in RF mode
    ``out_tag`` (IQ)        alb_iq_demod                   line_tag + 12 for the pairs a word completes,
@@ -102,7 +110,11 @@ R + w + 264 / SPC. The delays arrive two cycles before that, so the delay
 memory can start its read of the window's oldest word in time.
 
 Every tag (``word_tag_t``) carries valid, first and last flags and the word
-index. The first and last flags mark word 0 and word O - 1 of the firing. A unit passes the tag through its pipeline with its data, so each
+index. Up to the beam tag the first and last flags mark word 0 and word W - 1
+of the firing, and from the compressor on word 0 and word O - 1. The package
+widths of the depth and the word index hold the beam indices of a coded firing
+(k up to 4,351, word up to 2,175 in the small build), and the top checks this
+at elaboration. A unit passes the tag through its pipeline with its data, so each
 stage knows which samples it holds. The data of cycles without a valid tag
 are don't-care.
 
@@ -113,7 +125,7 @@ are don't-care.
 -----------------
 
 ``alb_regfile`` drives the active set (``line_cfg_o``, ``ring_cfg_o``,
-``zone_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``)
+``zone_cfg_o``, ``code_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``)
 and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 ``tp_enable_o``, and the one-cycle strobe ``enc_preset_o`` for
 ``CMD.ENC_PRESET``). The derived fields ``ring_cfg_o[r].ramp_inc`` and
@@ -167,7 +179,11 @@ is high while the output FIFO has room for a drop record. ``firing_done_i``
 from the blender marks the last word of a firing, and the next firing of the
 line starts ``LINE_DEAD_TIME`` + 1 cycles later. ``line_done_i`` ends the
 line. ``line_in_flight_o`` is high from the cycle after the first fire strobe
-through the cycle of ``line_done_i``. For its own decisions the sequencer
+through the cycle of ``line_done_i``. The zone sequence is a shot sequence:
+each zone of the mask in ascending order, with shot A and then shot B for a
+paired coded zone, each with the zone's end. The sequencer fills the shot,
+coded, first_zone and beam_words fields of the descriptor and the coded and
+paired masks of the line metadata from the active code set. For its own decisions the sequencer
 counts a line in flight from the cycle after the decision of its firing step,
 so steps decided in the two cycles before the fire strobe already see it.
 ``ev_fired_o`` pulses with the first fire strobe of each line.
@@ -176,7 +192,9 @@ so steps decided in the two cycles before the fire strobe already see it.
 ----------------------
 
 ``alb_tx_gen`` latches the zone's pattern and delays at the fire strobe and
-drives ``tx_pulse_o`` from C\ :sub:`T0` on. It has no other output, because
+drives ``tx_pulse_o`` from C\ :sub:`T0` on. For a coded zone it plays n chips
+of L samples with chip and phase counters, chip j carrying c\ :sub:`j` times
+the first L samples of the pattern. It has no other output, because
 the ingest computes the blanking window from the same configuration.
 
 5.4 ADC ingest
@@ -232,17 +250,40 @@ weights, sums and rounds as section 4.8 of the interface specification gives.
 ``beam_range_o`` is high with a word in which a clamped lane had a non-zero
 weight, and ``beam_sat_o`` with a word in which the FIR or the sum saturated.
 
-5.9 Zone blender
-----------------
+5.9 Pulse compressor
+--------------------
+
+``alb_pulse_comp`` sits between ``alb_apod_sum`` and ``alb_zone_blend``. It
+latches the zone's code set and the shot at the fire strobe. For an uncoded
+firing it passes the beam tag, data and flags to its outputs with no register,
+so uncoded timing is that of release 1.0. For a coded firing it computes
+section 4.13 of the interface specification and delivers the O output words
+on ``comp_tag_o`` and ``comp_data_o``, word w exactly ``COMP_LATENCY`` cycles
+after beam word w + 256 / SPC. ``comp_range_o`` and ``comp_sat_o`` are high with
+an output word if any beam word of the firing so far had the flag or the
+compressor saturated, so the last word carries every flag of the firing.
+
+The chip filter has SPC x 16 multipliers of 18 by 16 bits, pipelined as in the
+FIR bank, and rounds to 23 bits before the history. The history holds about
+256 + SPC chip-filter outputs in flops. Each correlator tap selects
+f[k + j L] through a 16-way multiplexer on L, and the multiplexer and the sign
+of c\ :sub:`j` take a stage of their own. The correlator sums SPC x 16 terms in
+a registered adder tree with one wide addition per stage, followed by the
+shift, rounding and saturation.
+
+5.10 Zone blender
+-----------------
 
 ``alb_zone_blend`` blends as section 4.9 of the interface specification
-gives. On the last firing it delivers the line words on ``line_tag_o`` and
+gives, with the shot B rule for the second firing of a pair. The line buffer
+holds 21-bit values, one guard bit above release 1.0, and the final rounding
+saturates and raises ``line_sat_o``. On the last firing it delivers the line words on ``line_tag_o`` and
 ``line_data_o``. ``line_range_o`` and ``line_sat_o`` are high with a line word
 if any word of any firing of the line so far had the flag, so the last word
 carries the line's flags. ``firing_done_o`` pulses with the last word of every
 firing.
 
-5.10 IQ demodulator
+5.11 IQ demodulator
 -------------------
 
 ``alb_iq_demod`` passes RF words through with ``IQ_RF_LATENCY`` cycles. In IQ
@@ -252,7 +293,7 @@ the number of valid payload words in ``out_data_o``, which is SPC in RF mode
 and an even number up to SPC in IQ mode. A line must not start before the last
 output word of the line before it.
 
-5.11 Line packer
+5.12 Line packer
 ----------------
 
 ``alb_line_packer`` latches ``meta_i`` at the first fire strobe, admits or
@@ -261,4 +302,5 @@ payload and trailer beats into the output FIFO and drives the stream. It reads
 ``line_overrange_i`` and the last word's flags for the trailer.
 ``line_done_o`` pulses once per line with ``line_dropped_o`` and
 ``line_flags_o``. The payload word count and the admission size are N in RF
-mode and 2 N / D in IQ mode.
+mode and 2 N / D in IQ mode. The trailer takes the coded and paired masks from
+``meta_i``.

@@ -113,11 +113,21 @@ z\ :sub:`0` < z\ :sub:`1` < ... < z\ :sub:`m-1`, with m from 1 to 4. Let N be
 zone z\ :sub:`j` (j >= 1) takes over from the zone before it at S\ :sub:`j`
 with a crossfade over B\ :sub:`j` samples.
 
-Each firing j produces output samples 0 to E\ :sub:`j` - 1, where E\ :sub:`j` is
-N for the last firing and min(S\ :sub:`j+1` + B\ :sub:`j+1`, N) otherwise. The
-firing is processed in O\ :sub:`j` = ceil(E\ :sub:`j` / SPC) output words of
-SPC samples, and output word w holds samples SPC w to SPC w + SPC - 1. Samples
-of the last word at or beyond E\ :sub:`j` are computed and discarded.
+Zone z\ :sub:`j` ends at E\ :sub:`j`, which is N for the last zone and
+min(S\ :sub:`j+1` + B\ :sub:`j+1`, N) otherwise. A zone is fired once, or
+twice when it fires a complementary pair (section 4.14), so a line has one to
+eight firings. Every firing of zone z\ :sub:`j` produces output samples 0 to
+E\ :sub:`j` - 1. It is processed in O\ :sub:`j` = ceil(E\ :sub:`j` / SPC)
+output words of SPC samples, and output word w holds samples SPC w to
+SPC w + SPC - 1. Samples of the last word at or beyond E\ :sub:`j` are
+computed and discarded.
+
+An uncoded firing computes exactly its output words. A coded firing
+(section 4.12) computes W\ :sub:`j` = O\ :sub:`j` + 256 / SPC beam words,
+from which the pulse compressor makes its O\ :sub:`j` output words
+(section 4.13). For an uncoded firing W\ :sub:`j` = O\ :sub:`j`. Beam word w
+holds beam samples SPC w to SPC w + SPC - 1, so a coded firing reaches beam
+sample N + 255 (4,351 for a 4,096-sample line).
 
 4.2 Firing times
 ----------------
@@ -141,7 +151,8 @@ sample at the full sample rate. Pattern sample i (0 <= i < ``LENGTH``) is
 driven at absolute sample time SPC C\ :sub:`T0` + ``tx_delay[r]`` + i, and
 every other sample is off. A pattern of length 0 transmits nothing. A firing
 that starts while a pattern of the previous firing is still playing cuts that
-pattern short.
+pattern short. A coded zone transmits a chip sequence instead, as section 4.12
+gives.
 
 4.4 Acquisition
 ---------------
@@ -152,14 +163,19 @@ at absolute sample time
    SPC C\ :sub:`T0` + ``rx_origin`` + a + ``DESKEW[r]``.
 
 The acquisition of a firing covers indices -8 (the pre-roll) to
-SPC O\ :sub:`j` + 255, that is O\ :sub:`j` + (264 / SPC) acquisition words.
+SPC W\ :sub:`j` + 255, that is W\ :sub:`j` + (264 / SPC) acquisition words,
+where W\ :sub:`j` is the firing's number of beam words (section 4.1). The
+delays, windows, FIR outputs, weights and beam samples of section 4.5 to 4.8
+are computed for every beam sample k = 0 .. SPC W\ :sub:`j` - 1, and their
+flags count for all of them.
 
 A sample is blanked, and acquired as 0, when
 
    ``tx_delay[r]`` <= ``rx_origin`` + a < ``tx_delay[r]`` + ``LENGTH`` + ``LINE_BLANK_GUARD``
 
 with the firing zone's values for ring r and its pattern's ``LENGTH``, limited
-to 64 as in section 8.2. The
+to 64 as in section 8.2. For a coded zone ``LENGTH`` is replaced by the code
+length n L of section 4.12, at most 256. The
 overrange flag of an acquired sample that is not blanked sets the ring's bit in
 the line's overrange mask. A line whose mask is non-zero counts once in
 ``CNT_OVERRANGE`` and sets ``ERROR.OVERRANGE``.
@@ -236,26 +252,34 @@ by the FIR.
 4.9 Zone blending
 -----------------
 
-The line is built in a buffer of 20-bit values with two fractional bits. Let x
-be the beam sample of firing j at output sample k and v = 4 x. The first firing
-stores v for k < E\ :sub:`0`. Firing j >= 1 uses its weight
-w = ramp(k; S\ :sub:`j`, B\ :sub:`j`) and the stored value b, and for
-k < E\ :sub:`j` stores
+The line is built in a buffer of 21-bit values with two fractional bits. Let x
+be the firing's sample at output sample k (the beam sample of an uncoded
+firing, the compressed sample of a coded one) and v = 4 x. A firing of zone
+z\ :sub:`j` writes or sends only k < E\ :sub:`j`. The first firing of the line
+stores v. A later firing that is not a shot B (section 4.14) uses its weight
+w = ramp(k; S\ :sub:`j`, B\ :sub:`j`) and the stored value b, and stores
 
    b' = b + ( (v - b) w + 2\ :sup:`14` ) >> 15        for k < E\ :sub:`j-1`,
 
-   b' = v                                              for k >= E\ :sub:`j-1`.
+   b' = v                                              for k >= E\ :sub:`j-1`,
 
-The value at or beyond E\ :sub:`j-1` never reads the buffer, because it holds
-data of an earlier line there. After the last firing the line sample is
+where E\ :sub:`j-1` is the end of the zone fired before z\ :sub:`j`. The value
+at or beyond E\ :sub:`j-1` never reads the buffer, because it holds data of an
+earlier line there. A shot B stores
 
-   out = sat18( (b + 2) >> 2 ).
+   b' = b + ( v w + 2\ :sup:`14` ) >> 15              for k < E\ :sub:`j`,
 
-A single-zone line therefore carries the beam samples unchanged. The stored
-value always lies between b and v, so the saturation of the line sample cannot
-occur. The flag it would set is kept in the trailer for the FIR and sum
-saturations. Crossfades never overlap and never run past
-the line, because the commit checks of section 7.3 refuse such a set.
+with w = 32768 when z\ :sub:`j` is the first zone of the line and
+w = ramp(k; S\ :sub:`j`, B\ :sub:`j`) otherwise, the weight its shot A applied.
+After the last firing the line sample is
+
+   out = sat18( (b + 2) >> 2 ),
+
+and a saturation sets the line's saturation flag. A single-zone line without a
+pair therefore carries its samples unchanged. Without a pair the stored value
+always lies between b and v, so only the sum of a pair can saturate here.
+Crossfades never overlap and never run past the line, because the commit
+checks of section 7.3 refuse such a set.
 
 4.10 IQ mode
 ------------
@@ -295,6 +319,86 @@ are Kaiser-windowed sinc low-pass filters with their cut-off at 0.5 / D of the
 sample rate, scaled to a DC gain of 32768 and rounded, and the generated
 package is the reference for their values.
 
+4.12 Coded transmit
+-------------------
+
+A zone with ``ZONE[z].CODE.CODED`` set transmits a phase-coded sequence of n
+chips of L samples (``CHIPS`` and ``CHIP_LEN``, each 1 to 16). Chip j carries
+the chip code c\ :sub:`j`, which is chip j of ``CODE_A``, or of ``CODE_B`` for a
+shot B, in the pulser code of section 2 (01 for +1, 11 for -1, 00 for 0). The
+chip waveform is the first L samples of the zone's pattern, where a sample at
+or beyond the pattern's ``LENGTH`` (limited to 64) is off. Ring r drives code
+sample s = j L + i (0 <= i < L) at absolute sample time
+
+   SPC C\ :sub:`T0` + ``tx_delay[r]`` + s,   for s = 0 .. n L - 1,
+
+with the pattern sample i multiplied by c\ :sub:`j`, and every other sample
+off. The product of +1 and a pattern sample is that sample, the product of -1
+swaps positive (01) and negative (11), and the product of 0 is off. As for an
+uncoded zone, a pattern sample with the reserved code 10 is off, and the pulser
+never sees 10. A firing that starts while a code of the previous firing is
+still playing cuts that code short.
+
+4.13 Pulse compression
+----------------------
+
+The beam samples of a coded firing are compressed before zone blending. Let
+x[k] be the firing's beam sample k (section 4.8) for k = 0 .. SPC W - 1, and
+x[k] = 0 for k < 0. With the zone's chip filter h[t] (``CHIP[z][t]``, Q1.15),
+the shot's chip codes c\ :sub:`j` as signed values and s = ``CODE.SHIFT``,
+
+   f[k] = ( sum over t = 0..15 of h[t] x[k + t - 7]  +  2\ :sup:`14` ) >> 15
+
+   y[k] = sum over j = 0..n-1 of c\ :sub:`j` f[k + j L]
+
+   out[k] = sat18( (y[k] + r) >> s ),   r = 2\ :sup:`s-1` for s > 0 and r = 0 for s = 0
+
+for k = 0 .. SPC O - 1. The shifts are arithmetic, f is exact in 23 bits and y
+in 27 bits, and sat18 limits to -131072 .. 131071. A saturation of any computed
+out[k], those at or beyond E included, sets the line's saturation flag. The
+largest beam index that an output sample reads is k + 15 x 16 + 8 =
+SPC O + 247, inside the W beam words.
+
+The chip filter is firmware's choice, usually matched to one chip as received
+(its samples reversed in time), and is centred so that the correlation peak of
+an echo falls on its depth when ``RX_ORIGIN`` puts the acoustic centre of the
+first chip at depth 0, as it does for an uncoded pulse. The delay-range and
+saturation flags of all W beam words of the firing count in the line's flags.
+
+4.14 Complementary pairs
+------------------------
+
+A zone with ``CODE.CODED`` and ``CODE.PAIR`` set fires twice in succession,
+shot A with ``CODE_A`` and then shot B with ``CODE_B``, with the same delays,
+pattern, geometry and chip filter. ``CODE.PAIR`` has no effect without
+``CODE.CODED``. Both shots have the zone's end E and its O output words. Shot A
+blends as any firing does, and shot B adds its samples to the stored values
+with the weight that shot A applied (section 4.9). For a Golay pair the range
+sidelobes of the two shots cancel in the sum and the main lobe doubles, so
+firmware usually gives a paired zone one more bit of ``CODE.SHIFT`` than the
+same code fired alone.
+
+4.15 Code stretch
+-----------------
+
+The compression runs on the beam after dynamic focus, where the echo of ring r
+arrives with the receive law's slope (1 + cos theta\ :sub:`r`) / 2, theta\ :sub:`r`
+being the angle of the ring seen from the focus. A code that spans T = (n - 1) L
+samples is therefore stretched on ring r, and its last chip lands
+
+   T tan\ :sup:`2`\ (theta\ :sub:`r` / 2) samples
+
+later than the compressor expects. For example, a ring 256 samples off axis at
+depth 3,000 (theta = 9.7 degrees) stretches a 240-sample span by 1.7 samples.
+To keep the slip below one eighth of a carrier period, the span must satisfy
+
+   T < f\ :sub:`s` / (8 f\ :sub:`c` tan\ :sup:`2`\ (theta\ :sub:`max` / 2)),
+
+where f\ :sub:`s` is the build's sample rate, f\ :sub:`c` the carrier and
+theta\ :sub:`max` the widest ring angle over the zone. At 256 MS/s and 40 MHz
+this allows 104 samples at 10 degrees and 26 samples at 20 degrees. Firmware
+keeps the aperture of a coded zone narrow through ``join_depth`` to meet it.
+
 5. Records
 ==========
 
@@ -326,6 +430,8 @@ The header and trailer fields are listed below. Unlisted bits are 0.
    last   7:0     overrange ring mask, bit r for ring r
    last   8       delay-range flag
    last   9       saturation flag
+   last   19:16   coded mask, bit z for a fired zone with ``CODE.CODED``
+   last   23:20   paired mask, bit z for a fired zone with ``CODE.CODED`` and ``CODE.PAIR``
    last   63:32   line number
    ====== ======= ==========================================================
 
@@ -538,6 +644,7 @@ that fails.
    MODE         decimation code 3 in IQ mode
    SCAN         ``SCAN_CONFIG.COUNT`` > 512, or entries 0 .. count - 1 not strictly ascending
    GEOMETRY     a ring of the build outside the legal geometry of section 4.5
+   CODE         a fired zone with ``CODE.CODED`` has ``CHIPS`` or ``CHIP_LEN`` outside 1 .. 16, or chip code 10 among chips 0 .. n - 1 of ``CODE_A``, or of ``CODE_B`` when ``CODE.PAIR`` is set
    ============ ====================================================================================
 
 8. Registers
@@ -589,7 +696,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    Offset     Name                Access Fields
    ========== =================== ====== ============================================================
    0x0000     ID                  RO     0x414C4246
-   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.0)
+   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.1)
    0x0008     CTRL                RW     0 SCAN_ENABLE, 1 INDEX_PRESET, 2 TP_ENABLE
    0x000C     CMD                 WO     0 COMMIT, 1 ENC_PRESET
    0x0010     STATUS              RO     0 BUSY, 1 ARMED, 2 REFILL, 3 IN_FLIGHT, 4 SCAN_ARMED, 5 REVERSE
@@ -598,7 +705,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
                                          9 FOCUS
    0x0018     IRQ_ENABLE          RW     9:0, one bit for each ERROR bit
    0x001C     CONFIG_CAUSE        RO     0 EMPTY_MASK, 1 ZONE_ORDER, 2 OVERLAP, 3 LENGTH, 4 MODE,
-                                         5 SCAN, 6 GEOMETRY
+                                         5 SCAN, 6 GEOMETRY, 7 CODE
    0x0020     ENC_POSITION        RO     31:0 count, sign-extended
    0x0024     ENC_PRESET          RW     23:0
    0x0028     ENC_INDEX_POSITION  RO     31:0 count at the last index edge, sign-extended
@@ -630,9 +737,13 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    +0x04      ZONE[z].START       SH     11:0 start_depth
    +0x08      ZONE[z].BLEND       SH     11:0 blend_len
    +0x0C      ZONE[z].RX_ORIGIN   SH     11:0 samples
+   +0x10      ZONE[z].CODE        SH     0 CODED, 1 PAIR, 8:4 CHIPS (n), 16:12 CHIP_LEN (L), 27:24 SHIFT
+   +0x14      ZONE[z].CODE_A      SH     31:0, code of chip j in bits 2 j + 1 : 2 j
+   +0x18      ZONE[z].CODE_B      SH     31:0, code of chip j in bits 2 j + 1 : 2 j
    +0x20+4r   ZONE[z].TX_DELAY[r] SH     9:0 samples
    0x0400+32p PATTERN[p].LENGTH   SH     6:0, 0 to 64
    +0x10+4w   PATTERN[p].CODE[w]  SH     31:0, code of sample 16 w + i in bits 2 i + 1 : 2 i
+   0x0500     CHIP[z][t]          SH     15:0 at 0x0500 + 64 z + 4 t, two's complement
    0x1000     FIR[b][p][t]        SH     15:0 at 0x1000 + 4 (128 b + 8 p + t)
    0x2000     SCAN[i]             SH     23:0 at 0x2000 + 4 i, two's complement
    ========== =================== ====== ============================================================
@@ -668,7 +779,10 @@ acquisition are not involved.
 
 The counts below fix when things happen. Nothing but a reset changes them:
 stream stalls, APB traffic, commits, refusals and every register setting,
-the encoder filter included, leave them as they are. Cycle numbers count rising
+the encoder filter included, leave them as they are. The one exception is the
+coded flag of a firing, which adds the compressor's lead to that firing's
+output words, so a line's output latency is set by whether its last firing is
+coded. It never varies between lines of one configuration. Cycle numbers count rising
 edges of ``clk_i``.
 
 .. table:: Timing counts
@@ -687,24 +801,32 @@ edges of ``clk_i``.
                             acquisition word 0 at the delay memory
    Delay lead               acquisition word 0, to the delays of output word 0      LARGE 64, SMALL 130
    Receive chain            delays of output word w, to output word w at the        23
-                            blender output
+                            blender output, uncoded firing
+   Compressor lead          output word w at the blender output, coded firing       LARGE 80, SMALL 144
+                            against an uncoded firing (256 / SPC + 16)
    IQ pair latency          line word that holds sample m D + 4 D - 1, to pair m    12
                             at the line packer
    Next firing              last output word of a firing, to the start of the       ``LINE_DEAD_TIME`` + 1
                             next firing of the line
    ======================== ======================================================= ===================
 
-Output word w of a firing therefore leaves the blender in cycle
+Output word w of an uncoded firing therefore leaves the blender in cycle
 C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 97 + w in the large build and
-C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 168 + w in the small build. The
+C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 168 + w in the small build, and
+output word w of a coded firing in cycle
+C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 177 + w in the large build and
+C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 312 + w in the small build. The
+delays and beam words of a coded firing keep the uncoded timing for all W
+beam words. The
 transmit latency is the same for forward and reverse crossings.
 
 10. Reset values
 ================
 
 Every register resets to 0 except those below. The FIR coefficients, ring,
-zone, pattern and scan tables reset to 0 in both copies, so the reset set is
-valid and a line fired with it transmits nothing. The scan table halves are
+zone, code, chip-filter, pattern and scan tables reset to 0 in both copies.
+The reset set is therefore valid, every zone is uncoded, and a line fired
+with it transmits nothing. The scan table halves are
 cleared in the 512 cycles after reset, during which ``STATUS.REFILL`` is set and
 scan-table accesses are held.
 
@@ -740,7 +862,7 @@ Each error case has one outcome, listed below.
    Ramp test pattern mismatch                     TP_ERRORS[r], ERROR.TP_MISMATCH
    Illegal encoder transition                     count unchanged, CNT_ILLEGAL, ERROR.ILLEGAL
    Invalid configuration at commit                refused, CONFIG_CAUSE, ERROR.CONFIG
-   FIR, sum or blend overflow                     saturation, trailer flag, ERROR.SATURATION
+   FIR, sum, compressor or blend overflow         saturation, trailer flag, ERROR.SATURATION
    Focus-law correction window left               lane held to the anchor, ERROR.FOCUS
    ============================================== ===============================================
 

@@ -12,6 +12,7 @@ ${ALB_ROOT}/rtl/common/alb_ram_2p.sv
 -F ${ALB_ROOT}/rtl/delay/delay.f
 -F ${ALB_ROOT}/rtl/fir/fir.f
 -F ${ALB_ROOT}/rtl/apod/apod.f
+-F ${ALB_ROOT}/rtl/comp/comp.f
 -F ${ALB_ROOT}/rtl/blend/blend.f
 -F ${ALB_ROOT}/rtl/iq/iq.f
 -F ${ALB_ROOT}/rtl/packer/packer.f

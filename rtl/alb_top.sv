@@ -49,6 +49,7 @@ module alb_top
   line_cfg_t                                line_cfg;
   ring_cfg_t [NUM_RINGS-1:0]                ring_cfg;
   zone_cfg_t [ZONES-1:0]                    zone_cfg;
+  code_cfg_t [ZONES-1:0]                    code_cfg;
   pattern_t  [PATTERNS-1:0]                 pattern;
   coef_t     [BANKS-1:0][PHASES-1:0][TAPS-1:0] fir_coef;
   logic      [NUM_RINGS-1:0][DESKEW_W-1:0]  deskew;
@@ -113,6 +114,11 @@ module alb_top
   logic                                     beam_range;
   logic                                     beam_sat;
 
+  word_tag_t                                comp_tag;
+  logic signed [SPC-1:0][BEAM_W-1:0]        comp_data;
+  logic                                     comp_range;
+  logic                                     comp_sat;
+
   word_tag_t                                line_tag;
   logic signed [SPC-1:0][BEAM_W-1:0]        line_data;
   logic                                     line_range;
@@ -163,6 +169,7 @@ module alb_top
       .line_cfg_o      (line_cfg),
       .ring_cfg_o      (ring_cfg),
       .zone_cfg_o      (zone_cfg),
+      .code_cfg_o      (code_cfg),
       .pattern_o       (pattern),
       .fir_coef_o      (fir_coef),
       .deskew_o        (deskew),
@@ -213,6 +220,7 @@ module alb_top
       .enc_index_i     (enc_index_i),
       .line_cfg_i      (line_cfg),
       .zone_cfg_i      (zone_cfg),
+      .code_cfg_i      (code_cfg),
       .scan_cfg_i      (scan_cfg),
       .enc_cfg_i       (enc_cfg),
       .scan_enable_i   (scan_enable),
@@ -256,6 +264,7 @@ module alb_top
       .rst_ni    (rst_ni),
       .fire_i    (fire),
       .zone_cfg_i(zone_cfg),
+      .code_cfg_i(code_cfg),
       .pattern_i (pattern),
       .tx_pulse_o(tx_pulse_o)
   );
@@ -274,6 +283,7 @@ module alb_top
       .fire_i          (fire),
       .line_cfg_i      (line_cfg),
       .zone_cfg_i      (zone_cfg),
+      .code_cfg_i      (code_cfg),
       .pattern_i       (pattern),
       .deskew_i        (deskew),
       .tp_enable_i     (tp_enable),
@@ -364,6 +374,27 @@ module alb_top
   );
 
   // ---------------------------------------------------------------------------
+  // Pulse compressor
+  // ---------------------------------------------------------------------------
+  alb_pulse_comp #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_pulse_comp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fire_i      (fire),
+      .code_cfg_i  (code_cfg),
+      .beam_tag_i  (beam_tag),
+      .beam_data_i (beam_data),
+      .beam_range_i(beam_range),
+      .beam_sat_i  (beam_sat),
+      .comp_tag_o  (comp_tag),
+      .comp_data_o (comp_data),
+      .comp_range_o(comp_range),
+      .comp_sat_o  (comp_sat)
+  );
+
+  // ---------------------------------------------------------------------------
   // Zone blender
   // ---------------------------------------------------------------------------
   alb_zone_blend #(
@@ -374,10 +405,10 @@ module alb_top
       .rst_ni       (rst_ni),
       .fire_i       (fire),
       .zone_cfg_i   (zone_cfg),
-      .beam_tag_i   (beam_tag),
-      .beam_data_i  (beam_data),
-      .beam_range_i (beam_range),
-      .beam_sat_i   (beam_sat),
+      .beam_tag_i   (comp_tag),
+      .beam_data_i  (comp_data),
+      .beam_range_i (comp_range),
+      .beam_sat_i   (comp_sat),
       .line_tag_o   (line_tag),
       .line_data_o  (line_data),
       .line_range_o (line_range),
@@ -437,6 +468,8 @@ module alb_top
   // Assertions
   // ---------------------------------------------------------------------------
   `ALB_ASSERT_INIT(build_legal_a, build_ok(NUM_RINGS, SPC))
+  `ALB_ASSERT_INIT(beam_depth_fits_a, BEAM_MAX < (1 << DEPTH_W))
+  `ALB_ASSERT_INIT(beam_word_fits_a, (BEAM_MAX / SPC) + acq_extra_words(SPC) < (1 << WORD_W))
   `ALB_ASSERT(swap_between_lines_a, commit_apply |-> !line_in_flight)
   `ALB_ASSERT(first_fire_idle_a, fire.valid && fire.first |-> !line_in_flight)
   `ALB_ASSERT(axis_hold_a, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(

@@ -35,8 +35,8 @@ package alb_pkg;
   localparam int LINE_MAX   = 4096;
   localparam int LINE_MIN   = 64;
   localparam int LINE_STEP  = 16;
-  localparam int DEPTH_W    = 13;  // 0 .. LINE_MAX
-  localparam int WORD_W     = 12;  // output word index within a firing
+  localparam int DEPTH_W    = 13;  // 0 .. LINE_MAX + COMP_LOOKAHEAD
+  localparam int WORD_W     = 12;  // beam word index within a firing
   localparam int ACQ_W      = 14;  // signed acquisition index
   localparam int PRE_ROLL   = 8;
   localparam int DM_SAMPLES = 512;
@@ -90,7 +90,7 @@ package alb_pkg;
   localparam int GUARD_BITS = 3;
   localparam int BEAM_W     = 18;
   localparam int SUM_SHIFT  = 16;
-  localparam int BLEND_W    = 20;
+  localparam int BLEND_W    = 21;  // one guard bit for the sum of a pair
   localparam int BLEND_FRAC = 2;
 
   typedef logic signed [COEF_W-1:0] coef_t;
@@ -106,6 +106,49 @@ package alb_pkg;
   localparam int PATTERN_IDX_W   = 3;
   localparam int PATTERN_LEN_MAX = 64;
   localparam int PATTERN_LEN_W   = 7;
+
+  // ---------------------------------------------------------------------------
+  // Coded excitation and pulse compression
+  // ---------------------------------------------------------------------------
+  localparam int CHIPS_MAX      = 16;
+  localparam int CHIP_COUNT_W   = 5;  // n, 1 .. 16 legal
+  localparam int CHIP_LEN_MAX   = 16;
+  localparam int CHIP_LEN_W     = 5;  // L, 1 .. 16 legal
+  localparam int CHIP_TAPS      = 16;
+  localparam int CHIP_CENTRE    = 7;  // tap t reads x[k + t - 7]
+  localparam int CHIP_SHIFT     = 15;
+  localparam int CHIP_F_W       = 23;  // rounded chip-filter output
+  localparam int COMP_SHIFT_W   = 4;
+  localparam int CORR_W         = 27;  // correlator sum before the output shift
+  localparam int CODE_SPAN_MAX  = CHIPS_MAX * CHIP_LEN_MAX;  // 256, also the blanking limit
+  localparam int CODE_SPAN_W    = 9;
+  localparam int COMP_LOOKAHEAD = 256;  // extra beam samples of a coded firing
+  localparam int BEAM_MAX       = LINE_MAX + COMP_LOOKAHEAD;  // beam samples of a firing
+
+  // compressor pipeline after its lead of COMP_LOOKAHEAD / SPC words
+  localparam int COMP_LATENCY = 16;
+
+  // extra beam words of a coded firing
+  function automatic int comp_extra_words(int spc);
+    return COMP_LOOKAHEAD / spc;
+  endfunction
+
+  // per zone, committed with the rest of the zone table
+  typedef struct packed {
+    logic                                    coded;
+    logic                                    paired;
+    logic [CHIP_COUNT_W-1:0]                 chips;
+    logic [CHIP_LEN_W-1:0]                   chip_len;
+    logic [COMP_SHIFT_W-1:0]                 shift;
+    logic [CHIPS_MAX-1:0][PULSE_W-1:0]       code_a;
+    logic [CHIPS_MAX-1:0][PULSE_W-1:0]       code_b;
+    logic [CHIP_TAPS-1:0][COEF_W-1:0]        filter;
+  } code_cfg_t;
+
+  typedef enum logic [0:0] {
+    SHOT_A = 1'b0,
+    SHOT_B = 1'b1
+  } shot_e;
 
   // ---------------------------------------------------------------------------
   // Encoder, scan table and ingest
@@ -159,7 +202,7 @@ package alb_pkg;
   localparam int IQ_RF_LATENCY     = 2;
   localparam int LINE_DONE_LATENCY = 4;
 
-  // acquisition words beyond the output words of a firing
+  // acquisition words beyond the beam words of a firing
   function automatic int acq_extra_words(int spc);
     return (L_WIN + PRE_ROLL) / spc;
   endfunction
@@ -248,9 +291,13 @@ package alb_pkg;
     logic [ZONE_W-1:0]  zone;
     logic               first;
     logic               last;
+    shot_e              shot;
+    logic               coded;
+    logic               first_zone;
     logic [DEPTH_W-1:0] end_sample;
     logic [DEPTH_W-1:0] prev_end;
     logic [WORD_W-1:0]  out_words;
+    logic [WORD_W-1:0]  beam_words;
   } fire_t;
 
   typedef struct packed {
@@ -262,6 +309,8 @@ package alb_pkg;
     mode_e                   mode;
     decim_e                  decim;
     logic [DEPTH_W-1:0]      samples;
+    logic [ZONES-1:0]        coded_mask;
+    logic [ZONES-1:0]        paired_mask;
   } line_meta_t;
 
   typedef struct packed {

@@ -8,7 +8,7 @@ package alb_reg_pkg;
   localparam int APB_DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE      = 32'h414C_4246;
-  localparam int          BLOCK_VERSION = 'h10;
+  localparam int          BLOCK_VERSION = 'h11;
 
   // ---------------------------------------------------------------------------
   // Control, status and counters
@@ -55,12 +55,14 @@ package alb_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] TBL_RING    = 16'h0200;  // + 16 r
   localparam logic [APB_ADDR_W-1:0] TBL_ZONE    = 16'h0300;  // + 64 z
   localparam logic [APB_ADDR_W-1:0] TBL_PATTERN = 16'h0400;  // + 32 p
+  localparam logic [APB_ADDR_W-1:0] TBL_CHIP    = 16'h0500;  // + 64 z + 4 t
   localparam logic [APB_ADDR_W-1:0] TBL_FIR     = 16'h1000;  // + 4 (128 bank + 8 phase + tap)
   localparam logic [APB_ADDR_W-1:0] TBL_SCAN    = 16'h2000;  // + 4 i
 
   localparam int RING_STRIDE    = 16;
   localparam int ZONE_STRIDE    = 64;
   localparam int PATTERN_STRIDE = 32;
+  localparam int CHIP_STRIDE    = 64;
 
   // offsets inside one ring entry
   localparam int RING_RHO_SQ = 'h0;
@@ -73,6 +75,9 @@ package alb_reg_pkg;
   localparam int ZONE_START     = 'h04;
   localparam int ZONE_BLEND     = 'h08;
   localparam int ZONE_RX_ORIGIN = 'h0C;
+  localparam int ZONE_CODE      = 'h10;
+  localparam int ZONE_CODE_A    = 'h14;
+  localparam int ZONE_CODE_B    = 'h18;
   localparam int ZONE_TX_DELAY  = 'h20;  // + 4 r
 
   // offsets inside one pattern entry
@@ -115,7 +120,8 @@ package alb_reg_pkg;
   localparam int CAUSE_MODE       = 4;
   localparam int CAUSE_SCAN       = 5;
   localparam int CAUSE_GEOMETRY   = 6;
-  localparam int CAUSE_BITS       = 7;
+  localparam int CAUSE_CODE       = 7;
+  localparam int CAUSE_BITS       = 8;
 
   localparam int CLEAR_FIRED     = 0;
   localparam int CLEAR_REFUSED   = 1;
@@ -123,6 +129,12 @@ package alb_reg_pkg;
   localparam int CLEAR_OVERRANGE = 3;
   localparam int CLEAR_ILLEGAL   = 4;
   localparam int CLEAR_TP        = 5;
+
+  localparam int CODE_CODED    = 0;
+  localparam int CODE_PAIR     = 1;
+  localparam int CODE_CHIPS    = 4;   // 8:4
+  localparam int CODE_CHIP_LEN = 12;  // 16:12
+  localparam int CODE_SHIFT    = 24;  // 27:24
 
   localparam int MODE_BIT    = 0;
   localparam int DECIM_LSB   = 4;

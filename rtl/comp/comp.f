@@ -1,0 +1,1 @@
+${ALB_ROOT}/rtl/comp/alb_pulse_comp.sv
