@@ -17,12 +17,17 @@ module alb_adc_ingest
     /* verilator lint_on SYNCASYNCNET */
     input  logic      [NUM_RINGS-1:0][     SPC-1:0][ADC_W-1:0] adc_data_i,
     input  logic      [NUM_RINGS-1:0][     SPC-1:0]            adc_ovr_i,
-    // Only the strobe, zone, first flag and word count of a firing are used
+    // Only the strobe, zone, first and coded flags and beam words of a firing
+    // are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                                              fire_i,
     input  line_cfg_t                                          line_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  zone_cfg_t [    ZONES-1:0]                          zone_cfg_i,
+    // Only the chip count and length are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  code_cfg_t [    ZONES-1:0]                          code_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  pattern_t  [ PATTERNS-1:0]                          pattern_i,
     input  logic      [NUM_RINGS-1:0][DESKEW_W-1:0]            deskew_i,
     input  logic                                               tp_enable_i,
@@ -48,6 +53,7 @@ module alb_adc_ingest
   localparam int INDEX_W = ACQ_W + 1;
   localparam int WAIT_W = WORD_W;
   localparam int RX_WORD_W = RX_ORIGIN_W - SPC_SHIFT;
+  localparam int TOTAL_MAX = BEAM_MAX / SPC + EXTRA_WORDS;
 
   typedef logic signed [INDEX_W-1:0] pos_t;
 
@@ -78,25 +84,40 @@ module alb_adc_ingest
   // ---------------------------------------------------------------------------
   // Only the receive fields of the firing zone are used
   /* verilator lint_off UNUSEDSIGNAL */
-  zone_cfg_t                                     fire_zone;
+  zone_cfg_t                                    fire_zone;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [PATTERN_LEN_W-1:0]                 fire_length;
+  logic      [CHIP_COUNT_W-1:0]                 fire_chips;
+  logic      [  CHIP_LEN_W-1:0]                 fire_chip_len;
+  logic      [ CODE_SPAN_W-1:0]                 fire_length;
 
-  logic      [  RX_ORIGIN_W-1:0]                 rx_origin_q;
-  logic      [    NUM_RINGS-1:0][TX_DELAY_W-1:0] tx_delay_q;
-  logic      [PATTERN_LEN_W-1:0]                 length_q;
-  logic      [      GUARD_W-1:0]                 guard_q;
-  logic      [    NUM_RINGS-1:0][  DESKEW_W-1:0] deskew_q;
-  logic      [       WORD_W-1:0]                 total_q;
+  logic      [ RX_ORIGIN_W-1:0]                 rx_origin_q;
+  logic      [   NUM_RINGS-1:0][TX_DELAY_W-1:0] tx_delay_q;
+  logic      [ CODE_SPAN_W-1:0]                 length_q;
+  logic      [     GUARD_W-1:0]                 guard_q;
+  logic      [   NUM_RINGS-1:0][  DESKEW_W-1:0] deskew_q;
+  logic      [      WORD_W-1:0]                 total_q;
 
   assign fire_zone = zone_cfg_i[fire_i.zone];
 
   // A stored length above 64 plays 64 samples, and the blanking follows the
-  // samples actually played.
+  // samples actually played. A coded zone blanks its n L code samples, with
+  // both factors held to 16 so the window never passes 256 samples.
   always_comb begin
-    fire_length = pattern_i[fire_zone.pattern].length;
-    if (fire_length > PATTERN_LEN_W'(PATTERN_LEN_MAX)) begin
-      fire_length = PATTERN_LEN_W'(PATTERN_LEN_MAX);
+    fire_chips    = code_cfg_i[fire_i.zone].chips;
+    fire_chip_len = code_cfg_i[fire_i.zone].chip_len;
+    if (fire_chips > CHIP_COUNT_W'(CHIPS_MAX)) begin
+      fire_chips = CHIP_COUNT_W'(CHIPS_MAX);
+    end
+    if (fire_chip_len > CHIP_LEN_W'(CHIP_LEN_MAX)) begin
+      fire_chip_len = CHIP_LEN_W'(CHIP_LEN_MAX);
+    end
+
+    if (fire_i.coded) begin
+      fire_length = CODE_SPAN_W'(fire_chips) * CODE_SPAN_W'(fire_chip_len);
+    end else if (pattern_i[fire_zone.pattern].length > PATTERN_LEN_W'(PATTERN_LEN_MAX)) begin
+      fire_length = CODE_SPAN_W'(PATTERN_LEN_MAX);
+    end else begin
+      fire_length = CODE_SPAN_W'(pattern_i[fire_zone.pattern].length);
     end
   end
 
@@ -116,7 +137,7 @@ module alb_adc_ingest
       length_q <= fire_length;
       guard_q  <= line_cfg_i.blank_guard;
       deskew_q <= deskew_i;
-      total_q  <= fire_i.out_words + WORD_W'(EXTRA_WORDS);
+      total_q  <= fire_i.beam_words + WORD_W'(EXTRA_WORDS);
     end
   end
 
@@ -329,7 +350,17 @@ module alb_adc_ingest
   `ALB_ASSERT_INIT(ahead_depth_a,
                    (AHEAD_WORDS + 1) * SPC - 1 >= 2 * SPC - 2 + DESKEW_MAX - PRE_ROLL)
   `ALB_ASSERT_INIT(wait_width_a, (1 << RX_WORD_W) + ACQ_LATENCY < (1 << WAIT_W))
+  `ALB_ASSERT_INIT(total_width_a, TOTAL_MAX < (1 << WORD_W))
+  `ALB_ASSERT_INIT(position_width_a, TOTAL_MAX * SPC < (1 << (INDEX_W - 1)))
+  `ALB_ASSERT_INIT(
+      blank_width_a,
+      (1 << TX_DELAY_W) + PRE_ROLL + CODE_SPAN_MAX + (1 << GUARD_W) < (1 << (INDEX_W - 1)))
+  `ALB_ASSERT_INIT(span_width_a, CODE_SPAN_MAX < (1 << CODE_SPAN_W))
 
+  `ALB_ASSERT(beam_words_range_a,
+              fire_i.valid |-> fire_i.beam_words != '0 && int'(fire_i.beam_words) * SPC <= BEAM_MAX)
+  `ALB_ASSERT(total_range_a, state_q != ACQ_IDLE |-> total_q <= WORD_W'(TOTAL_MAX))
+  `ALB_ASSERT(length_range_a, length_q <= CODE_SPAN_W'(CODE_SPAN_MAX))
   `ALB_ASSERT(fire_when_idle_a, fire_i.valid |-> state_q == ACQ_IDLE && !sel_tag_q.valid)
   `ALB_ASSERT(run_words_a, run_tag.valid && !run_tag.last |=> run_tag.valid && run_tag.word == $past
                            (run_tag.word) + 1'b1)
@@ -346,5 +377,7 @@ module alb_adc_ingest
   `ALB_COVER(cov_overrange_seen, |word_ovr)
   `ALB_COVER(cov_overrange_blanked, sel_tag_q.valid && |(sel_ovr_q & sel_blank_q))
   `ALB_COVER(cov_test_pattern_mismatch, |tp_error_q)
+  `ALB_COVER(cov_coded_blank_beyond_pattern,
+             fire_i.valid && fire_i.coded && fire_length > CODE_SPAN_W'(PATTERN_LEN_MAX))
 
 endmodule

@@ -19,6 +19,7 @@ module alb_scan_seq
     /* verilator lint_off UNUSEDSIGNAL */
     input  line_cfg_t                     line_cfg_i,
     input  zone_cfg_t   [      ZONES-1:0] zone_cfg_i,
+    input  code_cfg_t   [      ZONES-1:0] code_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  scan_cfg_t                     scan_cfg_i,
     input  enc_cfg_t                      enc_cfg_i,
@@ -56,6 +57,8 @@ module alb_scan_seq
 );
 
   localparam int SPC_SHIFT = $clog2(SPC);
+  localparam int EXTRA_WORDS = comp_extra_words(SPC);
+  localparam int MAX_SHOTS = 2 * ZONES;
 
   // filter output, decoder, direction, commit, crossing and descriptor
   localparam int STAGES = 6;
@@ -86,11 +89,17 @@ module alb_scan_seq
   depth_t      [ ZONES-1:0] reach_q;
   logic        [ ZONES-1:0] has_next_q;
 
+  logic        [ ZONES-1:0] coded_set;
+  logic        [ ZONES-1:0] paired_set;
+
   logic        [ ZONES-1:0] remain_q;
+  logic                     shot_b_q;
+  logic                     pending;
   logic        [ ZONES-1:0] zones;
   logic        [ZONE_W-1:0] zone;
   logic        [ ZONES-1:0] zone_bit;
   depth_t                   end_sample;
+  logic        [WORD_W-1:0] out_words;
   depth_t                   prev_end_q;
   logic                     later;
   logic        [DEAD_W-1:0] dead_q;
@@ -205,9 +214,23 @@ module alb_scan_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Code sets
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int z = 0; z < ZONES; z++) begin
+      coded_set[z]  = code_cfg_i[z].coded;
+      paired_set[z] = code_cfg_i[z].coded && code_cfg_i[z].paired;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Firing sequence
   // ---------------------------------------------------------------------------
-  assign later = firing_done_i ? (remain_q != '0) && (line_cfg_i.dead_time == '0) :
+  // A paired zone fires shot A from the zone mask and then shot B from
+  // shot_b_q, which repeats the zone, its end and its word counts.
+  assign pending = (remain_q != '0) || shot_b_q;
+
+  assign later = firing_done_i ? pending && (line_cfg_i.dead_time == '0) :
                  waiting_q && (dead_q == DEAD_W'(1));
 
   assign zones = start ? line_cfg_i.zone_mask : remain_q;
@@ -230,9 +253,12 @@ module alb_scan_seq
     end
   end
 
+  assign out_words = WORD_W'((end_sample + DEPTH_W'(SPC - 1)) >> SPC_SHIFT);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       remain_q   <= '0;
+      shot_b_q   <= 1'b0;
       prev_end_q <= '0;
       dead_q     <= '0;
       waiting_q  <= 1'b0;
@@ -240,21 +266,32 @@ module alb_scan_seq
       fire_q     <= '0;
     end else begin
       fire_q.valid <= start || later;
-      if (start || later) begin
+      if (later && shot_b_q) begin
+        fire_q.first    <= 1'b0;
+        fire_q.last     <= remain_q == '0;
+        fire_q.shot     <= SHOT_B;
+        fire_q.prev_end <= fire_q.end_sample;
+        shot_b_q        <= 1'b0;
+      end else if (start || later) begin
         fire_q.zone       <= zone;
         fire_q.first      <= start;
-        fire_q.last       <= (zones & ~zone_bit) == '0;
+        fire_q.last       <= ((zones & ~zone_bit) == '0) && !paired_set[zone];
+        fire_q.shot       <= SHOT_A;
+        fire_q.coded      <= coded_set[zone];
+        fire_q.first_zone <= start;
         fire_q.end_sample <= end_sample;
         fire_q.prev_end   <= start ? '0 : prev_end_q;
-        fire_q.out_words  <= WORD_W'((end_sample + DEPTH_W'(SPC - 1)) >> SPC_SHIFT);
+        fire_q.out_words  <= out_words;
+        fire_q.beam_words <= coded_set[zone] ? out_words + WORD_W'(EXTRA_WORDS) : out_words;
         remain_q          <= zones & ~zone_bit;
+        shot_b_q          <= paired_set[zone];
         prev_end_q        <= end_sample;
       end
 
       // dead time between firings
       if (firing_done_i) begin
         firing_q  <= 1'b0;
-        waiting_q <= (remain_q != '0) && (line_cfg_i.dead_time != '0);
+        waiting_q <= pending && (line_cfg_i.dead_time != '0);
         dead_q    <= line_cfg_i.dead_time;
       end else if (waiting_q) begin
         dead_q    <= dead_q - 1'b1;
@@ -288,7 +325,9 @@ module alb_scan_seq
             timestamp: timestamp_q + 1'b1,
             mode: line_cfg_i.mode,
             decim: line_cfg_i.decim,
-            samples: line_cfg_i.samples
+            samples: line_cfg_i.samples,
+            coded_mask: line_cfg_i.zone_mask & coded_set,
+            paired_mask: line_cfg_i.zone_mask & paired_set
         };
         line_number_q <= line_number_q + 1'b1;
       end
@@ -315,7 +354,7 @@ module alb_scan_seq
   `ALB_ASSERT_INIT(latency_a, FILTER_PAD + STAGES + FIRE_TO_T0 == TX_LATENCY)
   `ALB_ASSERT(first_fire_idle_a, fire_q.valid && fire_q.first |-> !in_flight_q)
   `ALB_ASSERT(later_fire_in_line_a, fire_q.valid && !fire_q.first |-> in_flight_q)
-  `ALB_ASSERT(start_idle_a, start |-> !firing_q && !waiting_q && remain_q == '0)
+  `ALB_ASSERT(start_idle_a, start |-> !firing_q && !waiting_q && !pending)
   `ALB_ASSERT(done_per_fire_a, firing_done_i |-> firing_q)
   `ALB_ASSERT(fire_after_done_a, later |-> !firing_q || firing_done_i)
   `ALB_ASSERT(mask_set_a, start |-> line_cfg_i.zone_mask != '0)
@@ -328,9 +367,56 @@ module alb_scan_seq
   `ALB_ASSERT(first_prev_zero_a, fire_q.valid && fire_q.first |-> fire_q.prev_end == '0)
   `ALB_ASSERT(ev_fired_first_a, ev_fired_q == (fire_q.valid && fire_q.first))
   `ALB_ASSERT(apply_idle_a, commit_apply_o |-> commit_ready_i && !in_flight_q)
-  `ALB_ASSERT(done_ends_line_a, line_done_i |-> in_flight_q && !firing_q && remain_q == '0)
+  `ALB_ASSERT(done_ends_line_a, line_done_i |-> in_flight_q && !firing_q && !pending)
   `ALB_ASSERT(active_as_committed_a, apply |=> line_cfg_i == $past(commit_line_i)
                                      && scan_cfg_i == $past(commit_scan_cfg_i))
   `ALB_ASSERT(no_line_at_apply_a, apply |-> !start && !later && !fire_q.valid && !in_flight_q)
+
+  // shots
+  `ALB_ASSERT(out_words_set_a, fire_q.valid |-> fire_q.out_words != '0)
+  `ALB_ASSERT(
+      beam_words_a,
+      fire_q.valid |-> fire_q.beam_words == (fire_q.coded ? fire_q.out_words + WORD_W'(EXTRA_WORDS) : fire_q.out_words))
+  `ALB_ASSERT(beam_words_range_a, fire_q.valid |-> int'(fire_q.beam_words) * SPC <= BEAM_MAX)
+  `ALB_ASSERT(shot_b_coded_a, fire_q.valid && fire_q.shot == SHOT_B |-> fire_q.coded)
+  `ALB_ASSERT(first_is_shot_a_a,
+              fire_q.valid && fire_q.first |-> fire_q.shot == SHOT_A && fire_q.first_zone)
+
+`ifndef SYNTHESIS
+  // firings of the line and the previous firing
+  int                 shots_q;
+  logic  [ZONE_W-1:0] before_zone_q;
+  shot_e              before_shot_q;
+  logic               before_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shots_q       <= 0;
+      before_zone_q <= '0;
+      before_shot_q <= SHOT_A;
+      before_last_q <= 1'b0;
+    end else if (fire_q.valid) begin
+      shots_q       <= fire_q.first ? 1 : shots_q + 1;
+      before_zone_q <= fire_q.zone;
+      before_shot_q <= fire_q.shot;
+      before_last_q <= fire_q.last;
+    end
+  end
+
+  `ALB_ASSERT(shots_per_line_a, fire_q.valid && !fire_q.first |-> shots_q < MAX_SHOTS)
+  `ALB_ASSERT(
+      shot_b_follows_a_a,
+      fire_q.valid && fire_q.shot == SHOT_B |-> !fire_q.first && before_shot_q == SHOT_A && before_zone_q == fire_q.zone && !before_last_q)
+  `ALB_ASSERT(pair_completes_a,
+              fire_q.valid && fire_q.shot == SHOT_A && paired_set[fire_q.zone] |-> !fire_q.last)
+  `ALB_ASSERT(
+      shot_a_zone_ascends_a,
+      fire_q.valid && fire_q.shot == SHOT_A && !fire_q.first |-> fire_q.zone > before_zone_q && !fire_q.first_zone)
+`endif
+
+  // Cover points
+  `ALB_COVER(cov_pair_first_zone, fire_q.valid && fire_q.shot == SHOT_B && fire_q.first_zone)
+  `ALB_COVER(cov_pair_later_zone, fire_q.valid && fire_q.shot == SHOT_B && !fire_q.first_zone)
+  `ALB_COVER(cov_coded_last_zone, fire_q.valid && fire_q.last && fire_q.coded)
 
 endmodule

@@ -12,10 +12,11 @@ module alb_tx_gen
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Only the strobe and the zone of the firing are used here.
+    // Only the strobe, zone, shot and coded flag of the firing are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                                           fire_i,
     input  zone_cfg_t [    ZONES-1:0]                       zone_cfg_i,
+    input  code_cfg_t [    ZONES-1:0]                       code_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  pattern_t  [ PATTERNS-1:0]                       pattern_i,
     output logic      [NUM_RINGS-1:0][SPC-1:0][PULSE_W-1:0] tx_pulse_o
@@ -27,32 +28,62 @@ module alb_tx_gen
 
   typedef logic [PATTERN_LEN_MAX-1:0][PULSE_W-1:0] codes_t;
   typedef logic [PLAY_SAMPLES-1:0][PULSE_W-1:0] play_t;
+  typedef logic [CHIPS_MAX-1:0][PULSE_W-1:0] chips_t;
+  typedef logic [CHIP_LEN_MAX-1:0][PULSE_W-1:0] wave_t;
+  typedef logic [CHIP_COUNT_W-1:0] chip_t;
+  typedef logic [$clog2(CHIP_LEN_MAX)-1:0] phase_t;
 
   // latched at the fire strobe
   logic                                                      latch_q;
   codes_t                                                    code_q;
   logic     [PATTERN_LEN_W-1:0]                              length_q;
   logic     [    NUM_RINGS-1:0][TX_DELAY_W-1:0]              delay_q;
+  logic                                                      coded_q;
+  chips_t                                                    chips_q;
+  chip_t                                                     count_q;
+  logic     [   CHIP_LEN_W-1:0]                              chip_len_q;
 
   // cleaned pattern and delay split into words and lanes
   logic                                                      split_q;
   codes_t                                                    clean_q;
   logic     [    NUM_RINGS-1:0][    WAIT_W-1:0]              wait_load_q;
   logic     [    NUM_RINGS-1:0][ SPC_SHIFT-1:0]              lane_q;
+  logic                                                      split_coded_q;
+  chips_t                                                    split_chips_q;
+  chip_t                                                     split_count_q;
+  logic     [   CHIP_LEN_W-1:0]                              split_len_q;
 
   // playback state of each ring
   play_t    [    NUM_RINGS-1:0]                              play_q;
   logic     [    NUM_RINGS-1:0][    WAIT_W-1:0]              wait_q;
   logic     [    NUM_RINGS-1:0][       SPC-1:0][PULSE_W-1:0] pulse_q;
 
+  // code of the firing being played
+  logic                                                      play_coded_q;
+  chips_t                                                    play_chips_q;
+  wave_t                                                     play_wave_q;
+  chip_t                                                     play_count_q;
+  logic     [   CHIP_LEN_W-1:0]                              play_len_q;
+
+  // chip and phase of the next sample, and lanes of the first word to skip
+  chip_t    [    NUM_RINGS-1:0]                              chip_q;
+  phase_t   [    NUM_RINGS-1:0]                              phase_q;
+  logic     [    NUM_RINGS-1:0][ SPC_SHIFT-1:0]              skip_q;
+
   pattern_t                                                  selected;
+  chips_t                                                    shot_chips;
   play_t                                                     padded;
   play_t    [    NUM_RINGS-1:0]                              placed;
+  logic     [    NUM_RINGS-1:0][       SPC-1:0][PULSE_W-1:0] coded_word;
+  chip_t    [    NUM_RINGS-1:0]                              chip_next;
+  phase_t   [    NUM_RINGS-1:0]                              phase_next;
 
   // ---------------------------------------------------------------------------
   // Latch
   // ---------------------------------------------------------------------------
   assign selected = pattern_i[zone_cfg_i[fire_i.zone].pattern];
+  assign shot_chips = (fire_i.shot == SHOT_B) ? code_cfg_i[fire_i.zone].code_b :
+                      code_cfg_i[fire_i.zone].code_a;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,6 +102,10 @@ module alb_tx_gen
       for (int r = 0; r < NUM_RINGS; r++) begin
         delay_q[r] <= zone_cfg_i[fire_i.zone].tx_delay[r];
       end
+      coded_q    <= fire_i.coded;
+      chips_q    <= shot_chips;
+      count_q    <= code_cfg_i[fire_i.zone].chips;
+      chip_len_q <= code_cfg_i[fire_i.zone].chip_len;
     end
   end
 
@@ -92,6 +127,49 @@ module alb_tx_gen
         wait_load_q[r] <= delay_q[r][TX_DELAY_W-1:SPC_SHIFT];
         lane_q[r]      <= delay_q[r][SPC_SHIFT-1:0];
       end
+      split_coded_q <= coded_q;
+      split_chips_q <= chips_q;
+      split_count_q <= (count_q > chip_t'(CHIPS_MAX)) ? chip_t'(CHIPS_MAX) : count_q;
+      split_len_q   <= chip_len_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chip sequence
+  // ---------------------------------------------------------------------------
+  // Each lane takes the chip and phase of the lane before it, so a chip
+  // length below SPC ends several chips in one word. A chip past the count
+  // stops the counters and plays off.
+  function automatic logic [PULSE_W-1:0] chip_sample(logic [PULSE_W-1:0] chip,
+                                                     logic [PULSE_W-1:0] sample);
+    unique case (chip)
+      PULSE_POS: return sample;
+      PULSE_NEG: return (sample == PULSE_OFF) ? PULSE_OFF : sample ^ 2'b10;
+      default:   return PULSE_OFF;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      chip_t  chip;
+      phase_t phase;
+      chip  = chip_q[r];
+      phase = phase_q[r];
+      for (int l = 0; l < SPC; l++) begin
+        coded_word[r][l] = PULSE_OFF;
+        if ((SPC_SHIFT'(l) >= skip_q[r]) && (chip < play_count_q)) begin
+          coded_word[r][l] = chip_sample(play_chips_q[chip[CHIP_COUNT_W-2:0]], play_wave_q[phase]);
+          if ((phase == phase_t'(CHIP_LEN_MAX - 1)) ||
+              (CHIP_LEN_W'(phase) + 1'b1 >= play_len_q)) begin
+            chip  = chip + 1'b1;
+            phase = '0;
+          end else begin
+            phase = phase + 1'b1;
+          end
+        end
+      end
+      chip_next[r]  = chip;
+      phase_next[r] = phase;
     end
   end
 
@@ -110,21 +188,51 @@ module alb_tx_gen
   // at its own T0 word.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      play_q  <= '0;
-      wait_q  <= '0;
-      pulse_q <= '0;
+      play_q       <= '0;
+      wait_q       <= '0;
+      pulse_q      <= '0;
+      play_coded_q <= 1'b0;
+      play_count_q <= '0;
+      chip_q       <= '0;
+      phase_q      <= '0;
+      skip_q       <= '0;
     end else begin
+      if (split_q) begin
+        play_coded_q <= split_coded_q;
+        play_count_q <= split_coded_q ? split_count_q : '0;
+      end
       for (int r = 0; r < NUM_RINGS; r++) begin
-        pulse_q[r] <= (wait_q[r] == '0) ? play_q[r][SPC-1:0] : '0;
+        if (wait_q[r] != '0) begin
+          pulse_q[r] <= '0;
+        end else if (play_coded_q) begin
+          pulse_q[r] <= coded_word[r];
+        end else begin
+          pulse_q[r] <= play_q[r][SPC-1:0];
+        end
         if (split_q) begin
-          play_q[r] <= placed[r];
-          wait_q[r] <= wait_load_q[r];
+          play_q[r]  <= split_coded_q ? '0 : placed[r];
+          wait_q[r]  <= wait_load_q[r];
+          chip_q[r]  <= '0;
+          phase_q[r] <= '0;
+          skip_q[r]  <= lane_q[r];
         end else if (wait_q[r] != '0) begin
           wait_q[r] <= wait_q[r] - 1'b1;
         end else begin
-          play_q[r] <= play_q[r] >> (PULSE_W * SPC);
+          play_q[r]  <= play_q[r] >> (PULSE_W * SPC);
+          chip_q[r]  <= chip_next[r];
+          phase_q[r] <= phase_next[r];
+          skip_q[r]  <= '0;
         end
       end
+    end
+  end
+
+  // The code and waveform are read only while play_count_q is non-zero
+  always_ff @(posedge clk_i) begin
+    if (split_q) begin
+      play_chips_q <= split_chips_q;
+      play_wave_q  <= clean_q[CHIP_LEN_MAX-1:0];
+      play_len_q   <= split_len_q;
     end
   end
 
@@ -141,6 +249,21 @@ module alb_tx_gen
       `ALB_ASSERT(no_reserved_code_a, tx_pulse_o[r][l] != PULSE_RSVD)
     end
     `ALB_ASSERT(off_while_waiting_a, wait_q[r] != '0 && !split_q |=> tx_pulse_o[r] == '0)
+    `ALB_ASSERT(chip_range_a, chip_q[r] <= play_count_q)
+    `ALB_ASSERT(phase_range_a, play_count_q != '0 |-> CHIP_LEN_W'(phase_q[r]) < play_len_q)
   end
+
+`ifndef SYNTHESIS
+  logic code_ok;
+
+  assign code_ok = (split_count_q != '0) && (split_len_q != '0) &&
+                   (split_len_q <= CHIP_LEN_W'(CHIP_LEN_MAX));
+`endif
+
+  `ALB_ASSERT(code_legal_a, split_q && split_coded_q |-> code_ok)
+
+  // Cover points
+  `ALB_COVER(cov_chip_len_1, split_q && split_coded_q && split_len_q == CHIP_LEN_W'(1))
+  `ALB_COVER(cov_chip_len_16, split_q && split_coded_q && split_len_q == CHIP_LEN_W'(CHIP_LEN_MAX))
 
 endmodule

@@ -15,6 +15,7 @@ module tb_formal_scan
     input logic                    enc_index,
     input line_cfg_t               line_cfg_in,
     input zone_cfg_t   [ZONES-1:0] zone_cfg_in,
+    input code_cfg_t   [ZONES-1:0] code_cfg_in,
     input scan_cfg_t               scan_cfg_in,
     input enc_cfg_t                enc_cfg,
     input logic                    scan_enable,
@@ -23,6 +24,7 @@ module tb_formal_scan
     input logic                    commit_ready,
     input line_cfg_t               commit_line,
     input zone_cfg_t   [ZONES-1:0] commit_zone,
+    input code_cfg_t   [ZONES-1:0] commit_code,
     input scan_cfg_t               commit_scan_cfg,
     input logic                    commit_swap,
     input logic                    credit,
@@ -56,15 +58,19 @@ module tb_formal_scan
   line_cfg_t             line_cfg_q;
   zone_cfg_t [ZONES-1:0] zone_cfg;
   zone_cfg_t [ZONES-1:0] zone_cfg_q;
+  code_cfg_t [ZONES-1:0] code_cfg;
+  code_cfg_t [ZONES-1:0] code_cfg_q;
   scan_cfg_t             scan_cfg;
   scan_cfg_t             scan_cfg_q;
   line_cfg_t             commit_line_q;
   zone_cfg_t [ZONES-1:0] commit_zone_q;
+  code_cfg_t [ZONES-1:0] commit_code_q;
   scan_cfg_t             commit_scan_cfg_q;
   logic                  commit_swap_q;
 
   assign line_cfg = started_q ? line_cfg_q : line_cfg_in;
   assign zone_cfg = started_q ? zone_cfg_q : zone_cfg_in;
+  assign code_cfg = started_q ? code_cfg_q : code_cfg_in;
   assign scan_cfg = started_q ? scan_cfg_q : scan_cfg_in;
 
   always_comb begin
@@ -77,7 +83,8 @@ module tb_formal_scan
     if (rst_ni && ready_q && commit_ready) begin
       commit_frozen_m :
       assume (commit_line == commit_line_q && commit_zone == commit_zone_q &&
-              commit_scan_cfg == commit_scan_cfg_q && commit_swap == commit_swap_q);
+              commit_code == commit_code_q && commit_scan_cfg == commit_scan_cfg_q &&
+              commit_swap == commit_swap_q);
     end
   end
 
@@ -87,9 +94,11 @@ module tb_formal_scan
     ready_q           <= commit_ready && rst_ni;
     line_cfg_q        <= apply ? commit_line : line_cfg;
     zone_cfg_q        <= apply ? commit_zone : zone_cfg;
+    code_cfg_q        <= apply ? commit_code : code_cfg;
     scan_cfg_q        <= apply ? commit_scan_cfg : scan_cfg;
     commit_line_q     <= commit_line;
     commit_zone_q     <= commit_zone;
+    commit_code_q     <= commit_code;
     commit_scan_cfg_q <= commit_scan_cfg;
     commit_swap_q     <= commit_swap;
   end
@@ -123,6 +132,7 @@ module tb_formal_scan
       .enc_index_i      (enc_index),
       .line_cfg_i       (line_cfg),
       .zone_cfg_i       (zone_cfg),
+      .code_cfg_i       (code_cfg),
       .scan_cfg_i       (scan_cfg),
       .enc_cfg_i        (enc_cfg),
       .scan_enable_i    (scan_enable),
@@ -173,13 +183,15 @@ module tb_formal_scan
   assert property (@(posedge clk_i) !rst_ni || !u_dut.u_walk.fire || !u_dut.u_walk.busy_q);
   done_ends_line_f :
   assert property (@(posedge clk_i)
-      !rst_ni || !line_done || (in_flight && !u_dut.firing_q && u_dut.remain_q == '0));
+      !rst_ni || !line_done || (in_flight && !u_dut.firing_q && !u_dut.pending));
 
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
   second_firing_c :
   cover property (@(posedge clk_i) rst_ni && fire.valid && !fire.first);
+  shot_b_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && fire.shot == SHOT_B && fire.last);
   apply_after_line_c :
   cover property (@(posedge clk_i) rst_ni && apply && line_number != '0);
 

@@ -28,12 +28,17 @@ module tb_scan_props
   // ---------------------------------------------------------------------------
   // A line is open from its first strobe through the cycle of line_done_i, and
   // a firing is active from its strobe through the cycle of firing_done_i
-  logic line_open_q;
-  logic firing_q;
-  logic last_fired_q;
-  logic last_done_q;
-  logic apply_q;
-  logic ready_q;
+  logic               line_open_q;
+  logic               firing_q;
+  logic               last_fired_q;
+  logic               last_done_q;
+  logic               apply_q;
+  logic               ready_q;
+
+  // firings of the open line, and the zone and shot of the latest one
+  logic  [       3:0] shots_q;
+  logic  [ZONE_W-1:0] shot_zone_q;
+  shot_e              shot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,7 +48,15 @@ module tb_scan_props
       last_done_q  <= 1'b0;
       apply_q      <= 1'b0;
       ready_q      <= 1'b0;
+      shots_q      <= '0;
+      shot_zone_q  <= '0;
+      shot_q       <= SHOT_A;
     end else begin
+      if (fire_o.valid) begin
+        shots_q     <= fire_o.first ? 4'd1 : (shots_q == 4'hf) ? shots_q : shots_q + 1'b1;
+        shot_zone_q <= fire_o.zone;
+        shot_q      <= fire_o.shot;
+      end
       apply_q <= commit_apply_o;
       ready_q <= commit_ready_i;
       if (first_fire) begin
@@ -123,6 +136,13 @@ module tb_scan_props
   assert property (@(posedge clk_i) !rst_ni || !commit_apply_o || commit_ready_i);
   apply_once_f :
   assert property (@(posedge clk_i) !rst_ni || !commit_apply_o || !apply_q);
+  first_shot_a_f :
+  assert property (@(posedge clk_i) !rst_ni || !first_fire || fire_o.shot == SHOT_A);
+  shot_b_pairs_f :
+  assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && fire_o.shot == SHOT_B) ||
+      (!fire_o.first && shot_q == SHOT_A && shot_zone_q == fire_o.zone));
+  shots_per_line_f :
+  assert property (@(posedge clk_i) !rst_ni || !later_fire || shots_q < 4'd8);
 `else
   `ALB_ASSERT(first_fire_idle_a, first_fire |-> !line_open_q)
   `ALB_ASSERT(fire_per_done_a, fire_o.valid |-> !firing_q)
@@ -131,6 +151,11 @@ module tb_scan_props
   `ALB_ASSERT(apply_idle_a, commit_apply_o |-> !line_open_q && !first_fire)
   `ALB_ASSERT(apply_ready_a, commit_apply_o |-> commit_ready_i)
   `ALB_ASSERT(apply_once_a, commit_apply_o |=> !commit_apply_o)
+  `ALB_ASSERT(first_shot_a_a, first_fire |-> fire_o.shot == SHOT_A)
+  `ALB_ASSERT(
+      shot_b_pairs_a,
+      fire_o.valid && fire_o.shot == SHOT_B |-> !fire_o.first && shot_q == SHOT_A && shot_zone_q == fire_o.zone)
+  `ALB_ASSERT(shots_per_line_a, later_fire |-> shots_q < 4'd8)
 `endif
 
 endmodule

@@ -13,7 +13,7 @@ module tb_ingest;
   localparam int SPC = spc_of(BUILD);
   localparam int LATENCY = (BUILD == BUILD_LARGE) ? 10 : 15;
   localparam int EXTRA = (256 + 8) / SPC;
-  localparam int FIRINGS = 14;
+  localparam int FIRINGS = 24;
   localparam int TP_ROUNDS = 4;
   localparam int MAX_CYCLES = 120000;
   localparam int TP_LATENCY = 2;
@@ -38,6 +38,7 @@ module tb_ingest;
   fire_t                                              fire;
   line_cfg_t                                          line_cfg;
   zone_cfg_t [    ZONES-1:0]                          zone_cfg;
+  code_cfg_t [    ZONES-1:0]                          code_cfg;
   pattern_t  [ PATTERNS-1:0]                          pattern;
   logic      [NUM_RINGS-1:0][DESKEW_W-1:0]            deskew;
   logic                                               tp_enable;
@@ -58,6 +59,7 @@ module tb_ingest;
       .fire_i          (fire),
       .line_cfg_i      (line_cfg),
       .zone_cfg_i      (zone_cfg),
+      .code_cfg_i      (code_cfg),
       .pattern_i       (pattern),
       .deskew_i        (deskew),
       .tp_enable_i     (tp_enable),
@@ -102,6 +104,10 @@ module tb_ingest;
     int zone;
     bit first;
     int out_words;
+    bit coded;
+    int chips;
+    int chip_len;
+    int beam_words;
     int rx_origin;
     int tx_delay[NUM_RINGS];
     int length;
@@ -127,6 +133,8 @@ module tb_ingest;
   int                      blanked_samples = 0;
   int                      acquired_words = 0;
   int                      overrange_lines = 0;
+  int                      coded_firings = 0;
+  int                      coded_long_blank = 0;
 
   // The message is only formatted for a failing check
   `define CHECK(cond, message) \
@@ -140,7 +148,7 @@ module tb_ingest;
   function automatic string config_text();
     string text;
     text = $sformatf(
-        "build %0d seed %0d cycle %0d fire %0d zone %0d rx_origin %0d length %0d guard %0d",
+        "build %0d seed %0d cycle %0d fire %0d zone %0d rx_origin %0d length %0d guard %0d coded %0d n %0d L %0d",
         BUILD,
         seed,
         cycle,
@@ -148,7 +156,10 @@ module tb_ingest;
         plan.zone,
         plan.rx_origin,
         plan.length,
-        plan.guard
+        plan.guard,
+        plan.coded,
+        plan.chips,
+        plan.chip_len
     );
     return text;
   endfunction
@@ -159,8 +170,12 @@ module tb_ingest;
   function automatic bit blanked(int tx_delay, int index);
     int played;
     int u;
-    played = (plan.length > PATTERN_LEN_MAX) ? PATTERN_LEN_MAX : plan.length;
-    u      = plan.rx_origin + index;
+    if (plan.coded) begin
+      played = plan.chips * plan.chip_len;
+    end else begin
+      played = (plan.length > PATTERN_LEN_MAX) ? PATTERN_LEN_MAX : plan.length;
+    end
+    u = plan.rx_origin + index;
     return (u >= tx_delay) && (u < tx_delay + played + plan.guard);
   endfunction
 
@@ -209,8 +224,27 @@ module tb_ingest;
       endcase
     end
 
+    // coded firings, one of them at the longest line
+    plan.coded = (firings_done == 2) || (firings_done >= FIRINGS / 2 && rand_range(0, 2) != 0);
+    case (rand_range(
+        0, 3
+    ))
+      0:       plan.chips = 1;
+      1:       plan.chips = CHIPS_MAX;
+      default: plan.chips = rand_range(1, CHIPS_MAX);
+    endcase
+    case (rand_range(
+        0, 3
+    ))
+      0:       plan.chip_len = 1;
+      1:       plan.chip_len = CHIP_LEN_MAX;
+      default: plan.chip_len = rand_range(1, CHIP_LEN_MAX);
+    endcase
+    plan.beam_words = plan.coded ? plan.out_words + 256 / SPC : plan.out_words;
+    if (plan.coded) coded_firings++;
+
     plan.guard = (rand_range(0, 3) == 0) ? rand_range(0, 255) : rand_range(0, 20);
-    plan.total = plan.out_words + EXTRA;
+    plan.total = plan.beam_words + EXTRA;
     plan.start = fire_cycle + FIRE_TO_T0 + plan.rx_origin / SPC + LATENCY;
 
     // Configuration as the register file presents it
@@ -224,6 +258,15 @@ module tb_ingest;
     for (int p = 0; p < PATTERNS; p++) begin
       pattern[p].length = PATTERN_LEN_W'(rand_range(0, (1 << PATTERN_LEN_W) - 1));
     end
+    for (int z = 0; z < ZONES; z++) begin
+      code_cfg[z].coded    = rand_range(0, 1);
+      code_cfg[z].paired   = rand_range(0, 1);
+      code_cfg[z].chips    = CHIP_COUNT_W'(rand_range(0, (1 << CHIP_COUNT_W) - 1));
+      code_cfg[z].chip_len = CHIP_LEN_W'(rand_range(0, (1 << CHIP_LEN_W) - 1));
+    end
+    code_cfg[plan.zone].coded    = plan.coded;
+    code_cfg[plan.zone].chips    = CHIP_COUNT_W'(plan.chips);
+    code_cfg[plan.zone].chip_len = CHIP_LEN_W'(plan.chip_len);
     zone_cfg[plan.zone].rx_origin = RX_ORIGIN_W'(plan.rx_origin);
     for (int r = 0; r < NUM_RINGS; r++) begin
       zone_cfg[plan.zone].tx_delay[r] = TX_DELAY_W'(plan.tx_delay[r]);
@@ -241,11 +284,13 @@ module tb_ingest;
           case (rand_range(
               0, 3
           ))
-            0: index = plan.tx_delay[r] - plan.rx_origin + rand_range(0, plan.guard + 8);
+            0:
+            index = plan.tx_delay[r] - plan.rx_origin +
+                rand_range(0, plan.guard + plan.chips * plan.chip_len + 8);
             1:
             index = (rand_range(0, 1) == 0) ? rand_range(-20, -9) :
-                SPC * plan.out_words + 256 + rand_range(0, 12);
-            default: index = rand_range(-8, SPC * plan.out_words + 255);
+                SPC * plan.beam_words + 256 + rand_range(0, 12);
+            default: index = rand_range(-8, SPC * plan.beam_words + 255);
           endcase
           ovr_plan[r][sample_time(plan.deskew[r], index)] = 1'b1;
         end
@@ -273,6 +318,8 @@ module tb_ingest;
       fire.first      = plan.first;
       fire.last       = 1'b0;
       fire.out_words  = WORD_W'(plan.out_words);
+      fire.coded      = plan.coded;
+      fire.beam_words = WORD_W'(plan.beam_words);
       fire.end_sample = DEPTH_W'(plan.out_words * SPC);
     end
 
@@ -329,6 +376,9 @@ module tb_ingest;
           if (blanked(plan.tx_delay[r], index)) begin
             expected[l] = '0;
             blanked_samples++;
+            if (plan.coded && plan.rx_origin + index >= plan.tx_delay[r] + PATTERN_LEN_MAX) begin
+              coded_long_blank++;
+            end
           end else begin
             expected[l] = pin_sample[r][t];
             if (pin_flag[r][t]) mask_model[r] = 1'b1;
@@ -390,6 +440,7 @@ module tb_ingest;
     fire      = '0;
     line_cfg  = '0;
     zone_cfg  = '0;
+    code_cfg  = '0;
     pattern   = '0;
     deskew    = '0;
     tp_enable = 1'b0;
@@ -469,12 +520,15 @@ module tb_ingest;
 
     `CHECK(tp_error_words > 0, ("build %0d seed %0d: no ramp mismatch was injected", BUILD, seed))
     `CHECK(tp_checked_words > 0, ("build %0d seed %0d: no ramp word was checked", BUILD, seed))
+    `CHECK(coded_firings > 0 && coded_long_blank > 0,
+           ("build %0d seed %0d: %0d coded firings, %0d samples blanked past 64 by a code", BUILD,
+            seed, coded_firings, coded_long_blank))
     `CHECK(resets_done == 1,
            ("build %0d seed %0d: the reset during a firing did not run", BUILD, seed))
     $display(
-        "tb_ingest: %0d firings, %0d words, %0d blanked samples, %0d with overrange, %0d ramp words, %0d with errors",
-        firings_done, acquired_words, blanked_samples, overrange_lines, tp_checked_words,
-        tp_error_words);
+        "tb_ingest: %0d firings (%0d coded), %0d words, %0d blanked samples (%0d past 64 by a code), %0d with overrange, %0d ramp words, %0d with errors",
+        firings_done, coded_firings, acquired_words, blanked_samples, coded_long_blank,
+        overrange_lines, tp_checked_words, tp_error_words);
     $display("tb_ingest: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

@@ -30,6 +30,7 @@ module tb_scan
   logic                          enc_index = 1'b0;
   line_cfg_t                     line_cfg;
   zone_cfg_t   [      ZONES-1:0] zone_cfg;
+  code_cfg_t   [      ZONES-1:0] code_cfg;
   scan_cfg_t                     scan_cfg;
   enc_cfg_t                      enc_cfg = '0;
   logic                          scan_enable = 1'b0;
@@ -74,6 +75,7 @@ module tb_scan
       .enc_index_i      (enc_index),
       .line_cfg_i       (line_cfg),
       .zone_cfg_i       (zone_cfg),
+      .code_cfg_i       (code_cfg),
       .scan_cfg_i       (scan_cfg),
       .enc_cfg_i        (enc_cfg),
       .scan_enable_i    (scan_enable),
@@ -112,6 +114,7 @@ module tb_scan
   typedef struct {
     line_cfg_t             line;
     zone_cfg_t [ZONES-1:0] zone;
+    code_cfg_t [ZONES-1:0] code;
     scan_cfg_t             scan;
     int                    positions[SCAN_ENTRIES];
   } cfg_set_t;
@@ -125,6 +128,7 @@ module tb_scan
 
   assign line_cfg        = active.line;
   assign zone_cfg        = active.zone;
+  assign code_cfg        = active.code;
   assign scan_cfg        = active.scan;
 
   // The committed set is the shadow, which the cases change only while no
@@ -204,6 +208,9 @@ module tb_scan
   bit               probe_latency = 1'b0;
   int               latency_probes = 0;
   line_meta_t       last_meta;
+  fire_t            seen_fires                          [           $];
+  int               seen_gaps                           [           $];
+  int               last_done = -1;
 
   // datapath stand-in
   int               done_at                             [           $];
@@ -241,11 +248,20 @@ module tb_scan
     return count;
   endfunction
 
+  function automatic bit zone_coded(int zone);
+    return model_cfg.code[zone].coded;
+  endfunction
+
+  function automatic bit zone_paired(int zone);
+    return model_cfg.code[zone].coded && model_cfg.code[zone].paired;
+  endfunction
+
   function automatic void plan_line(int crossing_cycle, int entry, bit reverse_crossing);
     int zones[$];
     int samples;
     int end_sample;
     int prev_end;
+    int words;
     expect_t first;
     samples = int'(model_cfg.line.samples);
     for (int z = 0; z < ZONES; z++) begin
@@ -254,7 +270,7 @@ module tb_scan
     plan.delete();
     prev_end = 0;
     foreach (zones[j]) begin
-      fire_t f;
+      int shots;
       if (j == zones.size() - 1) begin
         end_sample = samples;
       end else begin
@@ -262,15 +278,24 @@ module tb_scan
                      int'(model_cfg.zone[zones[j+1]].blend_len);
         if (end_sample > samples) end_sample = samples;
       end
-      f            = '0;
-      f.valid      = 1'b1;
-      f.zone       = ZONE_W'(zones[j]);
-      f.first      = (j == 0);
-      f.last       = (j == zones.size() - 1);
-      f.end_sample = DEPTH_W'(end_sample);
-      f.prev_end   = DEPTH_W'(prev_end);
-      f.out_words  = WORD_W'((end_sample + SPC - 1) / SPC);
-      plan.push_back(f);
+      words = (end_sample + SPC - 1) / SPC;
+      shots = zone_paired(zones[j]) ? 2 : 1;
+      for (int shot = 0; shot < shots; shot++) begin
+        fire_t f;
+        f            = '0;
+        f.valid      = 1'b1;
+        f.zone       = ZONE_W'(zones[j]);
+        f.first      = (j == 0) && (shot == 0);
+        f.last       = (j == zones.size() - 1) && (shot == shots - 1);
+        f.shot       = (shot == 0) ? SHOT_A : SHOT_B;
+        f.coded      = zone_coded(zones[j]);
+        f.first_zone = (j == 0);
+        f.end_sample = DEPTH_W'(end_sample);
+        f.prev_end   = DEPTH_W'((shot == 0) ? prev_end : end_sample);
+        f.out_words  = WORD_W'(words);
+        f.beam_words = WORD_W'(f.coded ? words + 256 / SPC : words);
+        plan.push_back(f);
+      end
       prev_end = end_sample;
     end
     plan_dead = int'(model_cfg.line.dead_time);
@@ -285,6 +310,10 @@ module tb_scan
     first.meta.mode = model_cfg.line.mode;
     first.meta.decim = model_cfg.line.decim;
     first.meta.samples = model_cfg.line.samples;
+    for (int z = 0; z < ZONES; z++) begin
+      first.meta.coded_mask[z]  = model_cfg.line.zone_mask[z] && zone_coded(z);
+      first.meta.paired_mask[z] = model_cfg.line.zone_mask[z] && zone_paired(z);
+    end
     expected.push_back(first);
     model_lines++;
   endfunction
@@ -428,6 +457,7 @@ module tb_scan
     if (expected.size() != 0 && expected[0].at == c) begin
       want = expected.pop_front();
       check(fire == want.fire, $sformatf("fire expected %p seen %p", want.fire, fire));
+      seen_fires.push_back(fire);
       check(ev_fired == want.fire.first, "ev_fired must pulse with the first fire strobe");
       if (want.fire.first) begin
         model_strobes++;
@@ -478,15 +508,17 @@ module tb_scan
       if (ready_countdown == 0) commit_ready <= 1'b1;
     end
 
-    // datapath
+    // datapath, with a coded firing as long as its beam words
     if (fire.valid) begin
-      done_at.push_back(c + FIRE_TO_T0 + int'(fire.out_words) + DONE_EXTRA);
+      if (last_done >= 0 && !fire.first) seen_gaps.push_back(c - last_done);
+      done_at.push_back(c + FIRE_TO_T0 + int'(fire.beam_words) + DONE_EXTRA);
       done_last.push_back(fire.last);
     end
     firing_done <= 1'b0;
     if (done_at.size() != 0 && done_at[0] == c + 1) begin
       void'(done_at.pop_front());
       firing_done <= 1'b1;
+      last_done = c + 1;
       if (done_last.pop_front()) line_done_at = c + 1 + line_done_delay;
     end
     line_done <= (line_done_at == c + 1);
@@ -1158,6 +1190,222 @@ module tb_scan
     checkpoint("commit without a step, back below the table");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Shot sequences
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int    zone;
+    shot_e shot;
+    bit    coded;
+    bit    first_zone;
+    int    end_sample;
+    int    prev_end;
+  } shot_t;
+
+  // random code set with the given flags
+  task automatic set_code(int zone, bit coded, bit paired);
+    logic [$bits(code_cfg_t)-1:0] bits;
+    code_cfg_t code;
+    for (int b = 0; b < $bits(code_cfg_t); b++) bits[b] = 1'($urandom);
+    code = code_cfg_t'(bits);
+    code.coded = coded;
+    code.paired = paired;
+    code.chips = CHIP_COUNT_W'($urandom_range(1, CHIPS_MAX));
+    code.chip_len = CHIP_LEN_W'($urandom_range(1, CHIP_LEN_MAX));
+    shadow.code[zone] = code;
+  endtask
+
+  task automatic set_depth(int zone, int start, int blend);
+    shadow.zone[zone].start_depth = RAMP_W'(start);
+    shadow.zone[zone].blend_len   = RAMP_W'(blend);
+  endtask
+
+  // Fires the given number of lines, one per table entry, each after the
+  // line before it has ended
+  task automatic fire_lines(int lines);
+    int offset;
+    wait_idle();
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    offset = model_count - pin_position;
+    shadow.scan.bidirectional = 1'b0;
+    shadow.line.min_period = '0;
+    set_table(100, 30, 30, lines);
+    enc_goto(90 - offset, 6);
+    commit_disabled();
+    seen_fires.delete();
+    seen_gaps.delete();
+    for (int i = 0; i < lines; i++) begin
+      enc_goto(shadow.positions[i] + 1 - offset, 6);
+      tick(DECIDE + 10);
+      wait_idle();
+    end
+    enc_goto(90 - offset, 6);
+    checkpoint("shots");
+  endtask
+
+  // Every line must fire the listed shots, with the word counts of the
+  // firing's end and the given masks, and the gap between firings must be
+  // the dead time plus one
+  task automatic check_shots(string what, int lines, shot_t want[$], logic [ZONES-1:0] coded_mask,
+                             logic [ZONES-1:0] paired_mask);
+    int samples;
+    int dead;
+    samples = int'(shadow.line.samples);
+    dead = int'(shadow.line.dead_time);
+    check(seen_fires.size() == lines * want.size(), $sformatf(
+          "%s: %0d firings seen, expected %0d", what, seen_fires.size(), lines * want.size()));
+    check(seen_gaps.size() == lines * (want.size() - 1), $sformatf(
+          "%s: %0d gaps seen, expected %0d", what, seen_gaps.size(), lines * (want.size() - 1)));
+    foreach (seen_gaps[i]) begin
+      check(seen_gaps[i] == dead + 1, $sformatf(
+            "%s: firing done to next strobe %0d cycles, expected %0d", what, seen_gaps[i], dead + 1
+            ));
+    end
+    check(last_meta.coded_mask == coded_mask && last_meta.paired_mask == paired_mask, $sformatf(
+          "%s: masks coded %b paired %b, expected %b and %b",
+          what,
+          last_meta.coded_mask,
+          last_meta.paired_mask,
+          coded_mask,
+          paired_mask
+          ));
+    for (int k = 0; k < seen_fires.size() && k < lines * want.size(); k++) begin
+      fire_t seen;
+      shot_t shot;
+      int    words;
+      int    beam;
+      seen  = seen_fires[k];
+      shot  = want[k%want.size()];
+      words = (shot.end_sample + SPC - 1) / SPC;
+      beam  = shot.coded ? words + ((BUILD == BUILD_LARGE) ? 64 : 128) : words;
+      check(
+          seen.zone == ZONE_W'(shot.zone) && seen.shot == shot.shot && seen.coded == shot.coded &&
+            seen.first_zone == shot.first_zone && seen.first == (k % want.size() == 0) &&
+            seen.last == (k % want.size() == want.size() - 1) &&
+            int'(seen.end_sample) == shot.end_sample && int'(seen.prev_end) == shot.prev_end &&
+            int'(seen.out_words) == words && int'(seen.beam_words) == beam && words >= 1,
+          $sformatf(
+          "%s: firing %0d is %p, expected zone %0d shot %s coded %0b end %0d prev %0d words %0d beam %0d",
+          what,
+          k,
+          seen,
+          shot.zone,
+          shot.shot.name(),
+          shot.coded,
+          shot.end_sample,
+          shot.prev_end,
+          words,
+          beam
+          ));
+    end
+  endtask
+
+  task automatic case_shots();
+    shot_t want[$];
+    $display("tb_scan: shot sequences of paired zones");
+    wait_idle();
+    for (int z = 0; z < ZONES; z++) set_code(z, 1'b0, 1'b0);
+
+    // pair on the first zone, the paired bit of an uncoded zone has no effect
+    shadow.line.samples   = DEPTH_W'(1024);
+    shadow.line.zone_mask = 4'b0011;
+    shadow.line.dead_time = '0;
+    set_depth(0, 0, 0);
+    set_depth(1, 300, 41);
+    set_code(0, 1'b1, 1'b1);
+    set_code(1, 1'b0, 1'b1);
+    fire_lines(2);
+    want = '{
+        '{0, SHOT_A, 1, 1, 341, 0},
+        '{0, SHOT_B, 1, 1, 341, 341},
+        '{1, SHOT_A, 0, 0, 1024, 341}
+    };
+    check_shots("pair on the first zone", 2, want, 4'b0001, 4'b0001);
+
+    // pair on a later zone, after a coded zone without a pair
+    shadow.line.samples   = DEPTH_W'(512);
+    shadow.line.zone_mask = 4'b0101;
+    shadow.line.dead_time = DEAD_W'(5);
+    set_depth(2, 200, 16);
+    set_code(0, 1'b1, 1'b0);
+    set_code(1, 1'b1, 1'b1);
+    set_code(2, 1'b1, 1'b1);
+    fire_lines(2);
+    want = '{
+        '{0, SHOT_A, 1, 1, 216, 0},
+        '{2, SHOT_A, 1, 0, 512, 216},
+        '{2, SHOT_B, 1, 0, 512, 512}
+    };
+    check_shots("pair on a later zone", 2, want, 4'b0101, 4'b0100);
+
+    // single paired zone with every start and blend at 0
+    for (int z = 0; z < ZONES; z++) set_depth(z, 0, 0);
+    shadow.line.samples   = DEPTH_W'(64);
+    shadow.line.zone_mask = 4'b0001;
+    shadow.line.dead_time = DEAD_W'(1);
+    set_code(0, 1'b1, 1'b1);
+    fire_lines(2);
+    want = '{'{0, SHOT_A, 1, 1, 64, 0}, '{0, SHOT_B, 1, 1, 64, 64}};
+    check_shots("single paired zone 0", 2, want, 4'b0001, 4'b0001);
+    shadow.line.zone_mask = 4'b1000;
+    shadow.line.dead_time = '0;
+    set_code(3, 1'b1, 1'b1);
+    fire_lines(1);
+    want = '{'{3, SHOT_A, 1, 1, 64, 0}, '{3, SHOT_B, 1, 1, 64, 64}};
+    check_shots("single paired zone 3", 1, want, 4'b1000, 4'b1000);
+
+    // four zones, paired zone 3 deep in a full-length line
+    shadow.line.samples   = DEPTH_W'(4096);
+    shadow.line.zone_mask = 4'b1111;
+    shadow.line.dead_time = DEAD_W'(33);
+    set_depth(1, 500, 100);
+    set_depth(2, 1500, 200);
+    set_depth(3, 3000, 64);
+    set_code(0, 1'b0, 1'b1);
+    set_code(1, 1'b1, 1'b0);
+    set_code(2, 1'b0, 1'b0);
+    set_code(3, 1'b1, 1'b1);
+    fire_lines(2);
+    want = '{
+        '{0, SHOT_A, 0, 1, 600, 0},
+        '{1, SHOT_A, 1, 0, 1700, 600},
+        '{2, SHOT_A, 0, 0, 3064, 1700},
+        '{3, SHOT_A, 1, 0, 4096, 3064},
+        '{3, SHOT_B, 1, 0, 4096, 4096}
+    };
+    check_shots("paired zone 3 at 3000", 2, want, 4'b1010, 4'b1000);
+
+    // every zone paired, eight firings, the last zone cut by the line end
+    shadow.line.samples   = DEPTH_W'(1024);
+    shadow.line.zone_mask = 4'b1111;
+    shadow.line.dead_time = DEAD_W'(7);
+    set_depth(1, 100, 30);
+    set_depth(2, 400, 0);
+    set_depth(3, 1000, 50);
+    for (int z = 0; z < ZONES; z++) set_code(z, 1'b1, 1'b1);
+    fire_lines(2);
+    want = '{
+        '{0, SHOT_A, 1, 1, 130, 0},
+        '{0, SHOT_B, 1, 1, 130, 130},
+        '{1, SHOT_A, 1, 0, 400, 130},
+        '{1, SHOT_B, 1, 0, 400, 400},
+        '{2, SHOT_A, 1, 0, 1024, 400},
+        '{2, SHOT_B, 1, 0, 1024, 1024},
+        '{3, SHOT_A, 1, 0, 1024, 1024},
+        '{3, SHOT_B, 1, 0, 1024, 1024}
+    };
+    check_shots("every zone paired", 2, want, 4'b1111, 4'b1111);
+
+    // back to uncoded single-zone lines
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+    commit_disabled();
+    checkpoint("shots done");
+  endtask
+
   task automatic case_encoder();
     int earlier;
     $display("tb_scan: illegal transitions, index and presets");
@@ -1268,6 +1516,8 @@ module tb_scan
         2:
         if (!commit_ready && ready_countdown == 0) begin
           set_zones(ZONES'($urandom_range(1, 15)));
+          for (int z = 0; z < ZONES; z++) set_code(z, 1'($urandom), 1'($urandom));
+          shadow.line.dead_time = DEAD_W'($urandom_range(0, 3));
           shadow.line.min_period = PERIOD_W'($urandom_range(0, 200));
           shadow.scan.bidirectional = 1'($urandom);
           request_commit($urandom_range(1, 50));
@@ -1280,6 +1530,8 @@ module tb_scan
     credit = 1'b1;
     line_done_delay = LINE_DONE_LATENCY;
     checkpoint("random");
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.dead_time = '0;
   endtask
 
   task automatic case_table_end();
@@ -1377,6 +1629,7 @@ module tb_scan
     case_reversal_commit();
     case_mid_table();
     case_zones();
+    case_shots();
     case_reversal_variants();
     case_swap_next_step();
     case_adjacent_crossings();

@@ -18,6 +18,7 @@ module tb_tx
   logic                                                        rst_n = 1'b1;
   fire_t                                                       fire = '0;
   zone_cfg_t   [          ZONES-1:0]                           zone_cfg = '0;
+  code_cfg_t   [          ZONES-1:0]                           code_cfg = '0;
   pattern_t    [       PATTERNS-1:0]                           pattern = '0;
   logic        [      NUM_RINGS-1:0][    SPC-1:0][PULSE_W-1:0] tx_pulse;
 
@@ -31,16 +32,32 @@ module tb_tx
   int                                                          play_len;
   logic        [PATTERN_LEN_MAX-1:0][PULSE_W-1:0]              play_code;
   int                                                          play_delay    [NUM_RINGS];
+  bit                                                          play_coded;
+  int                                                          play_chips;
+  int                                                          play_chip_len;
+  logic        [      CHIPS_MAX-1:0][PULSE_W-1:0]              play_chip;
 
   typedef struct {
     int                                      t0;
     int                                      length;
     logic [PATTERN_LEN_MAX-1:0][PULSE_W-1:0] code;
     int                                      delay[NUM_RINGS];
+    bit                                      coded;
+    int                                      chips;
+    int                                      chip_len;
+    logic [CHIPS_MAX-1:0][PULSE_W-1:0]       chip;
   } firing_t;
 
-  firing_t pending           [$];
+  firing_t pending            [$];
   int      nonzero_words = 0;
+  int      coded_words = 0;
+  int      coded_end = -1;
+  int      coded_cut = 0;
+  int      shot_b_firings = 0;
+  int      chip_len_one = 0;
+  int      chip_len_max = 0;
+  int      single_chip = 0;
+  int      all_chips = 0;
 
   always #8 clk = ~clk;
 
@@ -52,6 +69,7 @@ module tb_tx
       .rst_ni    (rst_n),
       .fire_i    (fire),
       .zone_cfg_i(zone_cfg),
+      .code_cfg_i(code_cfg),
       .pattern_i (pattern),
       .tx_pulse_o(tx_pulse)
   );
@@ -59,13 +77,34 @@ module tb_tx
   // ===========================================================================
   // Model
   // ===========================================================================
+  function automatic logic [PULSE_W-1:0] pattern_sample(int i);
+    if (i < 0 || i >= play_len || i >= PATTERN_LEN_MAX) return PULSE_OFF;
+    if (play_code[i] == PULSE_RSVD) return PULSE_OFF;
+    return play_code[i];
+  endfunction
+
+  // code sample s is chip s / L times pattern sample s mod L
+  function automatic logic [PULSE_W-1:0] coded_sample(int s);
+    logic [PULSE_W-1:0] sample;
+    if (s < 0 || s >= play_chips * play_chip_len) return PULSE_OFF;
+    sample = pattern_sample(s % play_chip_len);
+    case (play_chip[s/play_chip_len])
+      PULSE_POS: return sample;
+      PULSE_NEG:
+      case (sample)
+        PULSE_POS: return PULSE_NEG;
+        PULSE_NEG: return PULSE_POS;
+        default:   return PULSE_OFF;
+      endcase
+      default: return PULSE_OFF;
+    endcase
+  endfunction
+
   function automatic logic [PULSE_W-1:0] expected_code(int ring, int lane, int at_cycle);
     int i;
     if (t0_cycle < 0 || at_cycle < t0_cycle) return PULSE_OFF;
     i = SPC * (at_cycle - t0_cycle) + lane - play_delay[ring];
-    if (i < 0 || i >= play_len || i >= PATTERN_LEN_MAX) return PULSE_OFF;
-    if (play_code[i] == PULSE_RSVD) return PULSE_OFF;
-    return play_code[i];
+    return play_coded ? coded_sample(i) : pattern_sample(i);
   endfunction
 
   // ===========================================================================
@@ -75,10 +114,14 @@ module tb_tx
     if (rst_n) begin
       if (pending.size() != 0 && pending[0].t0 == cycle) begin
         firing_t now;
-        now       = pending.pop_front();
-        t0_cycle  = now.t0;
-        play_len  = now.length;
-        play_code = now.code;
+        now           = pending.pop_front();
+        t0_cycle      = now.t0;
+        play_len      = now.length;
+        play_code     = now.code;
+        play_coded    = now.coded;
+        play_chips    = now.chips;
+        play_chip_len = now.chip_len;
+        play_chip     = now.chip;
         for (int r = 0; r < NUM_RINGS; r++) play_delay[r] = now.delay[r];
       end
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -96,6 +139,7 @@ module tb_tx
         end else begin
           passed++;
           if (want != '0) nonzero_words++;
+          if (want != '0 && play_coded) coded_words++;
         end
       end
     end else if (tx_pulse !== '0) begin
@@ -130,26 +174,79 @@ module tb_tx
             TX_DELAY_W'($urandom_range(0, 40));
       end
     end
+    randomize_codes(1'b0);
+  endtask
+
+  // Legal code sets, with chip codes of every value but the reserved one.
+  // Only coded_mode sets the coded flag.
+  task automatic randomize_codes(bit coded_mode);
+    for (int z = 0; z < ZONES; z++) begin
+      logic [$bits(code_cfg_t)-1:0] bits;
+      for (int b = 0; b < $bits(code_cfg_t); b++) bits[b] = 1'($urandom);
+      code_cfg[z] = code_cfg_t'(bits);
+      code_cfg[z].coded = coded_mode && ($urandom_range(0, 3) != 0);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: code_cfg[z].chips = CHIP_COUNT_W'(1);
+        1: code_cfg[z].chips = CHIP_COUNT_W'(CHIPS_MAX);
+        default: code_cfg[z].chips = CHIP_COUNT_W'($urandom_range(1, CHIPS_MAX));
+      endcase
+      case ($urandom_range(
+          0, 3
+      ))
+        0: code_cfg[z].chip_len = CHIP_LEN_W'(1);
+        1: code_cfg[z].chip_len = CHIP_LEN_W'(CHIP_LEN_MAX);
+        default: code_cfg[z].chip_len = CHIP_LEN_W'($urandom_range(1, CHIP_LEN_MAX));
+      endcase
+      for (int j = 0; j < CHIPS_MAX; j++) begin
+        if (code_cfg[z].code_a[j] == PULSE_RSVD) code_cfg[z].code_a[j] = PULSE_NEG;
+        if (code_cfg[z].code_b[j] == PULSE_RSVD) code_cfg[z].code_b[j] = PULSE_OFF;
+      end
+    end
   endtask
 
   // drive one strobe in the current cycle and scribble over the configuration after it
-  task automatic fire_zone(int zone, bit long_delays);
+  task automatic fire_zone(int zone, bit long_delays, bit coded_mode);
     pattern_t selected;
     firing_t  next;
+    int       latest;
     selected = pattern[zone_cfg[zone].pattern];
     fire = '0;
     fire.valid = 1'b1;
     fire.zone = ZONE_W'(zone);
     fire.first = 1'b1;
     fire.last = 1'b1;
+    fire.coded = code_cfg[zone].coded;
+    fire.shot = (fire.coded && $urandom_range(0, 1)) ? SHOT_B : SHOT_A;
     next.t0 = cycle + FIRE_TO_T0;
     next.length = int'(selected.length);
     next.code = selected.code;
     for (int r = 0; r < NUM_RINGS; r++) next.delay[r] = int'(zone_cfg[zone].tx_delay[r]);
+    next.coded = fire.coded;
+    next.chips = int'(code_cfg[zone].chips);
+    next.chip_len = int'(code_cfg[zone].chip_len);
+    next.chip = (fire.shot == SHOT_B) ? code_cfg[zone].code_b : code_cfg[zone].code_a;
     pending.push_back(next);
+
+    // the coded firing before this one is cut if its code is still playing at this T0
+    if (coded_end > next.t0) coded_cut++;
+    coded_end = -1;
+    if (next.coded) begin
+      latest = 0;
+      for (int r = 0; r < NUM_RINGS; r++) if (next.delay[r] > latest) latest = next.delay[r];
+      coded_end = next.t0 + (latest + next.chips * next.chip_len) / SPC;
+      if (fire.shot == SHOT_B) shot_b_firings++;
+      if (next.chip_len == 1) chip_len_one++;
+      if (next.chip_len == CHIP_LEN_MAX) chip_len_max++;
+      if (next.chips == 1) single_chip++;
+      if (next.chips == CHIPS_MAX) all_chips++;
+    end
+
     @(negedge clk);
     fire = '0;
     randomize_config(long_delays);
+    randomize_codes(coded_mode);
   endtask
 
   initial begin : main
@@ -165,18 +262,27 @@ module tb_tx
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    // every lane offset and short delays, then full-range delays
-    for (int n = 0; n < FIRINGS; n++) begin
+    // every lane offset and short delays, then full-range delays, then the
+    // same with coded zones
+    for (int n = 0; n < 2 * FIRINGS; n++) begin
       bit long_delays;
-      long_delays = (n >= FIRINGS / 2);
-      if (n < 4 * SPC) begin
+      bit coded_mode;
+      coded_mode  = (n >= FIRINGS);
+      long_delays = (n % FIRINGS >= FIRINGS / 2);
+      if (n == FIRINGS) randomize_codes(1'b1);
+      if (n % FIRINGS < 4 * SPC) begin
         for (int z = 0; z < ZONES; z++) begin
           for (int r = 0; r < MAX_RINGS; r++) begin
-            zone_cfg[z].tx_delay[r] = TX_DELAY_W'(n % SPC + SPC * (r % 3));
+            zone_cfg[z].tx_delay[r] = TX_DELAY_W'(n % SPC + SPC * (r % 3) + r / 3);
           end
         end
       end
-      fire_zone($urandom_range(0, ZONES - 1), long_delays);
+
+      // a chip longer than the pattern now and then
+      if (coded_mode && $urandom_range(0, 3) == 0) begin
+        for (int p = 0; p < PATTERNS; p++) pattern[p].length = PATTERN_LEN_W'($urandom_range(0, 8));
+      end
+      fire_zone($urandom_range(0, ZONES - 1), long_delays, coded_mode);
 
       // short gaps cut the pattern that is still playing
       case ($urandom_range(
@@ -191,8 +297,15 @@ module tb_tx
     repeat (700) @(negedge clk);
 
     $display("tb_tx: %0d passed, %0d failed", passed, failed);
+    $display(
+        "tb_tx: %0d coded words, %0d cut codes, %0d shot B, L = 1 %0d, L = 16 %0d, n = 1 %0d, n = 16 %0d",
+        coded_words, coded_cut, shot_b_firings, chip_len_one, chip_len_max, single_chip, all_chips);
     if (nonzero_words == 0) begin
       $fatal(1, "tb_tx: no pulse was ever driven");
+    end
+    if (coded_words == 0 || coded_cut == 0 || shot_b_firings == 0 || chip_len_one == 0 ||
+        chip_len_max == 0 || single_chip == 0 || all_chips == 0) begin
+      $fatal(1, "tb_tx: a coded case was never exercised");
     end
     if (failed != 0) $fatal(1);
     $finish;
