@@ -28,6 +28,9 @@
 #define ALB_FIR_BANKS              4u
 #define ALB_FIR_PHASES             16u
 #define ALB_FIR_TAPS               8u
+#define ALB_CHIPS_MAX              16u
+#define ALB_CHIP_LEN_MAX           16u
+#define ALB_CHIP_TAPS              16u
 #define ALB_SCAN_ENTRIES           512u
 
 // =============================================================================
@@ -48,7 +51,7 @@
 #define ALB_BUILD_MAJOR_MASK          0x00F00000u
 #define ALB_BUILD_MINOR_SHIFT         16u
 #define ALB_BUILD_MINOR_MASK          0x000F0000u
-#define ALB_BLOCK_VERSION             0x10u
+#define ALB_BLOCK_VERSION             0x11u
 
 #define ALB_CTRL_OFFSET               0x0008u
 #define ALB_CTRL_SCAN_ENABLE_SHIFT    0u
@@ -120,6 +123,8 @@
 #define ALB_CAUSE_SCAN_MASK           0x00000020u
 #define ALB_CAUSE_GEOMETRY_SHIFT      6u
 #define ALB_CAUSE_GEOMETRY_MASK       0x00000040u
+#define ALB_CAUSE_CODE_SHIFT          7u
+#define ALB_CAUSE_CODE_MASK           0x00000080u
 
 #define ALB_ENC_POSITION_OFFSET       0x0020u
 #define ALB_ENC_PRESET_OFFSET         0x0024u
@@ -208,6 +213,21 @@
 #define ALB_ZONE_BLEND_MASK           0x00000FFFu
 #define ALB_ZONE_RX_ORIGIN_OFFSET(z)  (ALB_ZONE_OFFSET(z) + 0x0Cu)
 #define ALB_ZONE_RX_ORIGIN_MASK       0x00000FFFu
+#define ALB_ZONE_CODE_OFFSET(z)       (ALB_ZONE_OFFSET(z) + 0x10u)
+#define ALB_ZONE_CODE_CODED_SHIFT     0u
+#define ALB_ZONE_CODE_CODED_MASK      0x00000001u
+#define ALB_ZONE_CODE_PAIR_SHIFT      1u
+#define ALB_ZONE_CODE_PAIR_MASK       0x00000002u
+#define ALB_ZONE_CODE_CHIPS_SHIFT     4u
+#define ALB_ZONE_CODE_CHIPS_MASK      0x000001F0u
+#define ALB_ZONE_CODE_CHIP_LEN_SHIFT  12u
+#define ALB_ZONE_CODE_CHIP_LEN_MASK   0x0001F000u
+#define ALB_ZONE_CODE_SHIFT_SHIFT     24u
+#define ALB_ZONE_CODE_SHIFT_MASK      0x0F000000u
+#define ALB_ZONE_CODE_A_OFFSET(z)     (ALB_ZONE_OFFSET(z) + 0x14u)
+#define ALB_ZONE_CODE_B_OFFSET(z)     (ALB_ZONE_OFFSET(z) + 0x18u)
+#define ALB_ZONE_CHIP_SHIFT(j)        (2u * (j))
+#define ALB_ZONE_CHIP_MASK(j)         (0x3u << ALB_ZONE_CHIP_SHIFT(j))
 #define ALB_ZONE_TX_DELAY_OFFSET(z, r) (ALB_ZONE_OFFSET(z) + 0x20u + 4u * (r))
 #define ALB_ZONE_TX_DELAY_MASK        0x000003FFu
 
@@ -220,6 +240,9 @@
 #define ALB_PULSE_OFF                 0u
 #define ALB_PULSE_POSITIVE            1u
 #define ALB_PULSE_NEGATIVE            3u
+
+#define ALB_CHIP_OFFSET(z, t)         (0x0500u + 64u * (z) + 4u * (t))
+#define ALB_CHIP_MASK                 0x0000FFFFu
 
 #define ALB_FIR_OFFSET(b, p, t)       (0x1000u + 4u * (128u * (b) + 8u * (p) + (t)))
 #define ALB_FIR_MASK                  0x0000FFFFu

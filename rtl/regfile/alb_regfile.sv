@@ -32,6 +32,7 @@ module alb_regfile
     output line_cfg_t                                              line_cfg_o,
     output ring_cfg_t   [   NUM_RINGS-1:0]                         ring_cfg_o,
     output zone_cfg_t   [       ZONES-1:0]                         zone_cfg_o,
+    output code_cfg_t   [       ZONES-1:0]                         code_cfg_o,
     output pattern_t    [    PATTERNS-1:0]                         pattern_o,
     output coef_t       [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef_o,
     output logic        [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_o,
@@ -88,6 +89,7 @@ module alb_regfile
   localparam int CODES_PER_WORD = APB_DATA_W / PULSE_W;
   localparam int CODE_WORDS = PATTERN_LEN_MAX / CODES_PER_WORD;
   localparam int CODE_WORD_W = $clog2(CODE_WORDS);
+  localparam int CHIP_TAP_W = $clog2(CHIP_TAPS);
 
   localparam int RING_ARRAY_SPAN = MAX_RINGS * WORD_BYTES;
   localparam int RING_SPAN = MAX_RINGS * RING_STRIDE;
@@ -97,10 +99,13 @@ module alb_regfile
   localparam int SCAN_SPAN = SCAN_ENTRIES * WORD_BYTES;
   localparam int TX_DELAY_SPAN = MAX_RINGS * WORD_BYTES;
   localparam int CODE_SPAN = CODE_WORDS * WORD_BYTES;
+  localparam int CHIP_SPAN = ZONES * CHIP_STRIDE;
+  localparam int CHIP_FILTER_SPAN = CHIP_TAPS * WORD_BYTES;
 
   localparam int RING_LSB = $clog2(RING_STRIDE);
   localparam int ZONE_LSB = $clog2(ZONE_STRIDE);
   localparam int PATTERN_LSB = $clog2(PATTERN_STRIDE);
+  localparam int CHIP_LSB = $clog2(CHIP_STRIDE);
 
   localparam int ENC_REVERSE_RESET = 1;
   localparam int CLEAR_BITS = CLEAR_TP + 1;
@@ -140,6 +145,8 @@ module alb_regfile
     logic [PATTERN_IDX_BITS-1:0] pattern;
     logic [PATTERN_LSB-1:0]      pattern_field;
     logic [CODE_WORD_W-1:0]      code_word;
+    logic [ZONE_IDX_W-1:0]       chip_zone;
+    logic [CHIP_TAP_W-1:0]       chip_tap;
     logic [FIR_IDX_W-1:0]        fir;
   } fields_t;
 
@@ -153,6 +160,8 @@ module alb_regfile
     f.pattern       = low[PATTERN_LSB+:PATTERN_IDX_BITS];
     f.pattern_field = low[PATTERN_LSB-1:0];
     f.code_word     = low[WORD_LSB+:CODE_WORD_W];
+    f.chip_zone     = low[CHIP_LSB+:ZONE_IDX_W];
+    f.chip_tap      = low[WORD_LSB+:CHIP_TAP_W];
     f.fir           = low[WORD_LSB+:FIR_IDX_W];
     return f;
   endfunction
@@ -173,6 +182,7 @@ module alb_regfile
   line_cfg_t                                            line_shadow;
   ring_cfg_t [ NUM_RINGS-1:0]                           ring_shadow;
   zone_cfg_t [     ZONES-1:0]                           zone_shadow;
+  code_cfg_t [     ZONES-1:0]                           code_shadow;
   pattern_t  [  PATTERNS-1:0]                           pattern_shadow;
   coef_t     [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_shadow;
   logic      [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_shadow;
@@ -182,6 +192,7 @@ module alb_regfile
   line_cfg_t                                            line_active;
   ring_cfg_t [ NUM_RINGS-1:0]                           ring_active;
   zone_cfg_t [     ZONES-1:0]                           zone_active;
+  code_cfg_t [     ZONES-1:0]                           code_active;
   pattern_t  [  PATTERNS-1:0]                           pattern_active;
   coef_t     [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_active;
   logic      [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_active;
@@ -411,6 +422,22 @@ module alb_regfile
               dec_mapped = 1'b1;
               dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].rx_origin);
             end
+            ZONE_CODE: begin
+              dec_mapped                           = 1'b1;
+              dec_rdata[CODE_CODED]                = code_shadow[bus_fields.zone].coded;
+              dec_rdata[CODE_PAIR]                 = code_shadow[bus_fields.zone].paired;
+              dec_rdata[CODE_CHIPS+:CHIP_COUNT_W]  = code_shadow[bus_fields.zone].chips;
+              dec_rdata[CODE_CHIP_LEN+:CHIP_LEN_W] = code_shadow[bus_fields.zone].chip_len;
+              dec_rdata[CODE_SHIFT+:COMP_SHIFT_W]  = code_shadow[bus_fields.zone].shift;
+            end
+            ZONE_CODE_A: begin
+              dec_mapped = 1'b1;
+              dec_rdata  = code_shadow[bus_fields.zone].code_a;
+            end
+            ZONE_CODE_B: begin
+              dec_mapped = 1'b1;
+              dec_rdata  = code_shadow[bus_fields.zone].code_b;
+            end
             default: begin
               if ((int'(bus_fields.zone_field) >= ZONE_TX_DELAY) &&
                   (int'(bus_fields.zone_ring) < NUM_RINGS)) begin
@@ -420,6 +447,13 @@ module alb_regfile
               end
             end
           endcase
+        end
+
+        // Chip filters
+        if (in_block(bus_addr, TBL_CHIP, addr_t'(CHIP_SPAN))) begin
+          dec_mapped = 1'b1;
+          dec_shadow = 1'b1;
+          dec_rdata  = APB_DATA_W'(code_shadow[bus_fields.chip_zone].filter[bus_fields.chip_tap]);
         end
 
         // Pattern table
@@ -608,6 +642,7 @@ module alb_regfile
       .line_shadow_o    (line_shadow),
       .ring_shadow_o    (ring_shadow),
       .zone_shadow_o    (zone_shadow),
+      .code_shadow_o    (code_shadow),
       .pattern_shadow_o (pattern_shadow),
       .fir_shadow_o     (fir_shadow),
       .deskew_shadow_o  (deskew_shadow),
@@ -615,6 +650,7 @@ module alb_regfile
       .line_active_o    (line_active),
       .ring_active_o    (ring_active),
       .zone_active_o    (zone_active),
+      .code_active_o    (code_active),
       .pattern_active_o (pattern_active),
       .fir_active_o     (fir_active),
       .deskew_active_o  (deskew_active),
@@ -624,6 +660,7 @@ module alb_regfile
   assign line_cfg_o = line_active;
   assign ring_cfg_o = ring_active;
   assign zone_cfg_o = zone_active;
+  assign code_cfg_o = code_active;
   assign pattern_o = pattern_active;
   assign fir_coef_o = fir_active;
   assign deskew_o = deskew_active;
@@ -684,6 +721,7 @@ module alb_regfile
       .line_cfg_i      (line_shadow),
       .ring_cfg_i      (ring_shadow),
       .zone_cfg_i      (zone_shadow),
+      .code_cfg_i      (code_shadow),
       .scan_cfg_i      (scan_cfg_shadow),
       .check_req_o     (check_req),
       .check_addr_o    (check_addr),
@@ -748,10 +786,10 @@ module alb_regfile
   `ALB_ASSERT_INIT(build_legal_a, build_ok(NUM_RINGS, SPC))
   `ALB_ASSERT_INIT(
       bases_aligned_a,
-      ((int'(TBL_RING) % RING_SPAN) == 0) && ((int'(TBL_ZONE) % ZONE_SPAN) == 0) && ((int'(TBL_PATTERN) % PATTERN_SPAN) == 0) && ((int'(TBL_FIR) % FIR_SPAN) == 0) && ((int'(TBL_SCAN) % SCAN_SPAN) == 0) && ((int'(REG_TP_ERRORS) % RING_ARRAY_SPAN) == 0) && ((int'(REG_DESKEW) % RING_ARRAY_SPAN) == 0) && (FIR_SPAN == SCAN_SPAN))
+      ((int'(TBL_RING) % RING_SPAN) == 0) && ((int'(TBL_ZONE) % ZONE_SPAN) == 0) && ((int'(TBL_PATTERN) % PATTERN_SPAN) == 0) && ((int'(TBL_FIR) % FIR_SPAN) == 0) && ((int'(TBL_CHIP) % CHIP_SPAN) == 0) && ((int'(TBL_SCAN) % SCAN_SPAN) == 0) && ((int'(REG_TP_ERRORS) % RING_ARRAY_SPAN) == 0) && ((int'(REG_DESKEW) % RING_ARRAY_SPAN) == 0) && (FIR_SPAN == SCAN_SPAN))
   `ALB_ASSERT_INIT(
       fields_fit_a,
-      (RING_SPAN <= ZONE_SPAN) && (CODE_SPAN + PATTERN_CODE <= PATTERN_STRIDE) && (TX_DELAY_SPAN + ZONE_TX_DELAY <= ZONE_STRIDE))
+      (RING_SPAN <= ZONE_SPAN) && (CODE_SPAN + PATTERN_CODE <= PATTERN_STRIDE) && (TX_DELAY_SPAN + ZONE_TX_DELAY <= ZONE_STRIDE) && (ZONE_CODE_B + WORD_BYTES <= ZONE_TX_DELAY) && (CHIP_FILTER_SPAN <= CHIP_STRIDE))
 
   // APB protocol
   `ALB_ASSERT(apb_enable_needs_select_a, penable_i |-> psel_i)

@@ -21,6 +21,7 @@ module alb_regfile_commit
     input  line_cfg_t                                   line_cfg_i,
     input  ring_cfg_t   [  NUM_RINGS-1:0]               ring_cfg_i,
     input  zone_cfg_t   [      ZONES-1:0]               zone_cfg_i,
+    input  code_cfg_t   [      ZONES-1:0]               code_cfg_i,
     input  scan_cfg_t                                   scan_cfg_i,
     // Scan entries of the shadow half
     output logic                                        check_req_o,
@@ -105,6 +106,25 @@ module alb_regfile_commit
     static_cause[CAUSE_MODE] = (line_cfg_i.mode == MODE_IQ) && (line_cfg_i.decim == DECIM_RSVD);
 
     static_cause[CAUSE_SCAN] = (scan_cfg_i.count > SCAN_COUNT_W'(SCAN_ENTRIES));
+
+    // Code sets of fired coded zones, whose counts are stored up to 31
+    for (int z = 0; z < ZONES; z++) begin
+      if (line_cfg_i.zone_mask[z] && code_cfg_i[z].coded) begin
+        if ((code_cfg_i[z].chips == '0) ||
+            (code_cfg_i[z].chips > CHIP_COUNT_W'(CHIPS_MAX)) ||
+            (code_cfg_i[z].chip_len == '0) ||
+            (code_cfg_i[z].chip_len > CHIP_LEN_W'(CHIP_LEN_MAX))) begin
+          static_cause[CAUSE_CODE] = 1'b1;
+        end
+        for (int j = 0; j < CHIPS_MAX; j++) begin
+          if ((CHIP_COUNT_W'(j) < code_cfg_i[z].chips) &&
+              ((code_cfg_i[z].code_a[j] == PULSE_RSVD) ||
+               (code_cfg_i[z].paired && (code_cfg_i[z].code_b[j] == PULSE_RSVD)))) begin
+            static_cause[CAUSE_CODE] = 1'b1;
+          end
+        end
+      end
+    end
 
     for (int r = 0; r < NUM_RINGS; r++) begin
       sag    = ring_cfg_i[r].sag;
@@ -297,8 +317,13 @@ module alb_regfile_commit
   assign cause_o   = cause_q;
 
   logic unused_cfg;
-  assign unused_cfg = ^{line_cfg_i.nco, line_cfg_i.min_period, line_cfg_i.dead_time,
-                        line_cfg_i.blank_guard, scan_cfg_i.bidirectional};
+  always_comb begin
+    unused_cfg = ^{line_cfg_i.nco, line_cfg_i.min_period, line_cfg_i.dead_time,
+                   line_cfg_i.blank_guard, scan_cfg_i.bidirectional};
+    for (int z = 0; z < ZONES; z++) begin
+      unused_cfg ^= ^{code_cfg_i[z].shift, code_cfg_i[z].filter};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -319,5 +344,6 @@ module alb_regfile_commit
   `ALB_COVER(cov_refused_mode, refused_q && cause_q[CAUSE_MODE])
   `ALB_COVER(cov_refused_scan, refused_q && cause_q[CAUSE_SCAN])
   `ALB_COVER(cov_refused_geometry, refused_q && cause_q[CAUSE_GEOMETRY])
+  `ALB_COVER(cov_refused_code, refused_q && cause_q[CAUSE_CODE])
 
 endmodule

@@ -26,6 +26,7 @@ module alb_regfile_tables
     output line_cfg_t                                          line_shadow_o,
     output ring_cfg_t [ NUM_RINGS-1:0]                         ring_shadow_o,
     output zone_cfg_t [     ZONES-1:0]                         zone_shadow_o,
+    output code_cfg_t [     ZONES-1:0]                         code_shadow_o,
     output pattern_t  [  PATTERNS-1:0]                         pattern_shadow_o,
     output coef_t     [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_o,
     output logic      [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_o,
@@ -34,6 +35,7 @@ module alb_regfile_tables
     output line_cfg_t                                          line_active_o,
     output ring_cfg_t [ NUM_RINGS-1:0]                         ring_active_o,
     output zone_cfg_t [     ZONES-1:0]                         zone_active_o,
+    output code_cfg_t [     ZONES-1:0]                         code_active_o,
     output pattern_t  [  PATTERNS-1:0]                         pattern_active_o,
     output coef_t     [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_o,
     output logic      [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_o,
@@ -53,12 +55,15 @@ module alb_regfile_tables
   localparam int RING_LSB = $clog2(RING_STRIDE);
   localparam int ZONE_LSB = $clog2(ZONE_STRIDE);
   localparam int PATTERN_LSB = $clog2(PATTERN_STRIDE);
+  localparam int CHIP_LSB = $clog2(CHIP_STRIDE);
+  localparam int CHIP_TAP_W = $clog2(CHIP_TAPS);
 
   localparam int RING_ARRAY_SPAN = MAX_RINGS * WORD_BYTES;
   localparam int RING_SPAN = MAX_RINGS * RING_STRIDE;
   localparam int ZONE_SPAN = ZONES * ZONE_STRIDE;
   localparam int PATTERN_SPAN = PATTERNS * PATTERN_STRIDE;
   localparam int FIR_SPAN = FIR_ENTRIES * WORD_BYTES;
+  localparam int CHIP_SPAN = ZONES * CHIP_STRIDE;
 
   localparam int LINE_SAMPLES_RESET = 1024;
   localparam int ZONE_MASK_RESET = 1;
@@ -89,6 +94,7 @@ module alb_regfile_tables
   logic                        sel_zone;
   logic                        sel_pattern;
   logic                        sel_fir;
+  logic                        sel_chip;
   logic [      RING_IDX_W-1:0] ring;
   logic [        RING_LSB-1:0] ring_field;
   logic [      ZONE_IDX_W-1:0] zone;
@@ -98,12 +104,15 @@ module alb_regfile_tables
   logic [     PATTERN_LSB-1:0] pattern_field;
   logic [     CODE_WORD_W-1:0] code_word;
   logic [       FIR_IDX_W-1:0] fir;
+  logic [      ZONE_IDX_W-1:0] chip_zone;
+  logic [      CHIP_TAP_W-1:0] chip_tap;
 
   assign sel_deskew    = in_block(addr_i, REG_DESKEW, addr_t'(RING_ARRAY_SPAN));
   assign sel_ring      = in_block(addr_i, TBL_RING, addr_t'(RING_SPAN));
   assign sel_zone      = in_block(addr_i, TBL_ZONE, addr_t'(ZONE_SPAN));
   assign sel_pattern   = in_block(addr_i, TBL_PATTERN, addr_t'(PATTERN_SPAN));
   assign sel_fir       = in_block(addr_i, TBL_FIR, addr_t'(FIR_SPAN));
+  assign sel_chip      = in_block(addr_i, TBL_CHIP, addr_t'(CHIP_SPAN));
   assign ring          = addr_i[RING_LSB+:RING_IDX_W];
   assign ring_field    = addr_i[RING_LSB-1:0];
   assign zone          = addr_i[ZONE_LSB+:ZONE_IDX_W];
@@ -113,6 +122,8 @@ module alb_regfile_tables
   assign pattern_field = addr_i[PATTERN_LSB-1:0];
   assign code_word     = addr_i[WORD_LSB+:CODE_WORD_W];
   assign fir           = addr_i[WORD_LSB+:FIR_IDX_W];
+  assign chip_zone     = addr_i[CHIP_LSB+:ZONE_IDX_W];
+  assign chip_tap      = addr_i[WORD_LSB+:CHIP_TAP_W];
 
   // ---------------------------------------------------------------------------
   // Shadow set
@@ -120,6 +131,7 @@ module alb_regfile_tables
   line_cfg_t                                         line_shadow_q;
   ring_cfg_t [NUM_RINGS-1:0]                         ring_shadow_q;
   zone_cfg_t [    ZONES-1:0]                         zone_shadow_q;
+  code_cfg_t [    ZONES-1:0]                         code_shadow_q;
   pattern_t  [ PATTERNS-1:0]                         pattern_shadow_q;
   coef_t     [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_q;
   logic      [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_q;
@@ -127,6 +139,7 @@ module alb_regfile_tables
   line_cfg_t                                         line_active_q;
   ring_cfg_t [NUM_RINGS-1:0]                         ring_active_q;
   zone_cfg_t [    ZONES-1:0]                         zone_active_q;
+  code_cfg_t [    ZONES-1:0]                         code_active_q;
   pattern_t  [ PATTERNS-1:0]                         pattern_active_q;
   coef_t     [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_q;
   logic      [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_q;
@@ -183,7 +196,7 @@ module alb_regfile_tables
             ZONE_RX_ORIGIN: zone_shadow_q[z].rx_origin <= wdata_i[RX_ORIGIN_W-1:0];
             default: begin
               for (int r = 0; r < NUM_RINGS; r++) begin
-                if (int'(zone_ring) == r) begin
+                if ((int'(zone_field) >= ZONE_TX_DELAY) && (int'(zone_ring) == r)) begin
                   zone_shadow_q[z].tx_delay[r] <= wdata_i[TX_DELAY_W-1:0];
                 end
               end
@@ -202,6 +215,35 @@ module alb_regfile_tables
                 pattern_shadow_q[p].code[w*CODES_PER_WORD+:CODES_PER_WORD] <= wdata_i;
               end
             end
+          end
+        end
+      end
+    end
+  end
+
+  // Code sets and chip filters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_shadow_q <= '0;
+    end else if (write_i) begin
+      for (int z = 0; z < ZONES; z++) begin
+        if (sel_zone && (int'(zone) == z)) begin
+          case (int'(zone_field))
+            ZONE_CODE: begin
+              code_shadow_q[z].coded    <= wdata_i[CODE_CODED];
+              code_shadow_q[z].paired   <= wdata_i[CODE_PAIR];
+              code_shadow_q[z].chips    <= wdata_i[CODE_CHIPS+:CHIP_COUNT_W];
+              code_shadow_q[z].chip_len <= wdata_i[CODE_CHIP_LEN+:CHIP_LEN_W];
+              code_shadow_q[z].shift    <= wdata_i[CODE_SHIFT+:COMP_SHIFT_W];
+            end
+            ZONE_CODE_A: code_shadow_q[z].code_a <= wdata_i;
+            ZONE_CODE_B: code_shadow_q[z].code_b <= wdata_i;
+            default:     ;
+          endcase
+        end
+        for (int t = 0; t < CHIP_TAPS; t++) begin
+          if (sel_chip && (int'(chip_zone) == z) && (int'(chip_tap) == t)) begin
+            code_shadow_q[z].filter[t] <= wdata_i[COEF_W-1:0];
           end
         end
       end
@@ -233,12 +275,14 @@ module alb_regfile_tables
       line_active_q     <= LINE_RESET;
       ring_active_q     <= '0;
       zone_active_q     <= '0;
+      code_active_q     <= '0;
       pattern_active_q  <= '0;
       fir_active_q      <= '0;
       deskew_active_q   <= '0;
       scan_cfg_active_q <= '0;
     end else if (apply_i) begin
       line_active_q     <= line_shadow_q;
+      code_active_q     <= code_shadow_q;
       pattern_active_q  <= pattern_shadow_q;
       fir_active_q      <= fir_shadow_q;
       deskew_active_q   <= deskew_shadow_q;
@@ -257,6 +301,7 @@ module alb_regfile_tables
   assign line_shadow_o     = line_shadow_q;
   assign ring_shadow_o     = ring_shadow_q;
   assign zone_shadow_o     = zone_shadow_q;
+  assign code_shadow_o     = code_shadow_q;
   assign pattern_shadow_o  = pattern_shadow_q;
   assign fir_shadow_o      = fir_shadow_q;
   assign deskew_shadow_o   = deskew_shadow_q;
@@ -264,6 +309,7 @@ module alb_regfile_tables
   assign line_active_o     = line_active_q;
   assign ring_active_o     = ring_active_q;
   assign zone_active_o     = zone_active_q;
+  assign code_active_o     = code_active_q;
   assign pattern_active_o  = pattern_active_q;
   assign fir_active_o      = fir_active_q;
   assign deskew_active_o   = deskew_active_q;
@@ -277,8 +323,8 @@ module alb_regfile_tables
   // Assertions
   // ---------------------------------------------------------------------------
   `ALB_ASSERT(active_stable_a, !apply_i |=> $stable(line_active_q) && $stable(ring_active_q)
-                               && $stable(zone_active_q) && $stable(pattern_active_q) && $stable
-                               (fir_active_q) && $stable(deskew_active_q) && $stable
-                               (scan_cfg_active_q))
+                               && $stable(zone_active_q) && $stable(code_active_q) && $stable
+                               (pattern_active_q) && $stable(fir_active_q) && $stable
+                               (deskew_active_q) && $stable(scan_cfg_active_q))
 
 endmodule

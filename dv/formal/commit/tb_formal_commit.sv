@@ -88,6 +88,7 @@ module tb_formal_commit
   line_cfg_t                                           line_cfg;
   ring_cfg_t   [NUM_RINGS-1:0]                         ring_cfg;
   zone_cfg_t   [    ZONES-1:0]                         zone_cfg;
+  code_cfg_t   [    ZONES-1:0]                         code_cfg;
   pattern_t    [ PATTERNS-1:0]                         pattern;
   coef_t       [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
   logic        [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
@@ -126,6 +127,7 @@ module tb_formal_commit
       .line_cfg_o       (line_cfg),
       .ring_cfg_o       (ring_cfg),
       .zone_cfg_o       (zone_cfg),
+      .code_cfg_o       (code_cfg),
       .pattern_o        (pattern),
       .fir_coef_o       (fir_coef),
       .deskew_o         (deskew),

@@ -57,6 +57,7 @@ module tb_regfile
   line_cfg_t                                              line_cfg;
   ring_cfg_t   [   NUM_RINGS-1:0]                         ring_cfg;
   zone_cfg_t   [       ZONES-1:0]                         zone_cfg;
+  code_cfg_t   [       ZONES-1:0]                         code_cfg;
   pattern_t    [    PATTERNS-1:0]                         pattern;
   coef_t       [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
   logic        [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
@@ -112,6 +113,7 @@ module tb_regfile
       .line_cfg_o       (line_cfg),
       .ring_cfg_o       (ring_cfg),
       .zone_cfg_o       (zone_cfg),
+      .code_cfg_o       (code_cfg),
       .pattern_o        (pattern),
       .fir_coef_o       (fir_coef),
       .deskew_o         (deskew),
@@ -208,7 +210,7 @@ module tb_regfile
         return ((addr - 'h200) / 16 < NUM_RINGS) ? K_SH : K_UNMAPPED;
       if (addr >= 'h0300 && addr < 'h0400) begin
         offset = (addr - 'h300) % 64;
-        if (offset <= 'hC) return K_SH;
+        if (offset <= 'h18) return K_SH;
         ring = (offset - 'h20) / 4;
         return (offset >= 'h20 && ring < NUM_RINGS) ? K_SH : K_UNMAPPED;
       end
@@ -216,6 +218,7 @@ module tb_regfile
         offset = (addr - 'h400) % 32;
         return (offset == 0 || offset >= 'h10) ? K_SH : K_UNMAPPED;
       end
+      if (addr >= 'h0500 && addr < 'h0600) return K_SH;
       if (addr >= 'h1000 && addr < 'h1800) return K_SH;
       if (addr >= 'h2000 && addr < 'h2800) return K_SCAN;
       return K_UNMAPPED;
@@ -251,11 +254,14 @@ module tb_regfile
         offset = (addr - 'h300) % 64;
         if (offset == 0) return 32'h7;
         if (offset <= 'hC) return 32'hFFF;
+        if (offset == 'h10) return 32'h0F01_F1F3;
+        if (offset <= 'h18) return 32'hFFFF_FFFF;
         return 32'h3FF;
       end
       if (addr >= 'h0400 && addr < 'h0500) begin
         return ((addr - 'h400) % 32 == 0) ? 32'h7F : 32'hFFFF_FFFF;
       end
+      if (addr >= 'h0500 && addr < 'h0600) return 32'hFFFF;
       if (addr >= 'h1000 && addr < 'h1800) return 32'hFFFF;
       if (addr >= 'h2000 && addr < 'h2800) return 32'hFF_FFFF;
       return 32'h0;
@@ -273,8 +279,8 @@ module tb_regfile
     bit          scan_dirty_m;
     bit          committed_dirty_m;
     bit          armed_m;
-    logic [ 6:0] cause_m;
-    logic [ 6:0] predicted_cause_m;
+    logic [ 7:0] cause_m;
+    logic [ 7:0] predicted_cause_m;
     logic [ 9:0] error_m;
     logic [31:0] cnt_m             [ COUNTERS];
     logic [15:0] tp_m              [NUM_RINGS];
@@ -310,18 +316,21 @@ module tb_regfile
     endfunction
 
     // Commit checks of the specification, on the shadow copy of the model
-    function logic [6:0] model_causes();
-      logic [6:0] cause;
-      int         samples;
-      int         mask;
-      int         fired;
-      int         prev_start;
-      int         prev_end;
-      int         start;
-      int         blend;
-      int         count;
-      int         sag;
-      int         rho;
+    function logic [7:0] model_causes();
+      logic [ 7:0] cause;
+      int          samples;
+      int          mask;
+      int          fired;
+      int          prev_start;
+      int          prev_end;
+      int          start;
+      int          blend;
+      int          count;
+      int          sag;
+      int          rho;
+      logic [31:0] code;
+      int          chips;
+      int          chip_len;
       cause   = '0;
       samples = shadow_m['h100/4];
       mask    = shadow_m['h10C/4];
@@ -338,6 +347,16 @@ module tb_regfile
           prev_start = (fired == 0) ? 0 : start;
           prev_end   = start + blend;
           fired++;
+          code     = shadow_m[('h310+64*z)/4];
+          chips    = code[8:4];
+          chip_len = code[16:12];
+          if (code[0]) begin
+            if (chips < 1 || chips > 16 || chip_len < 1 || chip_len > 16) cause[7] = 1;
+            for (int j = 0; j < chips && j < 16; j++) begin
+              if (shadow_m[('h314+64*z)/4][2*j+:2] == 2'b10) cause[7] = 1;
+              if (code[1] && shadow_m[('h318+64*z)/4][2*j+:2] == 2'b10) cause[7] = 1;
+            end
+          end
         end
       end
       if (samples < 64 || samples > 4096 || samples % 16 != 0) cause[3] = 1;
@@ -417,7 +436,7 @@ module tb_regfile
   function automatic logic [31:0] model_read(int addr);
     case (addr)
       'h0000: return 32'h414C_4246;
-      'h0004: return (1 << 20) | (SPC << 4) | NUM_RINGS;
+      'h0004: return (1 << 20) | (1 << 16) | (SPC << 4) | NUM_RINGS;
       'h000C, 'h0054: return 0;
       'h0014: return 32'(m.error_m);
       'h001C: return 32'(m.cause_m);
@@ -442,6 +461,7 @@ module tb_regfile
   line_cfg_t                                         exp_line;
   ring_cfg_t [NUM_RINGS-1:0]                         exp_ring;
   zone_cfg_t [    ZONES-1:0]                         exp_zone;
+  code_cfg_t [    ZONES-1:0]                         exp_code;
   pattern_t  [ PATTERNS-1:0]                         exp_pattern;
   coef_t     [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] exp_fir;
   logic      [NUM_RINGS-1:0][DESKEW_W-1:0]           exp_deskew;
@@ -502,6 +522,20 @@ module tb_regfile
       exp_zone[z].blend_inc   = ramp_increment(m.active_m[('h308+64*z)/4]);
       for (int r = 0; r < MAX_RINGS; r++) begin
         exp_zone[z].tx_delay[r] = (r < NUM_RINGS) ? m.active_m[('h320+64*z+4*r)/4][9:0] : '0;
+      end
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      exp_code[z].coded    = m.active_m[('h310+64*z)/4][0];
+      exp_code[z].paired   = m.active_m[('h310+64*z)/4][1];
+      exp_code[z].chips    = m.active_m[('h310+64*z)/4][8:4];
+      exp_code[z].chip_len = m.active_m[('h310+64*z)/4][16:12];
+      exp_code[z].shift    = m.active_m[('h310+64*z)/4][27:24];
+      for (int j = 0; j < 16; j++) begin
+        exp_code[z].code_a[j] = m.active_m[('h314+64*z)/4][2*j+:2];
+        exp_code[z].code_b[j] = m.active_m[('h318+64*z)/4][2*j+:2];
+      end
+      for (int t = 0; t < 16; t++) begin
+        exp_code[z].filter[t] = m.active_m[('h500+64*z+4*t)/4][15:0];
       end
     end
     for (int p = 0; p < PATTERNS; p++) begin
@@ -583,6 +617,7 @@ module tb_regfile
       check(line_cfg === exp_line, $sformatf("line_cfg_o %h, expected %h", line_cfg, exp_line));
       check(ring_cfg === exp_ring, $sformatf("ring_cfg_o %h, expected %h", ring_cfg, exp_ring));
       check(zone_cfg === exp_zone, $sformatf("zone_cfg_o %h, expected %h", zone_cfg, exp_zone));
+      check(code_cfg === exp_code, "code_cfg_o differs from the committed code sets");
       check(pattern === exp_pattern, "pattern_o differs from the committed patterns");
       check(fir_coef === exp_fir, "fir_coef_o differs from the committed coefficients");
       check(deskew === exp_deskew, $sformatf("deskew_o %h, expected %h", deskew, exp_deskew));
@@ -855,6 +890,46 @@ module tb_regfile
     end
   endtask
 
+  // Code sets, written in the register layout
+  localparam logic [31:0] CODE_FIELDS = 32'h0F01_F1F3;
+  localparam logic [1:0] CHIP_RESERVED = 2'b10;
+
+  function automatic logic [31:0] code_control(bit coded, bit paired, int chips, int chip_len,
+                                               int shift);
+    return 32'(coded) | (32'(paired) << 1) | ((32'(chips) & 32'h1F) << 4) |
+        ((32'(chip_len) & 32'h1F) << 12) | ((32'(shift) & 32'hF) << 24);
+  endfunction
+
+  // Chips 0 .. chips - 1 avoid the reserved code, the others are random
+  function automatic logic [31:0] legal_chips(int chips);
+    logic [31:0] word;
+    word = $urandom();
+    for (int j = 0; j < chips && j < 16; j++) begin
+      if (word[2*j+:2] == CHIP_RESERVED) word[2*j+:2] = 2'b11;
+    end
+    return word;
+  endfunction
+
+  task automatic write_code(int zone, logic [31:0] control, logic [31:0] code_a,
+                            logic [31:0] code_b);
+    apb_write('h310 + 64 * zone, control);
+    apb_write('h314 + 64 * zone, code_a);
+    apb_write('h318 + 64 * zone, code_b);
+  endtask
+
+  // A random code set that passes the check, unused bits set at random
+  task automatic write_legal_code(int zone);
+    int          chips;
+    bit          paired;
+    logic [31:0] control;
+    chips = $urandom_range(16, 1);
+    paired = $urandom_range(1);
+    control =
+        code_control($urandom_range(1), paired, chips, $urandom_range(16, 1), $urandom_range(15));
+    write_code(zone, control | ($urandom() & ~CODE_FIELDS), legal_chips(chips),
+               paired ? legal_chips(chips) : $urandom());
+  endtask
+
   // A random set that passes every commit check
   task automatic write_valid_config(int scan_count, int fir_writes);
     int samples;
@@ -892,6 +967,8 @@ module tb_regfile
       apb_write('h308 + 64 * z, blend);
       apb_write('h30C + 64 * z, $urandom_range(4095));
       for (int r = 0; r < NUM_RINGS; r++) apb_write('h320 + 64 * z + 4 * r, $urandom_range(1023));
+      write_legal_code(z);
+      apb_write('h500 + 64 * z + 4 * $urandom_range(15), $urandom(), 4'($urandom_range(15, 1)));
     end
     for (int r = 0; r < NUM_RINGS; r++) begin
       write_ring(r, 1);
@@ -932,7 +1009,7 @@ module tb_regfile
     check((m.predicted_cause_m != '0) == refused, $sformatf(
           "commit %s with causes %b, predicted causes %b",
           refused ? "refused" : "ready",
-          refused ? last_rdata[6:0] : 7'b0,
+          refused ? last_rdata[7:0] : 8'b0,
           m.predicted_cause_m
           ));
     if (refused) begin
@@ -957,7 +1034,7 @@ module tb_regfile
     end
   endtask
 
-  task automatic commit_expect_refusal(logic [6:0] cause_bit, string what);
+  task automatic commit_expect_refusal(logic [7:0] cause_bit, string what);
     bit refused;
     int cycles;
     commit_and_wait(refused, cycles);
@@ -991,6 +1068,7 @@ module tb_regfile
           "table clear after reset took %0d cycles", cycle - start));
     read_all_mapped();
     check(irq === 1'b0, "irq_o high after reset");
+    check(code_cfg === '0, "code_cfg_o not 0 after reset");
   endtask
 
   task automatic test_map_sweep();
@@ -1090,7 +1168,7 @@ module tb_regfile
     // Empty zone mask (DR-8)
     saved = m.shadow_m['h10C/4];
     apb_write('h10C, 0);
-    commit_expect_refusal(7'b000_0001, "DR-8 empty mask");
+    commit_expect_refusal(8'b0000_0001, "DR-8 empty mask");
     check(irq === 1'b1, "irq_o low with CONFIG set and enabled");
     apb_write('h10C, saved);
     apb_write('h0014, 32'h1);
@@ -1105,8 +1183,8 @@ module tb_regfile
     apb_write('h344, 1200);
     apb_write('h348, 64);
     apb_write('h384, 1232);
-    commit_expect_refusal(7'b000_0100, "DR-5 overlapping crossfades");
-    check(m.cause_m == 7'b000_0100, $sformatf("DR-5 causes %b", m.cause_m));
+    commit_expect_refusal(8'b0000_0100, "DR-5 overlapping crossfades");
+    check(m.cause_m == 8'b0000_0100, $sformatf("DR-5 causes %b", m.cause_m));
     apb_write('h384, 1264);
     commit_and_apply(samples);
     check(exp_zone[2].start_depth == 1264, "DR-5 corrected set not applied");
@@ -1114,9 +1192,9 @@ module tb_regfile
     // Zone order
     apb_write('h10C, 32'h3);
     apb_write('h344, 0);
-    commit_expect_refusal(7'b000_0010, "zone start 0");
+    commit_expect_refusal(8'b0000_0010, "zone start 0");
     apb_write('h344, 2048);
-    commit_expect_refusal(7'b000_0010, "zone start at N");
+    commit_expect_refusal(8'b0000_0010, "zone start at N");
     apb_write('h10C, 32'h5);
     apb_write('h304, 900);
     apb_write('h384, 400);
@@ -1127,16 +1205,16 @@ module tb_regfile
     apb_write('h344, 900);
     apb_write('h348, 0);
     apb_write('h384, 900);
-    commit_expect_refusal(7'b000_0010, "equal zone starts");
+    commit_expect_refusal(8'b0000_0010, "equal zone starts");
     apb_write('h384, 800);
-    commit_expect_refusal(7'b000_0010, "descending zone starts");
+    commit_expect_refusal(8'b0000_0010, "descending zone starts");
     apb_write('h10C, 32'h1);
 
     // Line length
     foreach (bad_lengths[i]) begin
       samples = bad_lengths[i];
       apb_write('h100, samples);
-      commit_expect_refusal(7'b000_1000, $sformatf("line length %0d", samples));
+      commit_expect_refusal(8'b0000_1000, $sformatf("line length %0d", samples));
     end
     apb_write('h100, 4096);
     commit_and_apply(samples);
@@ -1145,7 +1223,7 @@ module tb_regfile
 
     // Mode and decimation
     apb_write('h104, 32'h31);
-    commit_expect_refusal(7'b001_0000, "decimation code 3 in IQ mode");
+    commit_expect_refusal(8'b0001_0000, "decimation code 3 in IQ mode");
     apb_write('h104, 32'h30);
     commit_and_apply(samples);
     apb_write('h104, 32'h21);
@@ -1154,12 +1232,12 @@ module tb_regfile
 
     // Scan table
     apb_write('h11C, 513);
-    commit_expect_refusal(7'b010_0000, "scan count 513");
+    commit_expect_refusal(8'b0010_0000, "scan count 513");
     apb_write('h11C, 8);
     apb_write(SCAN_BASE + 4 * 5, m.shadow_m[SCAN_WORD+4]);
-    commit_expect_refusal(7'b010_0000, "equal scan entries");
+    commit_expect_refusal(8'b0010_0000, "equal scan entries");
     apb_write(SCAN_BASE + 4 * 5, 32'h80_0000);
-    commit_expect_refusal(7'b010_0000, "descending scan entries");
+    commit_expect_refusal(8'b0010_0000, "descending scan entries");
     apb_write('h11C, 5);
     commit_and_apply(samples);
 
@@ -1169,14 +1247,14 @@ module tb_regfile
     foreach (bad_sags[i]) begin
       apb_write('h200 + 16 * ring, 1 << 20);
       apb_write('h204 + 16 * ring, bad_sags[i]);
-      commit_expect_refusal(7'b100_0000, $sformatf("ring %0d sag %h", ring, bad_sags[i]));
+      commit_expect_refusal(8'b0100_0000, $sformatf("ring %0d sag %h", ring, bad_sags[i]));
     end
     apb_write('h200 + 16 * ring, 0);
     apb_write('h204 + 16 * ring, 1);
-    commit_expect_refusal(7'b100_0000, "centre ring with positive sag");
+    commit_expect_refusal(8'b0100_0000, "centre ring with positive sag");
     apb_write('h200 + 16 * ring, (1 << 20) - 1);
     apb_write('h204 + 16 * ring, 0);
-    commit_expect_refusal(7'b100_0000, "rho_sq just below the minimum");
+    commit_expect_refusal(8'b0100_0000, "rho_sq just below the minimum");
     apb_write('h200 + 16 * ring, 0);
     apb_write('h204 + 16 * ring, 32'hF000);
     commit_and_apply(samples);
@@ -1190,8 +1268,8 @@ module tb_regfile
     apb_write('h104, 32'h31);
     apb_write('h11C, 600);
     apb_write('h204 + 16 * ring, 32'h7FFF);
-    commit_expect_refusal(7'b111_1001, "five causes");
-    check(m.cause_m == 7'b111_1001, $sformatf("five causes shown as %b", m.cause_m));
+    commit_expect_refusal(8'b0111_1001, "five causes");
+    check(m.cause_m == 8'b0111_1001, $sformatf("five causes shown as %b", m.cause_m));
 
     // The causes stay until the next commit is armed
     apb_read('h001C);
@@ -1205,6 +1283,283 @@ module tb_regfile
     apb_read('h001C);
     apb_write('h0018, 0);
     apb_write('h0014, '1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Code set registers
+  // ---------------------------------------------------------------------------
+  bit                    watch_active;
+  int                    code_changes;
+  int                    code_change_cycle;
+  int                    zone_change_cycle;
+  code_cfg_t [ZONES-1:0] code_prev;
+  zone_cfg_t [ZONES-1:0] zone_prev;
+
+  always @(posedge clk) begin
+    #1;
+    if (watch_active && code_cfg !== code_prev) begin
+      code_changes++;
+      code_change_cycle = cycle;
+    end
+    if (watch_active && zone_cfg !== zone_prev) zone_change_cycle = cycle;
+    code_prev = code_cfg;
+    zone_prev = zone_cfg;
+  end
+
+  function automatic logic [31:0] code_mask_of(int addr);
+    if (addr >= 'h500) return 32'h0000_FFFF;
+    return ((addr - 'h300) % 64 == 'h10) ? CODE_FIELDS : 32'hFFFF_FFFF;
+  endfunction
+
+  task automatic test_code_registers();
+    int          cycles;
+    int          addrs   [$];
+    int          addr;
+    bit          refused;
+    logic [31:0] data;
+    phase = "code registers";
+    write_valid_config(0, 0);
+    commit_and_apply(cycles);
+    apb_write('h0014, '1);
+    for (int z = 0; z < ZONES; z++) begin
+      addrs.push_back('h310 + 64 * z);
+      addrs.push_back('h314 + 64 * z);
+      addrs.push_back('h318 + 64 * z);
+      for (int t = 0; t < 16; t++) addrs.push_back('h500 + 64 * z + 4 * t);
+    end
+
+    // Unused bits and byte strobes
+    foreach (addrs[i]) begin
+      addr = addrs[i];
+      apb_write(addr, '1);
+      expect_waits(REGISTER_WAITS, "code register write");
+      apb_read(addr);
+      expect_waits(REGISTER_WAITS, "code register read");
+      check(last_rdata === code_mask_of(addr), $sformatf(
+            "%h written with ones reads %h", addr, last_rdata));
+      apb_write(addr, 0);
+      for (int b = 0; b < 4; b++) begin
+        data = $urandom();
+        apb_write(addr, data, 4'(1 << b));
+        apb_read(addr);
+        check(last_rdata[8*b+:8] === (data[8*b+:8] & 8'(code_mask_of(addr) >> (8 * b))), $sformatf(
+              "%h byte %0d reads %h after %h", addr, b, last_rdata, data));
+      end
+      apb_write(addr, $urandom(), 4'($urandom()));
+      apb_read(addr);
+    end
+
+    // Holes stay unmapped
+    for (int z = 0; z < ZONES; z++) begin
+      apb_write('h31C + 64 * z, $urandom());
+      check(last_err === 1'b1, "write to the hole after CODE_B without PSLVERR");
+      apb_read('h31C + 64 * z);
+      check(last_err === 1'b1, "read of the hole after CODE_B without PSLVERR");
+    end
+    apb_read('h600);
+    apb_write('h600, $urandom());
+
+    // Writes while armed are locked
+    for (int z = 0; z < ZONES; z++) write_legal_code(z);
+    commit_and_wait(refused, cycles);
+    check(!refused, "legal code sets refused");
+    apb_write('h0014, '1);
+    foreach (addrs[i]) begin
+      if ($urandom_range(3) != 0) continue;
+      apb_write(addrs[i], $urandom(), 4'($urandom_range(15, 1)));
+      check(last_err === 1'b1, $sformatf("write to %h while armed without PSLVERR", addrs[i]));
+    end
+    apb_write('h310, $urandom());
+    check(last_err === 1'b1 && m.error_m[ERR_LOCKED], "CODE write while armed not locked");
+    apb_read('h0014);
+    check(last_rdata[ERR_LOCKED] === 1'b1, "ERROR.LOCKED not set by a locked code write");
+    apply_at_frame_end();
+    foreach (addrs[i]) apb_read(addrs[i]);
+    apb_write('h0014, '1);
+
+    // The active set turns at the apply, every field in the same cycle
+    for (int round = 0; round < 4; round++) begin
+      watch_active = 1;
+      code_changes = 0;
+      zone_change_cycle = -1;
+      for (int z = 0; z < ZONES; z++) begin
+        write_legal_code(z);
+        apb_write('h30C + 64 * z, $urandom_range(4095));
+        for (int t = 0; t < 16; t++) begin
+          if ($urandom_range(1)) apb_write('h500 + 64 * z + 4 * t, $urandom());
+        end
+      end
+      apb_write('h30C, ~m.shadow_m['h30C/4]);
+      apb_write('h500, ~m.shadow_m['h500/4]);
+      commit_and_wait(refused, cycles);
+      check(!refused, "legal code sets refused");
+      idle($urandom_range(40));
+      check(code_changes == 0, "code_cfg_o changed before the apply");
+      apply_at_frame_end();
+      idle(2);
+      watch_active = 0;
+      check(code_changes == 1 && code_cfg === exp_code, $sformatf(
+            "code_cfg_o changed in %0d cycles", code_changes));
+      check(code_change_cycle == apply_cycle + 1, $sformatf(
+            "code_cfg_o changed in cycle %0d, apply in %0d", code_change_cycle, apply_cycle));
+      check(zone_change_cycle == apply_cycle + 1, $sformatf(
+            "zone_cfg_o changed in cycle %0d, apply in %0d", zone_change_cycle, apply_cycle));
+    end
+    check(exp_code != '0, "no code set was applied");
+  endtask
+
+  // One code set on zone, committed and expected to be refused or applied
+  task automatic expect_code(int zone, logic [31:0] control, logic [31:0] code_a,
+                             logic [31:0] code_b, bit refuse, string what);
+    int cycles;
+    bit refused;
+    write_code(zone, control, code_a, code_b);
+    if (refuse) begin
+      commit_expect_refusal(8'b1000_0000, what);
+      check(m.cause_m == 8'b1000_0000, $sformatf("%s: causes %b", what, m.cause_m));
+      check(last_rdata[ERR_CONFIG] === 1'b1, $sformatf("%s: ERROR.CONFIG not set", what));
+      apb_read('h0010);
+      check(last_rdata[STATUS_ARMED] === 1'b0, $sformatf("%s: commit still armed", what));
+      check(code_cfg === exp_code, $sformatf("%s: active code set changed", what));
+      apb_write('h0014, '1);
+    end else begin
+      commit_and_wait(refused, cycles);
+      check(!refused, $sformatf("%s: refused", what));
+      apply_at_frame_end();
+      check(code_cfg[zone] === exp_code[zone] && exp_code[zone].code_a == code_a, $sformatf(
+            "%s: not applied", what));
+    end
+  endtask
+
+  task automatic test_code_causes();
+    int          fired;
+    int          idle_zone;
+    int          cycles;
+    logic [31:0] ones;
+    logic [31:0] good;
+    logic [31:0] bad;
+    phase = "code check";
+    write_valid_config(0, 0);
+    apb_write('h100, 2048);
+    apb_write('h10C, 32'h3);
+    apb_write('h304, 0);
+    apb_write('h344, 1000);
+    apb_write('h308, 0);
+    apb_write('h348, 0);
+    for (int z = 0; z < ZONES; z++) write_code(z, 0, 0, 0);
+    commit_and_apply(cycles);
+    fired     = $urandom_range(1);
+    idle_zone = 2 + $urandom_range(1);
+    ones      = 32'h5555_5555;
+
+    // Chip count and chip length
+    expect_code(fired, code_control(1, 0, 0, 4, 0), ones, ones, 1, "n = 0");
+    expect_code(fired, code_control(1, 0, 17, 4, 0), ones, ones, 1, "n = 17");
+    expect_code(fired, code_control(1, 1, 31, 4, 0), ones, ones, 1, "n = 31");
+    expect_code(fired, code_control(1, 0, 4, 0, 0), ones, ones, 1, "L = 0");
+    expect_code(fired, code_control(1, 0, 4, 17, 0), ones, ones, 1, "L = 17");
+    expect_code(fired, code_control(1, 0, 4, 31, 0), ones, ones, 1, "L = 31");
+    expect_code(fired, code_control(1, 0, 1, 1, 0), ones, ones, 0, "n = 1, L = 1");
+    expect_code(fired, code_control(1, 1, 16, 16, 15), ones, ones, 0, "n = 16, L = 16");
+
+    // Reserved chips inside and beyond n
+    for (int chips = 1; chips <= 16; chips += $urandom_range(5, 1)) begin
+      good = legal_chips(chips);
+      bad = good;
+      bad[2*$urandom_range(chips-1)+:2] = CHIP_RESERVED;
+      expect_code(fired, code_control(1, 0, chips, 8, 3), bad, ones, 1, $sformatf(
+                  "reserved chip in CODE_A, n = %0d", chips));
+      expect_code(fired, code_control(1, 1, chips, 8, 3), good, bad, 1, $sformatf(
+                  "reserved chip in CODE_B with PAIR, n = %0d", chips));
+      expect_code(fired, code_control(1, 0, chips, 8, 3), good, bad, 0, $sformatf(
+                  "reserved chip in CODE_B without PAIR, n = %0d", chips));
+      if (chips < 16) begin
+        bad = good;
+        bad[2*chips+:2] = CHIP_RESERVED;
+        expect_code(fired, code_control(1, 1, chips, 8, 3), bad, bad, 0, $sformatf(
+                    "reserved chip just beyond n = %0d", chips));
+      end
+    end
+    bad = legal_chips(16);
+    bad[0+:2] = CHIP_RESERVED;
+    expect_code(fired, code_control(1, 1, 16, 1, 0), bad, ones, 1, "reserved chip 0 in CODE_A");
+    bad = legal_chips(16);
+    bad[30+:2] = CHIP_RESERVED;
+    expect_code(fired, code_control(1, 1, 16, 1, 0), ones, bad, 1, "reserved chip 15 in CODE_B");
+
+    // Accepted sets with bad fields
+    write_code(fired, code_control(1, 1, 4, 4, 0), ones, ones);
+    expect_code(idle_zone, code_control(1, 1, 0, 17, 0), 32'hAAAA_AAAA, 32'hAAAA_AAAA, 0,
+                "bad code on a zone not fired");
+    expect_code(fired, code_control(0, 1, 0, 31, 0), 32'hAAAA_AAAA, 32'hAAAA_AAAA, 0,
+                "CODED clear with bad fields");
+    expect_code(fired, code_control(0, 1, 31, 0, 0), 32'hAAAA_AAAA, 32'hAAAA_AAAA, 0,
+                "CODED clear with n = 31");
+
+    // Both fired zones bad, then with a second cause
+    write_code(1 - fired, code_control(1, 0, 3, 0, 0), ones, ones);
+    expect_code(fired, code_control(1, 0, 20, 4, 0), ones, ones, 1, "both fired zones bad");
+    apb_write('h100, 2040);
+    commit_expect_refusal(8'b1000_1000, "CODE with LENGTH");
+    check(m.cause_m == 8'b1000_1000, $sformatf("CODE with LENGTH shown as %b", m.cause_m));
+    apb_write('h100, 2048);
+    write_code(1 - fired, 0, 0, 0);
+    write_code(fired, 0, 0, 0);
+    commit_and_apply(cycles);
+    apb_read('h001C);
+    apb_write('h0014, '1);
+  endtask
+
+  // Random code sets on random fired zones, judged by the model
+  task automatic test_code_random();
+    int          cycles;
+    int          chips;
+    int          chip_len;
+    int          refusals;
+    int          applies;
+    bit          refused;
+    logic [31:0] code_a;
+    logic [31:0] code_b;
+    phase = "random code check";
+    write_valid_config(0, 0);
+    apb_write('h100, 2048);
+    for (int z = 0; z < ZONES; z++) begin
+      apb_write('h304 + 64 * z, 500 * z);
+      apb_write('h308 + 64 * z, 0);
+    end
+    refusals = 0;
+    applies  = 0;
+    for (int round = 0; round < 60; round++) begin
+      apb_write('h10C, $urandom_range(15, 1));
+      for (int z = 0; z < ZONES; z++) begin
+        chips = ($urandom_range(7) == 0) ? ($urandom_range(1) ? 0 : $urandom_range(31, 17)) :
+            $urandom_range(16, 1);
+        chip_len = ($urandom_range(7) == 0) ? ($urandom_range(1) ? 0 : $urandom_range(31, 17)) :
+            $urandom_range(16, 1);
+        code_a = legal_chips(chips);
+        code_b = legal_chips(chips);
+        if ($urandom_range(5) == 0) code_a[2*$urandom_range(15)+:2] = CHIP_RESERVED;
+        if ($urandom_range(5) == 0) code_b[2*$urandom_range(15)+:2] = CHIP_RESERVED;
+        write_code(z, code_control(
+                   $urandom_range(3) != 0, $urandom_range(1), chips, chip_len, $urandom_range(15)),
+                   code_a, code_b);
+      end
+      commit_and_wait(refused, cycles);
+      check(cycles <= CHECK_LIMIT + POLL_SLACK, $sformatf("code check took %0d cycles", cycles));
+      if (refused) begin
+        refusals++;
+        apb_read('h001C);
+        apb_write('h0014, '1);
+      end else begin
+        applies++;
+        apply_at_frame_end();
+      end
+    end
+    check(refusals > 0 && applies > 0, $sformatf(
+          "random code sets: %0d refused, %0d applied", refusals, applies));
+    for (int z = 0; z < ZONES; z++) write_legal_code(z);
+    apb_write('h10C, 1);
+    commit_and_apply(cycles);
   endtask
 
   task automatic test_in_flight();
@@ -1828,6 +2183,9 @@ module tb_regfile
     test_commit_frame();
     test_check_during_traffic();
     test_causes();
+    test_code_registers();
+    test_code_causes();
+    test_code_random();
     test_in_flight();
     test_back_to_back();
     test_freeze();
