@@ -45,8 +45,8 @@ module alb_apod_sum
   localparam int SHIFTED_W   = SUM_W - SUM_SHIFT;
 
   localparam logic signed [    SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (SUM_SHIFT - 1);
-  localparam logic signed [SHIFTED_W-1:0] BEAM_MAX   = SHIFTED_W'((1 << (BEAM_W - 1)) - 1);
-  localparam logic signed [SHIFTED_W-1:0] BEAM_MIN   = -SHIFTED_W'(1 << (BEAM_W - 1));
+  localparam logic signed [SHIFTED_W-1:0] BEAM_HIGH  = SHIFTED_W'((1 << (BEAM_W - 1)) - 1);
+  localparam logic signed [SHIFTED_W-1:0] BEAM_LOW   = -SHIFTED_W'(1 << (BEAM_W - 1));
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -201,7 +201,7 @@ module alb_apod_sum
   // ---------------------------------------------------------------------------
   // Stage 6: rounding and saturation
   // ---------------------------------------------------------------------------
-  // Eight rings at full scale reach BEAM_MIN at most, so the sum cannot
+  // Eight rings at full scale reach BEAM_LOW at most, so the sum cannot
   // saturate in either build. The limits stay as part of the rounding rule.
   logic signed [    SUM_W-1:0]             rounded   [SPC];
   logic signed [SHIFTED_W-1:0]             shifted   [SPC];
@@ -214,10 +214,10 @@ module alb_apod_sum
       rounded[l]   = total_q[l] + ROUND_HALF;
       shifted[l]   = SHIFTED_W'(rounded[l] >>> SUM_SHIFT);
       sum_sat_d[l] = 1'b1;
-      if (shifted[l] > BEAM_MAX) begin
-        beam_d[l] = BEAM_MAX[BEAM_W-1:0];
-      end else if (shifted[l] < BEAM_MIN) begin
-        beam_d[l] = BEAM_MIN[BEAM_W-1:0];
+      if (shifted[l] > BEAM_HIGH) begin
+        beam_d[l] = BEAM_HIGH[BEAM_W-1:0];
+      end else if (shifted[l] < BEAM_LOW) begin
+        beam_d[l] = BEAM_LOW[BEAM_W-1:0];
       end else begin
         beam_d[l]    = shifted[l][BEAM_W-1:0];
         sum_sat_d[l] = 1'b0;
@@ -255,6 +255,7 @@ module alb_apod_sum
   `ALB_ASSERT_INIT(tree_a, (TREE_LEAVES == 8) && (NUM_RINGS <= TREE_LEAVES))
   `ALB_ASSERT(weight_range_a, tag_q[1].valid |-> weights_ok)
   `ALB_ASSERT(first_word_a, fir_tag_i.valid && fir_tag_i.first |-> fir_tag_i.word == '0)
+  `ALB_ASSERT(sample_in_beam_a, fir_tag_i.valid |-> int'(fir_tag_i.word) * SPC + SPC - 1 < BEAM_MAX)
   `ALB_ASSERT(word_per_clock_a, fir_tag_i.valid && !fir_tag_i.first |-> $past(fir_tag_i.valid)
                                 && (fir_tag_i.word == $past(fir_tag_i.word) + 1'b1))
 `ifndef SYNTHESIS
@@ -307,6 +308,25 @@ module alb_apod_sum
       end
     end
   end
+
+  // Weights in the look-ahead of a coded firing
+  logic weight_past_line;
+  logic full_past_line;
+  logic ramp_past_line;
+
+  assign weight_past_line = tag_q[1].valid && int'(tag_q[1].word) * SPC >= LINE_MAX;
+
+  always_comb begin
+    full_past_line = 1'b0;
+    ramp_past_line = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int l = 0; l < SPC; l++) begin
+        full_past_line |= weight_past_line && weight[r][l] == WEIGHT_W'(WEIGHT_ONE);
+        ramp_past_line |= weight_past_line && weight[r][l] != '0
+                          && weight[r][l] != WEIGHT_W'(WEIGHT_ONE);
+      end
+    end
+  end
 `endif
 
   `ALB_COVER(cov_ring_join_lane0, ring_joined[0])
@@ -315,5 +335,8 @@ module alb_apod_sum
     `ALB_COVER(cov_ring_join_lane2, ring_joined[2])
     `ALB_COVER(cov_ring_join_lane3, ring_joined[3])
   end
+  `ALB_COVER(cov_full_weight_past_line, full_past_line)
+  `ALB_COVER(cov_ramp_weight_past_line, ramp_past_line)
+  `ALB_COVER(cov_range_past_line, beam_range_o && int'(beam_tag_o.word) * SPC >= LINE_MAX)
 
 endmodule

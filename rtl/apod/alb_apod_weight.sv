@@ -83,6 +83,8 @@ module alb_apod_weight
   // Assertions
   // ---------------------------------------------------------------------------
   `ALB_ASSERT_INIT(lane_a, (LANE >= 0) && (LANE < SPC) && (SPC <= MAX_SPC))
+  `ALB_ASSERT_INIT(sample_width_a, BEAM_MAX <= (1 << SAMPLE_W) && SAMPLE_W >= DEPTH_W)
+  `ALB_ASSERT(sample_in_beam_a, valid_i |-> int'(sample) < BEAM_MAX)
   `ALB_ASSERT(ramp_product_a, $past(valid_i)
                               && !before_q && !after_q |-> product < PROD_W'(WEIGHT_ONE))
 

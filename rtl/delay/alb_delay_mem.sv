@@ -324,6 +324,10 @@ module alb_delay_mem
   `ALB_ASSERT_INIT(window_whole_words_a, WIN_WORDS * SPC == WIN)
   `ALB_ASSERT_INIT(preload_in_time_a, FIRST_PRELOAD >= 0)
   `ALB_ASSERT_INIT(offset_width_a, OFFSET_MAX < (1 << WIN_OFF_W))
+  `ALB_ASSERT_INIT(
+      index_width_a,
+      BEAM_MAX + CLAMP_HIGH + TAPS_AFTER + PRE_ROLL < (1 << LAST_W) && LAST_W >= WORD_W)
+  `ALB_ASSERT_INIT(calc_width_a, BEAM_MAX + (1 << DINT_W) < (1 << (CALC_W - 1)))
 
 `ifndef SYNTHESIS
   // Words written in the current firing, and the slots of the window that
@@ -373,7 +377,9 @@ module alb_delay_mem
       delay_in_order_a,
       delay_tag_i.valid && !delay_tag_i.last |=> delay_tag_i.valid && delay_tag_i.word == $past
       (delay_tag_i.word) + 1'b1)
-  `ALB_ASSERT(delay_word_range_a, delay_tag_i.valid |-> int'(delay_tag_i.word) < LINE_MAX / SPC)
+  `ALB_ASSERT(delay_word_range_a, delay_tag_i.valid |-> int'(delay_tag_i.word) < BEAM_MAX / SPC)
+  `ALB_ASSERT(acq_word_range_a,
+              acq_tag_i.valid |-> int'(acq_tag_i.word) < BEAM_MAX / SPC + acq_extra_words(SPC))
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_check
     `ALB_ASSERT(
@@ -457,6 +463,14 @@ module alb_delay_mem
     `ALB_COVER(cov_word_cross_lane3, word_crossed[3])
   end
   `ALB_COVER(cov_index_step_mid_word, index_stepped)
+
+  // Clamps in the look-ahead of a coded firing
+  logic beyond_line;
+
+  assign beyond_line = tag_q[1].valid && int'(tag_q[1].word) * SPC >= LINE_MAX;
+
+  `ALB_COVER(cov_clamp_high_past_line, beyond_line && (|above))
+  `ALB_COVER(cov_clamp_low_past_line, beyond_line && (|below))
 `endif
 
 endmodule

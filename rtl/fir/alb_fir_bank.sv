@@ -16,7 +16,7 @@ module alb_fir_bank
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the strobe and the zone of the firing matter here.
+    // Only the strobe, the zone and the word count of the firing matter here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                                                  fire_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -133,20 +133,34 @@ module alb_fir_bank
 `ifndef SYNTHESIS
   // A reset empties the pipeline, so words taken in before it never come out
   logic [FIR_LATENCY-1:0] settled_q;
+  logic [     WORD_W-1:0] beam_words_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settled_q <= '0;
+      settled_q    <= '0;
+      beam_words_q <= '0;
     end else begin
       settled_q <= {settled_q[FIR_LATENCY-2:0], 1'b1};
+      if (fire_i.valid) begin
+        beam_words_q <= fire_i.beam_words;
+      end
     end
   end
 `endif
+
+  `ALB_ASSERT_INIT(word_width_a, BEAM_MAX / SPC <= (1 << WORD_W))
+  `ALB_ASSERT(word_in_firing_a, win_tag_i.valid |-> win_tag_i.word < beam_words_q)
+  `ALB_ASSERT(sample_in_beam_a, win_tag_i.valid |-> int'(win_tag_i.word) * SPC + SPC - 1 < BEAM_MAX)
+  `ALB_ASSERT(last_word_a,
+              win_tag_i.valid |-> win_tag_i.last == (win_tag_i.word == beam_words_q - WORD_W'(1)))
 
   // An unknown history before the first clocks counts as no word.
   `ALB_ASSERT(tag_latency_a, &settled_q |-> fir_tag_o.valid == ($past(win_tag_i.valid, FIR_LATENCY)
                              === 1'b1))
   `ALB_ASSERT(tag_match_a, fir_tag_o.valid |-> fir_tag_o == $past(win_tag_i, FIR_LATENCY))
   `ALB_ASSERT(bank_idle_a, fire_i.valid |-> !pipe_busy)
+
+  // Cover points
+  `ALB_COVER(cov_word_past_line, fir_tag_o.valid && int'(fir_tag_o.word) * SPC >= LINE_MAX)
 
 endmodule

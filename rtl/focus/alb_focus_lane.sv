@@ -330,6 +330,7 @@ module alb_focus_lane
   `ALB_ASSERT(step_range_a,
               live_q && !hold_q |-> (int'(step_q) <= STRIDE) && (int'(step_q) >= -STRIDE))
   `ALB_ASSERT(load_or_step_a, !(load_i && step_i))
+  `ALB_ASSERT(sample_in_beam_a, out_en_i |-> int'(word_i) * SPC + LANE < BEAM_MAX)
   `ALB_ASSERT(margin_fits_a,
               advance |-> (next_margin <= 0) && (next_margin >= -(law_t'(1) <<< (MARGIN_W - 1))))
 `endif

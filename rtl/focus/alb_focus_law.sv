@@ -53,7 +53,7 @@ module alb_focus_law
   // ---------------------------------------------------------------------------
   // Firing control
   // ---------------------------------------------------------------------------
-  logic [ WORD_W-1:0] out_words_q;
+  logic [ WORD_W-1:0] words_q;
   logic [    SET_W:0] sets_q;
   logic               armed_q;
   logic               wait_q;
@@ -76,7 +76,7 @@ module alb_focus_law
   logic               anchor_done;
 
   assign start_load    = wait_q && (wait_cnt_q == WAIT_W'(1));
-  assign last_word     = word_q == out_words_q - WORD_W'(1);
+  assign last_word     = word_q == words_q - WORD_W'(1);
   assign set_end       = &word_q[SET_WORD_W-1:0];
   assign boundary_load = run_q && !last_word && set_end;
   assign load_set      = start_load || boundary_load;
@@ -85,18 +85,18 @@ module alb_focus_law
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_words_q <= '0;
-      sets_q      <= '0;
-      armed_q     <= 1'b0;
-      wait_q      <= 1'b0;
-      wait_cnt_q  <= '0;
-      run_q       <= 1'b0;
-      word_q      <= '0;
+      words_q    <= '0;
+      sets_q     <= '0;
+      armed_q    <= 1'b0;
+      wait_q     <= 1'b0;
+      wait_cnt_q <= '0;
+      run_q      <= 1'b0;
+      word_q     <= '0;
     end else begin
       if (fire_i.valid) begin
-        out_words_q <= fire_i.out_words;
-        sets_q      <= (SET_W + 1)'((fire_i.out_words + WORD_W'(WORDS_PER_SET - 1)) >> SET_WORD_W);
-        armed_q     <= 1'b1;
+        words_q <= fire_i.beam_words;
+        sets_q  <= (SET_W + 1)'((fire_i.beam_words + WORD_W'(WORDS_PER_SET - 1)) >> SET_WORD_W);
+        armed_q <= 1'b1;
       end else if (armed_q && rx_start_i) begin
         armed_q <= 1'b0;
       end
@@ -379,8 +379,9 @@ module alb_focus_law
   // rings, are used here.
   logic unused_cfg;
 
-  assign unused_cfg = ^{fire_i.zone, fire_i.first, fire_i.last, fire_i.end_sample,
-                        fire_i.prev_end, ring_cfg_i};
+  assign unused_cfg = ^{fire_i.zone, fire_i.first, fire_i.last, fire_i.shot, fire_i.coded,
+                        fire_i.first_zone, fire_i.end_sample, fire_i.prev_end, fire_i.out_words,
+                        ring_cfg_i};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -390,6 +391,9 @@ module alb_focus_law
       root_pipes_a,
       (ROOT_PIPES == 1 || ROOT_PIPES == 2) && ISSUE_CYCLES * ROOT_PIPES == ROOTS_PER_SET)
   `ALB_ASSERT_INIT(issue_fits_a, ISSUE_CYCLES < WORDS_PER_SET)
+  `ALB_ASSERT_INIT(sample_width_a, BEAM_MAX <= (1 << SAMPLE_W) && SAMPLE_W >= DEPTH_W)
+  `ALB_ASSERT_INIT(set_width_a, SETS_MAX < (1 << SET_W) && SET_W + INTERVAL_W == SAMPLE_W)
+  `ALB_ASSERT_INIT(word_width_a, BEAM_MAX / SPC <= (1 << WORD_W))
 
 `ifndef SYNTHESIS
   logic                 busy;
@@ -397,6 +401,9 @@ module alb_focus_law
   logic                 pipes_busy;
   logic [   WORD_W-1:0] tag_next_q;
   logic                 tag_in_order;
+  logic [   WORD_W-1:0] fire_extra;
+
+  assign fire_extra = fire_i.coded ? WORD_W'(comp_extra_words(SPC)) : '0;
 
   always_ff @(posedge clk_i) begin
     tag_next_q <= delay_tag_o.word + WORD_W'(1);
@@ -428,6 +435,12 @@ module alb_focus_law
   `ALB_ASSERT(fire_when_idle_a, fire_i.valid |-> !busy)
   `ALB_ASSERT(fire_words_a,
               fire_i.valid |-> fire_i.out_words != '0 && int'(fire_i.out_words) * SPC <= LINE_MAX)
+  `ALB_ASSERT(fire_beam_words_a,
+              fire_i.valid |-> fire_i.beam_words == fire_i.out_words + fire_extra)
+  `ALB_ASSERT(word_in_firing_a, run_q |-> word_q < words_q)
+  `ALB_ASSERT(sample_in_beam_a,
+              delay_tag_o.valid |-> int'(delay_tag_o.word) * SPC + SPC - 1 < BEAM_MAX)
+  `ALB_ASSERT(set_in_beam_a, issue_busy_q |-> int'(issue_set_q) < SETS_MAX)
   `ALB_ASSERT(rx_start_armed_a, rx_start_i |-> armed_q)
   `ALB_ASSERT(geometry_stable_a, busy && !fire_i.valid |=> $stable(ring_cfg_i))
   `ALB_ASSERT(anchor_before_load_a, load_set |-> anchor_ready_q)
@@ -439,10 +452,15 @@ module alb_focus_law
       first_word_on_time_a,
       rx_start_i |-> ##LEAD delay_tag_o.valid && delay_tag_o.first && delay_tag_o.word == '0)
   `ALB_ASSERT(word_per_clock_a, delay_tag_o.valid && !delay_tag_o.last |=> tag_in_order)
-  `ALB_ASSERT(
-      last_word_a,
-      delay_tag_o.valid && delay_tag_o.last |-> delay_tag_o.word == out_words_q - WORD_W'(1))
+  `ALB_ASSERT(last_word_a,
+              delay_tag_o.valid && delay_tag_o.last |-> delay_tag_o.word == words_q - WORD_W'(1))
   `ALB_ASSERT(idle_after_last_a, delay_tag_o.valid && delay_tag_o.last |=> !delay_tag_o.valid)
+
+  // Cover points
+  `ALB_COVER(cov_anchor_past_line,
+             pair_valid_q && issue_set_q == SET_W'(LINE_MAX / ANCHOR_INTERVAL))
+  `ALB_COVER(cov_delay_past_line,
+             delay_tag_o.valid && delay_tag_o.last && int'(delay_tag_o.word) * SPC >= LINE_MAX)
 `endif
 
 endmodule

@@ -9,7 +9,8 @@ package alb_focus_pkg;
   // ---------------------------------------------------------------------------
   // Radicand and root
   // ---------------------------------------------------------------------------
-  localparam int SAMPLE_W = $clog2(LINE_MAX);
+  // A coded firing runs its law past LINE_MAX, up to beam sample BEAM_MAX - 1
+  localparam int SAMPLE_W = DEPTH_W;
   localparam int DIST_W = SAG_W + 2;
   localparam int MAG_W = SAG_W;
   localparam int SQUARE_W = 2 * MAG_W;
@@ -33,7 +34,9 @@ package alb_focus_pkg;
   // At an anchor the drift is a difference of two residuals
   localparam int ANCHOR_DRIFT_W = RES_W + 1;
 
-  localparam int SET_W = $clog2(LINE_MAX / ANCHOR_INTERVAL);
+  // Anchor sets of the longest firing, the partial set past LINE_MAX included
+  localparam int SETS_MAX = (BEAM_MAX + ANCHOR_INTERVAL - 1) / ANCHOR_INTERVAL;
+  localparam int SET_W = SAMPLE_W - $clog2(ANCHOR_INTERVAL);
 
   // Anchor of one lane at a 256-sample boundary k
   //   root    G(k)

@@ -149,6 +149,7 @@ module alb_focus_root
   // ---------------------------------------------------------------------------
   `ALB_ASSERT_INIT(stages_cover_root_a, ROOT_STAGES * DIGITS_PER_STAGE >= ROOT_W)
   `ALB_ASSERT_INIT(radicand_even_a, RADICAND_W % 2 == 0)
+  `ALB_ASSERT(sample_in_beam_a, valid_i |-> int'(sample_i) < BEAM_MAX)
   `ALB_ASSERT(remainder_bound_a, valid_q[STAGES-2] |-> floor_rem <= REM_W'({floor_root, 1'b0}))
   // The residual lies in (-G, G], and G = 0 only for Q = 0.
   `ALB_ASSERT(residual_bound_a, valid_o |-> (residual_o <= $signed({1'b0, root_o})

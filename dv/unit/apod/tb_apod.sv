@@ -16,9 +16,10 @@ module tb_apod #(
   localparam int WATCHDOG  = 2_000_000;
   localparam int FIR_MAX   = (1 << (FIR_W - 1)) - 1;
   localparam int FIR_MIN   = -(1 << (FIR_W - 1));
-  localparam int BEAM_MAX  = (1 << (BEAM_W - 1)) - 1;
-  localparam int BEAM_MIN  = -(1 << (BEAM_W - 1));
+  localparam int BEAM_HIGH = (1 << (BEAM_W - 1)) - 1;
+  localparam int BEAM_LOW  = -(1 << (BEAM_W - 1));
   localparam int RAMP_MAX  = (1 << RAMP_W) - 1;
+  localparam int LONGEST   = BEAM_MAX / SPC;
   // verilog_format: on
 
   typedef enum int {
@@ -80,6 +81,9 @@ module tb_apod #(
   int     range_words = 0;
   int     sat_words = 0;
   int     ramp_lanes = 0;
+  int     full_past_line = 0;
+  int     ramp_past_line = 0;
+  int     range_past_line = 0;
   longint rng_state;
 
   initial clk = 1'b0;
@@ -138,13 +142,17 @@ module tb_apod #(
         sum += longint'($signed(data[r][l])) * longint'(weight);
         if (clamp[r][l] && weight != 0) entry.range = 1'b1;
         if (weight != 0 && weight != WEIGHT_ONE) ramp_lanes++;
+        if (SPC * int'(tag.word) + l >= LINE_MAX) begin
+          if (weight == WEIGHT_ONE) full_past_line++;
+          else ramp_past_line++;
+        end
       end
       shifted = (sum + (64'sd1 <<< (SUM_SHIFT - 1))) >>> SUM_SHIFT;
-      if (shifted > longint'(BEAM_MAX)) begin
-        entry.data[l] = BEAM_W'(BEAM_MAX);
+      if (shifted > longint'(BEAM_HIGH)) begin
+        entry.data[l] = BEAM_W'(BEAM_HIGH);
         entry.sat     = 1'b1;
-      end else if (shifted < longint'(BEAM_MIN)) begin
-        entry.data[l] = BEAM_W'(BEAM_MIN);
+      end else if (shifted < longint'(BEAM_LOW)) begin
+        entry.data[l] = BEAM_W'(BEAM_LOW);
         entry.sat     = 1'b1;
       end else begin
         entry.data[l] = BEAM_W'(shifted);
@@ -202,6 +210,7 @@ module tb_apod #(
               beam_sat
               ));
         if (entry.range) range_words++;
+        if (entry.range && SPC * int'(entry.tag.word) >= LINE_MAX) range_past_line++;
         if (entry.sat) sat_words++;
       end else begin
         check(!beam_tag.valid, $sformatf("unexpected output word %0d", beam_tag.word));
@@ -308,6 +317,23 @@ module tb_apod #(
       run_firing(DATA_RANDOM, LINE_MAX / SPC, 2, 0);
     end
 
+    // coded look-ahead past the end of the line, with ramps that end before
+    // it, cross it or run beyond the last beam sample
+    for (int pass = 0; pass < 6; pass++) begin
+      words = (pass < 3) ? LONGEST : random_range(LINE_MAX / SPC - 8, LONGEST);
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        case ((pass + r) % 6)
+          0: set_ring(r, random_range(LINE_MAX - 300, LINE_MAX - 1), random_range(1, 200));
+          1: set_ring(r, random_range(LINE_MAX - 200, RAMP_MAX), random_range(256, RAMP_MAX));
+          2: set_ring(r, RAMP_MAX, RAMP_MAX);
+          3: set_ring(r, random_range(1, LINE_MAX - 1), 0);
+          4: set_ring(r, random_range(LINE_MAX - 64, RAMP_MAX), random_range(0, 16));
+          default: set_ring(r, random_range(0, RAMP_MAX), random_ramp_len());
+        endcase
+      end
+      run_firing(DATA_RANDOM, words, 5, 1);
+    end
+
     // full-scale sums, every ring at full weight and on ramps
     for (int r = 0; r < NUM_RINGS; r++) set_ring(r, 0, 0);
     run_firing(DATA_NEGATIVE_FULL, 16, 0, 0);
@@ -327,6 +353,12 @@ module tb_apod #(
     check(range_words > 0, "no word raised the range flag");
     check(sat_words > 0, "no word raised the saturation flag");
     check(ramp_lanes > 0, "no lane had a weight inside a ramp");
+    check(full_past_line > 0 && ramp_past_line > 0 && range_past_line > 0, $sformatf(
+          "past the line: %0d full and %0d ramp weights, %0d range words",
+          full_past_line,
+          ramp_past_line,
+          range_past_line
+          ));
     $display("tb_apod: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
     $finish;

@@ -14,6 +14,8 @@ module tb_delay;
   localparam int WIN = 8 + 2 * SPC;
   localparam int EXTRA = (256 + 8) / SPC;
   localparam int LEAD = EXTRA - 2;
+  localparam int LOOKAHEAD = 256 / SPC;
+  localparam int END_CLAMP_FIRING = 2;
   localparam int LATENCY = 6;
   localparam int FIRINGS = 10;
   localparam int MAX_CYCLES = 60000;
@@ -81,12 +83,15 @@ module tb_delay;
   // Firing under test
   // ---------------------------------------------------------------------------
   // sample[r][j] is acquisition index j - 8, law[r][k] the delay in 1/16
-  // sample of output sample k
+  // sample of beam sample k. A coded firing has LOOKAHEAD beam words more than
+  // output words.
   int             out_words;
+  bit             coded;
+  int             beam_words;
   int             start;
   int             firing;
-  bit [ADC_W-1:0] sample            [NUM_RINGS] [];
-  int             law               [NUM_RINGS] [];
+  bit [ADC_W-1:0] sample                [NUM_RINGS] [];
+  int             law                   [NUM_RINGS] [];
   bit             active = 1'b0;
 
   int             passed = 0;
@@ -96,7 +101,10 @@ module tb_delay;
   int             reset_release = 0;
   int             clamped_high = 0;
   int             clamped_low = 0;
-  int             crossings         [      SPC];
+  int             clamped_high_past = 0;
+  int             clamped_low_past = 0;
+  int             firings_past = 0;
+  int             crossings             [      SPC];
 
   `define CHECK(cond, message) \
     if (cond) begin \
@@ -138,15 +146,23 @@ module tb_delay;
     int samples;
     start = first_cycle;
 
-    case ((firing == 1) ? 0 : rand_range(
-        0, 4
+    coded = rand_range(0, 2) == 0;
+    case ((firing == 1 || firing == END_CLAMP_FIRING) ? 0 : rand_range(
+        0, 5
     ))
       0:       out_words = LINE_MAX / SPC;
       1:       out_words = LINE_MIN / SPC;
+      2: begin
+        out_words = LINE_MAX / SPC;
+        coded     = 1'b1;
+      end
       default: out_words = rand_range(LINE_MIN / SPC, 200);
     endcase
+    if (firing == 1) coded = 1'b0;
+    if (firing == END_CLAMP_FIRING) coded = 1'b1;
+    beam_words = coded ? out_words + LOOKAHEAD : out_words;
 
-    samples = SPC * (out_words + EXTRA);
+    samples = SPC * (beam_words + EXTRA);
     for (int r = 0; r < NUM_RINGS; r++) begin
       int value;
       int slope;
@@ -155,7 +171,20 @@ module tb_delay;
       sample[r] = new[samples];
       for (int j = 0; j < samples; j++) sample[r][j] = ADC_W'(rand32());
 
-      law[r] = new[SPC * out_words];
+      law[r] = new[SPC * beam_words];
+
+      // Laws that sit on and past both clamp limits up to the last sample
+      if (firing == END_CLAMP_FIRING && r < 4) begin
+        for (int k = 0; k < SPC * beam_words; k++) begin
+          case (r)
+            0: law[r][k] = 16 * (k + 252) + 15;
+            1: law[r][k] = 16 * (k + 253) + (k % 16);
+            2: law[r][k] = (k < LINE_MAX - 64) ? 16 * k : 16 * (LINE_MAX - 64);
+            default: law[r][k] = (k < 221) ? 0 : 16 * (k - 221);
+          endcase
+        end
+        continue;
+      end
 
       // Focus law of a random legal geometry
       if (rand_range(0, 2) == 0) begin
@@ -168,7 +197,7 @@ module tb_delay;
           rho_sq = rand_range(RHO_SQ_MIN, (1 << RHO_SQ_W) - 1);
           sag    = rand_range(SAG_MIN, SAG_MAX);
         end
-        for (int k = 0; k < SPC * out_words; k++) law[r][k] = focus_law(rho_sq, sag, k);
+        for (int k = 0; k < SPC * beam_words; k++) law[r][k] = focus_law(rho_sq, sag, k);
         continue;
       end
 
@@ -183,7 +212,7 @@ module tb_delay;
       endcase
       segment = 0;
       slope   = 0;
-      for (int k = 0; k < SPC * out_words; k++) begin
+      for (int k = 0; k < SPC * beam_words; k++) begin
         if (segment == 0) begin
           segment = rand_range(1, 40);
           case (rand_range(
@@ -216,10 +245,10 @@ module tb_delay;
     if (!active) return;
 
     a = c - start;
-    if (a >= 0 && a < out_words + EXTRA) begin
+    if (a >= 0 && a < beam_words + EXTRA) begin
       acq_tag.valid = 1'b1;
       acq_tag.first = (a == 0);
-      acq_tag.last  = (a == out_words + EXTRA - 1);
+      acq_tag.last  = (a == beam_words + EXTRA - 1);
       acq_tag.word  = WORD_W'(a);
       for (int r = 0; r < NUM_RINGS; r++) begin
         for (int l = 0; l < SPC; l++) acq_data[r][l] = sample[r][SPC*a+l];
@@ -227,10 +256,10 @@ module tb_delay;
     end
 
     w = c - start - LEAD;
-    if (w >= 0 && w < out_words) begin
+    if (w >= 0 && w < beam_words) begin
       delay_tag.valid = 1'b1;
       delay_tag.first = (w == 0);
-      delay_tag.last  = (w == out_words - 1);
+      delay_tag.last  = (w == beam_words - 1);
       delay_tag.word  = WORD_W'(w);
       for (int r = 0; r < NUM_RINGS; r++) begin
         for (int l = 0; l < SPC; l++) begin
@@ -248,9 +277,9 @@ module tb_delay;
     int w;
     w = c - start - LEAD - LATENCY;
 
-    if (active && w >= 0 && w < out_words) begin
+    if (active && w >= 0 && w < beam_words) begin
       `CHECK(
-          win_tag.valid && win_tag.first == (w == 0) && win_tag.last == (w == out_words - 1) && int'(win_tag.word) == w,
+          win_tag.valid && win_tag.first == (w == 0) && win_tag.last == (w == beam_words - 1) && int'(win_tag.word) == w,
           ("build %0d seed %0d firing %0d cycle %0d: word %0d expected window tag, seen %p", BUILD, seed, firing, c, w, win_tag))
 
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -276,6 +305,9 @@ module tb_delay;
 
           if (used > index) clamped_low++;
           if (used < index) clamped_high++;
+          if (k >= LINE_MAX && used > index) clamped_low_past++;
+          if (k >= LINE_MAX && used < index) clamped_high_past++;
+          if (k == LINE_MAX && r == 0) firings_past++;
           if (k > 0 && ((used + PRE_ROLL - 3) % SPC) == 0 && used != clamped_index(
                   law[r][k-1] >> PHASE_W, k - 1
               )) begin
@@ -333,7 +365,7 @@ module tb_delay;
 
       check_cycle(c);
 
-      if (active && c >= start + LEAD + out_words + LATENCY) begin
+      if (active && c >= start + LEAD + beam_words + LATENCY) begin
         active = 1'b0;
         firing++;
         next_start = c + rand_range(30, 60);
@@ -341,7 +373,7 @@ module tb_delay;
 
       // Reset while the windows of one firing are read
       if (!rst_ni && c >= reset_release) rst_ni = 1'b1;
-      if (active && firing == RESET_FIRING && c == start + LEAD + out_words / 2) begin
+      if (active && firing == RESET_FIRING && c == start + LEAD + beam_words / 2) begin
         rst_ni        = 1'b0;
         reset_release = c + 3;
         active        = 1'b0;
@@ -367,9 +399,14 @@ module tb_delay;
            ("build %0d seed %0d: the reset during a firing did not run", BUILD, seed))
     `CHECK(clamped_high > 0 && clamped_low > 0,
            ("build %0d seed %0d: clamps high %0d low %0d", BUILD, seed, clamped_high, clamped_low))
+    `CHECK(firings_past > 0 && clamped_high_past > 0 && clamped_low_past > 0,
+           ("build %0d seed %0d: %0d firings past sample %0d, clamps there high %0d low %0d",
+            BUILD, seed, firings_past, LINE_MAX - 1, clamped_high_past, clamped_low_past))
 
-    $display("tb_delay: %0d firings, clamps high %0d low %0d, crossings by lane %p", firing,
-             clamped_high, clamped_low, crossings);
+    $display(
+        "tb_delay: %0d firings, clamps high %0d low %0d, past sample %0d high %0d low %0d, crossings by lane %p",
+        firing, clamped_high, clamped_low, LINE_MAX - 1, clamped_high_past, clamped_low_past,
+        crossings);
     $display("tb_delay: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

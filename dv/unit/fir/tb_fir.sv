@@ -22,6 +22,8 @@ module tb_fir #(
   localparam int COEF_MIN   = -(1 << (COEF_W - 1));
   localparam int FIR_MAX    = (1 << (FIR_W - 1)) - 1;
   localparam int FIR_MIN    = -(1 << (FIR_W - 1));
+  localparam int LOOKAHEAD  = comp_extra_words(SPC);
+  localparam int LONGEST    = LINE_MAX / SPC + LOOKAHEAD;
 
   localparam int  TONE_SAMPLES = 256;
   localparam int  TONE_WORDS   = TONE_SAMPLES / SPC;
@@ -94,6 +96,7 @@ module tb_fir #(
   int     passed = 0;
   int     failed = 0;
   int     saturated_words = 0;
+  int     words_past_line = 0;
   bit     tone_saturated = 1'b0;
   longint rng_state;
 
@@ -224,6 +227,7 @@ module tb_fir #(
               fir_sat
               ));
         if (entry.sat) saturated_words++;
+        if (SPC * int'(entry.tag.word) >= LINE_MAX) words_past_line++;
         if (capture_tone && fir_sat) tone_saturated = 1'b1;
       end else begin
         check(!fir_tag.valid, $sformatf("unexpected output word %0d", fir_tag.word));
@@ -420,20 +424,24 @@ module tb_fir #(
     end
   endfunction
 
-  task automatic fire_zone(int zone);
+  // A coded firing has LOOKAHEAD beam words beyond its output words
+  task automatic fire_zone(int zone, int words, bit coded);
     @(negedge clk);
-    fire       = '0;
-    fire.valid = 1'b1;
-    fire.zone  = ZONE_W'(zone);
-    fire.first = 1'b1;
-    fire.last  = 1'b1;
+    fire            = '0;
+    fire.valid      = 1'b1;
+    fire.zone       = ZONE_W'(zone);
+    fire.first      = 1'b1;
+    fire.last       = 1'b1;
+    fire.coded      = coded;
+    fire.beam_words = WORD_W'(words);
+    fire.out_words  = WORD_W'(coded ? words - LOOKAHEAD : words);
     @(negedge clk);
     fire = '0;
     repeat (2) @(negedge clk);
   endtask
 
-  task automatic run_firing(int zone, data_mode_e mode, int words);
-    fire_zone(zone);
+  task automatic run_firing(int zone, data_mode_e mode, int words, bit coded = 1'b0);
+    fire_zone(zone, words, coded);
     for (int w = 0; w < words; w++) begin
       win_tag.valid = 1'b1;
       win_tag.first = (w == 0);
@@ -538,6 +546,12 @@ module tb_fir #(
       end
     end
 
+    // the longest coded firing, past the end of the line
+    for (int b = 0; b < BANKS; b += 3) begin
+      run_firing(b, DATA_RANDOM, LONGEST, 1'b1);
+      run_firing(b, DATA_OFFSET_SWEEP, LOOKAHEAD + 1, 1'b1);
+    end
+
     // one tap at a time, every offset
     for (int t = 0; t < TAPS; t++) begin
       coefs_impulse(t);
@@ -576,6 +590,8 @@ module tb_fir #(
 
     check(expected.size() == 0, $sformatf("%0d words never left the bank", expected.size()));
     check(saturated_words > 0, "no saturated word was produced");
+    check(words_past_line == 2 * LOOKAHEAD, $sformatf(
+          "%0d words past the line, expected %0d", words_past_line, 2 * LOOKAHEAD));
     $display("tb_fir: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
     $finish;

@@ -15,6 +15,7 @@ module tb_focus;
   localparam int    SPC              = spc_of(BUILD);
   localparam int    LEAD             = delay_lead(SPC);
   localparam int    MAX_WORDS        = LINE_MAX / SPC;
+  localparam int    EXTRA_WORDS      = comp_extra_words(SPC);
   localparam int    WORDS_PER_SET    = ANCHOR_INTERVAL / SPC;
   localparam int    RX_MIN           = FIRE_TO_T0 + acq_latency(SPC);
   localparam int    RX_MAX           = RX_MIN + (1 << RX_ORIGIN_W) / SPC - 1;
@@ -64,6 +65,8 @@ module tb_focus;
   int     cycle;
   longint samples;
   longint exact;
+  longint beyond_line;
+  int     anchors_past_line;
   int     max_error;
   int     error_pulses;
   bit     legal_firing;
@@ -71,9 +74,9 @@ module tb_focus;
   int     word0_cycle;
   int     firing_words;
   int     firing_index;
-  bit     model_legal  [NUM_RINGS];
-  int     model_rho_sq [NUM_RINGS];
-  int     model_sag    [NUM_RINGS];
+  bit     model_legal       [NUM_RINGS];
+  int     model_rho_sq      [NUM_RINGS];
+  int     model_sag         [NUM_RINGS];
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -149,6 +152,8 @@ module tb_focus;
               seen  = int'({delay[r][l].index, delay[r][l].phase});
               error = (want > seen) ? want - seen : seen - want;
               samples++;
+              if (k >= LINE_MAX) beyond_line++;
+              if (k == LINE_MAX + l) anchors_past_line++;
               if (error == 0) exact++;
               if (error > max_error) max_error = error;
               check(error == 0, $sformatf(
@@ -273,15 +278,17 @@ module tb_focus;
   endfunction
 
   // A reset in the middle of a firing ends it, and nothing is valid afterwards
-  task automatic reset_during_firing(input int words, input int stop_after);
+  task automatic reset_during_firing(input int words, input bit coded, input int stop_after);
     firing_index++;
 
     @(negedge clk);
-    fire.valid     = 1'b1;
-    fire.out_words = WORD_W'(words);
-    firing_words   = words;
-    word0_cycle    = -1;
-    expect_start   = 1'b1;
+    fire.valid      = 1'b1;
+    fire.coded      = coded;
+    fire.out_words  = WORD_W'(words);
+    fire.beam_words = WORD_W'(beam_words(words, coded));
+    firing_words    = beam_words(words, coded);
+    word0_cycle     = -1;
+    expect_start    = 1'b1;
     @(negedge clk);
     fire.valid = 1'b0;
     repeat (RX_MIN - 1) @(negedge clk);
@@ -295,20 +302,28 @@ module tb_focus;
     expect_start = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    repeat (LEAD + words) @(negedge clk);
+    repeat (LEAD + firing_words) @(negedge clk);
   endtask
 
+  // A coded firing runs the law over its look-ahead words too
+  function automatic int beam_words(input int words, input bit coded);
+    return coded ? words + EXTRA_WORDS : words;
+  endfunction
+
   // One firing: fire strobe, rx_start after rx_delay clocks, then the words
-  task automatic run_firing(input int words, input int rx_delay, input int dead_time);
+  task automatic run_firing(input int words, input bit coded, input int rx_delay,
+                            input int dead_time);
     int pulses_before;
     firing_index++;
     pulses_before = error_pulses;
 
     @(negedge clk);
     fire.valid      = 1'b1;
+    fire.coded      = coded;
     fire.out_words  = WORD_W'(words);
+    fire.beam_words = WORD_W'(beam_words(words, coded));
     fire.end_sample = DEPTH_W'(words * SPC);
-    firing_words    = words;
+    firing_words    = beam_words(words, coded);
     word0_cycle     = -1;
     expect_start    = 1'b1;
     @(negedge clk);
@@ -319,7 +334,7 @@ module tb_focus;
     rx_start = 1'b0;
 
     // Last word, receive chain and dead time before the next strobe
-    repeat (LEAD + words + CHAIN_LATENCY + 1 + dead_time) @(negedge clk);
+    repeat (LEAD + firing_words + CHAIN_LATENCY + 1 + dead_time) @(negedge clk);
 
     if (legal_firing) begin
       check(error_pulses == pulses_before, $sformatf(
@@ -335,21 +350,23 @@ module tb_focus;
   initial begin
     int seed;
 
-    passed       = 0;
-    failed       = 0;
-    cycle        = 0;
-    samples      = 0;
-    exact        = 0;
-    max_error    = 0;
-    error_pulses = 0;
-    legal_firing = 1'b1;
-    expect_start = 1'b0;
-    word0_cycle  = -1;
-    firing_words = 0;
-    firing_index = 0;
-    rst_n        = 1'b0;
+    passed            = 0;
+    failed            = 0;
+    cycle             = 0;
+    samples           = 0;
+    exact             = 0;
+    beyond_line       = 0;
+    anchors_past_line = 0;
+    max_error         = 0;
+    error_pulses      = 0;
+    legal_firing      = 1'b1;
+    expect_start      = 1'b0;
+    word0_cycle       = -1;
+    firing_words      = 0;
+    firing_index      = 0;
+    rst_n             = 1'b0;
 
-    seed         = 1;
+    seed              = 1;
     void'($value$plusargs("seed=%d", seed));
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
 
@@ -363,7 +380,9 @@ module tb_focus;
     repeat (4) @(negedge clk);
 
     // Legal geometries: ring 0 takes the centre-disc kinds in turn, the
-    // others sweep the kinds so every kind meets every ring
+    // others sweep the kinds so every kind meets every ring. The first firing
+    // of each is coded, and in the sweep it runs the longest line, so every
+    // kind reaches beam sample BEAM_MAX - 1 and the anchors past LINE_MAX.
     for (int g = 0; g < LEGAL_GEOMETRIES; g++) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (r == 0) begin
@@ -375,10 +394,10 @@ module tb_focus;
         end
       end
       legal_firing = 1'b1;
-      for (int f = 0; f < 2; f++) begin
-        run_firing((g == 0) ? MAX_WORDS : pick_words(), (g == 1) ? RX_MIN : pick_rx_delay(), pick(
-                   0, 40));
-      end
+      run_firing((g < 9 || g % 4 == 0) ? MAX_WORDS : pick_words(), 1'b1,
+                 (g == 1) ? RX_MIN : pick_rx_delay(), pick(0, 40));
+      run_firing((g == 0) ? MAX_WORDS : pick_words(), 1'b0, (g == 1) ? RX_MIN : pick_rx_delay(),
+                 pick(0, 40));
     end
 
     // Illegal rings next to legal ones: the legal rings must stay exact
@@ -388,28 +407,36 @@ module tb_focus;
     set_ring(3, 1 << 22, 20000);
     for (int r = 4; r < NUM_RINGS; r++) draw_ring(r, 5);
     legal_firing = 1'b0;
-    run_firing(MAX_WORDS, RX_MIN, 10);
+    run_firing(MAX_WORDS, 1'b0, RX_MIN, 10);
+    run_firing(MAX_WORDS, 1'b1, RX_MIN, 10);
 
     // Back to a legal geometry after the error
     for (int r = 0; r < NUM_RINGS; r++) draw_ring(r, 5);
     legal_firing = 1'b1;
-    run_firing(3 * WORDS_PER_SET + 5, RX_MIN, 0);
+    run_firing(3 * WORDS_PER_SET + 5, 1'b0, RX_MIN, 0);
 
-    // Reset while the anchors of set 0 are computed, and while words flow
-    reset_during_firing(MAX_WORDS, 2);
-    run_firing(2 * WORDS_PER_SET, RX_MIN, 0);
-    reset_during_firing(MAX_WORDS, LEAD + WORDS_PER_SET + 7);
-    run_firing(MAX_WORDS, pick_rx_delay(), 0);
+    // Reset while the anchors of set 0 are computed, while words flow, and
+    // in the look-ahead of a coded firing
+    reset_during_firing(MAX_WORDS, 1'b0, 2);
+    run_firing(2 * WORDS_PER_SET, 1'b0, RX_MIN, 0);
+    reset_during_firing(MAX_WORDS, 1'b0, LEAD + WORDS_PER_SET + 7);
+    run_firing(MAX_WORDS, 1'b0, pick_rx_delay(), 0);
+    reset_during_firing(MAX_WORDS, 1'b1, LEAD + MAX_WORDS + 3);
+    run_firing(1, 1'b1, RX_MIN, 0);
+    run_firing(MAX_WORDS - EXTRA_WORDS + 1, 1'b1, pick_rx_delay(), 0);
 
     // Accuracy
     begin
       real exact_share;
       exact_share = (samples == 0) ? 0.0 : 100.0 * real'(exact) / real'(samples);
       $display(
-          "focus accuracy %s: exact %.4f%% of %0d samples, max error %0d steps, target >= 99.9%% and <= 1",
-          BUILD_NAME, exact_share, samples, max_error);
+          "focus accuracy %s: exact %.4f%% of %0d samples (%0d past sample %0d), max error %0d steps, target >= 99.9%% and <= 1",
+          BUILD_NAME, exact_share, samples, beyond_line, LINE_MAX - 1, max_error);
       check(samples > 0 && exact_share >= TARGET_EXACT && max_error <= TARGET_ERROR,
             "accuracy below target");
+      check(anchors_past_line > 0 && beyond_line >= longint'(LEGAL_GEOMETRIES) * SPC * EXTRA_WORDS,
+            $sformatf(
+            "%0d samples past the line, %0d at its first anchor", beyond_line, anchors_past_line));
     end
 
     $display("tb_focus: %0d passed, %0d failed", passed, failed);
