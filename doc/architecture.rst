@@ -259,9 +259,9 @@ firing it passes the beam tag, data and flags to its outputs with no register,
 so uncoded timing is that of release 1.0. For a coded firing it computes
 section 4.13 of the interface specification and delivers the O output words
 on ``comp_tag_o`` and ``comp_data_o``, word w exactly ``COMP_LATENCY`` cycles
-after beam word w + 256 / SPC. ``comp_range_o`` and ``comp_sat_o`` are high with
-an output word if any beam word of the firing so far had the flag or the
-compressor saturated, so the last word carries every flag of the firing.
+after beam word w + 256 / SPC. Output word w carries in ``comp_range_o`` and ``comp_sat_o`` the flags of
+beam words 0 to w + 256 / SPC and the saturation of output words 0 to w, so
+the last word carries every flag of the firing.
 
 The chip filter has SPC x 16 multipliers of 18 by 16 bits, pipelined as in the
 FIR bank, and rounds to 23 bits before the history. The history holds about
