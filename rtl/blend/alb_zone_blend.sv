@@ -15,7 +15,10 @@ module alb_zone_blend
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // beam_words only matters ahead of the compressor
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                               fire_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  zone_cfg_t   [ZONES-1:0]             zone_cfg_i,
     input  word_tag_t                           beam_tag_i,
     input  logic signed [  SPC-1:0][BEAM_W-1:0] beam_data_i,
@@ -35,6 +38,7 @@ module alb_zone_blend
   localparam int BUF_WORDS = LINE_MAX / SPC;
   localparam int ADDR_W = $clog2(BUF_WORDS);
   localparam int SAMPLE_W = WORD_W + LANE_W;
+  localparam int SCALED_W = BEAM_W + BLEND_FRAC;
   localparam int WEIGHT_SHIFT = $clog2(WEIGHT_ONE);
   localparam int SCALE_W = WEIGHT_W + 1;
   localparam int RAMP_PROD_W = RAMP_W + WEIGHT_W;
@@ -43,36 +47,55 @@ module alb_zone_blend
   localparam int SUM_W = PROD_W + 1;
   localparam int OUT_SHIFT = WEIGHT_SHIFT + BLEND_FRAC;
   localparam int RAM_W = SPC * BLEND_W;
+  localparam int RAMP_END_W = RAMP_W + 1;
+  localparam int REACH_W = (SAMPLE_W > RAMP_END_W) ? SAMPLE_W : RAMP_END_W;
+  localparam int LINE_WIDE_W = SUM_W - OUT_SHIFT;
+  localparam int WRITE_WIDE_W = SUM_W - WEIGHT_SHIFT;
 
   localparam logic [WEIGHT_SHIFT-1:0] HALF_WEIGHT = WEIGHT_SHIFT'(WEIGHT_ONE / 2);
   localparam logic signed [DIFF_W-1:0] HALF_OUT = DIFF_W'(1 << (BLEND_FRAC - 1));
   localparam logic signed [SCALE_W-1:0] FULL_SCALE = SCALE_W'(WEIGHT_ONE);
+  localparam logic signed [BEAM_W-1:0] BEAM_HIGH = {1'b0, {(BEAM_W - 1) {1'b1}}};
+  localparam logic signed [BEAM_W-1:0] BEAM_LOW = {1'b1, {(BEAM_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Firing descriptor
   // ---------------------------------------------------------------------------
-  logic                first_q;
-  logic                last_q;
-  logic [ DEPTH_W-1:0] prev_end_q;
-  logic [  WORD_W-1:0] out_words_q;
-  logic [  RAMP_W-1:0] start_q;
-  logic [WEIGHT_W-1:0] ramp_inc_q;
+  logic                  first_q;
+  logic                  last_q;
+  logic [   DEPTH_W-1:0] prev_end_q;
+  logic [    WORD_W-1:0] out_words_q;
+  logic [    RAMP_W-1:0] start_q;
+  logic [  WEIGHT_W-1:0] ramp_inc_q;
+  logic [RAMP_END_W-1:0] ramp_end_q;
+  logic                  shot_b_q;
+  logic                  full_weight_q;
+  logic [RAMP_END_W-1:0] fire_ramp_end;
+
+  assign fire_ramp_end = RAMP_END_W'(zone_cfg_i[fire_i.zone].start_depth) +
+      RAMP_END_W'(zone_cfg_i[fire_i.zone].blend_len);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q     <= 1'b0;
-      last_q      <= 1'b0;
-      prev_end_q  <= '0;
-      out_words_q <= '0;
-      start_q     <= '0;
-      ramp_inc_q  <= '0;
+      first_q       <= 1'b0;
+      last_q        <= 1'b0;
+      prev_end_q    <= '0;
+      out_words_q   <= '0;
+      start_q       <= '0;
+      ramp_inc_q    <= '0;
+      ramp_end_q    <= '0;
+      shot_b_q      <= 1'b0;
+      full_weight_q <= 1'b0;
     end else if (fire_i.valid) begin
-      first_q     <= fire_i.first;
-      last_q      <= fire_i.last;
-      prev_end_q  <= fire_i.prev_end;
-      out_words_q <= fire_i.out_words;
-      start_q     <= zone_cfg_i[fire_i.zone].start_depth;
-      ramp_inc_q  <= zone_cfg_i[fire_i.zone].blend_inc;
+      first_q       <= fire_i.first;
+      last_q        <= fire_i.last;
+      prev_end_q    <= fire_i.prev_end;
+      out_words_q   <= fire_i.out_words;
+      start_q       <= zone_cfg_i[fire_i.zone].start_depth;
+      ramp_inc_q    <= zone_cfg_i[fire_i.zone].blend_inc;
+      ramp_end_q    <= fire_ramp_end;
+      shot_b_q      <= fire_i.shot == SHOT_B;
+      full_weight_q <= fire_i.shot == SHOT_B && fire_i.first_zone;
     end
   end
 
@@ -82,6 +105,7 @@ module alb_zone_blend
   logic [   SPC-1:0][SAMPLE_W-1:0] sample;
   logic [   SPC-1:0]               uses_buffer;
   logic [   SPC-1:0]               before_ramp;
+  logic [   SPC-1:0]               past_ramp;
   logic [   SPC-1:0][  RAMP_W-1:0] ramp_pos;
   logic                            rd_en;
   logic [ADDR_W-1:0]               rd_addr;
@@ -91,6 +115,7 @@ module alb_zone_blend
     assign sample[lane]      = {beam_tag_i.word, LANE_W'(lane)};
     assign uses_buffer[lane] = !first_q && (sample[lane] < SAMPLE_W'(prev_end_q));
     assign before_ramp[lane] = sample[lane] < SAMPLE_W'(start_q);
+    assign past_ramp[lane]   = REACH_W'(sample[lane]) >= REACH_W'(ramp_end_q);
     assign ramp_pos[lane]    = RAMP_W'(sample[lane] - SAMPLE_W'(start_q));
   end
 
@@ -101,16 +126,17 @@ module alb_zone_blend
   // ---------------------------------------------------------------------------
   // Stage 1: crossfade weight
   // ---------------------------------------------------------------------------
-  logic                               s1_valid_q;
-  word_tag_t                          s1_tag_q;
-  logic                               s1_write_q;
-  logic                               s1_emit_q;
-  logic                               s1_range_q;
-  logic                               s1_sat_q;
-  logic signed [SPC-1:0][BLEND_W-1:0] s1_scaled_q;
-  logic        [SPC-1:0]              s1_uses_buffer_q;
-  logic        [SPC-1:0]              s1_before_q;
-  logic        [SPC-1:0][ RAMP_W-1:0] s1_ramp_pos_q;
+  logic                                s1_valid_q;
+  word_tag_t                           s1_tag_q;
+  logic                                s1_write_q;
+  logic                                s1_emit_q;
+  logic                                s1_range_q;
+  logic                                s1_sat_q;
+  logic signed [SPC-1:0][SCALED_W-1:0] s1_scaled_q;
+  logic        [SPC-1:0]               s1_uses_buffer_q;
+  logic        [SPC-1:0]               s1_before_q;
+  logic        [SPC-1:0]               s1_past_q;
+  logic        [SPC-1:0][  RAMP_W-1:0] s1_ramp_pos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,6 +154,7 @@ module alb_zone_blend
     s1_sat_q         <= beam_sat_i;
     s1_uses_buffer_q <= uses_buffer;
     s1_before_q      <= before_ramp;
+    s1_past_q        <= past_ramp;
     s1_ramp_pos_q    <= ramp_pos;
     for (int lane = 0; lane < SPC; lane++) begin
       s1_scaled_q[lane] <= {beam_data_i[lane], BLEND_FRAC'(0)};
@@ -142,14 +169,16 @@ module alb_zone_blend
     assign ramp_product[lane] = RAMP_PROD_W'(s1_ramp_pos_q[lane]) * RAMP_PROD_W'(ramp_inc_q);
 
     // Lanes that may not use the buffer take b = 0 at full weight, which gives
-    // b' = v and keeps unwritten RAM contents out of the arithmetic. A lane
-    // that reads the buffer is never past the ramp, because the previous
-    // firing ends at S + B at the latest.
+    // b' = v and keeps unwritten RAM contents out of the arithmetic. Only a
+    // shot B reads the buffer past the ramp, because any other firing after
+    // the first ends its reads at S + B.
     always_comb begin
-      if (!s1_uses_buffer_q[lane]) begin
+      if (!s1_uses_buffer_q[lane] || full_weight_q) begin
         weight[lane] = FULL_SCALE;
       end else if (s1_before_q[lane]) begin
         weight[lane] = '0;
+      end else if (s1_past_q[lane]) begin
+        weight[lane] = FULL_SCALE;
       end else begin
         weight[lane] = SCALE_W'(ramp_product[lane]);
       end
@@ -159,22 +188,24 @@ module alb_zone_blend
 
     // blend_inc = floor(32768 / B) keeps every ramp weight below full scale
     `ALB_ASSERT(ramp_below_full_a,
-                s1_valid_q && s1_uses_buffer_q[lane] && !s1_before_q[lane]
-                |-> ramp_product[lane] < RAMP_PROD_W'(WEIGHT_ONE))
+                s1_valid_q && s1_uses_buffer_q[lane] && !full_weight_q && !s1_before_q[lane] &&
+                !s1_past_q[lane] |-> ramp_product[lane] < RAMP_PROD_W'(WEIGHT_ONE))
+    `ALB_ASSERT(shot_a_inside_ramp_a,
+                s1_valid_q && s1_uses_buffer_q[lane] && !shot_b_q |-> !s1_past_q[lane])
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2: difference to the stored value
   // ---------------------------------------------------------------------------
-  logic                               s2_valid_q;
-  word_tag_t                          s2_tag_q;
-  logic                               s2_write_q;
-  logic                               s2_emit_q;
-  logic                               s2_range_q;
-  logic                               s2_sat_q;
-  logic signed [SPC-1:0][BLEND_W-1:0] s2_scaled_q;
-  logic signed [SPC-1:0][BLEND_W-1:0] s2_stored_q;
-  logic signed [SPC-1:0][SCALE_W-1:0] s2_weight_q;
+  logic                                s2_valid_q;
+  word_tag_t                           s2_tag_q;
+  logic                                s2_write_q;
+  logic                                s2_emit_q;
+  logic                                s2_range_q;
+  logic                                s2_sat_q;
+  logic signed [SPC-1:0][SCALED_W-1:0] s2_scaled_q;
+  logic signed [SPC-1:0][ BLEND_W-1:0] s2_stored_q;
+  logic signed [SPC-1:0][ SCALE_W-1:0] s2_weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,13 +229,17 @@ module alb_zone_blend
   logic signed [SPC-1:0][DIFF_W-1:0] difference;
   logic signed [SPC-1:0][DIFF_W-1:0] stored_rounded;
 
+  // A shot B adds its weighted sample to the stored value instead of moving
+  // the stored value towards it
   for (genvar lane = 0; lane < SPC; lane++) begin : g_difference
-    logic signed [BLEND_W-1:0] scaled;
-    logic signed [BLEND_W-1:0] stored_value;
+    logic signed [SCALED_W-1:0] scaled;
+    logic signed [ BLEND_W-1:0] stored_value;
+    logic signed [ BLEND_W-1:0] subtrahend;
 
     assign scaled               = s2_scaled_q[lane];
     assign stored_value         = s2_stored_q[lane];
-    assign difference[lane]     = DIFF_W'(scaled) - DIFF_W'(stored_value);
+    assign subtrahend           = shot_b_q ? '0 : stored_value;
+    assign difference[lane]     = DIFF_W'(scaled) - DIFF_W'(subtrahend);
     assign stored_rounded[lane] = DIFF_W'(stored_value) + HALF_OUT;
   end
 
@@ -292,6 +327,7 @@ module alb_zone_blend
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [SPC-1:0][BLEND_W-1:0] blended;
   logic signed [SPC-1:0][ BEAM_W-1:0] line_sample;
+  logic        [SPC-1:0]              line_clipped;
 
   for (genvar lane = 0; lane < SPC; lane++) begin : g_round
     logic signed [PROD_W-1:0] weighted;
@@ -300,7 +336,9 @@ module alb_zone_blend
     logic signed [BLEND_W+WEIGHT_SHIFT-1:0] write_bias;
     logic signed [DIFF_W+WEIGHT_SHIFT-1:0] line_bias;
     logic signed [BEAM_W-1:0] line_value;
-    logic signed [SUM_W-OUT_SHIFT-1:0] line_wide;
+    logic signed [LINE_WIDE_W-1:0] line_wide;
+    logic signed [WRITE_WIDE_W-1:0] write_wide;
+    logic signed [BLEND_W-1:0] blended_value;
 
     // The rounding half sits below the stored value, and b' + 2 with the
     // shift by two is folded into the second sum
@@ -311,15 +349,27 @@ module alb_zone_blend
     assign line_bias            = {stored_rounded_value, HALF_WEIGHT};
     assign sum_write[lane]      = SUM_W'(weighted) + SUM_W'(write_bias);
     assign sum_line[lane]       = SUM_W'(weighted) + SUM_W'(line_bias);
-    assign blended[lane]        = sum_write[lane][WEIGHT_SHIFT+:BLEND_W];
-    assign line_value           = sum_line[lane][OUT_SHIFT+:BEAM_W];
-    assign line_sample[lane]    = line_value;
+    assign write_wide           = sum_write[lane][SUM_W-1:WEIGHT_SHIFT];
+    assign blended_value        = write_wide[BLEND_W-1:0];
+    assign blended[lane]        = blended_value;
     assign line_wide            = sum_line[lane][SUM_W-1:OUT_SHIFT];
+    assign line_value           = line_wide[BEAM_W-1:0];
+    assign line_clipped[lane]   = line_wide != LINE_WIDE_W'(line_value);
 
-    // b' lies between b and v, and both are 4 x of an 18-bit x or a blend of
-    // such values. The sat18 of the line sample therefore never clips.
-    `ALB_ASSERT(line_sample_in_range_a,
-                s4_valid_q && s4_emit_q |-> line_wide == (SUM_W - OUT_SHIFT)'(line_value))
+    always_comb begin
+      if (!line_clipped[lane]) begin
+        line_sample[lane] = line_value;
+      end else if (line_wide[LINE_WIDE_W-1]) begin
+        line_sample[lane] = BEAM_LOW;
+      end else begin
+        line_sample[lane] = BEAM_HIGH;
+      end
+    end
+
+    // A pair sums two 20-bit values weighted by at most one, and a crossfade
+    // stays between its ends, so the guard bit holds every stored value
+    `ALB_ASSERT(blend_fits_buffer_a,
+                s4_valid_q && s4_write_q |-> write_wide == WRITE_WIDE_W'(blended_value))
   end
 
   // ---------------------------------------------------------------------------
@@ -348,7 +398,7 @@ module alb_zone_blend
         sat_q   <= 1'b0;
       end else if (s4_valid_q) begin
         range_q <= range_q || s4_range_q;
-        sat_q   <= sat_q || s4_sat_q;
+        sat_q   <= sat_q || s4_sat_q || (s4_emit_q && |line_clipped);
       end
     end
   end
@@ -388,15 +438,20 @@ module alb_zone_blend
   logic                pipe_busy;
   logic [SAMPLE_W-1:0] fire_span;
   logic [SAMPLE_W-1:0] fire_end;
-  logic [   DEPTH_W:0] fire_ramp_end;
+  logic                crossfade_fire;
 
   assign pipe_busy = beam_tag_i.valid || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;
   assign fire_span = SAMPLE_W'(fire_i.out_words) * SAMPLE_W'(SPC);
   assign fire_end = SAMPLE_W'(fire_i.end_sample);
-  assign fire_ramp_end = (DEPTH_W + 1)'(zone_cfg_i[fire_i.zone].start_depth) +
-      (DEPTH_W + 1)'(zone_cfg_i[fire_i.zone].blend_len);
+  assign crossfade_fire = fire_i.valid && !fire_i.first && fire_i.shot == SHOT_A;
 
   `ALB_ASSERT(fire_when_idle_a, fire_i.valid |-> !pipe_busy)
+  `ALB_ASSERT(out_words_nonzero_a, fire_i.valid |-> fire_i.out_words != '0)
+  `ALB_ASSERT(first_in_first_zone_a, fire_i.valid && fire_i.first |-> fire_i.first_zone)
+  `ALB_ASSERT(shot_b_after_shot_a_a, fire_i.valid && fire_i.shot == SHOT_B |-> !fire_i.first)
+  `ALB_ASSERT(shot_b_coded_a, fire_i.valid && fire_i.shot == SHOT_B |-> fire_i.coded)
+  `ALB_ASSERT(shot_b_reads_span_a,
+              fire_i.valid && fire_i.shot == SHOT_B |-> fire_i.prev_end == fire_i.end_sample)
   `ALB_ASSERT(out_words_cover_end_a,
               fire_i.valid |-> fire_span >= fire_end && fire_span < fire_end + SAMPLE_W'(SPC))
   `ALB_ASSERT(word_in_firing_a, beam_tag_i.valid |-> beam_tag_i.word < out_words_q)
@@ -406,8 +461,7 @@ module alb_zone_blend
   `ALB_ASSERT(words_in_order_a, beam_tag_i.valid && !beam_tag_i.first |-> $past(beam_tag_i.valid)
                                 && beam_tag_i.word == $past(beam_tag_i.word) + 1'b1)
   `ALB_ASSERT(first_firing_never_reads_a, rd_en |-> !first_q)
-  `ALB_ASSERT(prev_end_within_ramp_a,
-              fire_i.valid && !fire_i.first |-> (DEPTH_W + 1)'(fire_i.prev_end) <= fire_ramp_end)
+  `ALB_ASSERT(prev_end_within_ramp_a, crossfade_fire |-> 32'(fire_i.prev_end) <= 32'(fire_ramp_end))
   `ALB_ASSERT(read_below_prev_end_a,
               rd_en |-> SAMPLE_W'(beam_tag_i.word) * SAMPLE_W'(SPC) < SAMPLE_W'(prev_end_q))
   `ALB_ASSERT(no_buffer_collision_a, rd_en && wr_en_q |-> rd_addr != wr_addr_q)
@@ -416,21 +470,22 @@ module alb_zone_blend
 
   // Cover points
 `ifndef SYNTHESIS
-  logic [2:0] firings_q;
+  logic [2:0] zones_q;
   logic [2:0] line_zones;
   logic       fade_ends_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      firings_q <= '0;
+      zones_q <= '0;
     end else if (fire_i.valid) begin
-      firings_q <= line_zones;
+      zones_q <= line_zones;
     end
   end
 
-  assign line_zones = fire_i.first ? 3'd1 : firings_q + 3'd1;
+  // A shot B fires the zone of the shot A before it
+  assign line_zones = fire_i.first ? 3'd1 : zones_q + 3'(fire_i.shot == SHOT_A);
   assign fade_ends_line = zone_cfg_i[fire_i.zone].blend_len != '0 &&
-      fire_ramp_end == (DEPTH_W + 1)'(fire_i.end_sample);
+      (DEPTH_W + 1)'(fire_ramp_end) == (DEPTH_W + 1)'(fire_i.end_sample);
 `endif
 
   `ALB_COVER(cov_crossfade_at_line_end,
@@ -439,5 +494,9 @@ module alb_zone_blend
   `ALB_COVER(cov_zones_2, fire_i.valid && fire_i.last && line_zones == 3'd2)
   `ALB_COVER(cov_zones_3, fire_i.valid && fire_i.last && line_zones == 3'd3)
   `ALB_COVER(cov_zones_4, fire_i.valid && fire_i.last && line_zones == 3'd4)
+  `ALB_COVER(cov_shot_b, fire_i.valid && fire_i.shot == SHOT_B)
+  `ALB_COVER(cov_shot_b_first_zone, fire_i.valid && fire_i.shot == SHOT_B && fire_i.first_zone)
+  `ALB_COVER(cov_shot_b_past_ramp, s1_valid_q && shot_b_q && !full_weight_q && |s1_past_q)
+  `ALB_COVER(cov_line_saturation, s4_valid_q && s4_emit_q && |line_clipped)
 
 endmodule

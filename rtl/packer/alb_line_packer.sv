@@ -47,13 +47,15 @@ module alb_line_packer
   localparam int HALF_W = AXIS_W / 2;
   localparam int FIELD_W = 16;
   localparam int TRAILER = 1;
+  localparam int CODED_LSB = 16;
+  localparam int PAIRED_LSB = CODED_LSB + ZONES;
 
   localparam logic [SPACE_W-1:0] DROP_BEATS = SPACE_W'(RECORD_HDR);
 
   // ---------------------------------------------------------------------------
   // Line state
   // ---------------------------------------------------------------------------
-  // The size fields are taken from meta_i at the first strobe
+  // The size fields and the zone masks are taken from meta_i at the first strobe
   /* verilator lint_off UNUSEDSIGNAL */
   line_meta_t               meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -219,6 +221,8 @@ module alb_line_packer
     trailer[MAX_RINGS-1:0] = tail_overrange_q;
     trailer[MAX_RINGS] = tail_range_q;
     trailer[MAX_RINGS+1] = tail_sat_q;
+    trailer[CODED_LSB+:ZONES] = meta_q.coded_mask;
+    trailer[PAIRED_LSB+:ZONES] = meta_q.paired_mask;
     trailer[HALF_W+:HALF_W] = meta_q.line_number;
   end
 

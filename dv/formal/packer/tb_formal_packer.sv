@@ -118,6 +118,19 @@ module tb_formal_packer
     end
   end
 
+  // Firings of the current line, which are not limited here
+  logic [3:0] firings_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      firings_q <= '0;
+    end else if (first_fire) begin
+      firings_q <= 4'd1;
+    end else if (fire.valid && firings_q != '1) begin
+      firings_q <= firings_q + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Design and properties
   // ---------------------------------------------------------------------------
@@ -198,5 +211,8 @@ module tb_formal_packer
   cover property (@(posedge clk_i) rst_ni && line_done && !line_dropped);
   second_line_c :
   cover property (@(posedge clk_i) rst_ni && first_fire && u_props.rec_closed_q);
+  paired_line_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && firings_q == 4'd8 && meta_q.paired_mask == '1);
 
 endmodule

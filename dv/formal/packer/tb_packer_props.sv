@@ -27,6 +27,7 @@ module tb_packer_props
   localparam int FIELD_W = 16;
   localparam int TYPE_W = 4;
   localparam int TRAILER = 1;
+  localparam int MASKS_LSB = 16;
 
   typedef logic [LEVEL_W-1:0] beats_t;
 
@@ -52,18 +53,21 @@ module tb_packer_props
   // ---------------------------------------------------------------------------
   logic                         open_q;
   logic [          DEPTH_W-1:0] words_q;
+  logic [          2*ZONES-1:0] masks_q;
   logic [LINE_DONE_LATENCY-1:0] last_hist_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q      <= 1'b0;
       words_q     <= '0;
+      masks_q     <= '0;
       last_hist_q <= '0;
     end else begin
       last_hist_q <= {last_hist_q[LINE_DONE_LATENCY-2:0], last_word};
       if (first_fire) begin
         open_q  <= 1'b1;
         words_q <= payload_words(meta_i);
+        masks_q <= {meta_i.paired_mask, meta_i.coded_mask};
       end else if (line_done_o) begin
         open_q <= 1'b0;
       end
@@ -84,16 +88,18 @@ module tb_packer_props
   logic                drop;
   logic                frame_error;
   logic                header_error;
+  logic                trailer_error;
   logic                extra_record;
 
   always_comb begin
-    beats        = rec_beats_q;
-    rec_type     = rec_type_q;
-    closed       = rec_closed_q;
-    drop         = rec_drop_q;
-    frame_error  = 1'b0;
-    header_error = 1'b0;
-    extra_record = 1'b0;
+    beats         = rec_beats_q;
+    rec_type      = rec_type_q;
+    closed        = rec_closed_q;
+    drop          = rec_drop_q;
+    frame_error   = 1'b0;
+    header_error  = 1'b0;
+    trailer_error = 1'b0;
+    extra_record  = 1'b0;
     for (int slot = 0; slot < 2; slot++) begin
       if (2'(slot) < wr_count_q) begin
         if (beats == '0) begin
@@ -109,6 +115,9 @@ module tb_packer_props
         beats = beats + 1'b1;
         frame_error = frame_error || wr_last_q[slot] !=
             (beats == ((rec_type == REC_LINE) ? line_beats(words_q) : beats_t'(RECORD_HDR)));
+        if (wr_last_q[slot] && rec_type == REC_LINE) begin
+          trailer_error = trailer_error || wr_data_q[slot][MASKS_LSB+:2*ZONES] != masks_q;
+        end
         if (wr_last_q[slot]) begin
           beats  = '0;
           closed = 1'b1;
@@ -157,6 +166,8 @@ module tb_packer_props
   assert property (@(posedge clk_i) !rst_ni || !frame_error);
   record_header_f :
   assert property (@(posedge clk_i) !rst_ni || !header_error);
+  record_trailer_f :
+  assert property (@(posedge clk_i) !rst_ni || !trailer_error);
   one_record_f :
   assert property (@(posedge clk_i) !rst_ni || !extra_record);
   record_at_done_f :
@@ -170,6 +181,7 @@ module tb_packer_props
   `ALB_ASSERT(done_cause_a, line_done_o |-> $past(last_word, LINE_DONE_LATENCY))
   `ALB_ASSERT(record_frame_a, !frame_error)
   `ALB_ASSERT(record_header_a, !header_error)
+  `ALB_ASSERT(record_trailer_a, !trailer_error)
   `ALB_ASSERT(one_record_a, !extra_record)
   `ALB_ASSERT(record_at_done_a,
               line_done_o |-> rec_closed_q && rec_beats_q == '0 && line_dropped_o == rec_drop_q)

@@ -16,8 +16,17 @@ module tb_blend
   localparam int BUF_W = SPC * BLEND_W;
   localparam int MAX_CYCLES = 3_000_000;
   localparam int RANDOM_LINES = 24;
+  localparam int RANDOM_PAIR_LINES = 24;
   localparam longint BEAM_HIGH = (1 << (BEAM_W - 1)) - 1;
   localparam longint BEAM_LOW = -(1 << (BEAM_W - 1));
+  localparam longint BUFFER_HIGH = (longint'(1) << (BLEND_W - 1)) - 1;
+  localparam longint BUFFER_LOW = -(longint'(1) << (BLEND_W - 1));
+
+  typedef enum int {
+    VALUES_RANDOM,
+    VALUES_HIGH,
+    VALUES_LOW
+  } values_e;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and device
@@ -109,6 +118,7 @@ module tb_blend
     int zone[ZONES];
     int start[ZONES];
     int blend[ZONES];
+    bit paired[ZONES];
   } line_t;
 
   typedef struct {
@@ -121,9 +131,9 @@ module tb_blend
     bit     sat;
   } expect_t;
 
-  longint  model_buffer    [LINE_MAX];
-  expect_t expected_words  [       $];
-  int      expected_done   [       $];
+  longint  model_buffer           [LINE_MAX];
+  expect_t expected_words         [       $];
+  int      expected_done          [       $];
   int      cycle = 0;
   bit      firing_first;
   bit      firing_last;
@@ -131,6 +141,8 @@ module tb_blend
   int      firing_words;
   int      passed = 0;
   int      failed = 0;
+  int      clipped_words = 0;
+  values_e values = VALUES_RANDOM;
   string   line_text;
 
   function automatic longint ramp(int k, int start, int length);
@@ -285,7 +297,10 @@ module tb_blend
   // Stimulus
   // ---------------------------------------------------------------------------
   function automatic longint beam_value();
-    int value = int'(rnd() << (32 - BEAM_W)) >>> (32 - BEAM_W);
+    int value;
+    if (values == VALUES_HIGH) return BEAM_HIGH - longint'(rnd() % 256);
+    if (values == VALUES_LOW) return BEAM_LOW + longint'(rnd() % 256);
+    value = int'(rnd() << (32 - BEAM_W)) >>> (32 - BEAM_W);
     case (rnd() % 10)
       0: return BEAM_HIGH;
       1: return BEAM_LOW;
@@ -316,13 +331,17 @@ module tb_blend
     end
   endtask
 
-  task automatic run_firing(line_t line, int j, ref bit range_acc, ref bit sat_acc);
+  // A shot B reads its own span and adds its sample with the weight of its
+  // shot A, which is full scale in the first zone
+  task automatic run_firing(line_t line, int j, shot_e shot, ref bit range_acc, ref bit sat_acc);
+    bit     second = (shot == SHOT_B);
     int     end_sample = firing_end(line, j);
-    int     prev_end = (j == 0) ? 0 : firing_end(line, j - 1);
+    int     prev_end = second ? end_sample : (j == 0) ? 0 : firing_end(line, j - 1);
     int     words = (end_sample + SPC - 1) / SPC;
-    bit     first = (j == 0);
-    bit     last = (j == line.count - 1);
-    longint next_buffer                                       [LINE_MAX];
+    bit     first = (j == 0) && !second;
+    bit     last = (j == line.count - 1) && (second || !line.paired[j]);
+
+    longint next_buffer                                                             [LINE_MAX];
 
     @(negedge clk_i);
     firing_first = first;
@@ -336,11 +355,16 @@ module tb_blend
     fire_i.end_sample = DEPTH_W'(end_sample);
     fire_i.prev_end = DEPTH_W'(prev_end);
     fire_i.out_words = WORD_W'(words);
+    fire_i.shot = shot;
+    fire_i.coded = line.paired[j];
+    fire_i.first_zone = (j == 0);
+    fire_i.beam_words = WORD_W'(words + (line.paired[j] ? COMP_LOOKAHEAD / SPC : 0));
     @(negedge clk_i);
     fire_i = '0;
 
     // The blender must work from what it latched at the strobe
     zone_cfg_i[line.zone[j]].start_depth = RAMP_W'(rnd());
+    zone_cfg_i[line.zone[j]].blend_len = RAMP_W'(rnd());
     zone_cfg_i[line.zone[j]].blend_inc = WEIGHT_W'(rnd());
     repeat (rnd_range(0, 12)) @(negedge clk_i);
 
@@ -359,24 +383,32 @@ module tb_blend
         longint x = beam_value();
         longint v = 4 * x;
         longint b;
+        longint weight;
         longint blended;
         beam_data_i[lane] = BEAM_W'(x);
         if (k >= end_sample) begin
           e.data[lane] = 0;
           continue;
         end
-        if (j == 0 || k >= prev_end) begin
+        if (second) begin
+          b = model_buffer[k];
+          weight = (j == 0) ? longint'(WEIGHT_ONE) : ramp(k, line.start[j], line.blend[j]);
+          blended = b + ((v * weight + 16384) >>> 15);
+        end else if (first || k >= prev_end) begin
           blended = v;
         end else begin
           b = model_buffer[k];
           blended = b + (((v - b) * ramp(k, line.start[j], line.blend[j]) + 16384) >>> 15);
         end
+        check(blended >= BUFFER_LOW && blended <= BUFFER_HIGH, $sformatf(
+              "sample %0d of %0d exceeds the line buffer", k, blended));
         if (!last) next_buffer[k] = blended;
         e.data[lane] = sat18((blended + 2) >>> 2);
         if (e.data[lane] != ((blended + 2) >>> 2)) word_sat = 1'b1;
       end
       range_acc = range_acc | beam_range_i;
       sat_acc   = sat_acc | beam_sat_i | (last & word_sat);
+      if (last && word_sat) clipped_words++;
       if (last) begin
         e.due   = cycle + BLEND_LATENCY;
         e.word  = w;
@@ -393,6 +425,7 @@ module tb_blend
     idle_inputs();
 
     zone_cfg_i[line.zone[j]].start_depth = RAMP_W'(line.start[j]);
+    zone_cfg_i[line.zone[j]].blend_len = RAMP_W'(line.blend[j]);
     zone_cfg_i[line.zone[j]].blend_inc =
         (line.blend[j] == 0) ? '0 : WEIGHT_W'(WEIGHT_ONE / line.blend[j]);
     wait (expected_done.size() == 0);
@@ -406,12 +439,20 @@ module tb_blend
         $sformatf("build %s, N %0d", (BUILD == BUILD_LARGE) ? "LARGE" : "SMALL", line.samples);
     for (int j = 0; j < line.count; j++) begin
       line_text = {
-        line_text, $sformatf(", zone %0d S %0d B %0d", line.zone[j], line.start[j], line.blend[j])
+        line_text,
+        $sformatf(
+            ", zone %0d S %0d B %0d%s",
+            line.zone[j],
+            line.start[j],
+            line.blend[j],
+            line.paired[j] ? " paired" : ""
+        )
       };
     end
     load_zones(line);
     for (int j = 0; j < line.count; j++) begin
-      run_firing(line, j, range_acc, sat_acc);
+      run_firing(line, j, SHOT_A, range_acc, sat_acc);
+      if (line.paired[j]) run_firing(line, j, SHOT_B, range_acc, sat_acc);
     end
     wait (expected_words.size() == 0);
   endtask
@@ -421,6 +462,7 @@ module tb_blend
     line_t line;
     int    wanted = rnd_range(1, ZONES);
     int    zones[$];
+    for (int j = 0; j < ZONES; j++) line.paired[j] = 1'b0;
     line.samples = LINE_STEP * rnd_range(LINE_MIN / LINE_STEP, LINE_MAX / LINE_STEP);
     line.start[0] = rnd_range(0, line.samples / 8);
     line.blend[0] = rnd_range(0, 4095);
@@ -469,13 +511,30 @@ module tb_blend
     line.zone[3] = z3;
     line.start[3] = s3;
     line.blend[3] = b3;
+    for (int j = 0; j < ZONES; j++) line.paired[j] = 1'b0;
     return line;
+  endfunction
+
+  // Bit j of the mask pairs the j-th zone fired
+  function automatic line_t paired(line_t line, int mask);
+    for (int j = 0; j < ZONES; j++) line.paired[j] = mask[j];
+    return line;
+  endfunction
+
+  function automatic line_t random_pair_line();
+    line_t line = random_line();
+    case (rnd() % 4)
+      0: return paired(line, 4'b1111);
+      1: return paired(line, 4'b0001);
+      default: return paired(line, int'(rnd() % 16));
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
+    line_t four_zones;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
     if (rng_state == 0) rng_state = 1;
@@ -516,6 +575,36 @@ module tb_blend
 
     for (int n = 0; n < RANDOM_LINES; n++) begin
       run_line(random_line());
+    end
+
+    // Pairs in the first zone take full weight whatever their start
+    run_line(paired(make_line(LINE_MAX, 1, 2, 0, 0, 0, 0, 0), 4'b0001));
+    run_line(paired(make_line(512, 1, 0, 300, 50, 0, 0, 0), 4'b0001));
+    run_line(paired(make_line(2048, 2, 0, 700, 100, 1, 1200, 64), 4'b0001));
+
+    // Pairs after a crossfade take the ramp of their zone
+    run_line(paired(make_line(LINE_MAX, 2, 0, 0, 0, 1, 1000, 64), 4'b0010));
+    run_line(paired(make_line(1024, 2, 1, 0, 0, 3, 1014, 64), 4'b0011));
+    run_line(paired(make_line(1024, 3, 0, 0, 0, 1, 500, 1, 2, 1023, 4095), 4'b0110));
+
+    // Four zones with pairs in the middle and at the end
+    four_zones = make_line(LINE_MAX, 4, 0, 0, 7, 1, 1000, 0, 2, 1001, 1, 3, 1003, 4095);
+    run_line(paired(four_zones, 4'b1010));
+    run_line(paired(make_line(800, 4, 0, 3, 0, 1, 99, 37, 2, 137, 100, 3, 237, 600), 4'b0110));
+    run_line(paired(make_line(800, 4, 0, 3, 0, 1, 99, 37, 2, 137, 100, 3, 237, 600), 4'b1111));
+
+    // Pair sums that clip in the final rounding
+    values = VALUES_HIGH;
+    run_line(paired(make_line(LINE_MAX, 1, 1, 200, 30, 0, 0, 0), 4'b0001));
+    values = VALUES_LOW;
+    run_line(paired(make_line(1024, 2, 0, 0, 0, 3, 400, 200), 4'b0011));
+    values = VALUES_HIGH;
+    run_line(paired(make_line(800, 4, 0, 3, 0, 1, 99, 37, 2, 137, 100, 3, 237, 600), 4'b1111));
+    values = VALUES_RANDOM;
+    check(clipped_words > 0, "no line word clipped in the final rounding");
+
+    for (int n = 0; n < RANDOM_PAIR_LINES; n++) begin
+      run_line(random_pair_line());
     end
 
     repeat (10) @(negedge clk_i);

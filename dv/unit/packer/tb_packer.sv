@@ -122,6 +122,7 @@ module tb_packer
   int     lines_admitted = 0;
   int     lines_dropped = 0;
   int     credit_low_cycles = 0;
+  int     most_firings = 0;
   ready_e ready_mode = READY_ALWAYS;
   string  line_text = "before the first line";
 
@@ -179,6 +180,8 @@ module tb_packer
     beat.data[7:0] = flags.overrange;
     beat.data[8] = flags.delay_range;
     beat.data[9] = flags.saturation;
+    beat.data[19:16] = meta.coded_mask;
+    beat.data[23:20] = meta.paired_mask;
     beat.data[63:32] = meta.line_number;
     beat.last = 1'b1;
     expected_beats.push_back(beat);
@@ -308,10 +311,14 @@ module tb_packer
 
   // One line as the sequencer and the blender present it. A reset_word of 0 or
   // more resets the block at that word instead.
-  // An IQ line delivers its 2N/D words in beats of 1 to SPC words with gaps
+  // An IQ line delivers its 2N/D words in beats of 1 to SPC words with gaps.
+  // A non-zero zone mask fires its zones in order with a pair for every bit of
+  // the pair mask, and then sets the number of firings.
   task automatic run_line(int samples, int firings = 1, int reset_word = -1,
-                          bit back_to_back = 1'b0, mode_e mode = MODE_RF, decim_e decim = DECIM_2);
+                          bit back_to_back = 1'b0, mode_e mode = MODE_RF, decim_e decim = DECIM_2,
+                          logic [ZONES-1:0] zones = '0, logic [ZONES-1:0] pairs = '0);
     line_meta_t                  meta;
+    fire_t                       strobes   [ $];
     line_flags_t                 flags;
     int                          total;
     int                          words;
@@ -329,8 +336,10 @@ module tb_packer
     meta.line_number = line_number++;
     meta.position = POS_W'(rnd());
     meta.reverse = 1'(rnd());
-    meta.zone_mask = ZONES'(rnd() % 15 + 1);
+    meta.zone_mask = (zones != '0) ? zones : ZONES'(rnd() % 15 + 1);
     meta.timestamp = rnd();
+    meta.paired_mask = (zones != '0) ? pairs & zones : ZONES'(rnd()) & meta.zone_mask;
+    meta.coded_mask = (ZONES'(rnd()) & meta.zone_mask) | meta.paired_mask;
     meta.mode = mode;
     meta.decim = (mode == MODE_IQ) ? decim : decim_e'(rnd() % 3);
     meta.samples = DEPTH_W'(samples);
@@ -346,6 +355,35 @@ module tb_packer
       end
     end
     words = chunk.size();
+
+    if (zones != '0) begin
+      for (int z = 0; z < ZONES; z++) begin
+        fire_t strobe = '0;
+        if (!meta.zone_mask[z]) continue;
+        strobe.valid = 1'b1;
+        strobe.zone = ZONE_W'(z);
+        strobe.coded = meta.coded_mask[z];
+        strobe.first_zone = strobes.size() == 0;
+        strobe.first = strobes.size() == 0;
+        strobes.push_back(strobe);
+        if (meta.paired_mask[z]) begin
+          strobe.shot  = SHOT_B;
+          strobe.first = 1'b0;
+          strobes.push_back(strobe);
+        end
+      end
+      firings = strobes.size();
+    end else begin
+      for (int j = 0; j < firings; j++) begin
+        fire_t strobe = '0;
+        strobe.valid = 1'b1;
+        strobe.first = (j == 0);
+        strobes.push_back(strobe);
+      end
+    end
+    strobes[firings-1].last = 1'b1;
+    if (firings > most_firings) most_firings = firings;
+
     line_text = $sformatf(
         "line %0d, %s, N %0d, %0d payload words, %0d firings",
         meta.line_number,
@@ -357,22 +395,20 @@ module tb_packer
         firings
     );
 
-    fire_i = '0;
-    fire_i.valid = 1'b1;
-    fire_i.first = 1'b1;
-    fire_i.last = (firings == 1);
+    fire_i = strobes[0];
     meta_i = meta;
     line_overrange_i = NUM_RINGS'(rnd());
     @(negedge clk_i);
     fire_i = '0;
     meta_i = '0;
     meta_i.line_number = rnd();
+    meta_i.coded_mask = ZONES'(rnd());
+    meta_i.paired_mask = ZONES'(rnd());
 
     // Earlier firings of the line produce no words here
     for (int j = 1; j < firings; j++) begin
       repeat (rnd_range(1, 40)) @(negedge clk_i);
-      fire_i.valid = 1'b1;
-      fire_i.last  = (j == firings - 1);
+      fire_i = strobes[j];
       @(negedge clk_i);
       fire_i = '0;
     end
@@ -453,8 +489,9 @@ module tb_packer
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    int samples;
-    int firings;
+    int               samples;
+    int               firings;
+    logic [ZONES-1:0] zones;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
     if (rng_state == 0) rng_state = 1;
@@ -496,10 +533,19 @@ module tb_packer
     end
     drain();
 
+    // Pairs up to eight firings a line
+    ready_mode = READY_RANDOM;
+    run_line(LINE_MAX, 0, -1, 1'b1, MODE_RF, DECIM_2, 4'b1111, 4'b1111);
+    run_line(LINE_MIN, 0, -1, 1'b1, MODE_RF, DECIM_2, 4'b0100, 4'b0100);
+    run_line(1040, 0, -1, 1'b0, MODE_IQ, DECIM_4, 4'b1011, 4'b1010);
+    run_line(LINE_MIN, 0, -1, 1'b1, MODE_IQ, DECIM_8, 4'b1111, 4'b1111);
+    run_line(2048, 0, -1, 1'b0, MODE_RF, DECIM_2, 4'b0111, 4'b0001);
+    drain();
+
     // Full stop that fills the FIFO, drops whole lines and runs out of credit
     ready_mode = READY_STOP;
     run_line(LINE_MAX);
-    run_line(LINE_MAX);
+    run_line(LINE_MAX, 0, -1, 1'b0, MODE_RF, DECIM_2, 4'b1111, 4'b1111);
     run_line(2048);
     while (credit_o) run_line(LINE_MIN, 1, -1, 1'b1);
     repeat (200) @(negedge clk_i);
@@ -542,7 +588,9 @@ module tb_packer
       endcase
       samples = random_samples();
       firings = rnd_range(1, 4);
-      run_line(samples, firings, -1, 1'(rnd()), mode_e'(rnd() % 2), decim_e'(rnd() % 3));
+      zones   = (rnd() % 2 == 0) ? ZONES'(rnd_range(1, 15)) : '0;
+      run_line(samples, firings, -1, 1'(rnd()), mode_e'(rnd() % 2), decim_e'(rnd() % 3), zones,
+               ZONES'(rnd()));
       if (rnd() % 6 == 0) begin
         ready_mode = READY_STOP;
         repeat (rnd_range(1, 3000)) @(negedge clk_i);
@@ -556,6 +604,7 @@ module tb_packer
           lines_dropped,
           credit_low_cycles
           ));
+    check(most_firings == 2 * ZONES, $sformatf("coverage: up to %0d firings a line", most_firings));
     $display("tb_packer: %0d lines admitted, %0d dropped", lines_admitted, lines_dropped);
     $display("tb_packer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

@@ -112,9 +112,10 @@ module tb_ram #(
   // Two-port instances
   // ===========================================================================
 
+  // The line buffers of the two builds come first
   for (genvar i = 0; i < 3; i++) begin : g_2p
     localparam int DEPTH = i == 0 ? 1024 : i == 1 ? 2048 : 128;
-    localparam int WIDTH = i == 0 ? 80 : i == 1 ? 40 : 48;
+    localparam int WIDTH = i == 0 ? 84 : i == 1 ? 42 : 48;
     localparam int ADDR_W = $clog2(DEPTH);
 
     logic              wr_en_i;
@@ -185,6 +186,35 @@ module tb_ram #(
         end
       end
     end
+  end
+
+  // ===========================================================================
+  // Line buffer tiling
+  // ===========================================================================
+
+  // Three 1024 x 32 macros hold the large line buffer and six 1024 x 16 macros
+  // the small one, the smallest areas of the kit's two-port macros
+  task automatic check_tiling(string name, int depth, int width, int banks, int columns,
+                              int expected_depth, int expected_width, int expected_banks,
+                              int expected_columns);
+    if (depth == expected_depth && width == expected_width && banks == expected_banks &&
+        columns == expected_columns) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: expected %0d x %0d macros in %0d banks of %0d, seen %0d x %0d in %0d of %0d",
+             name, expected_depth, expected_width, expected_banks, expected_columns, depth, width,
+             banks, columns);
+    end
+  endtask
+
+  initial begin
+    check_tiling("large line buffer", g_2p[0].u_ram.g_macros.MACRO_DEPTH,
+                 g_2p[0].u_ram.g_macros.MACRO_WIDTH, g_2p[0].u_ram.g_macros.BANKS,
+                 g_2p[0].u_ram.g_macros.COLUMNS, 1024, 32, 1, 3);
+    check_tiling("small line buffer", g_2p[1].u_ram.g_macros.MACRO_DEPTH,
+                 g_2p[1].u_ram.g_macros.MACRO_WIDTH, g_2p[1].u_ram.g_macros.BANKS,
+                 g_2p[1].u_ram.g_macros.COLUMNS, 1024, 16, 2, 3);
   end
 
   // ===========================================================================
