@@ -142,13 +142,34 @@ def write_table(path, rows):
 # =============================================================================
 
 
-def candidates(root, units):
+def added_lines(root, revision, relative):
+    """Line numbers of a file that were added or changed since revision."""
+    result = subprocess.run(
+        ["git", "-C", str(root), "diff", "-U0", revision, "--", relative],
+        capture_output=True, text=True, check=True)
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start = int(hunk.group(1))
+        count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+        numbers.update(range(start, start + count))
+    untracked = subprocess.run(
+        ["git", "-C", str(root), "ls-files", "--error-unmatch", relative],
+        capture_output=True, text=True)
+    if untracked.returncode != 0:
+        return None
+    return numbers
+
+
+def candidates(root, units, since=None):
     control, data = [], []
     for unit in units:
         for source in sorted((root / "rtl" / unit).glob("*.sv")):
             if source.name.endswith("_pkg.sv"):
                 continue
             lines = source.read_text().splitlines()
+            changed = None
+            if since:
+                changed = added_lines(root, since, source.relative_to(root).as_posix())
             in_block_comment = False
             assertion_depth = 0
             for number, text in enumerate(lines, start=1):
@@ -172,6 +193,8 @@ def candidates(root, units):
                 if "rst_ni" in stripped:
                     continue
                 if not STATEMENT.search(stripped) and DECLARATION.match(stripped):
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 relative = source.relative_to(root).as_posix()
                 entry = f"{relative}:{number}"
@@ -209,6 +232,28 @@ def fault(root, entry, operators, rotation):
     return text, applicable[rotation % len(applicable)]
 
 
+def relocate(root, rows):
+    """Follow each row's line when edits above it have moved it."""
+    moved = 0
+    for row in rows:
+        path = root / row["file"]
+        if not path.exists():
+            continue
+        lines = [text.strip() for text in path.read_text().splitlines()]
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index] == row["old"]:
+            continue
+        places = [number for number, text in enumerate(lines, start=1) if text == row["old"]]
+        if not places:
+            print(f"draw: row {row['id']} is gone from {row['file']}")
+            continue
+        nearest = min(places, key=lambda number: abs(number - int(row["line"])))
+        print(f"draw: row {row['id']} moves from line {row['line']} to {nearest}")
+        row["line"] = str(nearest)
+        moved += 1
+    return moved
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", type=Path, default=Path(__file__).resolve().parents[2])
@@ -217,6 +262,9 @@ def main():
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--build", default="large")
     parser.add_argument("--seed-text", default="alaotra")
+    parser.add_argument("--since", help="draw only lines added or changed since this revision")
+    parser.add_argument("--relocate", action="store_true",
+                        help="move rows to the new line of their text, and draw nothing")
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -226,11 +274,16 @@ def main():
         if entry.is_dir() and entry.name not in SKIPPED_DIRS)
 
     rows = read_table(table)
+    if args.relocate:
+        moved = relocate(root, rows)
+        write_table(table, rows)
+        print(f"draw: {moved} rows moved in {table}")
+        return 0
     taken = {f"{row['file']}:{row['line']}" for row in rows}
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
 
     # Draw about half in control logic, with spares for lines no operator fits
-    control, data = candidates(root, units)
+    control, data = candidates(root, units, args.since)
     control = [entry for entry in control if entry not in taken]
     data = [entry for entry in data if entry not in taken]
     control_count = (args.count + 1) // 2
