@@ -5,17 +5,19 @@ Alaotra-BF Layout and Equivalence Sign-off
 1. Design
 =========
 
-Full-size synthesis of ``alb_top`` gives about 830,000 cells in the large
-build and 370,000 in the small build (``make synth``), far past the 40,000
+Full-size synthesis of ``alb_top`` gives about 980,000 cells in the large
+build and 450,000 in the small build (``make synth``), far past the 40,000
 cells above which the block is laid out at reduced sizes or unit by unit. It
-is therefore laid out unit by unit. Each of the eleven unit instances of ``alb_top`` is synthesized on
-its own with the parameters that ``alb_top`` gives it for the build, placed and
-routed by the router under the stock OpenROAD-flow-scripts on IHP SG13G2, and
-its routed netlist is proved equal to the unit's RTL by the equivalence
-checker. Units of up to about 160,000 cells, which one run takes in minutes,
-are laid out whole, and the FIR bank of the large build, which is larger, is
-laid out at one ring. ``make pnr`` runs synthesis and layout of every unit
-and checks the reports, and ``make equiv`` runs the equivalence checks. The tools behind each step are named in ``tools/README.rst``.
+is therefore laid out unit by unit. Each of the twelve unit instances of
+``alb_top`` is synthesized on its own with the parameters that ``alb_top``
+gives it for the build, placed and routed by the router under the stock
+OpenROAD-flow-scripts on IHP SG13G2, and its routed netlist is proved equal to
+the unit's RTL by the equivalence checker. Units of up to about 160,000
+cells, which one run takes in minutes, are laid out whole, and the FIR bank of
+the large build, which is larger, is laid out at one ring. ``make pnr`` runs
+synthesis and layout of every unit and checks the reports, and ``make equiv``
+runs the equivalence checks. The tools behind each step are named in
+Alaotra-BF Tool Bindings, section 1.
 
 Every unit is laid out from one flow configuration, ``syn/pnr/config.mk``,
 with the unit and its ring and sample counts given as make variables, and
@@ -75,8 +77,9 @@ gives it in that build.
    alb_adc_ingest   large  8 x 4          whole
    alb_focus_law    large  8 x 4          whole
    alb_delay_mem    large  8 x 4          whole
-   alb_fir_bank     large  1 x 4          1 ring, 360,385 cells at 8 rings
+   alb_fir_bank     large  1 x 4          1 ring, 360,070 cells at 8 rings
    alb_apod_sum     large  8 x 4          whole
+   alb_pulse_comp   large  8 x 4          whole
    alb_zone_blend   large  8 x 4          whole
    alb_iq_demod     large  8 x 4          whole
    alb_line_packer  large  8 x 4          whole
@@ -88,6 +91,7 @@ gives it in that build.
    alb_delay_mem    small  5 x 2          whole
    alb_fir_bank     small  5 x 2          whole
    alb_apod_sum     small  5 x 2          whole
+   alb_pulse_comp   small  5 x 2          whole
    alb_zone_blend   small  5 x 2          whole
    alb_iq_demod     small  5 x 2          whole
    alb_line_packer  small  5 x 2          whole
@@ -95,9 +99,9 @@ gives it in that build.
 
 The FIR bank holds one lane of eight taps for each ring and sample, so one
 ring keeps every structure of the unit, the mid-word advance of the integer
-delay among them. The register file, the focus law, the summation, the IQ
-demodulator and the small FIR bank are past 40,000 cells, but one run takes
-each of them whole.
+delay among them. The register file, the focus law, the summation, the pulse
+compressor, the IQ demodulator and the small FIR bank are past 40,000 cells,
+but one run takes each of them whole.
 
 4. Layout Results
 =================
@@ -117,36 +121,41 @@ equivalence checker in parentheses.
    Unit             Build  Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
                                     mm2    slow ns fast ns slow ns fast ns
    ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   alb_regfile      large  87,619   2.45   +2.87   +6.82   +0.30   +0.18   0    0    equal (0)
-   alb_scan_seq     large  3,953    0.10   +1.15   +2.40   +0.48   +0.18   0    0    equal (0)
-   alb_tx_gen       large  12,300   0.24   +6.57   +8.15   +0.34   +0.18   0    0    equal (0)
-   alb_adc_ingest   large  24,884   0.67   +6.79   +8.23   +0.33   +0.16   0    0    equal (0)
-   alb_focus_law    large  159,537  2.20   +6.65   +8.16   +0.41   +0.15   0    0    equal (0)
-   alb_delay_mem    large  11,006   1.86   +6.19   +7.95   +0.32   +0.12   0    0    equal (0)
-   alb_fir_bank     large  49,725   0.70   +6.43   +8.18   +0.39   +0.13   0    0    equal (0)
+   alb_regfile      large  98,319   2.76   +2.78   +6.80   +0.24   +0.15   0    0    equal (0)
+   alb_scan_seq     large  4,095    0.10   +1.17   +2.42   +0.44   +0.18   0    0    equal (0)
+   alb_tx_gen       large  17,501   0.30   +5.59   +7.79   +0.49   +0.16   0    0    equal (0)
+   alb_adc_ingest   large  25,088   0.67   +5.39   +7.70   +0.36   +0.15   0    0    equal (0)
+   alb_focus_law    large  159,883  2.22   +6.58   +8.12   +0.34   +0.15   0    0    equal (0)
+   alb_delay_mem    large  11,006   1.84   +6.37   +8.03   +0.21   +0.08   0    0    equal (0)
+   alb_fir_bank     large  49,716   0.70   +5.98   +7.97   +0.39   +0.15   0    0    equal (0)
    alb_apod_sum     large  60,070   0.83   +4.86   +7.50   +0.34   +0.15   0    0    equal (0)
-   alb_zone_blend   large  10,739   0.97   +6.40   +8.07   +0.23   +0.13   0    0    equal (0)
+   alb_pulse_comp   large  141,834  2.27   +2.81   +3.10   +0.39   +0.14   0    0    equal (0)
+   alb_zone_blend   large  11,572   1.00   +5.99   +7.93   +0.46   +0.13   0    0    equal (0)
    alb_iq_demod     large  66,442   1.03   +5.82   +7.84   +0.39   +0.14   0    0    equal (0)
-   alb_line_packer  large  3,334    1.64   +6.07   +7.93   +0.35   +0.06   0    0    equal (0)
-   alb_regfile      small  84,835   2.33   +3.24   +6.88   +0.31   +0.09   0    0    equal (0)
-   alb_scan_seq     small  3,963    0.09   +1.14   +2.40   +0.35   +0.18   0    0    equal (0)
-   alb_tx_gen       small  5,667    0.13   +5.53   +7.76   +0.43   +0.19   0    0    equal (0)
-   alb_adc_ingest   small  9,147    0.30   +6.83   +8.25   +0.32   +0.19   0    0    equal (0)
-   alb_focus_law    small  52,636   0.75   +6.79   +8.23   +0.37   +0.12   0    0    equal (0)
+   alb_line_packer  large  3,352    1.64   +6.11   +8.00   +0.34   +0.08   0    0    equal (0)
+   alb_regfile      small  95,786   2.66   +2.47   +6.65   +0.35   +0.19   0    0    equal (0)
+   alb_scan_seq     small  4,107    0.10   +0.98   +2.33   +0.49   +0.18   0    0    equal (0)
+   alb_tx_gen       small  7,899    0.17   +6.69   +8.23   +0.41   +0.15   0    0    equal (0)
+   alb_adc_ingest   small  9,336    0.31   +5.81   +7.87   +0.33   +0.17   0    0    equal (0)
+   alb_focus_law    small  52,653   0.76   +6.57   +8.23   +0.35   +0.15   0    0    equal (0)
    alb_delay_mem    small  4,926    0.68   +6.75   +8.20   +0.22   +0.09   0    0    equal (0)
-   alb_fir_bank     small  114,051  1.55   +4.51   +7.42   +0.42   +0.11   0    0    equal (0)
+   alb_fir_bank     small  113,774  1.56   +4.18   +7.29   +0.39   +0.14   0    0    equal (0)
    alb_apod_sum     small  19,031   0.28   +4.86   +7.49   +0.34   +0.18   0    0    equal (0)
-   alb_zone_blend   small  5,644    1.04   +6.80   +8.25   +0.37   +0.13   0    0    equal (0)
+   alb_pulse_comp   small  74,277   1.41   +2.16   +2.82   +0.39   +0.13   0    0    equal (0)
+   alb_zone_blend   small  6,144    1.05   +6.40   +8.07   +0.25   +0.14   0    0    equal (0)
    alb_iq_demod     small  57,775   0.91   +5.91   +7.91   +0.38   +0.15   0    0    equal (0)
-   alb_line_packer  small  2,869    1.63   +5.86   +7.89   +0.40   +0.11   0    0    equal (0)
+   alb_line_packer  small  2,918    1.63   +6.41   +8.11   +0.36   +0.08   0    0    equal (0)
    ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
 
 Every run ends with every net routed and no DRC violation of the router.
 Setup slack is large at both corners because the unit ports carry the
 block's external delays of 6 ns, which leave most of the period inside the
-unit, and the synthesis target of 12 ns. With two or three threads on a
-shared machine, synthesis and layout of one unit took from 1.5 to 13.5
-minutes, and its equivalence check from 3 s to 14 minutes.
+unit, and the synthesis target of 12 ns. Every unit but the IQ demodulator
+was laid out and proved again for this revision, and the results of the IQ
+demodulator are kept from the previous revision because its RTL did not
+change. With two or three threads on a shared machine, synthesis and layout
+of one unit took from 1.1 to 7.8 minutes, and its equivalence check from 2 s
+to 3 minutes.
 
 5. Equivalence Results
 ======================
@@ -160,7 +169,7 @@ act as one of the RTL. A run passes only on exit code 0.
 The reference of the register file holds x, because the ``unique case`` of
 the commit state machine leaves the next scan index and cause open for states
 that never occur. Its job therefore sets ``golden_x: dont_care``, under which
-an x may take any value, and both builds pass with it. The other ten units
+an x may take any value, and both builds pass with it. The other eleven units
 are proved with ``golden_x: free``. The IQ demodulator was first proved with
 ``dont_care`` too, because its decimator divided by the run-time factor, and
 a divide by zero reads as x. The slot and flush counts are now taken from a
@@ -170,11 +179,40 @@ with ``free``.
 6. Failing Paths
 ================
 
-No run fails a layout check. The smallest setup slack, +1.15 ns at the slow
-corner in both builds of the scan sequencer, is on the combinational path
-from ``commit_scan_cfg_i`` to ``scan_rd_addr_o``, which carries the 6 ns
-input and output delays at both ends. The smallest hold slack, +0.06 ns at
-the fast corner, is in the large line packer.
+No run fails a layout check. The smallest setup slack, +0.98 ns at the slow
+corner in the small scan sequencer and +1.17 ns in the large one, is on the
+combinational paths from ``scan_cfg_i`` and ``commit_scan_cfg_i`` to
+``scan_rd_addr_o``, which carry the 6 ns input and output delays at both
+ends. The smallest hold slack, +0.08 ns at the fast corner, is in the large
+delay memory, from ``out_offset_q[49]`` to the port ``win_offset_o[49]``, and
+in the line packers of both builds.
+
+The pulse compressor has +2.81 ns (large) and +2.16 ns (small) at the slow
+corner, on the uncoded bypass from ``beam_data_i`` to
+``comp_data_o``. The bypass has no register, so this path too carries both
+port delays.
+
+Full-size synthesis times ``alb_top`` at 64 MHz before any buffering or
+sizing, with ideal clocks. The figures of ``make synth`` are listed below.
+
+.. table:: Full-size synthesis
+
+   ====== ======== ====== ======== ============================================================
+   Build  Cells    Area   Setup    Worst path
+                   mm2    ns
+   ====== ======== ====== ======== ============================================================
+   large  982,627  17.21  -0.39    ``u_tx_gen.play_count_q[1]`` to ``u_tx_gen.chip_q[28]``
+   small  452,930  9.81   +0.43    ``u_iq_demod.u_decim.u_i_fir.pre_q[79]`` to ``product_q[170]``
+   ====== ======== ====== ======== ============================================================
+
+In the large build five paths of the transmit generator, from
+``play_count_q[1]`` and ``phase_q[28]`` to ``chip_q``, miss by up to 0.39 ns
+(-1.26 ns in total). The same unit meets with +5.59 ns at the slow corner
+once laid out and repaired, so the layout sign-off stands, but the chip
+selection has the least margin of the block before repair. The worst path
+inside the pulse compressor has +1.98 ns (large, from ``filter_q[2]`` to
+``u_filter.low_q[2][0][25]``) and +2.26 ns (small, from ``filter_q[34]`` to
+``u_filter.low_q[0][2][25]``).
 
 The first layout of the large delay memory missed hold by 0.051 ns at the
 fast corner, from ``raw_index_q[222]`` to ``index_q[222]``, a register to
@@ -192,11 +230,11 @@ The steps below were not run, for the reasons given.
    ========================================== =====================================================
    Step                                       Reason
    ========================================== =====================================================
-   Layout of ``alb_top`` whole                827,871 cells (large) and 365,379 (small) in
+   Layout of ``alb_top`` whole                982,627 cells (large) and 452,930 (small) in
                                               ``make synth``, far past the size of one run
    Paths between units                        each unit port carries the block's 6 ns external
                                               delays, not the delays of the neighbouring unit
-   FIR bank at 8 rings (large)                360,385 cells, laid out at one ring
+   FIR bank at 8 rings (large)                360,070 cells, laid out at one ring
    GDS merge, kit DRC and LVS                 the flow stops at its final report, and the
                                               router's DRC is the check of ``make pnr``
    Gate-level test and start from X           run by ``make gls`` and ``make gls-reset``
