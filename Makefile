@@ -68,7 +68,7 @@ build_param = $(if $(filter small,$(1)),1,0)
 slang_param = alb_pkg::BUILD_$(if $(filter small,$(1)),SMALL,LARGE)
 
 .PHONY: all lint elab test test-jobs check-dut sim-elab mutants mutant-proofs synth versions \
-  check-tools clean FORCE delay-accuracy accuracy latency line-rate figures
+  check-tools clean FORCE delay-accuracy accuracy latency line-rate sidelobes figures
 
 all: lint elab test
 
@@ -215,7 +215,8 @@ RUN_FIGURE = rm -rf $(FIGURE_DIR)/$(1)/$(2) && mkdir -p $(FIGURE_DIR)/$(1)/$(2) 
   timeout 3000 $(call SIM_RUN,$(ALB_ROOT)/dv/tb/files.f,tb_top,$$($(shell_param)),$(SEED),+TEST=$(1) $(3)) \
   > run.log 2>&1 && grep -E "^tb_top $(1) $(2): [0-9]+ passed, 0 failed" run.log > /dev/null
 
-# RF error against the float delay-and-sum model, random geometries, tones up to 0.3 fs
+# RF error against the float delay-and-sum model, random geometries, tones up to 0.3 fs,
+# then coded and paired lines against the float model with compression
 accuracy:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -223,24 +224,45 @@ accuracy:
 	  ( $(call RUN_FIGURE,accuracy,$$build,+capture_dir=. +accuracy_full=1) ) || { echo "accuracy $$build: simulation failed"; status=1; }; \
 	  echo "accuracy $$build: simulation $$(( $$(date +%s) - start )) s"; \
 	  python3 $(ALB_ROOT)/dv/model/float_das.py $(FIGURE_DIR)/accuracy/$$build || status=1; \
+	  start=$$(date +%s); \
+	  ( $(call RUN_FIGURE,accuracy_coded,$$build,+capture_dir=. +accuracy_full=1) ) || { echo "accuracy coded $$build: simulation failed"; status=1; }; \
+	  echo "accuracy coded $$build: simulation $$(( $$(date +%s) - start )) s"; \
+	  python3 $(ALB_ROOT)/dv/model/float_das.py $(FIGURE_DIR)/accuracy_coded/$$build || status=1; \
 	done; \
 	exit $$status
 
-# Transmit latency over 10,000 lines with stalls and register traffic
+# Transmit latency over 10,000 lines with stalls and register traffic, then the
+# transmit and output latencies of 10,000 lines with coded and uncoded last zones
 latency:
 	@status=0; \
 	for build in $(BUILDS); do \
 	  ( $(call RUN_FIGURE,latency_long,$$build,) ) || { echo "latency $$build: failed"; status=1; }; \
 	  grep -h "^tb_top latency" $(FIGURE_DIR)/latency_long/$$build/run.log; \
+	  ( $(call RUN_FIGURE,latency_coded,$$build,) ) || { echo "latency coded $$build: failed"; status=1; }; \
+	  grep -h "^tb_top latency_coded" $(FIGURE_DIR)/latency_coded/$$build/run.log; \
 	done; \
 	exit $$status
 
-# 32 kHz line rate with 4,096-sample lines and 60% random ready
+# 32 kHz line rate with 4,096-sample lines and 60% random ready, single firing,
+# then a coded line and a coded pair line
 line-rate:
 	@status=0; \
 	for build in $(BUILDS); do \
 	  ( $(call RUN_FIGURE,line_rate,$$build,) ) || { echo "line-rate $$build: failed"; status=1; }; \
 	  grep -h "^tb_top line_rate" $(FIGURE_DIR)/line_rate/$$build/run.log; \
+	  ( $(call RUN_FIGURE,line_rate_coded,$$build,) ) || { echo "line-rate coded $$build: failed"; status=1; }; \
+	  grep -h "^tb_top line_rate_coded" $(FIGURE_DIR)/line_rate_coded/$$build/run.log; \
+	done; \
+	exit $$status
+
+# Point-target peak and sidelobes of Barker-13 and Golay-16 pair lines, at a
+# short and at the longest chip. The requirements set no numeric target for
+# them, so the target passes when the runs complete and the figures parse.
+sidelobes:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  ( $(call RUN_FIGURE,sidelobes,$$build,+capture_dir=.) ) || { echo "sidelobes $$build: simulation failed"; status=1; }; \
+	  python3 $(ALB_ROOT)/dv/model/sidelobes.py $(FIGURE_DIR)/sidelobes/$$build || status=1; \
 	done; \
 	exit $$status
 
@@ -255,7 +277,7 @@ delay-accuracy:
 	done; \
 	exit $$status
 
-figures: delay-accuracy accuracy latency line-rate
+figures: delay-accuracy accuracy latency line-rate sidelobes
 
 # =============================================================================
 # Mutants

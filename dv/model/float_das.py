@@ -7,8 +7,10 @@
 The model takes the programmed geometry and apodization ramps and the
 coefficient bank of the capture, and sums in float arithmetic with no rounding
 or saturation. The delay of each ring is the focus law on the 1/16-sample grid
-of the bank's phases. The error is given relative to the RMS of a full-scale
-sine at the 18-bit output (2^17 / sqrt(2)), over every sample of the line.
+of the bank's phases. A coded line is compressed in float arithmetic with its
+chip filter and code, and the shots of a pair are summed before the output
+shift. The error is given relative to the RMS of a full-scale sine at the
+18-bit output (2^17 / sqrt(2)), over every sample of the line.
 """
 
 import argparse
@@ -37,6 +39,13 @@ COEF_MIN, COEF_MAX = -(2**15), 2**15 - 1
 SAG_MIN, SAG_MAX = -4096, 4095
 RHO_SQ_MIN, RHO_SQ_MAX = 2**20, 2**24 - 1
 REGISTER_MAX = 4095
+CHIPS_MAX = 16
+CHIP_LEN_MAX = 16
+CHIP_TAPS = 16
+CHIP_CENTRE = 7
+CHIP_ONE = 2.0**15
+SHIFT_MAX = 15
+COMP_LOOKAHEAD = 256
 
 # Input check, a full-scale tone within rounding
 TONE_MIN_AMPLITUDE = 2000.0
@@ -90,16 +99,21 @@ def legal(rho_sq, sag):
 
 def read_plan(directory):
     plan = load(os.path.join(directory, PLAN_NAME))
+    coded = plan.get("kind", "uncoded") == "coded" if isinstance(plan, dict) else False
+    variants = "codes" if coded else "tones"
     header = {key: field(plan, key, PLAN_NAME)
-              for key in ("build", "rings", "spc", "samples", "seed", "geometries", "tones")}
+              for key in ("build", "rings", "spc", "samples", "seed", "geometries", variants)}
+    header["coded"] = coded
+    header["variants"] = header[variants]
     lines = field(plan, "lines", PLAN_NAME)
     if not isinstance(lines, list) or not lines:
         raise MeasureError(f"{PLAN_NAME}: no lines")
-    pairs = {(field(line, "geometry", PLAN_NAME), field(line, "tone", PLAN_NAME)) for line in lines}
-    expected = header["geometries"] * header["tones"]
+    key = "code" if coded else "tone"
+    pairs = {(field(line, "geometry", PLAN_NAME), field(line, key, PLAN_NAME)) for line in lines}
+    expected = header["geometries"] * header["variants"]
     if len(lines) != expected or len(pairs) != expected:
         raise MeasureError(f"{PLAN_NAME}: {len(lines)} lines, expected "
-                           f"{header['geometries']} geometries x {header['tones']} tones")
+                           f"{header['geometries']} geometries x {header['variants']} {variants}")
     return header, lines
 
 
@@ -108,7 +122,7 @@ def check_capture(capture, header, line):
     for key in ("build", "rings", "spc", "samples"):
         if field(capture, key, name) != header[key]:
             raise MeasureError(f"{name}: {key} {capture[key]}, plan {header[key]}")
-    if abs(field(capture, "tone_freq", name) - line["tone"]) > 1e-6:
+    if abs(field(capture, "tone_freq", name) - field(line, "tone", PLAN_NAME)) > 1e-6:
         raise MeasureError(f"{name}: tone {capture['tone_freq']}, plan {line['tone']}")
     if field(capture, "acq_first", name) != -PRE_ROLL:
         raise MeasureError(f"{name}: acquisition starts at {capture['acq_first']}")
@@ -125,6 +139,32 @@ def check_capture(capture, header, line):
         if not 0 <= capture["join"][ring] <= REGISTER_MAX or \
                 not 0 <= capture["ramp"][ring] <= REGISTER_MAX:
             raise MeasureError(f"{name}: ring {ring} ramp outside the register range")
+    if header["coded"]:
+        check_code(capture, line)
+
+
+def check_code(capture, line):
+    """The code set of the capture must be legal and the one the plan drew."""
+    name = line["file"]
+    for key in ("paired", "chips", "chip_len", "shift"):
+        if field(capture, key, name) != field(line, key, PLAN_NAME):
+            raise MeasureError(f"{name}: {key} {capture[key]}, plan {line[key]}")
+    chips = capture["chips"]
+    if not 1 <= chips <= CHIPS_MAX or not 1 <= capture["chip_len"] <= CHIP_LEN_MAX:
+        raise MeasureError(f"{name}: {chips} chips of {capture['chip_len']} samples")
+    if not 0 <= capture["shift"] <= SHIFT_MAX:
+        raise MeasureError(f"{name}: shift {capture['shift']}")
+    for key in ("code_a", "code_b"):
+        values = integers(field(capture, key, name), (chips,), -1, 1, f"{name} {key}")
+        planned = integers(field(line, key, PLAN_NAME), (chips,), -1, 1, f"{PLAN_NAME} {key}")
+        if not np.array_equal(values, planned):
+            raise MeasureError(f"{name}: {key} {values.tolist()}, plan {planned.tolist()}")
+    taps = integers(field(capture, "filter", name), (CHIP_TAPS,), COEF_MIN, COEF_MAX,
+                    f"{name} filter")
+    planned = integers(field(line, "filter", PLAN_NAME), (CHIP_TAPS,), COEF_MIN, COEF_MAX,
+                       f"{PLAN_NAME} filter")
+    if not np.array_equal(taps, planned):
+        raise MeasureError(f"{name}: chip filter {taps.tolist()}, plan {planned.tolist()}")
 
 
 # =============================================================================
@@ -160,18 +200,22 @@ def check_tone(acq, tone, name, ring):
                            f"(amplitude {amplitude:.1f}, residual {residual:.2f} RMS)")
 
 
-def beamform(capture, name):
-    samples = capture["samples"]
+def beamform(capture, name, acquired=None, count=None):
+    """Float beam of one firing over beam samples 0 .. count - 1."""
+    samples = capture["samples"] if count is None else count
     rings = capture["rings"]
     span = samples + PRE_ROLL + WIN_HIGH
     coef = integers(field(capture, "coef", name), (PHASES, TAPS), COEF_MIN, COEF_MAX,
                     f"{name} coef").astype(float)
-    acq_all = integers(field(capture, "acq", name), (rings, span), ADC_MIN, ADC_MAX, f"{name} acq")
+    if acquired is None:
+        acquired = field(capture, "acq", name)
+    acq_all = integers(acquired, (rings, span), ADC_MIN, ADC_MAX, f"{name} acq")
     k = np.arange(samples, dtype=np.int64)
     beam = np.zeros(samples)
     for ring in range(rings):
         acq = acq_all[ring].astype(float)
-        check_tone(acq, capture["tone_freq"], name, ring)
+        if "tone_freq" in capture:
+            check_tone(acq, capture["tone_freq"], name, ring)
         delay = focus_delay(capture["rho_sq"][ring], capture["sag"][ring], k)
         index = delay >> 4
         phase = delay & 15
@@ -191,14 +235,72 @@ def beamform(capture, name):
     return beam
 
 
+def correlate(beam, taps, code, chip_len, samples):
+    """Chip filter and code correlation of one shot, in float, before the shift."""
+    filtered_count = samples + (len(code) - 1) * chip_len
+    padded = np.concatenate([np.zeros(CHIP_CENTRE), beam])
+    if filtered_count + CHIP_TAPS - 1 > padded.size:
+        raise MeasureError(f"{filtered_count} filtered samples need beam beyond "
+                           f"{beam.size} samples")
+    filtered = np.zeros(filtered_count)
+    for t in range(CHIP_TAPS):
+        filtered += taps[t] / CHIP_ONE * padded[t:t + filtered_count]
+    out = np.zeros(samples)
+    for j, chip in enumerate(code):
+        out += chip * filtered[j * chip_len:j * chip_len + samples]
+    return out
+
+
+def shot_acquisitions(capture, name):
+    shots = field(capture, "shots", name)
+    expected = 2 if capture["paired"] else 1
+    if not isinstance(shots, list) or len(shots) != expected:
+        raise MeasureError(f"{name}: {len(shots) if isinstance(shots, list) else 0} shots, "
+                           f"expected {expected}")
+    return [field(shot, "acq", name) for shot in shots]
+
+
+def compressed_line(capture, name):
+    """Float line of a single-zone coded firing, or of its pair."""
+    samples = capture["samples"]
+    spc = capture["spc"]
+    count = field(capture, "beam_samples", name)
+    words = (samples + spc - 1) // spc
+    if count != spc * (words + COMP_LOOKAHEAD // spc):
+        raise MeasureError(f"{name}: {count} beam samples, expected "
+                           f"{spc * (words + COMP_LOOKAHEAD // spc)}")
+    taps = np.array(capture["filter"], dtype=float)
+    total = np.zeros(samples)
+    for shot, acquired in enumerate(shot_acquisitions(capture, name)):
+        beam = beamform(capture, f"{name} shot {'AB'[shot]}", acquired, count)
+        code = capture["code_b"] if shot else capture["code_a"]
+        total += correlate(beam, taps, code, capture["chip_len"], samples)
+    return total / 2.0**capture["shift"]
+
+
 # =============================================================================
 # Measure
 # =============================================================================
+
+def level(values):
+    rms = math.sqrt(np.mean(np.asarray(values, dtype=float)**2))
+    return 20 * math.log10(max(rms, 1e-12) / (FULL_SCALE / math.sqrt(2)))
+
+
+def describe(line, coded):
+    if not coded:
+        return f"tone {line['tone']:.3f} fs"
+    pair = " pair" if line["paired"] else ""
+    return (f"code {line['name']}{pair} {line['chips']}x{line['chip_len']} "
+            f"shift {line['shift']} tone {line['tone']:.3f} fs")
+
 
 def measure(directory):
     header, lines = read_plan(directory)
     build = header["build"]
     samples = header["samples"]
+    coded = header["coded"]
+    title = "accuracy coded" if coded else "accuracy"
     planned = {line["file"] for line in lines}
     for path in sorted(glob.glob(os.path.join(directory, "line_*.json"))):
         if os.path.basename(path) not in planned:
@@ -208,34 +310,45 @@ def measure(directory):
     failed = 0
     for line in lines:
         name = field(line, "file", PLAN_NAME)
-        where = f"accuracy {build} geometry {line['geometry']} tone {line['tone']:.3f} fs"
+        where = f"{title} {build} geometry {line['geometry']} {describe(line, coded)}"
         try:
             capture = load(os.path.join(directory, name))
             check_capture(capture, header, line)
             out = integers(field(capture, "out", name), (samples,), BEAM_MIN, BEAM_MAX,
                            f"{name} out")
-            error = out - beamform(capture, name)
+            if coded:
+                clipped = int(np.count_nonzero((out == BEAM_MIN) | (out == BEAM_MAX)))
+                if clipped:
+                    raise MeasureError(f"{clipped} output samples at the 18-bit limit, "
+                                       "the plan must keep the compressed line inside it")
+                error = out - compressed_line(capture, name)
+            else:
+                error = out - beamform(capture, name)
         except MeasureError as problem:
             print(f"{where}: error: {problem}, FAIL")
             failed += 1
             continue
-        rms = math.sqrt(np.mean(error**2))
-        dbfs = 20 * math.log10(max(rms, 1e-12) / (FULL_SCALE / math.sqrt(2)))
+        dbfs = level(error)
         verdict = "pass" if dbfs < TARGET_DBFS else "FAIL"
         failed += verdict == "FAIL"
-        print(f"{where}: {dbfs:6.1f} dBFS RMS error over samples 0..{samples - 1}, "
+        signal = f", line at {level(out):.1f} dBFS RMS" if coded else ""
+        print(f"{where}: {dbfs:6.1f} dBFS RMS error over samples 0..{samples - 1}{signal}, "
               f"target < {TARGET_DBFS:.0f} dBFS, {verdict}")
         if verdict == "FAIL":
-            print(f"accuracy {build} geometry {line['geometry']}: rho_sq {capture['rho_sq']} "
+            print(f"{title} {build} geometry {line['geometry']}: rho_sq {capture['rho_sq']} "
                   f"sag {capture['sag']} join {capture['join']} ramp {capture['ramp']}")
+            if coded:
+                print(f"{title} {build} geometry {line['geometry']}: code_a {capture['code_a']} "
+                      f"code_b {capture['code_b']} filter {capture['filter']}")
         if worst is None or dbfs > worst[0]:
-            worst = (dbfs, line["geometry"], line["tone"])
+            worst = (dbfs, line["geometry"], describe(line, coded))
 
     verdict = "FAIL" if failed else "pass"
     figure = "none measured" if worst is None else \
-        f"{worst[0]:.1f} dBFS RMS error (geometry {worst[1]}, tone {worst[2]:.3f} fs)"
-    print(f"accuracy {build} worst: {figure}, "
-          f"{header['geometries']} geometries x {header['tones']} tones "
+        f"{worst[0]:.1f} dBFS RMS error (geometry {worst[1]}, {worst[2]})"
+    variants = "codes" if coded else "tones"
+    print(f"{title} {build} worst: {figure}, "
+          f"{header['geometries']} geometries x {header['variants']} {variants} "
           f"x {samples} samples, seed {header['seed']}, target < {TARGET_DBFS:.0f} dBFS, "
           f"{len(lines) - failed} passed, {failed} failed, {verdict}")
     return 1 if failed else 0

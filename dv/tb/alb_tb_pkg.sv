@@ -25,6 +25,9 @@ package alb_tb_pkg;
   localparam int IQ_SHIFT = 15;
   localparam int IQ_PAIR_LATENCY = 12;
 
+  // chip value of a reserved code 10, only ever written through the raw path
+  localparam int CHIP_RESERVED = 2;
+
   // seed of the run, given as +seed=N
   function automatic int run_seed();
     int seed = 1;
@@ -41,6 +44,30 @@ package alb_tb_pkg;
   // blender output of word 0, counted from C_T0 + floor(rx_origin / SPC)
   function automatic int receive_latency(int spc);
     return acq_latency(spc) + delay_lead(spc) + CHAIN_LATENCY;
+  endfunction
+
+  // extra cycles of a coded firing's output words at the blender output
+  function automatic int compressor_lead(int spc);
+    return comp_extra_words(spc) + COMP_LATENCY;
+  endfunction
+
+  // pulser code of a chip value and back
+  function automatic int chip_code(int value);
+    case (value)
+      1: return PULSE_POS;
+      -1: return PULSE_NEG;
+      0: return PULSE_OFF;
+      default: return PULSE_RSVD;
+    endcase
+  endfunction
+
+  function automatic int chip_value(int code);
+    case (code & 3)
+      PULSE_POS: return 1;
+      PULSE_NEG: return -1;
+      PULSE_OFF: return 0;
+      default: return CHIP_RESERVED;
+    endcase
   endfunction
 
   function automatic longint sat(longint value, int bits);
@@ -126,6 +153,14 @@ package alb_tb_pkg;
     int     code          [    PATTERNS] [PATTERN_LEN_MAX];
     int     coef          [       BANKS] [         PHASES] [TAPS];
     longint scan          [SCAN_ENTRIES];
+    bit     coded         [       ZONES];
+    bit     paired        [       ZONES];
+    int     chips         [       ZONES];
+    int     chip_len      [       ZONES];
+    int     comp_shift    [       ZONES];
+    int     code_a        [       ZONES] [      CHIPS_MAX];
+    int     code_b        [       ZONES] [      CHIPS_MAX];
+    int     chip_filter   [       ZONES] [      CHIP_TAPS];
 
     function new();
       reset();
@@ -155,6 +190,16 @@ package alb_tb_pkg;
         blend_len[z]   = 0;
         rx_origin[z]   = 0;
         for (int r = 0; r < MAX_RINGS; r++) tx_delay[z][r] = 0;
+        coded[z]      = 0;
+        paired[z]     = 0;
+        chips[z]      = 0;
+        chip_len[z]   = 0;
+        comp_shift[z] = 0;
+        for (int j = 0; j < CHIPS_MAX; j++) begin
+          code_a[z][j] = 0;
+          code_b[z][j] = 0;
+        end
+        for (int t = 0; t < CHIP_TAPS; t++) chip_filter[z][t] = 0;
       end
       foreach (length[p]) begin
         length[p] = 0;
@@ -190,6 +235,14 @@ package alb_tb_pkg;
       twin.code          = code;
       twin.coef          = coef;
       twin.scan          = scan;
+      twin.coded         = coded;
+      twin.paired        = paired;
+      twin.chips         = chips;
+      twin.chip_len      = chip_len;
+      twin.comp_shift    = comp_shift;
+      twin.code_a        = code_a;
+      twin.code_b        = code_b;
+      twin.chip_filter   = chip_filter;
       return twin;
     endfunction
 
@@ -208,6 +261,39 @@ package alb_tb_pkg;
 
     function int played_length(int p);
       return (length[p] > PATTERN_LEN_MAX) ? PATTERN_LEN_MAX : length[p];
+    endfunction
+
+    // PAIR counts only with CODED
+    function bit fires_pair(int z);
+      return coded[z] && paired[z];
+    endfunction
+
+    function int code_span(int z);
+      return chips[z] * chip_len[z];
+    endfunction
+
+    function int coded_mask();
+      int mask = 0;
+      for (int z = 0; z < ZONES; z++) if (zone_mask[z] && coded[z]) mask |= 1 << z;
+      return mask;
+    endfunction
+
+    function int paired_mask();
+      int mask = 0;
+      for (int z = 0; z < ZONES; z++) if (zone_mask[z] && fires_pair(z)) mask |= 1 << z;
+      return mask;
+    endfunction
+
+    function bit code_legal(int z);
+      int count = (chips[z] > CHIPS_MAX) ? CHIPS_MAX : chips[z];
+      if (!coded[z]) return 1;
+      if (chips[z] < 1 || chips[z] > CHIPS_MAX) return 0;
+      if (chip_len[z] < 1 || chip_len[z] > CHIP_LEN_MAX) return 0;
+      for (int j = 0; j < count; j++) begin
+        if (code_a[z][j] == CHIP_RESERVED) return 0;
+        if (paired[z] && code_b[z][j] == CHIP_RESERVED) return 0;
+      end
+      return 1;
     endfunction
 
     // commit checks, one bit per CONFIG_CAUSE field
@@ -234,6 +320,7 @@ package alb_tb_pkg;
       if (scan_count > SCAN_ENTRIES) result |= 1 << 5;
       else for (int i = 1; i < scan_count; i++) if (scan[i] <= scan[i-1]) result |= 1 << 5;
       for (int r = 0; r < rings; r++) if (!geometry_legal(rho_sq[r], sag[r])) result |= 1 << 6;
+      for (int z = 0; z < ZONES; z++) if (zone_mask[z] && !code_legal(z)) result |= 1 << 7;
       return result;
     endfunction
   endclass
@@ -283,6 +370,10 @@ package alb_tb_pkg;
     int     end_sample;
     int     prev_end;
     int     out_words;
+    int     beam_words;
+    bit     coded;
+    bit     shot_b;
+    bit     first_zone;
     longint t0_cycle;
     longint last_word_cycle;
   endclass
@@ -319,6 +410,7 @@ package alb_tb_pkg;
     bit            flag_range;
     bit            flag_sat;
     int            flag_over;
+    bit            flag_comp_sat;
 
     // NCO tables from their definition, not from the generated package
     int            cos_tab    [NCO_STEPS];
@@ -384,29 +476,41 @@ package alb_tb_pkg;
       tb_config cfg = line.cfg;
       int zones[$];
       longint t0 = first_t0;
+      int zone_end = 0;
       line.firings.delete();
       for (int z = 0; z < ZONES; z++) if (cfg.zone_mask[z]) zones.push_back(z);
       for (int j = 0; j < zones.size(); j++) begin
-        tb_firing firing = new();
         int z = zones[j];
-        firing.zone = z;
-        if (j == zones.size() - 1) firing.end_sample = cfg.samples;
+        int end_sample;
+        if (j == zones.size() - 1) end_sample = cfg.samples;
         else begin
           int next = zones[j+1];
-          firing.end_sample = cfg.start_depth[next] + cfg.blend_len[next];
-          if (firing.end_sample > cfg.samples) firing.end_sample = cfg.samples;
+          end_sample = cfg.start_depth[next] + cfg.blend_len[next];
+          if (end_sample > cfg.samples) end_sample = cfg.samples;
         end
-        firing.prev_end = (j == 0) ? 0 : line.firings[j-1].end_sample;
-        firing.out_words = (firing.end_sample + spc - 1) / spc;
-        firing.t0_cycle = t0;
-        firing.last_word_cycle =
-            t0 + cfg.rx_origin[z] / spc + receive_latency(spc) + firing.out_words - 1;
-        line.firings.push_back(firing);
-        t0 = firing.last_word_cycle + cfg.dead_time + 1 + FIRE_TO_T0;
+
+        // shot A, then shot B of a pair
+        for (int shot = 0; shot < (cfg.fires_pair(z) ? 2 : 1); shot++) begin
+          tb_firing firing = new();
+          firing.zone       = z;
+          firing.end_sample = end_sample;
+          firing.prev_end   = (j == 0) ? 0 : zone_end;
+          firing.out_words  = (end_sample + spc - 1) / spc;
+          firing.coded      = cfg.coded[z];
+          firing.shot_b     = shot == 1;
+          firing.first_zone = j == 0;
+          firing.beam_words = firing.out_words + (firing.coded ? comp_extra_words(spc) : 0);
+          firing.t0_cycle   = t0;
+          firing.last_word_cycle = t0 + cfg.rx_origin[z] / spc + output_latency(firing) +
+              firing.out_words - 1;
+          line.firings.push_back(firing);
+          t0 = firing.last_word_cycle + cfg.dead_time + 1 + FIRE_TO_T0;
+        end
+        zone_end = end_sample;
       end
       line.done_cycle = line.firings[$].last_word_cycle + DONE_AFTER;
       line.admit_cycle = line.firings[$].t0_cycle + cfg.rx_origin[line.firings[$].zone] / spc +
-          receive_latency(spc) + IQ_RF_LATENCY;
+          output_latency(line.firings[$]) + IQ_RF_LATENCY;
 
       // the first pair waits for sample 4 D - 1, the last for 3 D - 1 samples of zeros
       if (cfg.mode == MODE_IQ) begin
@@ -415,6 +519,11 @@ package alb_tb_pkg;
             (3 * factor - 1) / spc + 1 + LINE_DONE_LATENCY;
         line.admit_cycle += IQ_PAIR_LATENCY - IQ_RF_LATENCY + (4 * factor - 1) / spc;
       end
+    endfunction
+
+    // blender output of word 0, counted from C_T0 + floor(rx_origin / SPC)
+    function int output_latency(tb_firing firing);
+      return receive_latency(spc) + (firing.coded ? compressor_lead(spc) : 0);
     endfunction
 
     function int record_beats(tb_line line);
@@ -431,6 +540,7 @@ package alb_tb_pkg;
       longint t = spc * firing.t0_cycle + relative + cfg.deskew[ring];
       int blank_low = cfg.tx_delay[z][ring];
       int blank_high = blank_low + cfg.length[cfg.pattern[z]] + cfg.blank_guard;
+      if (firing.coded) blank_high = blank_low + cfg.code_span(z) + cfg.blank_guard;
       if (relative >= blank_low && relative < blank_high) begin
         value = 0;
         flag  = 0;
@@ -440,11 +550,11 @@ package alb_tb_pkg;
       end
     endfunction
 
-    // beam samples of one firing, k = 0 .. SPC O - 1
+    // beam samples of one firing, k = 0 .. SPC W - 1
     function void beamform(tb_line line, tb_firing firing, ref longint beam[], input bit keep_acq);
       tb_config cfg = line.cfg;
       int z = firing.zone;
-      int computed = firing.out_words * spc;
+      int computed = firing.beam_words * spc;
       int span = computed + ACQ_TAIL - ACQ_FIRST;
       int acq[MAX_RINGS][];
       longint sum[];
@@ -492,22 +602,67 @@ package alb_tb_pkg;
       beam = sum;
     endfunction
 
+    // compressed samples of a coded firing, k = 0 .. SPC O - 1
+    function void compress(tb_config cfg, tb_firing firing, longint beam[], ref longint out[]);
+      int z = firing.zone;
+      int count = firing.out_words * spc;
+      int shift = cfg.comp_shift[z];
+      longint filtered[];
+      filtered = new[beam.size()];
+      foreach (filtered[k]) begin
+        longint acc = 0;
+        for (int t = 0; t < CHIP_TAPS; t++) begin
+          int index = k + t - CHIP_CENTRE;
+          if (index >= 0 && index < beam.size())
+            acc += longint'(cfg.chip_filter[z][t]) * beam[index];
+        end
+        filtered[k] = (acc + (1 << (CHIP_SHIFT - 1))) >>> CHIP_SHIFT;
+      end
+      out = new[count];
+      foreach (out[k]) begin
+        longint acc = 0;
+        for (int j = 0; j < cfg.chips[z]; j++) begin
+          int chip = firing.shot_b ? cfg.code_b[z][j] : cfg.code_a[z][j];
+          acc += chip * filtered[k+j*cfg.chip_len[z]];
+        end
+        if (shift > 0) acc = (acc + (longint'(1) << (shift - 1))) >>> shift;
+        if (is_sat(acc, BEAM_W)) begin
+          flag_sat      = 1;
+          flag_comp_sat = 1;
+        end
+        out[k] = sat(acc, BEAM_W);
+      end
+    endfunction
+
     // line samples after every firing, with the trailer flags
     function void line_samples(tb_line line, ref longint out[], input bit keep_acq);
       tb_config cfg = line.cfg;
       longint buffer[];
       buffer = new[cfg.samples];
       foreach (buffer[k]) buffer[k] = 0;
-      flag_range = 0;
-      flag_sat   = 0;
-      flag_over  = 0;
+      flag_range    = 0;
+      flag_sat      = 0;
+      flag_over     = 0;
+      flag_comp_sat = 0;
       foreach (line.firings[j]) begin
         tb_firing firing = line.firings[j];
         longint beam[];
         beamform(line, firing, beam, keep_acq && j == line.firings.size() - 1);
+        if (firing.coded) begin
+          longint compressed[];
+          compress(cfg, firing, beam, compressed);
+          beam = compressed;
+        end
         for (int k = 0; k < firing.end_sample; k++) begin
           longint value = 4 * beam[k];
-          if (j == 0 || k >= firing.prev_end) buffer[k] = value;
+
+          // shot B adds with the weight of its shot A
+          if (firing.shot_b) begin
+            longint weight = firing.first_zone ? WEIGHT_ONE : ramp_weight(
+                k, cfg.start_depth[firing.zone], cfg.blend_len[firing.zone]
+            );
+            buffer[k] = buffer[k] + ((value * weight + (1 << 14)) >>> 15);
+          end else if (j == 0 || k >= firing.prev_end) buffer[k] = value;
           else begin
             longint weight = ramp_weight(
                 k, cfg.start_depth[firing.zone], cfg.blend_len[firing.zone]
@@ -573,6 +728,8 @@ package alb_tb_pkg;
       trailer[7:0]   = 8'(flag_over);
       trailer[8]     = flag_range;
       trailer[9]     = flag_sat;
+      trailer[19:16] = 4'(line.cfg.coded_mask());
+      trailer[23:20] = 4'(line.cfg.paired_mask());
       trailer[63:32] = 32'(line.number);
       beats.push_back(trailer);
     endfunction
@@ -583,6 +740,19 @@ package alb_tb_pkg;
       int z = firing.zone;
       int p = cfg.pattern[z];
       longint i = t - spc * firing.t0_cycle - cfg.tx_delay[z][ring];
+      int chip;
+      int sample;
+      if (firing.coded) begin
+        if (i < 0 || i >= cfg.code_span(z)) return PULSE_OFF;
+        chip = firing.shot_b ? cfg.code_b[z][int'(i/cfg.chip_len[z])] :
+            cfg.code_a[z][int'(i/cfg.chip_len[z])];
+        i = i % cfg.chip_len[z];
+        if (i >= cfg.played_length(p)) return PULSE_OFF;
+        sample = cfg.code[p][int'(i)];
+        if (sample == PULSE_RSVD || sample == PULSE_OFF || chip == 0) return PULSE_OFF;
+        if (chip > 0) return sample;
+        return (sample == PULSE_POS) ? PULSE_NEG : PULSE_POS;
+      end
       if (i < 0 || i >= cfg.played_length(p)) return PULSE_OFF;
       return cfg.code[p][int'(i)];
     endfunction

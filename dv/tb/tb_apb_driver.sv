@@ -235,6 +235,47 @@ module tb_apb_driver
     shadow.rx_origin[zone]   = rx_origin & ((1 << RX_ORIGIN_W) - 1);
   endtask
 
+  task automatic bf_code(input int zone, input bit coded, input bit paired, input int chips,
+                         input int chip_len, input int shift, input int code_a[CHIPS_MAX],
+                         input int code_b[CHIPS_MAX], input int filter[CHIP_TAPS]);
+    logic [31:0] word_a = '0;
+    logic [31:0] word_b = '0;
+    for (int j = 0; j < CHIPS_MAX; j++) begin
+      word_a[2*j+:2] = 2'(chip_code(code_a[j]));
+      word_b[2*j+:2] = 2'(chip_code(code_b[j]));
+    end
+    bf_code_raw(zone, code_word(coded, paired, chips, chip_len, shift), word_a, word_b);
+    for (int t = 0; t < CHIP_TAPS; t++) begin
+      write(TBL_CHIP + 16'(CHIP_STRIDE * zone + 4 * t), 32'(filter[t] & 16'hFFFF));
+      shadow.chip_filter[zone][t] = int'(sign_extend(filter[t], COEF_W));
+    end
+  endtask
+
+  function automatic logic [31:0] code_word(input bit coded, input bit paired, input int chips,
+                                            input int chip_len, input int shift);
+    return (32'(coded) << CODE_CODED) | (32'(paired) << CODE_PAIR) |
+        (32'(chips & 5'h1F) << CODE_CHIPS) | (32'(chip_len & 5'h1F) << CODE_CHIP_LEN) |
+        (32'(shift & 4'hF) << CODE_SHIFT);
+  endfunction
+
+  // register words as written, so a reserved chip code can reach the block
+  task automatic bf_code_raw(input int zone, input logic [31:0] code, input logic [31:0] word_a,
+                             input logic [31:0] word_b);
+    logic [APB_ADDR_W-1:0] base = TBL_ZONE + 16'(ZONE_STRIDE * zone);
+    write(base + ZONE_CODE, code);
+    write(base + ZONE_CODE_A, word_a);
+    write(base + ZONE_CODE_B, word_b);
+    shadow.coded[zone]      = code[CODE_CODED];
+    shadow.paired[zone]     = code[CODE_PAIR];
+    shadow.chips[zone]      = int'(code[CODE_CHIPS+:CHIP_COUNT_W]);
+    shadow.chip_len[zone]   = int'(code[CODE_CHIP_LEN+:CHIP_LEN_W]);
+    shadow.comp_shift[zone] = int'(code[CODE_SHIFT+:COMP_SHIFT_W]);
+    for (int j = 0; j < CHIPS_MAX; j++) begin
+      shadow.code_a[zone][j] = chip_value(int'(word_a[2*j+:2]));
+      shadow.code_b[zone][j] = chip_value(int'(word_b[2*j+:2]));
+    end
+  endtask
+
   task automatic bf_pattern(input int index, input int length, input int code[PATTERN_LEN_MAX]);
     logic [APB_ADDR_W-1:0] base = TBL_PATTERN + 16'(PATTERN_STRIDE * index);
     write(base + PATTERN_LENGTH, 32'(length));

@@ -5,6 +5,7 @@
 module tb_cover
   import alb_pkg::*;
   import alb_reg_pkg::*;
+  import alb_tb_pkg::*;
 (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -42,6 +43,10 @@ module tb_cover
   localparam int LENGTH_SHORT = 0;
   localparam int LENGTH_MID = 1;
   localparam int LENGTH_FULL = 2;
+
+  localparam int PAIR_NONE = 0;
+  localparam int PAIR_FIRST = 1;
+  localparam int PAIR_LATER = 2;
 
   int zones;
   int format;
@@ -82,13 +87,74 @@ module tb_cover
     }
   endgroup
 
-  cg_line   line_cover;
-  cg_record record_cover;
+  // one sample for every coded zone of a checked line
+  int chip_count;
+  int chip_length;
+  int pair_place;
+
+  covergroup cg_code;
+    cp_chips: coverpoint chip_count {
+      bins one = {1};
+      bins two_to_seven = {[2 : 7]};
+      bins eight_to_twelve = {[8 : 12]};
+      bins thirteen_to_sixteen = {[13 : 16]};
+    }
+    cp_chip_len: coverpoint chip_length {bins one = {1}; bins sixteen = {16};}
+    cp_pair: coverpoint pair_place {bins first_zone = {PAIR_FIRST}; bins later_zone = {PAIR_LATER};}
+  endgroup
+
+  // one sample for every checked record of a line with a coded zone
+  bit pair_dropped;
+  bit comp_saturated;
+  bit coded_last;
+
+  covergroup cg_coded_line;
+    cp_pair_drop: coverpoint pair_dropped {bins shot_b_drop = {1};}
+    cp_comp_sat: coverpoint comp_saturated {bins saturated = {1};}
+    cp_coded_last: coverpoint coded_last {bins coded_last_zone = {1};}
+  endgroup
+
+  cg_line       line_cover;
+  cg_record     record_cover;
+  cg_code       code_cover;
+  cg_coded_line coded_line_cover;
 
   initial begin
-    line_cover   = new();
-    record_cover = new();
+    line_cover       = new();
+    record_cover     = new();
+    code_cover       = new();
+    coded_line_cover = new();
   end
+
+  // ---------------------------------------------------------------------------
+  // Code sets of checked lines
+  // ---------------------------------------------------------------------------
+  // The scoreboard calls this with the model's view of each record, because a
+  // drop record carries no zone masks and no register shows the compressor.
+  function automatic void code_record(tb_line line, bit compressor_saturated);
+    tb_config cfg = line.cfg;
+    int first = -1;
+    int last = -1;
+    if (cfg.coded_mask() == 0) return;
+    for (int z = 0; z < ZONES; z++) begin
+      if (!cfg.zone_mask[z]) continue;
+      if (first < 0) first = z;
+      last = z;
+    end
+    if (!line.dropped) begin
+      for (int z = 0; z < ZONES; z++) begin
+        if (!cfg.zone_mask[z] || !cfg.coded[z]) continue;
+        chip_count  = cfg.chips[z];
+        chip_length = cfg.chip_len[z];
+        pair_place  = !cfg.fires_pair(z) ? PAIR_NONE : (z == first) ? PAIR_FIRST : PAIR_LATER;
+        code_cover.sample();
+      end
+    end
+    pair_dropped   = line.dropped && cfg.fires_pair(last);
+    comp_saturated = !line.dropped && compressor_saturated;
+    coded_last     = cfg.coded[last];
+    coded_line_cover.sample();
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Committed line settings

@@ -153,6 +153,182 @@ module tb_model_selftest
   endtask
 
   // ---------------------------------------------------------------------------
+  // Coded firings
+  // ---------------------------------------------------------------------------
+  task automatic coded_zone();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    longint out[];
+    logic [AXIS_W-1:0] beats[$];
+    tb_firing firing;
+    longint offset;
+
+    // beam sample k is 4 k, so f[k] = 2 k with a half tap at the centre
+    for (longint c = 0; c < 3000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++)
+          history.put(c, r, lane, int'((SPC * c + lane - SPC * 100) & 12'h7FF), 0);
+    line.cfg = centre_config(64);
+    line.cfg.tx_delay[0][0] = 1000;
+    line.cfg.coded[0] = 1;
+    line.cfg.chips[0] = 3;
+    line.cfg.chip_len[0] = 2;
+    line.cfg.comp_shift[0] = 1;
+    line.cfg.code_a[0][0:2] = '{1, -1, 1};
+    line.cfg.code_b[0][0:2] = '{1, 1, -1};
+    line.cfg.chip_filter[0][CHIP_CENTRE] = 16384;
+    line.cfg.dead_time = 3;
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 1, "firings of a coded zone");
+    firing = line.firings[0];
+    expect_value(firing.beam_words, 64 / SPC + 256 / SPC, "beam words of a coded firing");
+    expect_value(compressor_lead(SPC), (SPC == 4) ? 80 : 144, "compressor lead");
+    expect_value(firing.last_word_cycle, 100 + ((SPC == 4) ? 177 : 312) + 64 / SPC - 1,
+                 "last word cycle of a coded firing");
+
+    // y[k] = 2 k - 2 (k + 2) + 2 (k + 4), shifted by one with rounding
+    model.line_samples(line, out, 0);
+    for (int k = 0; k < 64; k++) expect_value(out[k], k + 2, $sformatf("coded out[%0d]", k));
+    check(!model.flag_sat && !model.flag_comp_sat, "flags of a quiet coded line");
+
+    // shot B sees the ramp later by D samples and adds k + D - 2 with full weight
+    line.cfg.paired[0] = 1;
+    line.cfg.start_depth[0] = 40;
+    line.cfg.blend_len[0] = 8;
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 2, "firings of a pair");
+    check(!line.firings[0].shot_b && line.firings[1].shot_b, "shot order of a pair");
+    expect_value(line.firings[1].t0_cycle, line.firings[0].last_word_cycle + 3 + 1 + 4,
+                 "T0 of shot B");
+    expect_value(line.done_cycle, line.firings[1].last_word_cycle + DONE_AFTER, "line done");
+    model.line_samples(line, out, 0);
+    offset = SPC * (line.firings[1].t0_cycle - 100);
+    for (int k = 0; k < 64; k++)
+      expect_value(out[k], 2 * k + offset, $sformatf("pair out[%0d]", k));
+    model.expected_record(line, beats);
+    expect_value(beats[$][19:16], 1, "coded mask");
+    expect_value(beats[$][23:20], 1, "paired mask");
+
+    // a pair behind a crossfade takes its shot A weight
+    line.cfg.zone_mask = 4'b0011;
+    line.cfg.coded[0] = 0;
+    line.cfg.paired[0] = 0;
+    line.cfg.tx_delay[1][0] = 1000;
+    line.cfg.coded[1] = 1;
+    line.cfg.paired[1] = 1;
+    line.cfg.chips[1] = 3;
+    line.cfg.chip_len[1] = 2;
+    line.cfg.comp_shift[1] = 1;
+    line.cfg.code_a[1][0:2] = '{1, -1, 1};
+    line.cfg.code_b[1][0:2] = '{1, 1, -1};
+    line.cfg.chip_filter[1][CHIP_CENTRE] = 16384;
+    line.cfg.start_depth[1] = 32;
+    line.cfg.blend_len[1] = 16;
+    line.cfg.coef[1][0][3] = 16384;
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 3, "firings of a zone and a pair");
+    expect_value(line.firings[2].prev_end, 48, "previous end of shot B");
+    model.line_samples(line, out, 0);
+    for (int k = 0; k < 64; k++) begin
+      longint weight = ramp_weight(k, 32, 16);
+      longint value_a = 4 * (k + SPC * (line.firings[1].t0_cycle - 100) + 2);
+      longint value_b = 4 * (k + SPC * (line.firings[2].t0_cycle - 100) - 2);
+      longint stored = 16 * k;
+      if (k < 48) stored += ((value_a - stored) * weight + 16384) >>> 15;
+      else stored = value_a;
+      stored += (value_b * weight + 16384) >>> 15;
+      expect_value(out[k], (stored + 2) >>> 2, $sformatf("zone and pair out[%0d]", k));
+    end
+    model.expected_record(line, beats);
+    expect_value(beats[$][19:16], 2, "coded mask of zone 1");
+    expect_value(beats[$][23:20], 2, "paired mask of zone 1");
+    line.cfg.paired[1] = 0;
+    model.expected_record(line, beats);
+    expect_value(beats[$][23:20], 0, "paired mask without PAIR");
+
+    // a strong filter saturates the compressor
+    for (int t = 0; t < CHIP_TAPS; t++) line.cfg.chip_filter[1][t] = 32767;
+    line.cfg.comp_shift[1] = 0;
+    line.cfg.chips[1] = 16;
+    for (int j = 0; j < CHIPS_MAX; j++) line.cfg.code_a[1][j] = 1;
+    model.line_samples(line, out, 0);
+    check(model.flag_sat && model.flag_comp_sat, "compressor saturation flags");
+    expect_value(out[63], 131071, "saturated line sample");
+
+    // blanking over n L plus the guard
+    line.cfg.zone_mask = 4'b0001;
+    line.cfg.coded[0] = 1;
+    line.cfg.tx_delay[0][0] = 10;
+    line.cfg.blank_guard = 2;
+    line.cfg.length[0] = 60;
+    line.cfg.chip_filter[0] = '{default: 0};
+    line.cfg.chip_filter[0][CHIP_CENTRE] = 16384;
+    line.cfg.chips[0] = 1;
+    line.cfg.chip_len[0] = 5;
+    line.cfg.code_a[0][0] = 1;
+    line.cfg.comp_shift[0] = 0;
+    model.schedule(line, 100);
+    model.line_samples(line, out, 0);
+    for (int k = 0; k < 24; k++) begin
+      bit blanked = k >= 10 && k < 17;
+      expect_value(out[k], blanked ? 0 : 2 * k, $sformatf("coded blanked out[%0d]", k));
+    end
+  endtask
+
+  task automatic coded_transmit();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    int expected_a[] = '{PULSE_NEG, PULSE_POS, PULSE_OFF, PULSE_OFF, PULSE_POS, PULSE_NEG,
+                         PULSE_OFF, PULSE_OFF, PULSE_OFF};
+    line.cfg = centre_config(64);
+    line.cfg.pattern[2] = 1;
+    line.cfg.length[1] = 3;
+    line.cfg.code[1][0:2] = '{PULSE_POS, PULSE_NEG, PULSE_RSVD};
+    line.cfg.zone_mask = 4'b0100;
+    line.cfg.tx_delay[2][1] = 7;
+    line.cfg.coded[2] = 1;
+    line.cfg.paired[2] = 1;
+    line.cfg.chips[2] = 2;
+    line.cfg.chip_len[2] = 4;
+    line.cfg.code_a[2][0:1] = '{-1, 1};
+    line.cfg.code_b[2][0:1] = '{0, -1};
+    model.schedule(line, 100);
+    foreach (expected_a[s]) begin
+      longint t = SPC * 100 + 7 + s;
+      expect_value(model.tx_code(line, line.firings[0], 1, t), expected_a[s],
+                   $sformatf("shot A code sample %0d", s));
+      expect_value(model.tx_code(line, line.firings[1], 1,
+                                 t + SPC * (line.firings[1].t0_cycle - 100)),
+                   (s < 4) ? PULSE_OFF : (expected_a[s] == PULSE_POS) ? PULSE_NEG :
+                   (expected_a[s] == PULSE_NEG) ? PULSE_POS : PULSE_OFF,
+                   $sformatf("shot B code sample %0d", s));
+    end
+    expect_value(model.tx_code(line, line.firings[0], 1, SPC * 100 + 6), PULSE_OFF,
+                 "code before its delay");
+
+    // code checks on fired zones only
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of a legal code");
+    line.cfg.code_b[2][1] = CHIP_RESERVED;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 7, "causes of a reserved chip in B");
+    line.cfg.paired[2] = 0;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of a reserved chip in B alone");
+    line.cfg.code_a[2][2] = CHIP_RESERVED;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of a reserved chip past n");
+    line.cfg.chips[2] = 3;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 7, "causes of a reserved chip in A");
+    line.cfg.chips[2] = 17;
+    line.cfg.code_a[2][2] = 0;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 7, "causes of 17 chips");
+    line.cfg.chips[2] = 16;
+    line.cfg.chip_len[2] = 0;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 7, "causes of a chip length 0");
+    line.cfg.zone_mask = 4'b0001;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of a bad zone not fired");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // IQ mode
   // ---------------------------------------------------------------------------
   task automatic iq_mode();
@@ -265,6 +441,8 @@ module tb_model_selftest
     arithmetic();
     single_zone();
     two_zones();
+    coded_zone();
+    coded_transmit();
     iq_mode();
     scan_firing();
     $display("tb_model_selftest %s: %0d passed, %0d failed",

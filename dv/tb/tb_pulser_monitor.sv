@@ -15,8 +15,8 @@ module tb_pulser_monitor
     input logic   [NUM_RINGS-1:0][SPC-1:0][PULSE_W-1:0] tx_pulse_i
 );
 
-  // longest pattern end after T0, in samples
-  localparam int WINDOW = (1 << TX_DELAY_W) + PATTERN_LEN_MAX;
+  // longest pattern or code end after T0, in samples
+  localparam int WINDOW = (1 << TX_DELAY_W) + CODE_SPAN_MAX;
 
   tb_ref_model model;
   tb_line      lines         [$];

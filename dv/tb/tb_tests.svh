@@ -96,6 +96,7 @@ function automatic void clear_seen();
   seen_lines.delete();
   seen_words.delete();
   seen_trailer.delete();
+  seen_header.delete();
   keep_seen = 0;
 endfunction
 
@@ -1132,7 +1133,7 @@ task automatic test_regs();
 
   // reset values
   u_apb.read_check(REG_ID, ID_VALUE);
-  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'h1 << 20));
+  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'h1 << 20) | (32'h1 << 16));
   u_apb.read_check(REG_LINE_SAMPLES, 32'd1024);
   u_apb.read_check(REG_LINE_ZONE_MASK, 32'h1);
   u_apb.read_check(REG_ENC_REVERSE, 32'h1);
@@ -1264,7 +1265,7 @@ function automatic void access_list(ref logic [APB_ADDR_W-1:0] addresses[$], ref
       REG_DESKEW + 16'(4 * NUM_RINGS),
       TBL_RING + 16'(RING_STRIDE * NUM_RINGS),
       REG_TP_ERRORS + 16'(4 * NUM_RINGS),
-      TBL_ZONE + 16'h0010,
+      TBL_ZONE + 16'h001C,
       TBL_PATTERN + 16'h0004
   };
   int ring = $urandom_range(NUM_RINGS - 1);
@@ -1298,7 +1299,9 @@ function automatic void access_list(ref logic [APB_ADDR_W-1:0] addresses[$], ref
   addresses.push_back(
       TBL_PATTERN + 16'(PATTERN_STRIDE * pattern + PATTERN_CODE) + 16'(4 * $urandom_range(3)));
   addresses.push_back(TBL_FIR + 16'(4 * $urandom_range(BANKS * PHASES * TAPS - 1)));
-  repeat (7) kinds.push_back(ACCESS_TABLE);
+  addresses.push_back(TBL_ZONE + 16'(ZONE_STRIDE * zone + ZONE_CODE + 4 * $urandom_range(2)));
+  addresses.push_back(TBL_CHIP + 16'(CHIP_STRIDE * zone + 4 * $urandom_range(CHIP_TAPS - 1)));
+  repeat (9) kinds.push_back(ACCESS_TABLE);
   addresses.push_back(TBL_SCAN + 16'(4 * $urandom_range(SCAN_ENTRIES - 1)));
   kinds.push_back(ACCESS_SCAN);
   foreach (unmapped[i]) begin
@@ -1626,6 +1629,692 @@ task automatic test_fifo_refusal();
 endtask
 
 // ---------------------------------------------------------------------------
+// Coded excitation
+// ---------------------------------------------------------------------------
+localparam int BARKER_13[13] = '{1, 1, 1, 1, 1, -1, -1, 1, 1, -1, 1, -1, 1};
+
+// Golay pair of a power-of-two length, by the doubling rule
+function automatic void golay_pair(input int chips, output int code_a[CHIPS_MAX],
+                                   output int code_b[CHIPS_MAX]);
+  int a[$] = '{1};
+  int b[$] = '{1};
+  while (a.size() < chips) begin
+    int next_a[$] = a;
+    int next_b[$] = a;
+    foreach (b[j]) begin
+      next_a.push_back(b[j]);
+      next_b.push_back(-b[j]);
+    end
+    a = next_a;
+    b = next_b;
+  end
+  for (int j = 0; j < CHIPS_MAX; j++) begin
+    code_a[j] = (j < chips) ? a[j] : 0;
+    code_b[j] = (j < chips) ? b[j] : 0;
+  end
+endfunction
+
+function automatic void barker_code(output int code[CHIPS_MAX]);
+  for (int j = 0; j < CHIPS_MAX; j++) code[j] = (j < 13) ? BARKER_13[j] : 0;
+endfunction
+
+// chips past n are random as well, because the block must ignore them
+function automatic void random_code(input int chips, output int code[CHIPS_MAX]);
+  for (int j = 0; j < CHIPS_MAX; j++) begin
+    int pick = $urandom_range(7);
+    code[j] = (pick == 0) ? 0 : (pick < 4) ? -1 : 1;
+    if (j < chips && pick == 0 && $urandom_range(1)) code[j] = 1;
+  end
+endfunction
+
+function automatic void random_chip_filter(input int amplitude, output int filter[CHIP_TAPS]);
+  for (int t = 0; t < CHIP_TAPS; t++) filter[t] = $urandom_range(2 * amplitude) - amplitude;
+endfunction
+
+task automatic set_code(int zone, bit paired, int chips, int chip_len, int shift,
+                        int code_a[CHIPS_MAX], int code_b[CHIPS_MAX], int amplitude = 2000);
+  int filter[CHIP_TAPS];
+  random_chip_filter(amplitude, filter);
+  u_apb.bf_code(zone, 1, paired, chips, chip_len, shift, code_a, code_b, filter);
+endtask
+
+// n and L drawn from 1 .. 16 when given as 0
+task automatic random_code_zone(int zone, bit paired, int chips = 0, int chip_len = 0);
+  int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+  if (chips == 0) chips = $urandom_range(CHIPS_MAX, 1);
+  if (chip_len == 0) chip_len = $urandom_range(CHIP_LEN_MAX, 1);
+  random_code(chips, code_a);
+  random_code(chips, code_b);
+  set_code(zone, paired, chips, chip_len, $urandom_range(3) + paired, code_a, code_b);
+endtask
+
+task automatic clear_code(int zone);
+  int none[CHIPS_MAX];
+  int filter[CHIP_TAPS];
+  foreach (none[j]) none[j] = 0;
+  foreach (filter[t]) filter[t] = 0;
+  u_apb.bf_code(zone, 0, 0, 0, 0, 0, none, none, filter);
+endtask
+
+// a zone that plays a pattern of at least one sample
+task automatic coded_zone_fields(int zone, int start_depth, int blend_len);
+  int delays[MAX_RINGS];
+  foreach (delays[r]) delays[r] = $urandom_range(160);
+  u_apb.bf_zone(zone, delays, $urandom_range(PATTERNS - 1, 1), start_depth, blend_len,
+                $urandom_range(400));
+endtask
+
+// rings whose joins and ramps fall inside the line
+task automatic joined_rings(int samples);
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    longint rho_sq, sag;
+    random_geometry(r, rho_sq, sag);
+    u_apb.bf_ring(r, rho_sq, sag, $urandom_range(samples / 2, 1), $urandom_range(samples / 4));
+  end
+endtask
+
+task automatic code_lines(int lines, int period = 4);
+  set_scan(1);
+  run_lines(lines, period);
+  wait_records();
+  set_scan(0);
+endtask
+
+// trailer masks of every kept line against the committed code set
+task automatic check_masks(string what, int coded_mask, int paired_mask, int lines);
+  check(seen_lines.size() == lines, $sformatf(
+        "%s: %0d lines seen, expected %0d", what, seen_lines.size(), lines));
+  foreach (seen_trailer[i]) begin
+    check(seen_trailer[i][19:16] == 4'(coded_mask) && seen_trailer[i][23:20] == 4'(paired_mask),
+          $sformatf(
+          "%s: line %0d trailer 0x%016h, expected coded mask 0x%0h, paired mask 0x%0h",
+          what,
+          seen_lines[i].number,
+          seen_trailer[i],
+          coded_mask,
+          paired_mask
+          ));
+  end
+  clear_seen();
+  keep_seen = 1;
+endtask
+
+task automatic test_coded_zones();
+  int starts[ZONES] = '{0, 96, 192, 288};
+  int blends[ZONES] = '{0, 32, 48, 40};
+  int masks[3] = '{4'b1110, 4'b1010, 4'b0101};
+  load_banks(1);
+  load_patterns();
+  random_rings();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  u_apb.bf_line(384, 4'b1111, 0, $urandom_range(8), $urandom_range(12));
+  for (int z = 0; z < ZONES; z++) coded_zone_fields(z, starts[z], blends[z]);
+  keep_seen = 1;
+  foreach (masks[m]) begin
+    for (int z = 0; z < ZONES; z++) begin
+      int code[CHIPS_MAX];
+      if (!masks[m][z]) clear_code(z);
+      else if (z == 1) begin
+        barker_code(code);
+        set_code(z, 0, 13, $urandom_range(8, 1), 2, code, code);
+      end else if (m == 2 && z == 2) begin
+        // full-scale filter, so the compressor saturates
+        random_code(16, code);
+        set_code(z, 0, 16, 4, 0, code, code, 32000);
+      end else random_code_zone(z, 0);
+    end
+    commit_now();
+    if (m == 1) source_echoes(6, 900.0, 384);
+    else source_random();
+    code_lines(3);
+    check_masks($sformatf("code set %0d", m), masks[m], 0, 3);
+  end
+  check(comp_sat_lines > 0, "no line saturated the compressor");
+  clear_seen();
+endtask
+
+task automatic test_golay_pairs();
+  int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+  int samples;
+  load_banks(1);
+  load_patterns();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  source_random();
+  keep_seen = 1;
+  foreach (code_a[i]) code_a[i] = 0;
+  for (int chips = 8; chips <= 16; chips *= 2) begin
+    golay_pair(chips, code_a, code_b);
+
+    // one zone
+    samples = random_samples(128, 320);
+    joined_rings(samples);
+    for (int z = 0; z < ZONES; z++) clear_code(z);
+    coded_zone_fields(0, 0, 0);
+    set_code(0, 1, chips, $urandom_range(CHIP_LEN_MAX, 1), 3, code_a, code_b);
+    u_apb.bf_line(samples, 4'b0001, 0, $urandom_range(8), $urandom_range(12));
+    commit_now();
+    code_lines(2);
+    check_masks($sformatf("Golay %0d on one zone", chips), 1, 1, 2);
+
+    // the last of four zones
+    samples = random_samples(256, 448);
+    joined_rings(samples);
+    coded_zone_fields(0, 0, 0);
+    coded_zone_fields(1, samples / 4, 24);
+    coded_zone_fields(2, samples / 2, 16);
+    coded_zone_fields(3, 3 * samples / 4, 40);
+    // with 16 chips the pair of zone 0 stays and zone 1 is coded as well
+    if (chips == 16) random_code_zone(1, 0);
+    else clear_code(0);
+    set_code(3, 1, chips, $urandom_range(CHIP_LEN_MAX, 1), 3, code_a, code_b);
+    u_apb.bf_line(samples, 4'b1111, 0, $urandom_range(8), $urandom_range(12));
+    commit_now();
+    code_lines(2);
+    check_masks($sformatf("Golay %0d on zone 3", chips), (chips == 16) ? 4'b1011 : 4'b1000,
+                (chips == 16) ? 4'b1001 : 4'b1000, 2);
+  end
+  clear_seen();
+endtask
+
+// beam samples up to N + 255 read focus anchors and weights past the line
+task automatic test_coded_longest();
+  int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+  load_banks(1);
+  load_patterns();
+  random_deskew();
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    longint rho_sq, sag;
+    random_geometry(r, rho_sq, sag);
+    u_apb.bf_ring(r, rho_sq, sag, $urandom_range(2000, 1), $urandom_range(1500));
+  end
+  scan_table(8, 4, 32, 0);
+  coded_zone_fields(0, 0, 0);
+  golay_pair(16, code_a, code_b);
+  set_code(0, 0, 16, 16, 3, code_a, code_b);
+  u_apb.bf_line(LINE_MAX, 4'b0001, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  source_random();
+  keep_seen = 1;
+  code_lines(1);
+  check_masks("16 chips of 16 samples", 1, 0, 1);
+
+  // and as a pair, behind an uncoded zone
+  clear_code(0);
+  coded_zone_fields(2, 2048, 256);
+  set_code(2, 1, 16, 16, 4, code_a, code_b);
+  u_apb.bf_line(LINE_MAX, 4'b0101, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  code_lines(1);
+  check_masks("pair of 16 chips of 16 samples", 4'b0100, 4'b0100, 1);
+  clear_seen();
+  extra_word_flags();
+endtask
+
+// A ring whose taps leave the delay window from a depth k0 on, with its weight
+// set from 1,024, and a line that ends just above k0, so only the extra beam
+// words of a coded firing raise the delay-range flag.
+task automatic extra_word_flags();
+  longint rho_sq = (1 << RHO_SQ_W) - 1;
+  longint sag = SAG_MAX;
+  int first = -1;
+  int samples;
+  int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+  for (int k = 1024; k < LINE_MAX && first < 0; k++) begin
+    longint index = focus_delay(rho_sq, sag, k) >>> 4;
+    if (index - 3 < k - WIN_LOW || index + 4 > k + WIN_HIGH) first = k;
+  end
+  check(first > 1024, $sformatf("delay window left from depth %0d", first));
+  samples = LINE_STEP * (first / LINE_STEP);
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    if (r == 0) u_apb.bf_ring(r, rho_sq, sag, 1024, 0);
+    else u_apb.bf_ring(r, 0, 0, 0, 0);
+  end
+  clear_code(2);
+  coded_zone_fields(0, 0, 0);
+  u_apb.bf_line(samples, 4'b0001, 0, 0, 0);
+  commit_now();
+  keep_seen = 1;
+  code_lines(1);
+  foreach (seen_trailer[i])
+    check(seen_trailer[i][8] == 1'b0, $sformatf(
+          "uncoded line of %0d samples, window left at %0d: delay-range flag set", samples, first));
+  check_masks("uncoded line ending at the window edge", 0, 0, 1);
+  golay_pair(4, code_a, code_b);
+  set_code(0, 0, 4, 2, 2, code_a, code_b);
+  commit_now();
+  code_lines(1);
+  foreach (seen_trailer[i])
+    check(seen_trailer[i][8] == 1'b1, $sformatf(
+          "coded line of %0d samples, window left at %0d: no delay-range flag", samples, first));
+  check_masks("coded line past the window edge", 1, 0, 1);
+  clear_seen();
+endtask
+
+// ---------------------------------------------------------------------------
+// Design review cases of coded excitation
+// ---------------------------------------------------------------------------
+task automatic test_dr29_pair_end();
+  int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+  load_banks(1);
+  load_patterns();
+  random_rings();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  source_random();
+  keep_seen = 1;
+
+  // START and BLEND of zone 0 keep their reset values
+  golay_pair(8, code_a, code_b);
+  u_apb.write(TBL_ZONE + ZONE_PATTERN, 32'd2);
+  u_apb.shadow.pattern[0] = 2;
+  set_code(0, 1, 8, 4, 3, code_a, code_b);
+  u_apb.bf_line(256, 4'b0001, 0, 0, 0);
+  commit_now();
+  code_lines(2);
+  check_masks("single-zone pair with reset START and BLEND", 1, 1, 2);
+
+  // zone 2 ends at N in the first set and at 3,064 in the second
+  joined_rings(LINE_MAX);
+  coded_zone_fields(0, 0, 0);
+  coded_zone_fields(1, 1000, 100);
+  coded_zone_fields(2, 2000, 200);
+  clear_code(0);
+  u_apb.bf_line(LINE_MAX, 4'b0111, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  code_lines(1);
+  check_masks("zone 2 to the end of the line", 0, 0, 1);
+  coded_zone_fields(3, 3000, 64);
+  golay_pair(16, code_a, code_b);
+  set_code(3, 1, 16, $urandom_range(CHIP_LEN_MAX, 1), 4, code_a, code_b);
+  u_apb.bf_line(LINE_MAX, 4'b1111, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  code_lines(2);
+  check_masks("pair on zone 3 from 3,000", 4'b1000, 4'b1000, 2);
+  clear_seen();
+endtask
+
+task automatic test_dr30_pair_weight();
+  int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+  int zone = $urandom_range(ZONES - 1, 1);
+  load_banks(1);
+  load_patterns();
+  random_rings();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  source_random();
+  keep_seen = 1;
+
+  // alone on a later zone, shot B takes the full weight whatever START says
+  golay_pair(8, code_a, code_b);
+  coded_zone_fields(zone, $urandom_range(200, 40), $urandom_range(60, 8));
+  set_code(zone, 1, 8, $urandom_range(CHIP_LEN_MAX, 1), 3, code_a, code_b);
+  u_apb.bf_line(256, 1 << zone, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  code_lines(2);
+  check_masks($sformatf("pair alone on zone %0d", zone), 1 << zone, 1 << zone, 2);
+
+  // behind a crossfade, shot B takes the ramp of its shot A
+  for (int z = 0; z < ZONES; z++) clear_code(z);
+  coded_zone_fields(0, 0, 0);
+  coded_zone_fields(2, 96, 64);
+  golay_pair(16, code_a, code_b);
+  set_code(2, 1, 16, $urandom_range(8, 1), 4, code_a, code_b);
+  u_apb.bf_line(256, 4'b0101, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  code_lines(2);
+  check_masks("pair behind a crossfade", 4'b0100, 4'b0100, 2);
+
+  // and behind a coded zone
+  random_code_zone(0, 0);
+  commit_now();
+  code_lines(2);
+  check_masks("pair behind a coded crossfade", 4'b0101, 4'b0100, 2);
+  clear_seen();
+endtask
+
+// Fields are checked from the record bits, apart from the model, so that a
+// model and block that agree on a wrong layout still fail.
+task automatic test_dr33_record_masks();
+  int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+  load_banks(1);
+  load_patterns();
+  random_rings();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  source_random();
+
+  // zone 0 has PAIR without CODED, zone 2 is coded but not fired
+  coded_zone_fields(0, 0, 0);
+  coded_zone_fields(1, 48, 16);
+  coded_zone_fields(2, 80, 8);
+  coded_zone_fields(3, 128, 32);
+  golay_pair(8, code_a, code_b);
+  u_apb.bf_code_raw(0, u_apb.code_word(0, 1, 8, 4, 2), 32'h5555_5555, 32'hFFFF_FFFF);
+  set_code(1, 1, 8, $urandom_range(CHIP_LEN_MAX, 1), 3, code_a, code_b);
+  set_code(2, 1, 8, 4, 3, code_a, code_b);
+  random_code_zone(3, 0);
+  u_apb.bf_line(256, 4'b1011, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  clear_seen();
+  keep_seen = 1;
+  set_scan(1);
+  run_lines(3, 4, 1);
+  wait_records();
+  set_scan(0);
+  check(seen_lines.size() == 3, $sformatf("%0d records of the mask line", seen_lines.size()));
+  foreach (seen_lines[i]) begin
+    logic [63:0] head = seen_header[i];
+    logic [63:0] tail = seen_trailer[i];
+    tb_line line = seen_lines[i];
+    check(head[3:0] == 4'h1 && head[4] == 1'b0 && head[7:5] == 3'b000 && head[11:8] == 4'b1011 &&
+          head[12] == line.reverse && head[15:13] == 3'b000 && head[31:16] == 16'd256 &&
+          head[63:32] == 32'(line.number), $sformatf(
+          "line %0d header 0x%016h", line.number, head));
+    check(tail[15:10] == 6'b0 && tail[19:16] == 4'b1010 && tail[23:20] == 4'b0010 &&
+          tail[31:24] == 8'h0 && tail[63:32] == 32'(line.number), $sformatf(
+          "line %0d trailer 0x%016h, expected coded mask 0xa and paired mask 0x2",
+          line.number,
+          tail
+          ));
+  end
+  check(seen_lines.size() == 0 || seen_lines[0].firings.size() == 4,
+        "model fires more than zone 1 twice");
+  clear_seen();
+endtask
+
+// ---------------------------------------------------------------------------
+// Commits, stalls and resets with codes
+// ---------------------------------------------------------------------------
+task automatic test_coded_commit();
+  int zone;
+  int applied;
+  int tries = 0;
+  int fired_before;
+  base_setup(192, 2, 16, 4, 0);
+  source_random();
+  for (zone = 0; !scan.active.zone_mask[zone]; zone++);
+  keep_seen = 1;
+  set_scan(1);
+  run_lines(3, 4);
+  wait_records();
+  check_masks("uncoded frame", 0, 0, 3);
+
+  // the zone turns coded at the next frame end
+  applied = scan.commit_applied;
+  random_code_zone(zone, $urandom_range(1));
+  commit_armed();
+  repeat (scan.READY_BOUND + 200) @(posedge clk);
+  #1;
+  fired_before = scan.count_fired;
+  while (scan.commit_applied == applied && tries < 40) begin
+    run_lines(1, 4);
+    tries++;
+  end
+  check(scan.commit_applied == applied + 1, $sformatf(
+        "coding commit not applied after %0d lines", tries));
+  run_lines(3, 4);
+  wait_records();
+  set_scan(0);
+  check(scan.last_fired.cfg.coded[zone] == 1'b1, "last line fired without the code");
+  foreach (seen_lines[i]) begin
+    bit coded = seen_lines[i].cfg.coded[zone];
+    check(seen_trailer[i][16+zone] == coded, $sformatf(
+          "line %0d trailer 0x%016h, zone %0d coded %0b", seen_lines[i].number, seen_trailer[i],
+          zone, coded));
+    check(coded || i < scan.count_fired - fired_before - 3, $sformatf(
+          "line %0d fired after the frame end without the code", seen_lines[i].number));
+  end
+  clear_seen();
+endtask
+
+task automatic test_pair_stall_drop();
+  int drops;
+  logic [31:0] error;
+
+  // With N = 512 a record is 147 beats, so thirteen records fit and two pairs drop
+  base_setup(512, 1);
+  for (int z = 0; z < ZONES; z++) random_code_zone(z, 1);
+  commit_now();
+  source_random();
+  u_sink.stopped = 1;
+  set_scan(1);
+  run_lines(15, 3);
+  while (cycle <= scan.last_fired.done_cycle + 20) @(posedge clk);
+  #1;
+  drops = 0;
+  foreach (expected_lines[i]) if (expected_lines[i].dropped) drops++;
+  check(drops == 2, $sformatf("one-zone stall set-up gives %0d drops, intended 2", drops));
+  u_apb.read(REG_ERROR, error);
+  check(error[ERR_DROPPED] == 1'b1, $sformatf("ERROR 0x%08h without DROPPED", error));
+  u_sink.stopped = 0;
+  wait_records();
+  set_scan(0);
+
+  // With N = 1024 and two paired zones seven records of 291 beats fit
+  base_setup(1024, 2);
+  for (int z = 0; z < ZONES; z++) random_code_zone(z, 1);
+  commit_now();
+  u_sink.stopped = 1;
+  set_scan(1);
+  run_lines(8, 3);
+  while (cycle <= scan.last_fired.done_cycle + 20) @(posedge clk);
+  #1;
+  drops = 0;
+  foreach (expected_lines[i]) if (expected_lines[i].dropped) drops++;
+  check(drops == 1, $sformatf("two-zone stall set-up gives %0d drops, intended 1", drops));
+  u_sink.stopped = 0;
+
+  // random stalls on the way out and while more pairs run
+  u_sink.ready_percent = 25 + $urandom_range(40);
+  for (int burst = 0; burst < 3; burst++) begin
+    u_sink.stall($urandom_range(2500));
+    run_lines(2, 3);
+  end
+  wait_records();
+  u_sink.ready_percent = 100;
+  check(drops_checked >= 3, $sformatf("%0d drop records, expected 3 or more", drops_checked));
+endtask
+
+// reset while shot B runs and the stream holds an earlier record
+task automatic test_reset_shot_b();
+  longint reset_cycle;
+  tb_firing shot;
+  logic [31:0] code_fields = 32'h0F01_F1F3;
+  logic [31:0] first_value = $urandom;
+  base_setup(512, 1);
+  random_code_zone(0, 1);
+  for (int z = 1; z < ZONES; z++) random_code_zone(z, 1);
+  commit_now();
+  source_random();
+  u_sink.stopped = 1;
+  set_scan(1);
+  run_lines(2, 3);
+  shot = scan.last_fired.firings[$];
+  check(shot.shot_b, "last firing of the line is no shot B");
+  reset_cycle = shot.t0_cycle + longint'($urandom_range(
+      shot.last_word_cycle - shot.t0_cycle - 2, 2));
+  while (cycle < reset_cycle) @(posedge clk);
+  check(scan.in_flight(cycle), "no line in flight at the reset");
+  check(tvalid === 1'b1 && tready === 1'b0, $sformatf(
+        "stream not stalled at the reset (tvalid %b, tready %b)", tvalid, tready));
+  apply_reset(3 + $urandom_range(6));
+
+  // setup phase in the first cycle after the release
+  u_apb.write(TBL_ZONE + ZONE_CODE, first_value);
+  check(u_apb.last_setup_cycle == scan.reset_cycle + 1 && !u_apb.last_aborted, $sformatf(
+        "first access after reset: setup edge %0d, reset released after edge %0d",
+        u_apb.last_setup_cycle,
+        scan.reset_cycle
+        ));
+  u_apb.read_check(TBL_ZONE + ZONE_CODE, first_value & code_fields);
+  u_apb.write(TBL_ZONE + ZONE_CODE, 32'h0);
+  for (int z = 0; z < ZONES; z++) begin
+    u_apb.read_check(TBL_ZONE + 16'(ZONE_STRIDE * z) + ZONE_CODE, 32'h0);
+    u_apb.read_check(TBL_ZONE + 16'(ZONE_STRIDE * z) + ZONE_CODE_A, 32'h0);
+    u_apb.read_check(TBL_ZONE + 16'(ZONE_STRIDE * z) + ZONE_CODE_B, 32'h0);
+    u_apb.read_check(TBL_CHIP + 16'(CHIP_STRIDE * z + 4 * $urandom_range(CHIP_TAPS - 1)), 32'h0);
+  end
+  u_apb.read_check(REG_LINE_NUMBER, 32'd0);
+  u_apb.read_check(REG_CNT_FIRED, 32'd0);
+  check(irq === 1'b0, "irq_o high after reset");
+
+  // nothing of the cut line leaves the stream
+  u_sink.stopped = 0;
+  repeat (50) @(posedge clk);
+  #1;
+  check(u_sink.records.size() == 0 && u_sink.partial.size() == 0,
+        "stream activity after reset with no line fired");
+
+  // pairs run normally again
+  u_encoder.move_to(u_encoder.position & ~longint'(3), 4);
+  u_encoder.hold(40);
+  preset_count(u_encoder.position);
+  base_setup(128, 2);
+  for (int z = 0; z < ZONES; z++) random_code_zone(z, 1);
+  commit_now();
+  keep_seen = 1;
+  code_lines(2);
+  check_masks("pairs after the reset", scan.active.zone_mask, scan.active.zone_mask, 2);
+  clear_seen();
+endtask
+
+// ---------------------------------------------------------------------------
+// CODE commit check
+// ---------------------------------------------------------------------------
+// one commit of a raw code word on zone 2, checked against the intended outcome
+task automatic code_commit_case(string what, bit refused, logic [31:0] code, logic [31:0] word_a,
+                                logic [31:0] word_b, int zone = 2);
+  int applied = scan.commit_applied;
+  int model_causes;
+  u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
+  u_apb.bf_code_raw(zone, code, word_a, word_b);
+  model_causes = u_apb.shadow.causes(NUM_RINGS);
+  check(model_causes == (refused ? 32'(1 << CAUSE_CODE) : 0), $sformatf(
+        "%s: model causes 0x%0h", what, model_causes));
+  commit_now();
+  u_apb.read_check(REG_CONFIG_CAUSE, refused ? 32'(1 << CAUSE_CODE) : 32'h0);
+  u_apb.read_check(REG_ERROR, refused ? 32'(1 << ERR_CONFIG) : 32'h0, 32'(1 << ERR_CONFIG));
+  check(scan.commit_applied == applied + !refused, $sformatf(
+        "%s: %0d commits applied, expected %0d", what, scan.commit_applied - applied, !refused));
+
+  // a line with the active set shows whether it changed
+  code_lines(1);
+endtask
+
+task automatic test_code_refusals();
+  logic [31:0] plus = 32'h5555_5555;
+  logic [31:0] minus = 32'hFFFF_FFFF;
+  load_banks(1);
+  load_patterns();
+  random_rings();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  source_random();
+  coded_zone_fields(0, 0, 0);
+  coded_zone_fields(2, 64, 16);
+  u_apb.bf_line(128, 4'b0101, 0, 0, 0);
+  random_code_zone(2, 0, 5, 3);
+  commit_now();
+  code_lines(1);
+
+  // n and L at and past their ends
+  code_commit_case("n = 0", 1, u_apb.code_word(1, 0, 0, 3, 1), plus, plus);
+  code_commit_case("n = 1", 0, u_apb.code_word(1, 0, 1, 3, 1), plus, plus);
+  code_commit_case("n = 16", 0, u_apb.code_word(1, 0, 16, 3, 1), plus, minus);
+  code_commit_case("n = 17", 1, u_apb.code_word(1, 0, 17, 3, 1), plus, plus);
+  code_commit_case("n = 31", 1, u_apb.code_word(1, 1, 31, 3, 1), plus, plus);
+  code_commit_case("L = 0", 1, u_apb.code_word(1, 0, 4, 0, 1), plus, plus);
+  code_commit_case("L = 1", 0, u_apb.code_word(1, 0, 4, 1, 1), plus, plus);
+  code_commit_case("L = 16", 0, u_apb.code_word(1, 0, 4, 16, 1), minus, plus);
+  code_commit_case("L = 17", 1, u_apb.code_word(1, 0, 4, 17, 1), plus, plus);
+  code_commit_case("L = 31", 1, u_apb.code_word(1, 0, 4, 31, 1), plus, plus);
+
+  // reserved chips inside and outside chips 0 .. n - 1
+  code_commit_case("code 10 at chip n - 1 of A", 1, u_apb.code_word(1, 0, 6, 2, 2),
+                   plus ^ (32'h3 << 10), plus);
+  code_commit_case("code 10 at chip n of A", 0, u_apb.code_word(1, 0, 6, 2, 2),
+                   plus ^ (32'h3 << 12), plus);
+  code_commit_case("code 10 at chip 0 of A", 1, u_apb.code_word(1, 0, 16, 2, 2), 32'h5555_5556,
+                   plus);
+  code_commit_case("code 10 in B with PAIR", 1, u_apb.code_word(1, 1, 6, 2, 2), plus,
+                   plus ^ (32'h3 << 0));
+  code_commit_case("code 10 in B without PAIR", 0, u_apb.code_word(1, 0, 6, 2, 2), plus,
+                   32'hAAAA_AAAA);
+  code_commit_case("code 10 in B past n with PAIR", 0, u_apb.code_word(1, 1, 6, 2, 2), minus,
+                   plus ^ (32'h3 << 12));
+
+  // zones that are uncoded or not fired are not checked
+  code_commit_case("n = 0 without CODED", 0, u_apb.code_word(0, 1, 0, 0, 0), 32'hAAAA_AAAA,
+                   32'hAAAA_AAAA);
+  code_commit_case("n = 0 on a zone not fired", 0, u_apb.code_word(1, 1, 0, 17, 0), 32'hAAAA_AAAA,
+                   32'hAAAA_AAAA, 1);
+  code_commit_case("n = 0 on zone 0", 1, u_apb.code_word(1, 0, 0, 3, 0), plus, plus, 0);
+  code_commit_case("zone 0 legal again", 0, u_apb.code_word(1, 0, 3, 3, 0), plus, plus, 0);
+
+  // a code fault with a zone-order fault shows both causes
+  u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
+  u_apb.bf_code_raw(2, u_apb.code_word(1, 0, 17, 3, 1), plus, plus);
+  u_apb.bf_zone(2, u_apb.shadow.tx_delay[2], u_apb.shadow.pattern[2], 0, 16, 0);
+  commit_now();
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'(1 << CAUSE_CODE) | 32'(1 << CAUSE_ZONE_ORDER));
+  u_apb.read_check(REG_ERROR, 32'(1 << ERR_CONFIG), 32'(1 << ERR_CONFIG));
+  code_lines(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Random code sets
+// ---------------------------------------------------------------------------
+task automatic test_coded_random();
+  int sets = 6;
+  bit stop = 0;
+  void'($value$plusargs("code_sets=%d", sets));
+  u_apb.idle_max = 3;
+  for (int i = 0; i < sets; i++) begin
+    int samples = random_samples(64, ($urandom_range(3) == 0) ? 1024 : 384);
+    int mode = (i % 3 == 2) ? MODE_IQ : MODE_RF;
+    base_setup(samples, $urandom_range(ZONES, 1), 32, 4, 0, mode, $urandom_range(DECIM_8),
+               $urandom_range(16'hFFFF));
+    for (int z = 0; z < ZONES; z++) begin
+      if ($urandom_range(2) == 0) clear_code(z);
+      else begin
+        int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+        int chips;
+        bit paired;
+        chips  = $urandom_range(CHIPS_MAX, 1);
+        paired = $urandom_range(1);
+        random_code(chips, code_a);
+        random_code(chips, code_b);
+        set_code(z, paired, chips, $urandom_range(CHIP_LEN_MAX, 1), $urandom_range(5),
+                 code_a, code_b, ($urandom_range(4) == 0) ? 30000 : 500 + $urandom_range(4000));
+      end
+    end
+    commit_now();
+    if ($urandom_range(1)) source_echoes(5, 900.0, samples);
+    else source_random();
+    u_sink.ready_percent = 30 + $urandom_range(70);
+    stop = 0;
+    set_scan(1);
+    fork
+      apb_traffic(stop);
+      begin
+        run_lines(2, 4, 0, 3);
+        u_sink.stall($urandom_range(1500));
+        run_lines(2, 4, 0, 3);
+        stop = 1;
+      end
+    join
+    wait_records();
+    set_scan(0);
+  end
+  u_sink.ready_percent = 100;
+  u_apb.idle_max = 0;
+  check(lines_checked + drops_checked >= 4 * sets, $sformatf(
+        "%0d records checked for %0d code sets", lines_checked + drops_checked, sets));
+endtask
+
+// ---------------------------------------------------------------------------
 // End of test
 // ---------------------------------------------------------------------------
 task automatic final_counters();
@@ -1685,6 +2374,17 @@ endtask
 `TB_TEST("iq_lines", test_iq_lines())
 `TB_TEST("iq_rf_switch", test_iq_rf_switch())
 `TB_TEST("fifo_refusal", test_fifo_refusal())
+`TB_TEST("coded_zones", test_coded_zones())
+`TB_TEST("golay_pairs", test_golay_pairs())
+`TB_TEST("coded_longest", test_coded_longest())
+`TB_TEST("dr29_pair_end", test_dr29_pair_end())
+`TB_TEST("dr30_pair_weight", test_dr30_pair_weight())
+`TB_TEST("dr33_record_masks", test_dr33_record_masks())
+`TB_TEST("coded_commit", test_coded_commit())
+`TB_TEST("pair_stall_drop", test_pair_stall_drop())
+`TB_TEST("reset_shot_b", test_reset_shot_b())
+`TB_TEST("code_refusals", test_code_refusals())
+`TB_TEST("coded_random", test_coded_random())
 
 function automatic bit known_test(string name);
   string names[] = '{
@@ -1717,8 +2417,19 @@ function automatic bit known_test(string name);
       "delay_range_sat",
       "iq_lines",
       "iq_rf_switch",
-      "fifo_refusal"
+      "fifo_refusal",
+      "coded_zones",
+      "golay_pairs",
+      "coded_longest",
+      "dr29_pair_end",
+      "dr30_pair_weight",
+      "dr33_record_masks",
+      "coded_commit",
+      "pair_stall_drop",
+      "reset_shot_b",
+      "code_refusals",
+      "coded_random"
   };
   foreach (names[i]) if (names[i] == name) return 1;
-  return 0;
+  return known_figure_test(name);
 endfunction

@@ -252,10 +252,12 @@ module tb_top
   int                  unsure_drops;
   int                  drops_since_reset;
   int                  overrange_lines;
+  int                  comp_sat_lines;
   bit                  keep_seen;
   tb_line              seen_lines        [$];
   longint              seen_words        [$] [];
   logic         [63:0] seen_trailer      [$];
+  logic         [63:0] seen_header       [$];
   tb_line              fired_log         [$];
   longint              reserved_beats;
   longint              popped_base;
@@ -288,6 +290,7 @@ module tb_top
     unsure_drops      = 0;
     drops_since_reset = 0;
     overrange_lines   = 0;
+    comp_sat_lines    = 0;
     keep_seen         = 0;
     pending_filter    = -1;
     reserved_beats    = 0;
@@ -406,6 +409,7 @@ module tb_top
       line.dropped = seen_drop;
     end
     model.expected_record(line, expected, capture_on);
+    u_cover.code_record(line, model.flag_comp_sat);
     if (capture_on && !line.dropped) write_capture(line, seen);
     if (line.dropped) begin
       drops_checked++;
@@ -413,6 +417,7 @@ module tb_top
     end else begin
       lines_checked++;
       if (model.flag_over != 0) overrange_lines++;
+      if (model.flag_comp_sat) comp_sat_lines++;
     end
     if (keep_seen && !line.dropped && seen.size() == expected.size()) begin
       longint words[];
@@ -420,6 +425,7 @@ module tb_top
       seen_lines.push_back(line);
       seen_words.push_back(words);
       seen_trailer.push_back(seen[$]);
+      seen_header.push_back(seen[0]);
     end
     if (seen.size() != expected.size()) begin
       check(0, $sformatf(
@@ -455,7 +461,43 @@ module tb_top
       end
     end
     check(mismatches == 0, $sformatf("line %0d: %0d beats differ", line.number, mismatches));
+    if (mismatches > 0 && line.cfg.coded_mask() != 0) $display("%s", code_summary(line));
   endtask
+
+  // code set and firings of a line, printed with a mismatch
+  function automatic string code_summary(tb_line line);
+    tb_config cfg = line.cfg;
+    string text = $sformatf("  line %0d: N %0d, blank guard %0d, dead time %0d", line.number,
+                            cfg.samples, cfg.blank_guard, cfg.dead_time);
+    for (int z = 0; z < ZONES; z++) begin
+      if (!cfg.zone_mask[z]) continue;
+      text = {text, $sformatf(
+              "\n  zone %0d: S %0d B %0d rx_origin %0d pattern %0d (length %0d) coded %0b paired %0b n %0d L %0d shift %0d",
+              z,
+              cfg.start_depth[z],
+              cfg.blend_len[z],
+              cfg.rx_origin[z],
+              cfg.pattern[z],
+              cfg.length[cfg.pattern[z]],
+              cfg.coded[z],
+              cfg.paired[z],
+              cfg.chips[z],
+              cfg.chip_len[z],
+              cfg.comp_shift[z]
+              )};
+    end
+    foreach (line.firings[j])
+      text = {text, $sformatf(
+              "\n  firing %0d: zone %0d shot %s, T0 cycle %0d, last word cycle %0d, E %0d",
+              j,
+              line.firings[j].zone,
+              line.firings[j].shot_b ? "B" : "A",
+              line.firings[j].t0_cycle,
+              line.firings[j].last_word_cycle,
+              line.firings[j].end_sample
+              )};
+    return text;
+  endfunction
 
   function automatic string describe_beat(tb_line line, int b, logic [AXIS_W-1:0] seen[$],
                                           logic [AXIS_W-1:0] expected[$]);
@@ -859,6 +901,7 @@ module tb_top
   // Tests
   // ---------------------------------------------------------------------------
   `include "tb_tests.svh"
+  `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
   // Run
