@@ -203,3 +203,51 @@ less serious.
      - minor
      - The first access cycle after the release is taken as the setup phase, so the transfer completes with one more wait state.
      - register-file unit test (access across reset)
+
+5. Findings of the review of coded excitation
+=============================================
+
+The addition of coded excitation, pulse compression and complementary pairs
+was reviewed before its design by a reader who had no part in it and who had
+the requirements, the plan and the specification of the built block. The
+reader worked cases of ordinary operation, limits, mode changes and budgets.
+The findings are listed below.
+
+.. list-table:: Review of coded excitation
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-29
+     - Shot A took its end from the next firing, which is shot B of the same zone. A paired zone 0 alone with START = BLEND = 0 gave shot A no output word, so the firing never ended and the line hung. A paired zone 3 with S = 3000 and B = 64 ended shot A at 3064, while shot B read the buffer to 4095 and added data of an earlier line.
+     - critical
+     - Both shots have the zone's end. Shot A reads the buffer below the previous zone's end and shot B below its own. Every fire strobe is asserted to have one output word or more.
+     - top-level test ``dr29_pair_end``, sequencer and blender unit tests
+   * - DR-30
+     - A single-zone pair line on zone 1 kept START 1200 and BLEND 64 from a four-zone set. Shot A, the first firing, stored its samples with weight 1, but shot B added them with the ramp weight, which is 0 below 1200, so samples 0 to 1199 held shot A alone.
+     - major
+     - Shot B applies the weight that shot A applied, 1 for the first zone of the line and the ramp otherwise.
+     - top-level test ``dr30_pair_weight``, blender unit test
+   * - DR-31
+     - Compression after dynamic focus stretches the code on outer rings by 2 / (1 + cos theta). The last chip of a 240-sample code lands 1.7 samples late on a ring 256 samples off axis at depth 3,000, so outer rings add incoherently and the sidelobes of a pair stop cancelling there.
+     - major
+     - The specification gives the slip and the code span that keeps it below an eighth of a carrier period for an aperture angle. Firmware narrows the aperture of a coded zone through its join depths.
+     - ``make sidelobes`` (point-target peak and sidelobes of a Barker-13 line and a Golay-16 pair line with the real-geometry echo model)
+   * - DR-32
+     - The look-ahead of a coded firing reaches beam sample 4,351 and word 1,088 (large) or 2,176 (small). A depth index that wrapped at 4,096 would give an outer ring weight 0 and anchor the focus law at k = 0, corrupting the compressed samples from 3,848 on.
+     - critical
+     - The depth and word widths of the package hold the coded range, which the top checks at elaboration, and each unit asserts the range of its indices. The flags of the extra samples count.
+     - top-level test ``coded_longest``, focus-law and apodization unit tests, ``make delay-accuracy``
+   * - DR-33
+     - The coded and paired zone masks need 8 bits, and the header has 6 free.
+     - minor
+     - Both masks are carried in free trailer bits.
+     - top-level test ``dr33_record_masks``
+   * - DR-34
+     - A coded last zone lengthens the output latency by the compressor's lead and pipeline, against the rule that no register setting changes a timing count. A correlator stage holding a 16-way multiplexer, a negation and a wide addition would not meet 15.6 ns at the slow corner.
+     - minor
+     - The output latency is keyed on the last firing's coded flag, as the specification states. The tap multiplexer and the sign have a stage of their own, and each adder-tree stage holds one addition.
+     - ``make latency`` (lines with coded and uncoded last zones), ``make synth``
