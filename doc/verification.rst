@@ -45,23 +45,25 @@ The unit testbenches are listed below with what each checks.
    * - ``tb_scan``
      - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time
    * - ``tb_tx``
-     - every zone's pulser words against the pattern table for random delays
+     - every zone's pulser words against the pattern table for random delays, and coded firings with one to 16 chips of 1 to 16 samples, negative and zero chips, patterns shorter than the chip, code B for a shot B and codes cut short by the next firing
    * - ``tb_ingest``
-     - acquisition timing and alignment for random receive origins and deskews, blanking, overrange mask and the ramp test-pattern checker with injected errors
+     - acquisition timing and alignment for random receive origins and deskews, blanking (over the code length for coded firings), the acquisition length of coded firings, overrange mask and the ramp test-pattern checker with injected errors
    * - ``tb_delay``
      - read windows, tap offsets, phases and clamps for real focus laws and for laws with slopes 0 to 16, the index crossing a word boundary at every lane, over consecutive firings
    * - ``tb_focus``
-     - every delay of every lane against the exact real-valued law over 24 random legal geometries per build, consecutive firings, output timing, an illegal geometry
+     - every delay of every lane against the exact real-valued law over 24 random legal geometries per build, coded firings whose look-ahead reaches sample 4,351, consecutive firings, output timing, an illegal geometry
    * - ``tb_fir``
      - bit-exact output for every phase and bank, tap 0 at every window offset, saturation, and the response of a windowed-sinc bank to full-scale tones up to 0.3 of the sample rate against the theoretical response of its coefficients
    * - ``tb_apod``
-     - weights, weighting and summation bit-exact, rings joining at every lane of a word, ramp lengths 0, 1 and random, range and saturation flags
+     - weights, weighting and summation bit-exact, rings joining at every lane of a word, ramp lengths 0, 1 and random, ramps that end past sample 4,095, range and saturation flags
+   * - ``tb_comp``
+     - the pulse compressor bit-exact against its own model for Barker and Golay codes and random codes, chip lengths, shifts and chip filters, saturation, the exact cycle of every output word, uncoded firings passed in the same cycle, and a reset in mid-firing
    * - ``tb_blend``
-     - one to four zones with random starts and blends, a crossfade at the last sample of the line, a buffer preloaded with an earlier line's data, firing-done timing, the RF path through the IQ unit
+     - one to four zones with random starts and blends, a crossfade at the last sample of the line, a buffer preloaded with an earlier line's data, pairs on the first and on later zones, lines of eight firings, saturation of the final rounding, firing-done timing, the RF path through the IQ unit
    * - ``tb_iq``
      - NCO, mixer and decimating filters bit-exact for all three factors, random NCO values and line lengths, consecutive RF and IQ lines, output completion time
    * - ``tb_packer``
-     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, reset in mid-line while the output is stalled
+     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled
    * - ``tb_ram``
      - the RAM wrappers mapped onto the kit's macro models against their behavioural form
 
@@ -106,6 +108,22 @@ requirements and the design review as below.
      - illegal transitions, ramp test pattern, delay-range and saturation flags
    * - ``iq_lines``, ``iq_rf_switch``
      - IQ lines for every factor, switches between RF and IQ across frames
+   * - ``coded_zones``
+     - a four-zone line with uncoded zone 0 and coded zones 1 to 3, Barker-13 on one zone, crossfades between coded and uncoded zones
+   * - ``golay_pairs``
+     - Golay pairs of 8 and 16 chips on a single zone and on the last zone of four, with ring joins and ramps
+   * - ``coded_longest``
+     - 16 chips of 16 samples on a 4,096-sample line, joins above 0 and focus anchors past sample 4,096
+   * - ``dr29_pair_end``, ``dr30_pair_weight``, ``dr33_record_masks``
+     - the design review findings of the same names
+   * - ``coded_commit``
+     - a commit that turns a zone from uncoded to coded between frames
+   * - ``pair_stall_drop``, ``reset_shot_b``
+     - random stalls and drops of paired lines, reset in the middle of shot B with the output stalled and an access in the first cycle after it
+   * - ``code_refusals``
+     - every commit refusal of the code check and its accepted neighbours
+   * - ``coded_random``
+     - random coded and paired configurations under stalls and APB traffic
 
 4. Measured targets
 ===================
@@ -123,11 +141,13 @@ delay-accuracy``, ``make accuracy``, ``make latency``, ``make line-rate`` and
    * - ``make delay-accuracy``
      - share of exact delays and the largest error over random legal geometries, per build
    * - ``make accuracy``
-     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line
+     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters
    * - ``make latency``
-     - transmit latency over 10,000 lines with random stalls and register traffic, both directions
+     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones
    * - ``make line-rate``
-     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready
+     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, and the best rate of a Barker-13 line and of a Golay-16 pair line
+   * - ``make sidelobes``
+     - peak position, main-lobe width, peak and integrated sidelobe levels of a point target for a Barker-13 line and a Golay-16 pair line at a short and at the longest chip, with the real-geometry echo model, against the float model and the unstretched code. The requirements set no figure for them.
    * - ``make mutants``
      - the 30 drawn one-line faults against the unit tests named in ``dv/mutants/mutants.tsv``
    * - ``make gls``
@@ -257,6 +277,50 @@ The cover properties are listed below with the tests that hit them.
      - ``alb_scan_walk``
      - a frame ends at a reversal or at the last table entry
      - ``tb_scan``, ``corner_reversal``, ``dither_commit``
+   * - ``cov_pair_first_zone``, ``cov_pair_later_zone``, ``cov_coded_last_zone``
+     - ``alb_scan_seq``
+     - a shot B of the first zone or of a later zone starts, or the last firing of a line is coded
+     - ``tb_scan``, ``golay_pairs``, ``dr30_pair_weight``
+   * - ``cov_chip_len_1``, ``cov_chip_len_16``
+     - ``alb_tx_gen``
+     - a coded firing with chips of 1 or 16 samples starts playing
+     - ``tb_tx``, ``coded_longest``
+   * - ``cov_coded_blank_beyond_pattern``
+     - ``alb_adc_ingest``
+     - a coded firing blanks a sample past the first 64 of its code
+     - ``tb_ingest``, ``coded_longest``
+   * - ``cov_anchor_past_line``, ``cov_delay_past_line``
+     - ``alb_focus_law``
+     - an anchor set or a delay word lies past sample 4,095
+     - ``tb_focus``, ``coded_longest``
+   * - ``cov_clamp_high_past_line``, ``cov_clamp_low_past_line``
+     - ``alb_delay_mem``
+     - an index is clamped at either limit past sample 4,095
+     - ``tb_delay``
+   * - ``cov_word_past_line``
+     - ``alb_fir_bank``
+     - a FIR word lies past sample 4,095
+     - ``tb_fir``, ``coded_longest``
+   * - ``cov_full_weight_past_line``, ``cov_ramp_weight_past_line``, ``cov_range_past_line``
+     - ``alb_apod_sum``
+     - a full or ramp weight, or the range flag, falls past sample 4,095
+     - ``tb_apod``
+   * - ``cov_chips_one``, ``cov_chips_short``, ``cov_chips_mid``, ``cov_chips_long``
+     - ``alb_pulse_comp``
+     - a coded firing with 1, 2 to 7, 8 to 12 or 13 to 16 chips starts
+     - ``tb_comp``, ``coded_zones``, ``golay_pairs``, ``coded_random``
+   * - ``cov_len_one``, ``cov_len_max``, ``cov_shot_b``, ``cov_corr_sat``
+     - ``alb_pulse_comp``
+     - a coded firing with chips of 1 or 16 samples or a shot B starts, or a compressed word saturates
+     - ``tb_comp``, ``coded_zones`` (saturation)
+   * - ``cov_shot_b``, ``cov_shot_b_first_zone``, ``cov_shot_b_past_ramp``, ``cov_line_saturation``
+     - ``alb_zone_blend``
+     - a shot B starts, a shot B of the first zone starts, a shot B adds past its crossfade, or the final rounding saturates
+     - ``tb_blend``, ``golay_pairs``
+   * - ``cov_refused_code``
+     - ``alb_regfile_commit``
+     - a commit is refused for its code check
+     - ``tb_regfile``, ``code_refusals``
 
 The covergroup ``cg_line`` is sampled on every line record and ``cg_record``
 on every record. Their bins are listed below with the tests that hit them.
@@ -291,3 +355,21 @@ on every record. Their bins are listed below with the tests that hit them.
    * - ``cg_record.cp_ready``
      - ready always, on half or more of the cycles, on less than half, or low for 200 cycles in a row
      - ``rf_single_zone``, ``line_rate``, ``stall_traffic``, ``long_stall_drop``
+   * - ``cg_code.cp_chips``
+     - 1, 2 to 7, 8 to 12 and 13 to 16 chips
+     - ``coded_zones``, ``golay_pairs``, ``coded_random``
+   * - ``cg_code.cp_chip_len``
+     - chips of 1 and of 16 samples
+     - ``coded_longest`` (16), ``coded_random`` (random lengths of 1 to 16)
+   * - ``cg_code.cp_pair``
+     - a pair on the first zone and on a later zone
+     - ``golay_pairs``, ``dr30_pair_weight``
+   * - ``cg_coded_line.cp_pair_drop``
+     - a paired line dropped whole
+     - ``pair_stall_drop``
+   * - ``cg_coded_line.cp_comp_sat``
+     - a line whose compressed samples saturated
+     - ``coded_zones``
+   * - ``cg_coded_line.cp_coded_last``
+     - a line whose last zone is coded
+     - ``coded_zones``, ``golay_pairs``
