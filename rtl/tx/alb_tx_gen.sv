@@ -25,6 +25,8 @@ module alb_tx_gen
   localparam int SPC_SHIFT = $clog2(SPC);
   localparam int WAIT_W = TX_DELAY_W - SPC_SHIFT;
   localparam int PLAY_SAMPLES = PATTERN_LEN_MAX + SPC;
+  localparam int REACH_W = $clog2(CHIP_LEN_MAX + SPC);
+  localparam int REACH_MAX = (1 << REACH_W) - 1;
 
   typedef logic [PATTERN_LEN_MAX-1:0][PULSE_W-1:0] codes_t;
   typedef logic [PLAY_SAMPLES-1:0][PULSE_W-1:0] play_t;
@@ -32,6 +34,9 @@ module alb_tx_gen
   typedef logic [CHIP_LEN_MAX-1:0][PULSE_W-1:0] wave_t;
   typedef logic [CHIP_COUNT_W-1:0] chip_t;
   typedef logic [$clog2(CHIP_LEN_MAX)-1:0] phase_t;
+  typedef logic [REACH_W-1:0] reach_t;
+  typedef reach_t [SPC-1:0] wraps_t;
+  typedef logic [SPC_SHIFT:0] step_t;
 
   // latched at the fire strobe
   logic                                                      latch_q;
@@ -52,6 +57,7 @@ module alb_tx_gen
   chips_t                                                    split_chips_q;
   chip_t                                                     split_count_q;
   logic     [   CHIP_LEN_W-1:0]                              split_len_q;
+  wraps_t                                                    split_wrap_q;
 
   // playback state of each ring
   play_t    [    NUM_RINGS-1:0]                              play_q;
@@ -62,21 +68,24 @@ module alb_tx_gen
   logic                                                      play_coded_q;
   chips_t                                                    play_chips_q;
   wave_t                                                     play_wave_q;
-  chip_t                                                     play_count_q;
-  logic     [   CHIP_LEN_W-1:0]                              play_len_q;
+  wraps_t                                                    play_wrap_q;
 
-  // chip and phase of the next sample, and lanes of the first word to skip
+  // chip and phase of the next sample, chips left and lanes of the first
+  // word to skip
   chip_t    [    NUM_RINGS-1:0]                              chip_q;
   phase_t   [    NUM_RINGS-1:0]                              phase_q;
+  chip_t    [    NUM_RINGS-1:0]                              left_q;
   logic     [    NUM_RINGS-1:0][ SPC_SHIFT-1:0]              skip_q;
 
   pattern_t                                                  selected;
   chips_t                                                    shot_chips;
+  logic     [   CHIP_LEN_W-1:0]                              chip_len;
   play_t                                                     padded;
   play_t    [    NUM_RINGS-1:0]                              placed;
   logic     [    NUM_RINGS-1:0][       SPC-1:0][PULSE_W-1:0] coded_word;
   chip_t    [    NUM_RINGS-1:0]                              chip_next;
   phase_t   [    NUM_RINGS-1:0]                              phase_next;
+  chip_t    [    NUM_RINGS-1:0]                              left_next;
 
   // ---------------------------------------------------------------------------
   // Latch
@@ -112,8 +121,13 @@ module alb_tx_gen
   // ---------------------------------------------------------------------------
   // Clean and split
   // ---------------------------------------------------------------------------
+  // A chip length of zero plays as one and a length above 16 as 16
+  assign chip_len = (chip_len_q == '0) ? CHIP_LEN_W'(1) :
+                    (chip_len_q > CHIP_LEN_W'(CHIP_LEN_MAX)) ? CHIP_LEN_W'(CHIP_LEN_MAX) : chip_len_q;
+
   // Samples past LENGTH and the reserved code 10 both become off. A LENGTH
-  // above 64 plays the whole table.
+  // above 64 plays the whole table. Chip end m sits at m L, held at the top
+  // of its range when m L is past every phase a word can reach.
   always_ff @(posedge clk_i) begin
     if (latch_q) begin
       for (int i = 0; i < PATTERN_LEN_MAX; i++) begin
@@ -131,15 +145,20 @@ module alb_tx_gen
       split_chips_q <= chips_q;
       split_count_q <= (count_q > chip_t'(CHIPS_MAX)) ? chip_t'(CHIPS_MAX) : count_q;
       split_len_q   <= chip_len_q;
+      for (int m = 1; m <= SPC; m++) begin
+        split_wrap_q[m-1] <= (m * int'(chip_len) > REACH_MAX) ? reach_t'(REACH_MAX) :
+            reach_t'(m * int'(chip_len));
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Chip sequence
   // ---------------------------------------------------------------------------
-  // Each lane takes the chip and phase of the lane before it, so a chip
-  // length below SPC ends several chips in one word. A chip past the count
-  // stops the counters and plays off.
+  // Every lane finds its chip and phase from the registered state of the word
+  // and not from the lane before it, to keep the path short. Each ring counts
+  // down its own chips left, which a lane compares with its step of at most
+  // SPC chips. A chip at or past the count stops the counters and plays off.
   function automatic logic [PULSE_W-1:0] chip_sample(logic [PULSE_W-1:0] chip,
                                                      logic [PULSE_W-1:0] sample);
     unique case (chip)
@@ -151,25 +170,67 @@ module alb_tx_gen
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      chip_t  chip;
-      phase_t phase;
-      chip  = chip_q[r];
-      phase = phase_q[r];
-      for (int l = 0; l < SPC; l++) begin
-        coded_word[r][l] = PULSE_OFF;
-        if ((SPC_SHIFT'(l) >= skip_q[r]) && (chip < play_count_q)) begin
-          coded_word[r][l] = chip_sample(play_chips_q[chip[CHIP_COUNT_W-2:0]], play_wave_q[phase]);
-          if ((phase == phase_t'(CHIP_LEN_MAX - 1)) ||
-              (CHIP_LEN_W'(phase) + 1'b1 >= play_len_q)) begin
-            chip  = chip + 1'b1;
-            phase = '0;
-          end else begin
-            phase = phase + 1'b1;
+      step_t  [  SPC:0]              step;
+      reach_t [  SPC:0]              rest;
+      logic   [SPC-1:0][PULSE_W-1:0] code;
+      logic   [SPC-1:0][PULSE_W-1:0] sample;
+      step_t                         taken;
+      phase_t                        last;
+
+      // Chips ended and phase after k samples. Because the phase is below L,
+      // k samples end at most k chips.
+      for (int k = 0; k <= SPC; k++) begin
+        reach_t position;
+        position = reach_t'(phase_q[r]) + reach_t'(k);
+        step[k]  = '0;
+        rest[k]  = position;
+        for (int m = 1; m <= k; m++) begin
+          if (position >= play_wrap_q[m-1]) begin
+            step[k] = step_t'(m);
+            rest[k] = position - play_wrap_q[m-1];
           end
         end
       end
-      chip_next[r]  = chip;
-      phase_next[r] = phase;
+
+      // chip codes of the word
+      for (int m = 0; m < SPC; m++) begin
+        code[m] = play_chips_q[chip_q[r][CHIP_COUNT_W-2:0]+(CHIP_COUNT_W-1)'(m)];
+      end
+
+      // samples in order, then shifted past the skipped lanes
+      for (int k = 0; k < SPC; k++) begin
+        sample[k] = PULSE_OFF;
+        if (chip_t'(step[k]) < left_q[r]) begin
+          sample[k] = chip_sample(code[step[k][SPC_SHIFT-1:0]], play_wave_q[phase_t'(rest[k])]);
+        end
+      end
+
+      for (int l = 0; l < SPC; l++) begin
+        coded_word[r][l] = PULSE_OFF;
+        if (SPC_SHIFT'(l) >= skip_q[r]) begin
+          coded_word[r][l] = sample[SPC_SHIFT'(l)-skip_q[r]];
+        end
+      end
+
+      // state for the next word
+      taken = step[SPC];
+      last  = phase_t'(rest[SPC]);
+      for (int s = 1; s < SPC; s++) begin
+        if (skip_q[r] == SPC_SHIFT'(s)) begin
+          taken = step[SPC-s];
+          last  = phase_t'(rest[SPC-s]);
+        end
+      end
+
+      if (chip_t'(taken) < left_q[r]) begin
+        chip_next[r]  = chip_q[r] + chip_t'(taken);
+        phase_next[r] = last;
+        left_next[r]  = left_q[r] - chip_t'(taken);
+      end else begin
+        chip_next[r]  = chip_q[r] + left_q[r];
+        phase_next[r] = '0;
+        left_next[r]  = '0;
+      end
     end
   end
 
@@ -192,14 +253,15 @@ module alb_tx_gen
       wait_q       <= '0;
       pulse_q      <= '0;
       play_coded_q <= 1'b0;
-      play_count_q <= '0;
+      play_wrap_q  <= '0;
       chip_q       <= '0;
       phase_q      <= '0;
+      left_q       <= '0;
       skip_q       <= '0;
     end else begin
       if (split_q) begin
         play_coded_q <= split_coded_q;
-        play_count_q <= split_coded_q ? split_count_q : '0;
+        play_wrap_q  <= split_wrap_q;
       end
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (wait_q[r] != '0) begin
@@ -214,6 +276,7 @@ module alb_tx_gen
           wait_q[r]  <= wait_load_q[r];
           chip_q[r]  <= '0;
           phase_q[r] <= '0;
+          left_q[r]  <= split_coded_q ? split_count_q : '0;
           skip_q[r]  <= lane_q[r];
         end else if (wait_q[r] != '0) begin
           wait_q[r] <= wait_q[r] - 1'b1;
@@ -221,18 +284,18 @@ module alb_tx_gen
           play_q[r]  <= play_q[r] >> (PULSE_W * SPC);
           chip_q[r]  <= chip_next[r];
           phase_q[r] <= phase_next[r];
+          left_q[r]  <= left_next[r];
           skip_q[r]  <= '0;
         end
       end
     end
   end
 
-  // The code and waveform are read only while play_count_q is non-zero
+  // The code and waveform are read only while left_q is non-zero
   always_ff @(posedge clk_i) begin
     if (split_q) begin
       play_chips_q <= split_chips_q;
       play_wave_q  <= clean_q[CHIP_LEN_MAX-1:0];
-      play_len_q   <= split_len_q;
     end
   end
 
@@ -249,8 +312,10 @@ module alb_tx_gen
       `ALB_ASSERT(no_reserved_code_a, tx_pulse_o[r][l] != PULSE_RSVD)
     end
     `ALB_ASSERT(off_while_waiting_a, wait_q[r] != '0 && !split_q |=> tx_pulse_o[r] == '0)
-    `ALB_ASSERT(chip_range_a, chip_q[r] <= play_count_q)
-    `ALB_ASSERT(phase_range_a, play_count_q != '0 |-> CHIP_LEN_W'(phase_q[r]) < play_len_q)
+    `ALB_ASSERT(chip_range_a,
+                (CHIP_COUNT_W + 1)'(chip_q[r]) + (CHIP_COUNT_W + 1)'(left_q[r]) <=
+                              (CHIP_COUNT_W + 1)'(CHIPS_MAX))
+    `ALB_ASSERT(phase_range_a, left_q[r] != '0 |-> reach_t'(phase_q[r]) < play_wrap_q[0])
   end
 
 `ifndef SYNTHESIS

@@ -55,6 +55,7 @@ module tb_tx
   int      coded_cut = 0;
   int      shot_b_firings = 0;
   int      chip_len_one = 0;
+  int      chip_len_short = 0;
   int      chip_len_max = 0;
   int      single_chip = 0;
   int      all_chips = 0;
@@ -238,6 +239,7 @@ module tb_tx
       coded_end = next.t0 + (latest + next.chips * next.chip_len) / SPC;
       if (fire.shot == SHOT_B) shot_b_firings++;
       if (next.chip_len == 1) chip_len_one++;
+      if (next.chip_len > 1 && next.chip_len < SPC) chip_len_short++;
       if (next.chip_len == CHIP_LEN_MAX) chip_len_max++;
       if (next.chips == 1) single_chip++;
       if (next.chips == CHIPS_MAX) all_chips++;
@@ -298,13 +300,15 @@ module tb_tx
 
     $display("tb_tx: %0d passed, %0d failed", passed, failed);
     $display(
-        "tb_tx: %0d coded words, %0d cut codes, %0d shot B, L = 1 %0d, L = 16 %0d, n = 1 %0d, n = 16 %0d",
-        coded_words, coded_cut, shot_b_firings, chip_len_one, chip_len_max, single_chip, all_chips);
+        "tb_tx: %0d coded words, %0d cut codes, %0d shot B, L = 1 %0d, 1 < L < SPC %0d, L = 16 %0d, n = 1 %0d, n = 16 %0d",
+        coded_words, coded_cut, shot_b_firings, chip_len_one, chip_len_short, chip_len_max,
+        single_chip, all_chips);
     if (nonzero_words == 0) begin
       $fatal(1, "tb_tx: no pulse was ever driven");
     end
     if (coded_words == 0 || coded_cut == 0 || shot_b_firings == 0 || chip_len_one == 0 ||
-        chip_len_max == 0 || single_chip == 0 || all_chips == 0) begin
+        chip_len_max == 0 || single_chip == 0 || all_chips == 0 ||
+        (SPC > 2 && chip_len_short == 0)) begin
       $fatal(1, "tb_tx: a coded case was never exercised");
     end
     if (failed != 0) $fatal(1);
