@@ -123,7 +123,7 @@ equivalence checker in parentheses.
    ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
    alb_regfile      large  98,319   2.76   +2.78   +6.80   +0.24   +0.15   0    0    equal (0)
    alb_scan_seq     large  4,095    0.10   +1.17   +2.42   +0.44   +0.18   0    0    equal (0)
-   alb_tx_gen       large  17,501   0.30   +5.59   +7.79   +0.49   +0.16   0    0    equal (0)
+   alb_tx_gen       large  18,457   0.31   +6.72   +8.21   +0.49   +0.17   0    0    equal (0)
    alb_adc_ingest   large  25,088   0.67   +5.39   +7.70   +0.36   +0.15   0    0    equal (0)
    alb_focus_law    large  159,883  2.22   +6.58   +8.12   +0.34   +0.15   0    0    equal (0)
    alb_delay_mem    large  11,006   1.84   +6.37   +8.03   +0.21   +0.08   0    0    equal (0)
@@ -135,7 +135,7 @@ equivalence checker in parentheses.
    alb_line_packer  large  3,352    1.64   +6.11   +8.00   +0.34   +0.08   0    0    equal (0)
    alb_regfile      small  95,786   2.66   +2.47   +6.65   +0.35   +0.19   0    0    equal (0)
    alb_scan_seq     small  4,107    0.10   +0.98   +2.33   +0.49   +0.18   0    0    equal (0)
-   alb_tx_gen       small  7,899    0.17   +6.69   +8.23   +0.41   +0.15   0    0    equal (0)
+   alb_tx_gen       small  8,203    0.18   +6.20   +7.98   +0.52   +0.18   0    0    equal (0)
    alb_adc_ingest   small  9,336    0.31   +5.81   +7.87   +0.33   +0.17   0    0    equal (0)
    alb_focus_law    small  52,653   0.76   +6.57   +8.23   +0.35   +0.15   0    0    equal (0)
    alb_delay_mem    small  4,926    0.68   +6.75   +8.20   +0.22   +0.09   0    0    equal (0)
@@ -201,15 +201,18 @@ sizing, with ideal clocks. The figures of ``make synth`` are listed below.
    Build  Cells    Area   Setup    Worst path
                    mm2    ns
    ====== ======== ====== ======== ============================================================
-   large  982,627  17.21  -0.39    ``u_tx_gen.play_count_q[1]`` to ``u_tx_gen.chip_q[28]``
-   small  452,930  9.81   +0.43    ``u_iq_demod.u_decim.u_i_fir.pre_q[79]`` to ``product_q[170]``
+   large  986,221  17.20  +0.38    ``u_zone_blend.s3_weight_q[35]`` to ``s4_product_q[115]``
+   small  453,897  9.82   +0.77    ``u_iq_demod.u_decim.u_q_fir.pre_q[79]`` to ``product_q[170]``
    ====== ======== ====== ======== ============================================================
 
-In the large build five paths of the transmit generator, from
-``play_count_q[1]`` and ``phase_q[28]`` to ``chip_q``, miss by up to 0.39 ns
-(-1.26 ns in total). The same unit meets with +5.59 ns at the slow corner
-once laid out and repaired, so the layout sign-off stands, but the chip
-selection has the least margin of the block before repair. The worst path
+Both builds meet with no negative setup slack. The first full-size run of
+the large build missed by 0.39 ns on five paths of the transmit generator,
+where each lane stepped the chip and phase counters of the lane before it.
+Each lane now takes its chip and phase from the registered state of the word
+in parallel, and the generator's worst path in the full-size netlist has
++5.42 ns. The tightest path of the large build is now the crossfade product
+of the zone blender, whose slack moved by a few tenths of a nanosecond
+between runs of unchanged RTL. The worst path
 inside the pulse compressor has +1.98 ns (large, from ``filter_q[2]`` to
 ``u_filter.low_q[2][0][25]``) and +2.26 ns (small, from ``filter_q[34]`` to
 ``u_filter.low_q[0][2][25]``).
@@ -230,7 +233,7 @@ The steps below were not run, for the reasons given.
    ========================================== =====================================================
    Step                                       Reason
    ========================================== =====================================================
-   Layout of ``alb_top`` whole                982,627 cells (large) and 452,930 (small) in
+   Layout of ``alb_top`` whole                986,221 cells (large) and 453,897 (small) in
                                               ``make synth``, far past the size of one run
    Paths between units                        each unit port carries the block's 6 ns external
                                               delays, not the delays of the neighbouring unit
