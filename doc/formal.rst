@@ -96,6 +96,8 @@ properties are listed below.
                                          is beat 2 of a drop record and beat 3 + ceil(18 W / 64) of a line
                                          record with W payload words
    record_header            bounded      header type is line or drop, and the word count is W or 0
+   record_trailer           bounded      the trailer of a line record carries the coded and paired masks
+                                         of the line's metadata
    one_record               bounded      one record per line, written while the line is open
    record_at_done           bounded      at ``line_done_o`` the record is complete in the FIFO, and
                                          ``line_dropped_o`` matches its type
@@ -106,7 +108,10 @@ properties are listed below.
    ======================== ============ =================================================================
 
 A drop never truncates an admitted record, because an admitted record is
-framed to its full length and the FIFO has room for it.
+framed to its full length and the FIFO has room for it. The harness gives
+any number of later fire strobes in a line, so lines of paired zones, with up
+to eight firings, are inside the proof, and a cover shows a record of a line
+whose four zones are all paired.
 
 4. Scan sequencer
 =================
@@ -142,6 +147,9 @@ below.
    apply_once               ``commit_apply_o`` is one cycle long
    fire_idle                the walk fires only when its own line state is idle
    done_ends_line           ``line_done_i`` meets no active or remaining firing
+   first_shot_a             the first firing of a line is a shot A
+   shot_b_pairs             a shot B is never a first firing and follows the shot A of its zone
+   shots_per_line           a line has at most eight firings
    ======================== ==================================================================
 
 5. Register file commit
