@@ -99,20 +99,21 @@ measured by ``make coverage`` with ``SEED=1`` in both builds.
    ========== ========================= ========================= ================
    Unit       Lines reached             Branches reached          Target
    ========== ========================= ========================= ================
-   apod       52 / 52 (100.0 %)         14 / 14 (100.0 %)         ``coverage``
-   blend      24 / 24 (100.0 %)         20 / 20 (100.0 %)         ``coverage``
+   apod       57 / 57 (100.0 %)         14 / 14 (100.0 %)         ``coverage``
+   blend      29 / 29 (100.0 %)         22 / 22 (100.0 %)         ``coverage``
    common     12 / 12 (100.0 %)         20 / 20 (100.0 %)         ``coverage``
-   delay      63 / 63 (100.0 %)         35 / 35 (100.0 %)         ``coverage``
-   fir        36 / 36 (100.0 %)         10 / 10 (100.0 %)         ``coverage``
-   focus      64 / 64 (100.0 %)         41 / 42 (97.6 %)          ``coverage``
-   ingest     42 / 42 (100.0 %)         28 / 28 (100.0 %)         ``coverage``
+   comp       83 / 83 (100.0 %)         28 / 28 (100.0 %)         ``coverage``
+   delay      67 / 67 (100.0 %)         35 / 35 (100.0 %)         ``coverage``
+   fir        38 / 38 (100.0 %)         12 / 12 (100.0 %)         ``coverage``
+   focus      70 / 70 (100.0 %)         43 / 44 (97.7 %)          ``coverage``
+   ingest     53 / 53 (100.0 %)         30 / 30 (100.0 %)         ``coverage``
    iq         99 / 105 (94.3 %)         62 / 62 (100.0 %)         ``coverage``
    packer     34 / 34 (100.0 %)         46 / 46 (100.0 %)         ``coverage``
-   regfile    154 / 154 (100.0 %)       158 / 158 (100.0 %)       ``coverage``
-   scan       57 / 57 (100.0 %)         102 / 102 (100.0 %)       ``coverage``
-   top        2 / 2 (100.0 %)           0 / 0                     ``coverage``
-   tx         17 / 17 (100.0 %)         12 / 12 (100.0 %)         ``coverage``
-   total      656 / 662 (99.1 %)        548 / 549 (99.8 %)        ``coverage``
+   regfile    169 / 169 (100.0 %)       172 / 172 (100.0 %)       ``coverage``
+   scan       62 / 62 (100.0 %)         108 / 108 (100.0 %)       ``coverage``
+   top        6 / 6 (100.0 %)           0 / 0                     ``coverage``
+   tx         31 / 34 (91.2 %)          39 / 40 (97.5 %)          ``coverage``
+   total      810 / 819 (98.9 %)        631 / 633 (99.7 %)        ``coverage``
    ========== ========================= ========================= ================
 
 The figures of each build alone are listed below.
@@ -122,8 +123,8 @@ The figures of each build alone are listed below.
    ========== ========================= ========================= ================
    Build      Lines reached             Branches reached          Target
    ========== ========================= ========================= ================
-   LARGE      655 / 661 (99.1 %)        544 / 547 (99.5 %)        ``coverage``
-   SMALL      656 / 662 (99.1 %)        547 / 549 (99.6 %)        ``coverage``
+   LARGE      809 / 818 (98.9 %)        627 / 631 (99.4 %)        ``coverage``
+   SMALL      810 / 819 (98.9 %)        631 / 633 (99.7 %)        ``coverage``
    ========== ========================= ========================= ================
 
 Each build alone misses a few branch points that the other build reaches. The
@@ -132,12 +133,16 @@ its own count, because it has all eight.
 
 The unit ``top`` is ``rtl/alb_top.sv`` and ``common`` holds the RAM and
 synchronizer wrappers. The package files carry no point. The exclusions of
-section 5 remove 54 points. The six line points not reached are the case arms
+section 5 remove 54 points. Six of the nine line points not reached are the case arms
 of the two functions of ``alb_iq_decim`` that give the slot and flush counts
 of each decimation factor, which are counted as not reached although
-``tb_iq`` runs every factor bit-exact. The cause has not been traced. The
-branch point not reached is an ``else`` arm at line 100 of
-``alb_focus_root``. The macro path of the RAM wrappers is
+``tb_iq`` runs every factor bit-exact. The cause has not been traced. In
+``alb_tx_gen`` the three case arms of the chip-sign function are counted as
+not reached although ``tb_tx`` checks positive, negative and zero chips on
+every sample, which looks like the same effect, and the clamp of a chip
+count above 16 is not reached, because the commit refuses such a count and
+the unit testbench drives legal counts only. The other branch point not
+reached is an ``else`` arm at line 100 of ``alb_focus_root``. The macro path of the RAM wrappers is
 reached only by the RAM unit testbench, which maps the arrays to the PDK's
 macro models.
 
@@ -160,11 +165,11 @@ The exclusions are listed below.
    ``rtl/common/alb_ram_2p.sv``          38-66    13      macro table and tiling search, evaluated only for localparams
    ``rtl/iq/alb_iq_fir.sv``              47-62    8       tap map and factor decode, evaluated only for localparams
    ``rtl/iq/alb_iq_mixer.sv``            132-138  2       quarter-wave table, evaluated only for a localparam
-   ``rtl/delay/alb_delay_mem.sv``        360      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
-   ``rtl/ingest/alb_adc_ingest.sv``      166      1       default of a three-state enum, the fourth encoding is never assigned
-   ``rtl/regfile/alb_regfile_commit.sv`` 285      1       default of a four-state enum in two bits
-   ``rtl/regfile/alb_regfile.sv``        390      1       ring field default, address bits 1:0 are always zero
-   ``rtl/regfile/alb_regfile_tables.sv`` 172      1       ring field default, address bits 1:0 are always zero
+   ``rtl/delay/alb_delay_mem.sv``        364      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
+   ``rtl/ingest/alb_adc_ingest.sv``      187      1       default of a three-state enum, the fourth encoding is never assigned
+   ``rtl/regfile/alb_regfile_commit.sv`` 305      1       default of a four-state enum in two bits
+   ``rtl/regfile/alb_regfile.sv``        401      1       ring field default, address bits 1:0 are always zero
+   ``rtl/regfile/alb_regfile_tables.sv`` 185      1       ring field default, address bits 1:0 are always zero
    ``rtl/apod/alb_apod_sum.sv``          217      1       upper saturation of the ring sum, unreachable
    ``rtl/apod/alb_apod_sum.sv``          219      1       lower saturation of the ring sum, unreachable
    ``rtl/iq/alb_iq_demod.sv``            162-163  2       clipping arms of ``sat18``, not counted by Verilator
@@ -225,7 +230,18 @@ The classes of the covergroup bins are listed below.
    ``cp_direction``    forward, reverse            direction bit of the header
    ``cp_ready``        always, high, low, stall    ready on every cycle, on half or more, on less than
                                                    half, or low for 200 cycles in a row
+   ``cp_chips``        one, 2 to 7, 8 to 12,       chip count of each coded zone of a line record
+                       13 to 16
+   ``cp_chip_len``     one, sixteen                chip length of a coded zone
+   ``cp_pair``         first zone, later zone      place of a paired zone in the line
+   ``cp_pair_drop``    shot B drop                 a line with a paired zone dropped whole
+   ``cp_comp_sat``     saturated                   a coded line whose compressed samples saturated
+   ``cp_coded_last``   coded last zone             a line whose last zone is coded
    =================== =========================== ==========================================================
+
+The bins of coded lines are sampled by the top-level scoreboard with the
+line's code set, because a drop record carries no masks and no header field
+gives the chip counts.
 
 6.2 Counting
 ------------
@@ -256,92 +272,130 @@ The cover properties are listed below with their counts.
 
 .. table:: Cover properties
 
-   ============================= ======== ======== ======
-   Point                         LARGE    SMALL    Status
-   ============================= ======== ======== ======
-   ``cov_reset_in_stalled_line`` 1        1        hit
-   ``cov_ring_join_lane0``       905      960      hit
-   ``cov_ring_join_lane1``       1267     1276     hit
-   ``cov_ring_join_lane2``       612      -        hit
-   ``cov_ring_join_lane3``       881      -        hit
-   ``cov_crossfade_at_line_end`` 3        3        hit
-   ``cov_zones_1``               330      319      hit
-   ``cov_zones_2``               42       44       hit
-   ``cov_zones_3``               20       20       hit
-   ``cov_zones_4``               21       19       hit
-   ``cov_word_cross_lane0``      34136    62193    hit
-   ``cov_word_cross_lane1``      34782    57100    hit
-   ``cov_word_cross_lane2``      39507    -        hit
-   ``cov_word_cross_lane3``      36664    -        hit
-   ``cov_index_step_mid_word``   43130    64729    hit
-   ``cov_overrange_seen``        40       26       hit
-   ``cov_overrange_blanked``     18       12       hit
-   ``cov_test_pattern_mismatch`` 661      524      hit
-   ``cov_decim_2``               51       51       hit
-   ``cov_decim_4``               54       54       hit
-   ``cov_decim_8``               53       53       hit
-   ``cov_fifo_full``             222      240      hit
-   ``cov_fifo_no_credit``        2207     3252     hit
-   ``cov_fifo_within_record``    46       34       hit
-   ``cov_admit_while_stalled``   56       50       hit
-   ``cov_drop_while_stalled``    20       18       hit
-   ``cov_locked_write``          694      702      hit
-   ``cov_commit_applied``        138      135      hit
-   ``cov_refused_empty_mask``    3        3        hit
-   ``cov_refused_zone_order``    4        4        hit
-   ``cov_refused_overlap``       2        2        hit
-   ``cov_refused_length``        7        7        hit
-   ``cov_refused_mode``          3        3        hit
-   ``cov_refused_scan``          4        4        hit
-   ``cov_refused_geometry``      6        6        hit
-   ``cov_dither_in_distance``    578      566      hit
-   ``cov_refused_in_flight``     414      453      hit
-   ``cov_refused_period``        34       36       hit
-   ``cov_refused_credit``        148      148      hit
-   ``cov_frame_end_reversal``    401      395      hit
-   ``cov_frame_end_table``       157      154      hit
-   ============================= ======== ======== ======
+   ================================== ======== ======== ======
+   Point                              LARGE    SMALL    Status
+   ================================== ======== ======== ======
+   ``cov_reset_in_stalled_line``      2        2        hit
+   ``cov_ring_join_lane0``            1573     1898     hit
+   ``cov_ring_join_lane1``            2300     2221     hit
+   ``cov_ring_join_lane2``            1260     -        hit
+   ``cov_ring_join_lane3``            1663     -        hit
+   ``cov_full_weight_past_line``      754      1476     hit
+   ``cov_ramp_weight_past_line``      306      580      hit
+   ``cov_range_past_line``            249      246      hit
+   ``cov_crossfade_at_line_end``      3        3        hit
+   ``cov_zones_1``                    369      361      hit
+   ``cov_zones_2``                    120      128      hit
+   ``cov_zones_3``                    38       40       hit
+   ``cov_zones_4``                    56       43       hit
+   ``cov_shot_b``                     159      139      hit
+   ``cov_shot_b_first_zone``          80       75       hit
+   ``cov_shot_b_past_ramp``           7744     14033    hit
+   ``cov_line_saturation``            9146     13916    hit
+   ``cov_chips_one``                  9        49       hit
+   ``cov_chips_short``                111      96       hit
+   ``cov_chips_mid``                  67       51       hit
+   ``cov_chips_long``                 149      112      hit
+   ``cov_len_one``                    22       43       hit
+   ``cov_len_max``                    70       30       hit
+   ``cov_shot_b``                     123      118      hit
+   ``cov_corr_sat``                   417      426      hit
+   ``cov_word_cross_lane0``           86134    185187   hit
+   ``cov_word_cross_lane1``           86675    174985   hit
+   ``cov_word_cross_lane2``           94988    -        hit
+   ``cov_word_cross_lane3``           91757    -        hit
+   ``cov_index_step_mid_word``        107197   193467   hit
+   ``cov_clamp_high_past_line``       64       256      hit
+   ``cov_clamp_low_past_line``        128      256      hit
+   ``cov_word_past_line``             576      1152     hit
+   ``cov_anchor_past_line``           768      270      hit
+   ``cov_delay_past_line``            23       26       hit
+   ``cov_overrange_seen``             56       48       hit
+   ``cov_overrange_blanked``          23       16       hit
+   ``cov_test_pattern_mismatch``      558      631      hit
+   ``cov_coded_blank_beyond_pattern`` 115      111      hit
+   ``cov_decim_2``                    51       55       hit
+   ``cov_decim_4``                    58       58       hit
+   ``cov_decim_8``                    57       53       hit
+   ``cov_fifo_full``                  222      239      hit
+   ``cov_fifo_no_credit``             2205     3250     hit
+   ``cov_fifo_within_record``         49       41       hit
+   ``cov_admit_while_stalled``        82       67       hit
+   ``cov_drop_while_stalled``         24       22       hit
+   ``cov_locked_write``               720      739      hit
+   ``cov_commit_applied``             250      239      hit
+   ``cov_refused_empty_mask``         3        3        hit
+   ``cov_refused_zone_order``         5        5        hit
+   ``cov_refused_overlap``            2        2        hit
+   ``cov_refused_length``             8        8        hit
+   ``cov_refused_mode``               3        3        hit
+   ``cov_refused_scan``               4        4        hit
+   ``cov_refused_geometry``           6        6        hit
+   ``cov_refused_code``               58       65       hit
+   ``cov_dither_in_distance``         587      575      hit
+   ``cov_pair_first_zone``            62       58       hit
+   ``cov_pair_later_zone``            59       50       hit
+   ``cov_coded_last_zone``            112      110      hit
+   ``cov_refused_in_flight``          319      347      hit
+   ``cov_refused_period``             40       31       hit
+   ``cov_refused_credit``             49       47       hit
+   ``cov_frame_end_reversal``         475      469      hit
+   ``cov_frame_end_table``            206      203      hit
+   ``cov_chip_len_1``                 103      130      hit
+   ``cov_chip_len_16``                146      104      hit
+   ================================== ======== ======== ======
 
 The covergroup bins are listed below with their counts.
 
 .. table:: Covergroup bins hit
 
-   ============================================== ======== ======== ======
-   Point                                          LARGE    SMALL    Status
-   ============================================== ======== ======== ======
-   ``cg_line.cp_zones.four``                      13       13       hit
-   ``cg_line.cp_zones.one``                       299      304      hit
-   ``cg_line.cp_zones.three``                     13       13       hit
-   ``cg_line.cp_zones.two``                       31       31       hit
-   ``cg_line.cp_format.rf``                       283      272      hit
-   ``cg_line.cp_format.iq_decim_2``               28       28       hit
-   ``cg_line.cp_format.iq_decim_4``               20       33       hit
-   ``cg_line.cp_format.iq_decim_8``               25       28       hit
-   ``cg_line.cr_zones_format.four_x_iq_decim_2``  3        3        hit
-   ``cg_line.cr_zones_format.four_x_iq_decim_4``  3        3        hit
-   ``cg_line.cr_zones_format.four_x_iq_decim_8``  3        3        hit
-   ``cg_line.cr_zones_format.four_x_rf``          4        4        hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_2``   19       19       hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_4``   11       24       hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_8``   16       19       hit
-   ``cg_line.cr_zones_format.one_x_rf``           253      242      hit
-   ``cg_line.cr_zones_format.three_x_iq_decim_2`` 3        3        hit
-   ``cg_line.cr_zones_format.three_x_iq_decim_4`` 3        3        hit
-   ``cg_line.cr_zones_format.three_x_iq_decim_8`` 3        3        hit
-   ``cg_line.cr_zones_format.three_x_rf``         4        4        hit
-   ``cg_line.cr_zones_format.two_x_iq_decim_2``   3        3        hit
-   ``cg_line.cr_zones_format.two_x_iq_decim_4``   3        3        hit
-   ``cg_line.cr_zones_format.two_x_iq_decim_8``   3        3        hit
-   ``cg_line.cr_zones_format.two_x_rf``           22       22       hit
-   ``cg_line.cp_length.short_line``               302      315      hit
-   ``cg_line.cp_length.mid_line``                 35       35       hit
-   ``cg_line.cp_length.full_line``                19       11       hit
-   ``cg_record.cp_type.drop``                     7        7        hit
-   ``cg_record.cp_type.line``                     372      361      hit
-   ``cg_record.cp_direction.forward``             336      325      hit
-   ``cg_record.cp_direction.reverse``             43       43       hit
-   ``cg_record.cp_ready.always_ready``            256      253      hit
-   ``cg_record.cp_ready.random_high``             92       86       hit
-   ``cg_record.cp_ready.random_low``              21       23       hit
-   ``cg_record.cp_ready.long_stall``              10       6        hit
-   ============================================== ======== ======== ======
+   =============================================== ======== ======== ======
+   Point                                           LARGE    SMALL    Status
+   =============================================== ======== ======== ======
+   ``cg_line.cp_zones.four``                       36       32       hit
+   ``cg_line.cp_zones.one``                        327      332      hit
+   ``cg_line.cp_zones.three``                      25       25       hit
+   ``cg_line.cp_zones.two``                        96       100      hit
+   ``cg_line.cp_format.rf``                        403      392      hit
+   ``cg_line.cp_format.iq_decim_2``                28       32       hit
+   ``cg_line.cp_format.iq_decim_4``                24       37       hit
+   ``cg_line.cp_format.iq_decim_8``                29       28       hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_2``   3        3        hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_4``   3        3        hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_8``   7        3        hit
+   ``cg_line.cr_zones_format.four_x_rf``           23       23       hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_2``    19       19       hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_4``    11       24       hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_8``    16       19       hit
+   ``cg_line.cr_zones_format.one_x_rf``            281      270      hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_2``  3        3        hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_4``  7        3        hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_8``  3        3        hit
+   ``cg_line.cr_zones_format.three_x_rf``          12       16       hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_2``    3        7        hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_4``    3        7        hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_8``    3        3        hit
+   ``cg_line.cr_zones_format.two_x_rf``            87       83       hit
+   ``cg_line.cp_length.short_line``                367      382      hit
+   ``cg_line.cp_length.mid_line``                  93       91       hit
+   ``cg_line.cp_length.full_line``                 24       16       hit
+   ``cg_record.cp_type.drop``                      11       11       hit
+   ``cg_record.cp_type.line``                      500      489      hit
+   ``cg_record.cp_direction.forward``              468      457      hit
+   ``cg_record.cp_direction.reverse``              43       43       hit
+   ``cg_record.cp_ready.always_ready``             349      346      hit
+   ``cg_record.cp_ready.random_high``              117      97       hit
+   ``cg_record.cp_ready.random_low``               29       46       hit
+   ``cg_record.cp_ready.long_stall``               16       11       hit
+   ``cg_code.cp_chips.one``                        5        18       hit
+   ``cg_code.cp_chips.two_to_seven``               62       57       hit
+   ``cg_code.cp_chips.eight_to_twelve``            33       23       hit
+   ``cg_code.cp_chips.thirteen_to_sixteen``        74       52       hit
+   ``cg_code.cp_chip_len.one``                     8        18       hit
+   ``cg_code.cp_chip_len.sixteen``                 31       16       hit
+   ``cg_code.cp_pair.first_zone``                  49       45       hit
+   ``cg_code.cp_pair.later_zone``                  45       37       hit
+   ``cg_coded_line.cp_pair_drop.shot_b_drop``      4        4        hit
+   ``cg_coded_line.cp_comp_sat.saturated``         7        3        hit
+   ``cg_coded_line.cp_coded_last.coded_last_zone`` 94       94       hit
+   =============================================== ======== ======== ======

@@ -280,19 +280,19 @@ The cover properties are listed below with the tests that hit them.
    * - ``cov_pair_first_zone``, ``cov_pair_later_zone``, ``cov_coded_last_zone``
      - ``alb_scan_seq``
      - a shot B of the first zone or of a later zone starts, or the last firing of a line is coded
-     - ``tb_scan``, ``golay_pairs``, ``dr30_pair_weight``
+     - ``tb_scan``, ``pair_stall_drop``, ``coded_random``
    * - ``cov_chip_len_1``, ``cov_chip_len_16``
      - ``alb_tx_gen``
      - a coded firing with chips of 1 or 16 samples starts playing
-     - ``tb_tx``, ``coded_longest``
+     - ``tb_tx``, ``pair_stall_drop``, ``coded_random`` (1), ``code_refusals`` (16)
    * - ``cov_coded_blank_beyond_pattern``
      - ``alb_adc_ingest``
      - a coded firing blanks a sample past the first 64 of its code
-     - ``tb_ingest``, ``coded_longest``
+     - ``pair_stall_drop``, ``coded_random``, ``golay_pairs`` and most coded tests
    * - ``cov_anchor_past_line``, ``cov_delay_past_line``
      - ``alb_focus_law``
      - an anchor set or a delay word lies past sample 4,095
-     - ``tb_focus``, ``coded_longest``
+     - ``tb_focus``, ``coded_longest``, ``dr29_pair_end``
    * - ``cov_clamp_high_past_line``, ``cov_clamp_low_past_line``
      - ``alb_delay_mem``
      - an index is clamped at either limit past sample 4,095
@@ -308,15 +308,15 @@ The cover properties are listed below with the tests that hit them.
    * - ``cov_chips_one``, ``cov_chips_short``, ``cov_chips_mid``, ``cov_chips_long``
      - ``alb_pulse_comp``
      - a coded firing with 1, 2 to 7, 8 to 12 or 13 to 16 chips starts
-     - ``tb_comp``, ``coded_zones``, ``golay_pairs``, ``coded_random``
+     - ``tb_comp``, ``coded_random``, ``pair_stall_drop``
    * - ``cov_len_one``, ``cov_len_max``, ``cov_shot_b``, ``cov_corr_sat``
      - ``alb_pulse_comp``
      - a coded firing with chips of 1 or 16 samples or a shot B starts, or a compressed word saturates
-     - ``tb_comp``, ``coded_zones`` (saturation)
+     - ``tb_comp``, ``coded_random``, ``coded_zones`` (saturation)
    * - ``cov_shot_b``, ``cov_shot_b_first_zone``, ``cov_shot_b_past_ramp``, ``cov_line_saturation``
      - ``alb_zone_blend``
      - a shot B starts, a shot B of the first zone starts, a shot B adds past its crossfade, or the final rounding saturates
-     - ``tb_blend``, ``golay_pairs``
+     - ``tb_blend`` (all four), ``pair_stall_drop`` and ``coded_random`` (the shot B points)
    * - ``cov_refused_code``
      - ``alb_regfile_commit``
      - a commit is refused for its code check
@@ -357,19 +357,19 @@ on every record. Their bins are listed below with the tests that hit them.
      - ``rf_single_zone``, ``line_rate``, ``stall_traffic``, ``long_stall_drop``
    * - ``cg_code.cp_chips``
      - 1, 2 to 7, 8 to 12 and 13 to 16 chips
-     - ``coded_zones``, ``golay_pairs``, ``coded_random``
+     - ``coded_random``, ``pair_stall_drop``, ``code_refusals`` (one chip), ``golay_pairs`` and ``coded_zones`` (8 to 16)
    * - ``cg_code.cp_chip_len``
      - chips of 1 and of 16 samples
-     - ``coded_longest`` (16), ``coded_random`` (random lengths of 1 to 16)
+     - ``coded_random``, ``pair_stall_drop``
    * - ``cg_code.cp_pair``
      - a pair on the first zone and on a later zone
-     - ``golay_pairs``, ``dr30_pair_weight``
+     - ``golay_pairs`` (first zone), ``dr30_pair_weight`` (later zone), ``coded_random``, ``pair_stall_drop``
    * - ``cg_coded_line.cp_pair_drop``
      - a paired line dropped whole
      - ``pair_stall_drop``
    * - ``cg_coded_line.cp_comp_sat``
      - a line whose compressed samples saturated
-     - ``coded_zones``
+     - ``coded_zones``, ``coded_random``
    * - ``cg_coded_line.cp_coded_last``
      - a line whose last zone is coded
-     - ``coded_zones``, ``golay_pairs``
+     - ``coded_random``, ``pair_stall_drop`` and most coded tests

@@ -3,10 +3,10 @@
 Alaotra-BF is the digital transmit and receive beamformer of a 20 to 50 MHz
 annular-array skin-imaging probe. It fires lines at encoder positions, drives
 tri-level pulsers per ring, focuses the echoes dynamically at 1/16-sample
-resolution, blends up to four transmit zones and streams each line as a record
-on a 64-bit AXI4-Stream. It is written in synthesizable SystemVerilog for one
-64 MHz clock and the IHP SG13G2 130 nm kit. This revision is release 1.0 of
-the block, which the BUILD register reports.
+resolution, compresses coded transmissions, blends up to four transmit zones
+and streams each line as a record on a 64-bit AXI4-Stream. It is written in
+synthesizable SystemVerilog for one 64 MHz clock and the IHP SG13G2 130 nm kit.
+This revision is release 1.1 of the block, which the BUILD register reports.
 
 ## Block diagram
 
@@ -20,8 +20,13 @@ the block, which the BUILD register reports.
  (SPC per ring)  deskew,        512 samples     8 taps x     and ring sum
                  blanking       per ring        16 phases        │
                                    ▲                             ▼
-                      focus-law engine                     zone blender
-                      (square-root recurrence)             (line buffer)
+                      focus-law engine                   pulse compressor
+                      (square-root recurrence)           (chip filter, code
+                                                          correlator, bypass)
+                                                                 │
+                                                                 ▼
+                                                           zone blender
+                                                           (line buffer)
                                                                  │
                                  IQ demodulator (RF bypass) ◄────┘
                                           │
@@ -45,6 +50,10 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
   hysteresis and refusal of early lines.
 - Tri-level pulse patterns per zone with per-ring transmit delays at
   one-sample resolution.
+- Coded excitation per zone: up to 16 tri-level chips of 1 to 16 samples,
+  compressed on chip by a 16-tap chip filter and a code correlator after
+  dynamic focus, and complementary pairs (code A then code B) summed in the
+  line buffer. Uncoded zones keep the samples and timing of release 1.0.
 - Per-ring deskew, transmit blanking and overrange collection.
 - Exact dynamic receive focus on every sample from a square-root recurrence
   with periodic exact anchors.
@@ -66,26 +75,31 @@ named with it. The targets are the requirements' figures.
 
 | Figure | Target | LARGE | SMALL | Make target |
 | --- | --- | --- | --- | --- |
-| Applied delay equal to the exact law, 24 random legal geometries | >= 99.9%, never > 1 phase step off | 100.0000% of 763,104 samples, 0 steps | 100.0000% of 610,162 samples, 0 steps | `make delay-accuracy` |
-| RF error against the float delay-and-sum, 8 random legal geometries with joins and ramps inside 4,096-sample lines, full-scale tones 0.03 to 0.3 fs | < -66 dBFS RMS | -105.5 to -107.3 dBFS | -106.3 to -107.9 dBFS | `make accuracy` |
+| Applied delay equal to the exact law, 24 random legal geometries with coded firings whose look-ahead reaches sample 4,351 | >= 99.9%, never > 1 phase step off | 100.0000% of 1,135,232 samples (30,048 past sample 4,095), 0 steps | 100.0000% of 702,226 samples (22,302 past sample 4,095), 0 steps | `make delay-accuracy` |
+| RF error against the float delay-and-sum, 8 random legal geometries with joins and ramps inside 4,096-sample lines, full-scale tones 0.03 to 0.3 fs | < -66 dBFS RMS | worst -105.5 dBFS over 40 lines | worst -106.3 dBFS over 40 lines | `make accuracy` |
+| Compressed RF error against the float model with the same chips and chip filters, 6 geometries x 4 codes (Barker-13, Golay pairs, random codes and pairs) | < -66 dBFS RMS | worst -106.0 dBFS over 24 lines | worst -106.5 dBFS over 24 lines | `make accuracy` |
 | Encoder edge to T0 over 10,000 lines, both directions, random stalls and APB traffic | one cycle count, zero variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | `make latency` |
+| Encoder edge to T0 and output latency over 10,000 lines with coded and uncoded last zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on all lines, first record beat 103 cycles (uncoded) and 183 cycles (coded) after C_T0 + floor(rx_origin / SPC) of the last firing, 0 variation | T0 26 cycles on all lines, first record beat 174 cycles (uncoded) and 318 cycles (coded), 0 variation | `make latency` |
 | 32 kHz line rate, 4,096-sample lines, 60% random ready | no lost samples | 0 refused, 0 dropped | 8 of 16 crossings refused, line in flight 2,307 cycles (known issue) | `make line-rate` |
-| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 28 killed, 2 waived, both waivers proved equivalent | | `make mutants` |
-| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 656 of 662 line points (99.1%) and 548 of 549 branch points (99.8%) after 12 exclusions, 76 cover points and bins all hit in each build that has them | | `make coverage` |
-| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 827,871 cells, 14.95 mm2 with SRAM macros, worst setup slack +0.55 ns (IQ mixer product) | 365,379 cells, 8.43 mm2, worst setup slack +0.96 ns (IQ filter product) | `make synth` |
-| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 11 of 11 units pass, worst setup +1.15 ns (sequencer), worst hold +0.06 ns (line packer) | 11 of 11 units pass, worst setup +1.14 ns (sequencer), worst hold +0.09 ns (register file, delay memory) | `make pnr` |
-| Routed netlist of each unit equal to its RTL | proved | 11 of 11 equal | 11 of 11 equal | `make equiv` |
+| Best line rate of a coded line and of a coded pair line, 4,096-sample lines, 60% random ready | reported | Barker-13 line 1,209 cycles in flight (52.9 kHz), Golay-16 pair line 2,415 cycles (26.5 kHz), 0 dropped | Barker-13 line 2,370 cycles (27.0 kHz), Golay-16 pair line 4,734 cycles (13.5 kHz), 0 dropped | `make line-rate` |
+| Point-target peak sidelobe, Golay-16 pair with 4-sample chips at depths 1,000 / 2,000 / 3,000, real-geometry echoes, ring 250 samples off axis | reported, no figure in the requirements | -20.1 / -31.8 / -34.9 dB (unstretched code -44.5 dB), peak within 0.4 samples of the target | -20.5 / -32.2 / -35.0 dB, peak within 0.4 samples | `make sidelobes` |
+| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 41 rows: 29 of release 1.0 (one left when its line was rewritten) and 12 on the compressor and the changed lines (14 drawn, two left when their lines were rewritten), 39 killed, 2 waived, both waivers proved equivalent | | `make mutants` |
+| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 810 of 819 line points (98.9%) and 631 of 633 branch points (99.7%) after 12 exclusions, 114 cover points and bins all hit in each build that has them | | `make coverage` |
+| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 986,221 cells, 17.20 mm2 with SRAM macros, worst setup slack +0.38 ns (zone blender crossfade product) | 453,897 cells, 9.82 mm2, worst setup slack +0.77 ns (IQ filter product) | `make synth` |
+| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 units pass, worst setup +1.17 ns (sequencer), worst hold +0.08 ns (delay memory, line packer) | 12 of 12 units pass, worst setup +0.98 ns (sequencer), worst hold +0.08 ns (line packer) | `make pnr` |
+| Routed netlist of each unit equal to its RTL | proved | 12 of 12 equal | 12 of 12 equal | `make equiv` |
 | Synthesized full-size netlist, top-level test `rf_single_zone` | pass | pass, 3,914 checks against the reference model | pass, 3,585 checks against the reference model | `make gls` |
 | Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after | pass, every output known in reset and 500 cycles after | `make gls-reset` |
 
 The layout is made unit by unit, because the full-size netlists (about
-830,000 cells in the large build and 370,000 in the small) are far past the
+990,000 cells in the large build and 450,000 in the small) are far past the
 size of one run. Every unit of both builds is laid out whole from one flow
 configuration and one set of constraints, except the large build's FIR bank,
 which is laid out at one ring of eight (360,000 cells at eight rings). The
 runs, their sizes and what was not run are given in `doc/signoff.rst`. The
 open items, the small build's line rate among them, are listed in
-`doc/known_issues.rst`.
+`doc/known_issues.rst`. The layouts of the IQ demodulator are kept from
+release 1.0, because its RTL did not change.
 
 ## Layout
 
@@ -106,6 +120,7 @@ installs what they need. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
-`make accuracy`, `make latency` and `make line-rate`, run outside CI. The
+`make accuracy`, `make latency`, `make line-rate` and `make sidelobes`, run
+outside CI. The
 commands and versions of the team's simulator, synthesis, equivalence and
 layout tools are in `tools/README.rst`.
