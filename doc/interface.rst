@@ -115,8 +115,8 @@ with a crossfade over B\ :sub:`j` samples.
 
 Zone z\ :sub:`j` ends at E\ :sub:`j`, which is N for the last zone and
 min(S\ :sub:`j+1` + B\ :sub:`j+1`, N) otherwise. A zone is fired once, or
-twice when it fires a complementary pair (section 4.14), so a line has one to
-eight firings. Every firing of zone z\ :sub:`j` produces output samples 0 to
+twice when it fires a complementary pair (section 4.14) or an inverted pair
+(section 4.16), so a line has one to eight firings. Every firing of zone z\ :sub:`j` produces output samples 0 to
 E\ :sub:`j` - 1. It is processed in O\ :sub:`j` = ceil(E\ :sub:`j` / SPC)
 output words of SPC samples, and output word w holds samples SPC w to
 SPC w + SPC - 1. Samples of the last word at or beyond E\ :sub:`j` are
@@ -256,7 +256,7 @@ The line is built in a buffer of 21-bit values with two fractional bits. Let x
 be the firing's sample at output sample k (the beam sample of an uncoded
 firing, the compressed sample of a coded one) and v = 4 x. A firing of zone
 z\ :sub:`j` writes or sends only k < E\ :sub:`j`. The first firing of the line
-stores v. A later firing that is not a shot B (section 4.14) uses its weight
+stores v. A later firing that is not a shot B (sections 4.14 and 4.16) uses its weight
 w = ramp(k; S\ :sub:`j`, B\ :sub:`j`) and the stored value b, and stores
 
    b' = b + ( (v - b) w + 2\ :sup:`14` ) >> 15        for k < E\ :sub:`j-1`,
@@ -276,8 +276,9 @@ After the last firing the line sample is
    out = sat18( (b + 2) >> 2 ),
 
 and a saturation sets the line's saturation flag. A single-zone line without a
-pair therefore carries its samples unchanged. Without a pair the stored value
-always lies between b and v, so only the sum of a pair can saturate here.
+shot B therefore carries its samples unchanged. Without a shot B the stored
+value always lies between b and v, so only the sum of two shots can saturate
+here.
 Crossfades never overlap and never run past the line, because the commit
 checks of section 7.3 refuse such a set.
 
@@ -324,8 +325,8 @@ package is the reference for their values.
 
 A zone with ``ZONE[z].CODE.CODED`` set transmits a phase-coded sequence of n
 chips of L samples (``CHIPS`` and ``CHIP_LEN``, each 1 to 16). Chip j carries
-the chip code c\ :sub:`j`, which is chip j of ``CODE_A``, or of ``CODE_B`` for a
-shot B, in the pulser code of section 2 (01 for +1, 11 for -1, 00 for 0). The
+the chip code c\ :sub:`j`, which is chip j of ``CODE_A``, or of ``CODE_B`` for
+shot B of a zone with ``CODE.PAIR`` set, in the pulser code of section 2 (01 for +1, 11 for -1, 00 for 0). The
 chip waveform is the first L samples of the zone's pattern, where a sample at
 or beyond the pattern's ``LENGTH`` (limited to 64) is off. Ring r drives code
 sample s = j L + i (0 <= i < L) at absolute sample time
@@ -345,7 +346,7 @@ still playing cuts that code short.
 The beam samples of a coded firing are compressed before zone blending. Let
 x[k] be the firing's beam sample k (section 4.8) for k = 0 .. SPC W - 1, and
 x[k] = 0 for k < 0. With the zone's chip filter h[t] (``CHIP[z][t]``, Q1.15),
-the shot's chip codes c\ :sub:`j` as signed values and s = ``CODE.SHIFT``,
+the shot's chip codes c\ :sub:`j` (section 4.12) as signed values and s = ``CODE.SHIFT``,
 
    f[k] = ( sum over t = 0..15 of h[t] x[k + t - 7]  +  2\ :sup:`14` ) >> 15
 
@@ -399,6 +400,73 @@ theta\ :sub:`max` the widest ring angle over the zone. At 256 MS/s and 40 MHz
 this allows 104 samples at 10 degrees and 26 samples at 20 degrees. Firmware
 keeps the aperture of a coded zone narrow through ``join_depth`` to meet it.
 
+4.16 Pulse inversion
+--------------------
+
+A zone with ``ZONE[z].CODE.INVERT`` set fires an inverted pair: shot A with
+the zone's normal transmit, then shot B with the polarity of every transmitted
+sample of every ring inverted. Shot B plays the same samples at the same times
+as shot A (section 4.3), with the positive code 01 driven as 11 and the
+negative code 11 driven as 01. An off sample stays off, and a pattern sample
+with the reserved code 10 stays off as in shot A. The inversion belongs to the
+firing, so a pattern of an earlier firing that is cut short is never inverted.
+``INVERT`` is for uncoded zones, and a fired zone with ``INVERT`` and
+``CODED`` both set is refused at commit (section 7.3). ``CODE.PAIR`` has no
+effect on an uncoded zone, and an inverted zone uses neither code.
+
+Both shots have the zone's delays, pattern, blanking window, geometry, weights
+and FIR bank, the zone's end E and its O output words, and the timing counts
+of an uncoded firing (section 9). Shot A blends as any firing does, and shot B
+adds its samples to the stored values with the weight that shot A applied,
+exactly as shot B of a complementary pair (section 4.9). The line therefore
+carries the sum of the two shots. The linear part of an echo changes sign with
+the transmit and cancels in the sum, and the even harmonics that tissue
+generates by nonlinear propagation keep their sign and add. A line whose
+zones are all inverted is the second-harmonic image, with the axial
+resolution of the fundamental pulse.
+
+The rounding of sections 4.7 to 4.9 is round-half-up, so a beam sample and
+the beam sample of the exactly negated acquisition differ in magnitude only
+where a rounding meets a tie. Where the acquired samples of shot B are exactly
+the negated samples of shot A, none of them is -2048 and nothing saturates,
+the sum of the two beam samples lies between 0 and 1 + floor(R / 2) LSB for R
+rings, and every line sample of a line built from such zones lies between 0
+and 6 LSB in the large build and between 0 and 4 LSB in the small build (near
+-87 dBFS).
+
+An 8-tap fractional-delay bank interpolates a band reliably only up to about
+0.39 of the sample rate. The harmonic band near 2 f\ :sub:`0` must therefore
+end below 0.39 f\ :sub:`s`, which limits harmonic imaging to probes with
+f\ :sub:`0` up to about 40 MHz in the large build and 20 MHz in the small
+build. Firmware loads the FIR bank of an inverted zone with coefficients
+designed for the harmonic band. Above 0.39 f\ :sub:`s` no 8-tap bank with
+Q1.15 coefficients reaches an interpolation error much better than -10 dB.
+
+An IQ line is mixed at its one ``LINE_NCO`` frequency after the zones are
+blended (section 4.10). In a line that mixes inverted and plain zones with the
+NCO near 2 f\ :sub:`0`, the plain zones are demodulated at 2 f\ :sub:`0` as
+well, and their fundamental is suppressed only as far as the stop band of the
+decimation filter reaches. With D = 2 it passes. Such lines are run in RF mode,
+or the plain zones are also given a harmonic-band bank.
+
+The probe moves between the two shots, and the fundamental cancels only as far
+as the two beams overlap. The time between the two shots' C\ :sub:`T0` is
+
+   T\ :sub:`AB` = floor(``rx_origin`` / SPC) + O + ``LINE_DEAD_TIME`` + 101 cycles (large build),
+
+   T\ :sub:`AB` = floor(``rx_origin`` / SPC) + O + ``LINE_DEAD_TIME`` + 172 cycles (small build),
+
+about 18 us for a 4,096-sample line in the large build. To keep the residual
+fundamental 20 dB below a still target, the lateral shift between the shots
+must stay below about 1/17 of the receive beam width W, so the sweep speed
+must satisfy
+
+   v < W / (17 T\ :sub:`AB`).
+
+For example, with W = 100 um and T\ :sub:`AB` = 18 us the sweep must stay
+below 0.33 m/s. A plain inverted line of 4,096 samples is in flight for about
+2 T\ :sub:`AB` and runs at about 28 kHz at most in the large build.
+
 5. Records
 ==========
 
@@ -432,6 +500,7 @@ The header and trailer fields are listed below. Unlisted bits are 0.
    last   9       saturation flag
    last   19:16   coded mask, bit z for a fired zone with ``CODE.CODED``
    last   23:20   paired mask, bit z for a fired zone with ``CODE.CODED`` and ``CODE.PAIR``
+   last   27:24   inverted mask, bit z for a fired zone with ``CODE.INVERT``
    last   63:32   line number
    ====== ======= ==========================================================
 
@@ -644,7 +713,7 @@ that fails.
    MODE         decimation code 3 in IQ mode
    SCAN         ``SCAN_CONFIG.COUNT`` > 512, or entries 0 .. count - 1 not strictly ascending
    GEOMETRY     a ring of the build outside the legal geometry of section 4.5
-   CODE         a fired zone with ``CODE.CODED`` has ``CHIPS`` or ``CHIP_LEN`` outside 1 .. 16, or chip code 10 among chips 0 .. n - 1 of ``CODE_A``, or of ``CODE_B`` when ``CODE.PAIR`` is set
+   CODE         a fired zone with ``CODE.CODED`` has ``CHIPS`` or ``CHIP_LEN`` outside 1 .. 16, or chip code 10 among chips 0 .. n - 1 of ``CODE_A``, or of ``CODE_B`` when ``CODE.PAIR`` is set, or has ``CODE.INVERT`` set as well
    ============ ====================================================================================
 
 8. Registers
@@ -696,7 +765,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    Offset     Name                Access Fields
    ========== =================== ====== ============================================================
    0x0000     ID                  RO     0x414C4246
-   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.1)
+   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.2)
    0x0008     CTRL                RW     0 SCAN_ENABLE, 1 INDEX_PRESET, 2 TP_ENABLE
    0x000C     CMD                 WO     0 COMMIT, 1 ENC_PRESET
    0x0010     STATUS              RO     0 BUSY, 1 ARMED, 2 REFILL, 3 IN_FLIGHT, 4 SCAN_ARMED, 5 REVERSE
@@ -737,7 +806,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    +0x04      ZONE[z].START       SH     11:0 start_depth
    +0x08      ZONE[z].BLEND       SH     11:0 blend_len
    +0x0C      ZONE[z].RX_ORIGIN   SH     11:0 samples
-   +0x10      ZONE[z].CODE        SH     0 CODED, 1 PAIR, 8:4 CHIPS (n), 16:12 CHIP_LEN (L), 27:24 SHIFT
+   +0x10      ZONE[z].CODE        SH     0 CODED, 1 PAIR, 2 INVERT, 8:4 CHIPS (n), 16:12 CHIP_LEN (L), 27:24 SHIFT
    +0x14      ZONE[z].CODE_A      SH     31:0, code of chip j in bits 2 j + 1 : 2 j
    +0x18      ZONE[z].CODE_B      SH     31:0, code of chip j in bits 2 j + 1 : 2 j
    +0x20+4r   ZONE[z].TX_DELAY[r] SH     9:0 samples
@@ -825,7 +894,7 @@ transmit latency is the same for forward and reverse crossings.
 
 Every register resets to 0 except those below. The FIR coefficients, ring,
 zone, code, chip-filter, pattern and scan tables reset to 0 in both copies.
-The reset set is therefore valid, every zone is uncoded, and a line fired
+The reset set is therefore valid, every zone is uncoded and not inverted, and a line fired
 with it transmits nothing. The scan table halves are
 cleared in the 512 cycles after reset, during which ``STATUS.REFILL`` is set and
 scan-table accesses are held.

@@ -73,7 +73,7 @@ module alb_pulse_comp
   logic      [COMP_SHIFT_W-1:0]              shift_q;
 
   assign code_set  = code_cfg_i[fire_i.zone];
-  assign chip_code = (fire_i.shot == SHOT_B) ? code_set.code_b : code_set.code_a;
+  assign chip_code = (fire_i.shot == SHOT_B) && code_set.paired ? code_set.code_b : code_set.code_a;
 
   // The reserved code 10 counts as off, as it does in the transmitter.
   always_comb begin

@@ -380,7 +380,7 @@ module alb_focus_law
   logic unused_cfg;
 
   assign unused_cfg = ^{fire_i.zone, fire_i.first, fire_i.last, fire_i.shot, fire_i.coded,
-                        fire_i.first_zone, fire_i.end_sample, fire_i.prev_end, fire_i.out_words,
+                        fire_i.invert, fire_i.first_zone, fire_i.end_sample, fire_i.prev_end, fire_i.out_words,
                         ring_cfg_i};
 
   // ---------------------------------------------------------------------------

@@ -49,6 +49,7 @@ module alb_line_packer
   localparam int TRAILER = 1;
   localparam int CODED_LSB = 16;
   localparam int PAIRED_LSB = CODED_LSB + ZONES;
+  localparam int INVERTED_LSB = PAIRED_LSB + ZONES;
 
   localparam logic [SPACE_W-1:0] DROP_BEATS = SPACE_W'(RECORD_HDR);
 
@@ -223,6 +224,7 @@ module alb_line_packer
     trailer[MAX_RINGS+1] = tail_sat_q;
     trailer[CODED_LSB+:ZONES] = meta_q.coded_mask;
     trailer[PAIRED_LSB+:ZONES] = meta_q.paired_mask;
+    trailer[INVERTED_LSB+:ZONES] = meta_q.inverted_mask;
     trailer[HALF_W+:HALF_W] = meta_q.line_number;
   end
 

@@ -137,6 +137,7 @@ package alb_pkg;
   typedef struct packed {
     logic                                    coded;
     logic                                    paired;
+    logic                                    inverted;
     logic [CHIP_COUNT_W-1:0]                 chips;
     logic [CHIP_LEN_W-1:0]                   chip_len;
     logic [COMP_SHIFT_W-1:0]                 shift;
@@ -293,6 +294,7 @@ package alb_pkg;
     logic               last;
     shot_e              shot;
     logic               coded;
+    logic               invert;
     logic               first_zone;
     logic [DEPTH_W-1:0] end_sample;
     logic [DEPTH_W-1:0] prev_end;
@@ -311,6 +313,7 @@ package alb_pkg;
     logic [DEPTH_W-1:0]      samples;
     logic [ZONES-1:0]        coded_mask;
     logic [ZONES-1:0]        paired_mask;
+    logic [ZONES-1:0]        inverted_mask;
   } line_meta_t;
 
   typedef struct packed {

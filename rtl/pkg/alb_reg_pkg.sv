@@ -8,7 +8,7 @@ package alb_reg_pkg;
   localparam int APB_DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE      = 32'h414C_4246;
-  localparam int          BLOCK_VERSION = 'h11;
+  localparam int          BLOCK_VERSION = 'h12;
 
   // ---------------------------------------------------------------------------
   // Control, status and counters
@@ -132,6 +132,7 @@ package alb_reg_pkg;
 
   localparam int CODE_CODED    = 0;
   localparam int CODE_PAIR     = 1;
+  localparam int CODE_INVERT   = 2;
   localparam int CODE_CHIPS    = 4;   // 8:4
   localparam int CODE_CHIP_LEN = 12;  // 16:12
   localparam int CODE_SHIFT    = 24;  // 27:24

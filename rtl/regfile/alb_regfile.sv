@@ -426,6 +426,7 @@ module alb_regfile
               dec_mapped                           = 1'b1;
               dec_rdata[CODE_CODED]                = code_shadow[bus_fields.zone].coded;
               dec_rdata[CODE_PAIR]                 = code_shadow[bus_fields.zone].paired;
+              dec_rdata[CODE_INVERT]               = code_shadow[bus_fields.zone].inverted;
               dec_rdata[CODE_CHIPS+:CHIP_COUNT_W]  = code_shadow[bus_fields.zone].chips;
               dec_rdata[CODE_CHIP_LEN+:CHIP_LEN_W] = code_shadow[bus_fields.zone].chip_len;
               dec_rdata[CODE_SHIFT+:COMP_SHIFT_W]  = code_shadow[bus_fields.zone].shift;

@@ -107,10 +107,13 @@ module alb_regfile_commit
 
     static_cause[CAUSE_SCAN] = (scan_cfg_i.count > SCAN_COUNT_W'(SCAN_ENTRIES));
 
-    // Code sets of fired coded zones, whose counts are stored up to 31
+    // Code sets of fired coded zones, whose counts are stored up to 31. A
+    // sign code vanishes from the second harmonic, so a coded zone is never
+    // inverted.
     for (int z = 0; z < ZONES; z++) begin
       if (line_cfg_i.zone_mask[z] && code_cfg_i[z].coded) begin
         if ((code_cfg_i[z].chips == '0) ||
+            code_cfg_i[z].inverted ||
             (code_cfg_i[z].chips > CHIP_COUNT_W'(CHIPS_MAX)) ||
             (code_cfg_i[z].chip_len == '0) ||
             (code_cfg_i[z].chip_len > CHIP_LEN_W'(CHIP_LEN_MAX))) begin

@@ -232,6 +232,7 @@ module alb_regfile_tables
             ZONE_CODE: begin
               code_shadow_q[z].coded    <= wdata_i[CODE_CODED];
               code_shadow_q[z].paired   <= wdata_i[CODE_PAIR];
+              code_shadow_q[z].inverted <= wdata_i[CODE_INVERT];
               code_shadow_q[z].chips    <= wdata_i[CODE_CHIPS+:CHIP_COUNT_W];
               code_shadow_q[z].chip_len <= wdata_i[CODE_CHIP_LEN+:CHIP_LEN_W];
               code_shadow_q[z].shift    <= wdata_i[CODE_SHIFT+:COMP_SHIFT_W];

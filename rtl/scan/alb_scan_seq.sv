@@ -91,6 +91,8 @@ module alb_scan_seq
 
   logic        [ ZONES-1:0] coded_set;
   logic        [ ZONES-1:0] paired_set;
+  logic        [ ZONES-1:0] inverted_set;
+  logic        [ ZONES-1:0] second_set;
 
   logic        [ ZONES-1:0] remain_q;
   logic                     shot_b_q;
@@ -219,15 +221,17 @@ module alb_scan_seq
   always_comb begin
     for (int z = 0; z < ZONES; z++) begin
       coded_set[z]  = code_cfg_i[z].coded;
-      paired_set[z] = code_cfg_i[z].coded && code_cfg_i[z].paired;
+      paired_set[z]   = code_cfg_i[z].coded && code_cfg_i[z].paired;
+      inverted_set[z] = code_cfg_i[z].inverted;
+      second_set[z]   = paired_set[z] || inverted_set[z];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Firing sequence
   // ---------------------------------------------------------------------------
-  // A paired zone fires shot A from the zone mask and then shot B from
-  // shot_b_q, which repeats the zone, its end and its word counts.
+  // A paired or inverted zone fires shot A from the zone mask and then shot B
+  // from shot_b_q, which repeats the zone, its end and its word counts.
   assign pending = (remain_q != '0) || shot_b_q;
 
   assign later = firing_done_i ? pending && (line_cfg_i.dead_time == '0) :
@@ -270,21 +274,23 @@ module alb_scan_seq
         fire_q.first    <= 1'b0;
         fire_q.last     <= remain_q == '0;
         fire_q.shot     <= SHOT_B;
+        fire_q.invert   <= inverted_set[fire_q.zone];
         fire_q.prev_end <= fire_q.end_sample;
         shot_b_q        <= 1'b0;
       end else if (start || later) begin
         fire_q.zone       <= zone;
         fire_q.first      <= start;
-        fire_q.last       <= ((zones & ~zone_bit) == '0) && !paired_set[zone];
+        fire_q.last       <= ((zones & ~zone_bit) == '0) && !second_set[zone];
         fire_q.shot       <= SHOT_A;
         fire_q.coded      <= coded_set[zone];
+        fire_q.invert     <= 1'b0;
         fire_q.first_zone <= start;
         fire_q.end_sample <= end_sample;
         fire_q.prev_end   <= start ? '0 : prev_end_q;
         fire_q.out_words  <= out_words;
         fire_q.beam_words <= coded_set[zone] ? out_words + WORD_W'(EXTRA_WORDS) : out_words;
         remain_q          <= zones & ~zone_bit;
-        shot_b_q          <= paired_set[zone];
+        shot_b_q          <= second_set[zone];
         prev_end_q        <= end_sample;
       end
 
@@ -327,7 +333,8 @@ module alb_scan_seq
             decim: line_cfg_i.decim,
             samples: line_cfg_i.samples,
             coded_mask: line_cfg_i.zone_mask & coded_set,
-            paired_mask: line_cfg_i.zone_mask & paired_set
+            paired_mask: line_cfg_i.zone_mask & paired_set,
+            inverted_mask: line_cfg_i.zone_mask & inverted_set
         };
         line_number_q <= line_number_q + 1'b1;
       end
@@ -378,7 +385,9 @@ module alb_scan_seq
       beam_words_a,
       fire_q.valid |-> fire_q.beam_words == (fire_q.coded ? fire_q.out_words + WORD_W'(EXTRA_WORDS) : fire_q.out_words))
   `ALB_ASSERT(beam_words_range_a, fire_q.valid |-> int'(fire_q.beam_words) * SPC <= BEAM_MAX)
-  `ALB_ASSERT(shot_b_coded_a, fire_q.valid && fire_q.shot == SHOT_B |-> fire_q.coded)
+  `ALB_ASSERT(shot_b_second_a, fire_q.valid && fire_q.shot == SHOT_B |-> second_set[fire_q.zone])
+  `ALB_ASSERT(invert_uncoded_shot_b_a,
+              fire_q.valid && fire_q.invert |-> fire_q.shot == SHOT_B && !fire_q.coded)
   `ALB_ASSERT(first_is_shot_a_a,
               fire_q.valid && fire_q.first |-> fire_q.shot == SHOT_A && fire_q.first_zone)
 
@@ -408,7 +417,7 @@ module alb_scan_seq
       shot_b_follows_a_a,
       fire_q.valid && fire_q.shot == SHOT_B |-> !fire_q.first && before_shot_q == SHOT_A && before_zone_q == fire_q.zone && !before_last_q)
   `ALB_ASSERT(pair_completes_a,
-              fire_q.valid && fire_q.shot == SHOT_A && paired_set[fire_q.zone] |-> !fire_q.last)
+              fire_q.valid && fire_q.shot == SHOT_A && second_set[fire_q.zone] |-> !fire_q.last)
   `ALB_ASSERT(
       shot_a_zone_ascends_a,
       fire_q.valid && fire_q.shot == SHOT_A && !fire_q.first |-> fire_q.zone > before_zone_q && !fire_q.first_zone)
@@ -417,6 +426,9 @@ module alb_scan_seq
   // Cover points
   `ALB_COVER(cov_pair_first_zone, fire_q.valid && fire_q.shot == SHOT_B && fire_q.first_zone)
   `ALB_COVER(cov_pair_later_zone, fire_q.valid && fire_q.shot == SHOT_B && !fire_q.first_zone)
+  `ALB_COVER(cov_invert_first_zone, fire_q.valid && fire_q.invert && fire_q.first_zone)
+  `ALB_COVER(cov_invert_later_zone, fire_q.valid && fire_q.invert && !fire_q.first_zone)
+  `ALB_COVER(cov_invert_last_zone, fire_q.valid && fire_q.invert && fire_q.last && !fire_q.first_zone)
   `ALB_COVER(cov_coded_last_zone, fire_q.valid && fire_q.last && fire_q.coded)
 
 endmodule

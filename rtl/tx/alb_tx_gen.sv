@@ -12,7 +12,7 @@ module alb_tx_gen
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Only the strobe, zone, shot and coded flag of the firing are used here.
+    // Only the strobe, zone, shot, coded and invert flags of the firing are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                                           fire_i,
     input  zone_cfg_t [    ZONES-1:0]                       zone_cfg_i,
@@ -44,6 +44,7 @@ module alb_tx_gen
   logic     [PATTERN_LEN_W-1:0]                              length_q;
   logic     [    NUM_RINGS-1:0][TX_DELAY_W-1:0]              delay_q;
   logic                                                      coded_q;
+  logic                                                      invert_q;
   chips_t                                                    chips_q;
   chip_t                                                     count_q;
   logic     [   CHIP_LEN_W-1:0]                              chip_len_q;
@@ -91,8 +92,8 @@ module alb_tx_gen
   // Latch
   // ---------------------------------------------------------------------------
   assign selected = pattern_i[zone_cfg_i[fire_i.zone].pattern];
-  assign shot_chips = (fire_i.shot == SHOT_B) ? code_cfg_i[fire_i.zone].code_b :
-                      code_cfg_i[fire_i.zone].code_a;
+  assign shot_chips = (fire_i.shot == SHOT_B) && code_cfg_i[fire_i.zone].paired ?
+      code_cfg_i[fire_i.zone].code_b : code_cfg_i[fire_i.zone].code_a;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,6 +113,7 @@ module alb_tx_gen
         delay_q[r] <= zone_cfg_i[fire_i.zone].tx_delay[r];
       end
       coded_q    <= fire_i.coded;
+      invert_q   <= fire_i.invert;
       chips_q    <= shot_chips;
       count_q    <= code_cfg_i[fire_i.zone].chips;
       chip_len_q <= code_cfg_i[fire_i.zone].chip_len;
@@ -127,12 +129,13 @@ module alb_tx_gen
 
   // Samples past LENGTH and the reserved code 10 both become off. A LENGTH
   // above 64 plays the whole table. Chip end m sits at m L, held at the top
-  // of its range when m L is past every phase a word can reach.
+  // of its range when m L is past every phase a word can reach. An inverted
+  // shot swaps the positive and negative codes here, once for every ring.
   always_ff @(posedge clk_i) begin
     if (latch_q) begin
       for (int i = 0; i < PATTERN_LEN_MAX; i++) begin
         if ((PATTERN_LEN_W'(i) < length_q) && (code_q[i] != PULSE_RSVD)) begin
-          clean_q[i] <= code_q[i];
+          clean_q[i] <= (invert_q && (code_q[i] != PULSE_OFF)) ? code_q[i] ^ 2'b10 : code_q[i];
         end else begin
           clean_q[i] <= PULSE_OFF;
         end
