@@ -55,8 +55,9 @@ The scan sequencer starts every firing with a one-cycle strobe on ``fire_o``
    zone         zone index z of the firing
    first        first firing of the line
    last         last firing of the line
-   shot         SHOT_A, or SHOT_B for the second firing of a pair
+   shot         SHOT_A, or SHOT_B for the second firing of a pair or an inverted pair
    coded        the zone is coded
+   invert       the firing is shot B of an inverted zone and transmits inverted
    first_zone   the firing belongs to the first zone of the line
    end_sample   E, output samples produced by the firing (the zone's end)
    prev_end     E of the zone fired before, 0 for the first firing, E for a shot B
@@ -180,10 +181,12 @@ from the blender marks the last word of a firing, and the next firing of the
 line starts ``LINE_DEAD_TIME`` + 1 cycles later. ``line_done_i`` ends the
 line. ``line_in_flight_o`` is high from the cycle after the first fire strobe
 through the cycle of ``line_done_i``. The zone sequence is a shot sequence:
-each zone of the mask in ascending order, with shot A and then shot B for a
-paired coded zone, each with the zone's end. The sequencer fills the shot,
-coded, first_zone and beam_words fields of the descriptor and the coded and
-paired masks of the line metadata from the active code set. For its own decisions the sequencer
+each zone of the mask in ascending order, with shot A and then shot B for every
+zone of the second-shot set, each with the zone's end. The second-shot set holds
+the paired coded zones and the inverted zones, and it is kept apart from the
+paired mask, which holds only paired coded zones. The sequencer fills the shot,
+coded, invert, first_zone and beam_words fields of the descriptor and the coded,
+paired and inverted masks of the line metadata from the active code set. For its own decisions the sequencer
 counts a line in flight from the cycle after the decision of its firing step,
 so steps decided in the two cycles before the fire strobe already see it.
 ``ev_fired_o`` pulses with the first fire strobe of each line.
@@ -194,7 +197,10 @@ so steps decided in the two cycles before the fire strobe already see it.
 ``alb_tx_gen`` latches the zone's pattern and delays at the fire strobe and
 drives ``tx_pulse_o`` from C\ :sub:`T0` on. For a coded zone it plays n chips
 of L samples with chip and phase counters, chip j carrying c\ :sub:`j` times
-the first L samples of the pattern. It has no other output, because
+the first L samples of the pattern. Code B is taken only for shot B of a paired
+zone. The invert flag of the descriptor is latched with the pattern and swaps
+the positive and negative codes of the cleaned pattern, so it belongs to its
+own firing and never reaches the cut-off tail of an earlier one. It has no other output, because
 the ingest computes the blanking window from the same configuration.
 
 5.4 ADC ingest
@@ -254,7 +260,8 @@ weight, and ``beam_sat_o`` with a word in which the FIR or the sum saturated.
 --------------------
 
 ``alb_pulse_comp`` sits between ``alb_apod_sum`` and ``alb_zone_blend``. It
-latches the zone's code set and the shot at the fire strobe. For an uncoded
+latches the zone's code set and the shot at the fire strobe, and takes code B
+only for shot B of a paired zone. For an uncoded
 firing it passes the beam tag, data and flags to its outputs with no register,
 so uncoded timing is that of release 1.0. For a coded firing it computes
 section 4.13 of the interface specification and delivers the O output words
@@ -275,7 +282,8 @@ shift, rounding and saturation.
 -----------------
 
 ``alb_zone_blend`` blends as section 4.9 of the interface specification
-gives, with the shot B rule for the second firing of a pair. The line buffer
+gives, with the shot B rule for the second firing of a pair or an inverted
+pair. The line buffer
 holds 21-bit values, one guard bit above release 1.0, and the final rounding
 saturates and raises ``line_sat_o``. On the last firing it delivers the line words on ``line_tag_o`` and
 ``line_data_o``. ``line_range_o`` and ``line_sat_o`` are high with a line word
@@ -302,5 +310,5 @@ payload and trailer beats into the output FIFO and drives the stream. It reads
 ``line_overrange_i`` and the last word's flags for the trailer.
 ``line_done_o`` pulses once per line with ``line_dropped_o`` and
 ``line_flags_o``. The payload word count and the admission size are N in RF
-mode and 2 N / D in IQ mode. The trailer takes the coded and paired masks from
-``meta_i``.
+mode and 2 N / D in IQ mode. The trailer takes the coded, paired and inverted
+masks from ``meta_i``.

@@ -251,3 +251,46 @@ The findings are listed below.
      - minor
      - The output latency is keyed on the last firing's coded flag, as the specification states. The tap multiplexer and the sign have a stage of their own, and each adder-tree stage holds one addition.
      - ``make latency`` (lines with coded and uncoded last zones), ``make synth``
+
+6. Findings of the review of pulse inversion
+============================================
+
+The addition of pulse-inversion harmonic imaging was reviewed before its
+design by a reader who had no part in it and who had the requirements, the
+plan, the specification of the built block and the units that carried pairs.
+The reader worked cases of ordinary operation, limits, mode changes and
+budgets. The findings are listed below.
+
+.. list-table:: Review of pulse inversion
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-35
+     - A Barker-13 code with 13-sample chips fired as an inverted pair. The second harmonic of each chip goes with the square of its chip code, which is 1 for every chip, so the code vanished from the harmonic, and the compressor correlated an uncoded chip train against code A (peak 5 instead of 13, a plateau about 9 chips wide, no sidelobe margin). The bit-true and float models would have agreed with it.
+     - major
+     - ``INVERT`` is for uncoded zones. A fired zone with ``INVERT`` and ``CODED`` is refused at commit under the CODE cause.
+     - top-level test ``invert_refusals``, register-file unit test
+   * - DR-36
+     - A 50 MHz probe in the large build with the NCO at 100 MHz puts the harmonic band at 0.31 to 0.47 fs, which no 8-tap bank interpolates (the windowed-sinc bank errs by -15.5 dB at 0.39 fs and -3 dB at 0.47 fs). The float model used the same coefficients and could not see it.
+     - major
+     - The specification states the usable band, with its top near 0.39 fs, and the probes it serves. The testbench designs a harmonic-band bank for that band.
+     - ``make harmonic`` (error of the harmonic-band bank against the ideal delay across its band), ``make accuracy`` (inverted lines with that bank)
+   * - DR-37
+     - The plan gave a plain inverted 4,096-sample line about 2,200 clocks and a small probe motion between shots. It takes at least 2,259 + 2 floor(rx_origin / 4) + dead clocks, and with lines half a beam width apart fired back to back the second shot lands a quarter beam width away, so the fundamental cancels by only about 8 dB.
+     - minor
+     - The figures were corrected. The specification states the time between the shots and the sweep-speed limit that keeps the shift below about 1/17 of the beam width. The front-end model can move scatterers between shots.
+     - ``make line-rate`` (inverted line), ``make harmonic`` (cancellation still and with motion)
+   * - DR-38
+     - With zone 0 inverted, zone 1 plain, IQ by 4 and the NCO at 80 MHz for f0 = 40 MHz, the whole blended line is mixed at 2 f0, so zone 1 delivered its weak harmonic and the part of its fundamental in the filter's transition band. The plan's claim that plain zones are unchanged failed in IQ mode.
+     - minor
+     - The specification states that an IQ line is demodulated at one frequency after blending, and what a line that mixes inverted and plain zones gives.
+     - top-level test ``invert_iq``
+   * - DR-39
+     - A single-zone plain inverted line fired the assertions that every shot B is coded, in the sequencer and the blender. Widening the paired set to get the second shot would have set the paired trailer mask for an inverted zone, and the transmitter and compressor would have selected code B for every shot B.
+     - minor
+     - The sequencer has a second-shot set, (CODED and PAIR) or INVERT, apart from the paired mask. Code B is selected only for shot B of a PAIR zone. The assertions follow the second-shot set, and the invert flag is latched with the play state of the firing.
+     - top-level test ``invert_alone``, sequencer, transmitter and compressor unit tests
