@@ -449,7 +449,8 @@ module alb_zone_blend
   `ALB_ASSERT(out_words_nonzero_a, fire_i.valid |-> fire_i.out_words != '0)
   `ALB_ASSERT(first_in_first_zone_a, fire_i.valid && fire_i.first |-> fire_i.first_zone)
   `ALB_ASSERT(shot_b_after_shot_a_a, fire_i.valid && fire_i.shot == SHOT_B |-> !fire_i.first)
-  `ALB_ASSERT(shot_b_second_a, fire_i.valid && fire_i.shot == SHOT_B |-> fire_i.coded != fire_i.invert)
+  `ALB_ASSERT(shot_b_second_a,
+              fire_i.valid && fire_i.shot == SHOT_B |-> fire_i.coded != fire_i.invert)
   `ALB_ASSERT(invert_only_shot_b_a, fire_i.valid && fire_i.invert |-> fire_i.shot == SHOT_B)
   `ALB_ASSERT(shot_b_reads_span_a,
               fire_i.valid && fire_i.shot == SHOT_B |-> fire_i.prev_end == fire_i.end_sample)
@@ -498,6 +499,8 @@ module alb_zone_blend
   `ALB_COVER(cov_shot_b, fire_i.valid && fire_i.shot == SHOT_B)
   `ALB_COVER(cov_shot_b_first_zone, fire_i.valid && fire_i.shot == SHOT_B && fire_i.first_zone)
   `ALB_COVER(cov_invert_shot_b, fire_i.valid && fire_i.invert)
+  `ALB_COVER(cov_invert_first_zone, fire_i.valid && fire_i.invert && fire_i.first_zone)
+  `ALB_COVER(cov_invert_later_zone, fire_i.valid && fire_i.invert && !fire_i.first_zone)
   `ALB_COVER(cov_shot_b_past_ramp, s1_valid_q && shot_b_q && !full_weight_q && |s1_past_q)
   `ALB_COVER(cov_line_saturation, s4_valid_q && s4_emit_q && |line_clipped)
 

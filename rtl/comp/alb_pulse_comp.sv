@@ -58,7 +58,7 @@ module alb_pulse_comp
   // ---------------------------------------------------------------------------
   // Firing latch
   // ---------------------------------------------------------------------------
-  // The code and pair flags of the set come from the descriptor instead.
+  // The coded and invert flags of the set come from the descriptor instead.
   /* verilator lint_off UNUSEDSIGNAL */
   code_cfg_t                                 code_set;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -72,7 +72,7 @@ module alb_pulse_comp
   logic      [   CHIPS_MAX-1:0]              chip_neg_q;
   logic      [COMP_SHIFT_W-1:0]              shift_q;
 
-  assign code_set  = code_cfg_i[fire_i.zone];
+  assign code_set = code_cfg_i[fire_i.zone];
   assign chip_code = (fire_i.shot == SHOT_B) && code_set.paired ? code_set.code_b : code_set.code_a;
 
   // The reserved code 10 counts as off, as it does in the transmitter.
@@ -309,6 +309,9 @@ module alb_pulse_comp
   `ALB_COVER(cov_len_one, fire_i.valid && fire_i.coded && (code_set.chip_len == 5'd1))
   `ALB_COVER(cov_len_max, fire_i.valid && fire_i.coded && (code_set.chip_len == 5'd16))
   `ALB_COVER(cov_shot_b, fire_i.valid && fire_i.coded && (fire_i.shot == SHOT_B))
+  `ALB_COVER(cov_shot_b_unpaired,
+             fire_i.valid && fire_i.coded && (fire_i.shot == SHOT_B) && !code_set.paired)
+  `ALB_COVER(cov_invert_bypass, fire_i.valid && fire_i.invert && !fire_i.coded)
   `ALB_COVER(cov_corr_sat, coded_q && comp_tag_o.valid && pad_sat_q[PAD_STAGES-1])
 
 endmodule

@@ -333,5 +333,7 @@ module alb_tx_gen
   // Cover points
   `ALB_COVER(cov_chip_len_1, split_q && split_coded_q && split_len_q == CHIP_LEN_W'(1))
   `ALB_COVER(cov_chip_len_16, split_q && split_coded_q && split_len_q == CHIP_LEN_W'(CHIP_LEN_MAX))
+  `ALB_COVER(cov_invert_latched, latch_q && invert_q && !coded_q)
+  `ALB_COVER(cov_invert_cuts_pattern, split_q && invert_q && play_q != '0)
 
 endmodule
