@@ -278,6 +278,8 @@ module alb_pulse_comp
   // firing descriptor
   `ALB_ASSERT(fire_when_idle_a, fire_i.valid |-> !pending_q)
   `ALB_ASSERT(fire_out_words_a, fire_i.valid |-> fire_i.out_words != '0)
+  `ALB_ASSERT(invert_uncoded_shot_b_a,
+              fire_i.valid && fire_i.invert |-> fire_i.shot == SHOT_B && !fire_i.coded)
   `ALB_ASSERT(
       fire_beam_words_a,
       fire_i.valid |-> fire_i.beam_words == fire_i.out_words + (fire_i.coded ? WORD_W'(LOOKAHEAD) : '0))

@@ -329,6 +329,8 @@ module alb_tx_gen
 `endif
 
   `ALB_ASSERT(code_legal_a, split_q && split_coded_q |-> code_ok)
+  `ALB_ASSERT(invert_uncoded_shot_b_a,
+              fire_i.valid && fire_i.invert |-> fire_i.shot == SHOT_B && !fire_i.coded)
 
   // Cover points
   `ALB_COVER(cov_chip_len_1, split_q && split_coded_q && split_len_q == CHIP_LEN_W'(1))

@@ -17,6 +17,7 @@ module tb_blend
   localparam int MAX_CYCLES = 3_000_000;
   localparam int RANDOM_LINES = 24;
   localparam int RANDOM_PAIR_LINES = 24;
+  localparam int RANDOM_INVERT_LINES = 24;
   localparam longint BEAM_HIGH = (1 << (BEAM_W - 1)) - 1;
   localparam longint BEAM_LOW = -(1 << (BEAM_W - 1));
   localparam longint BUFFER_HIGH = (longint'(1) << (BLEND_W - 1)) - 1;
@@ -25,7 +26,8 @@ module tb_blend
   typedef enum int {
     VALUES_RANDOM,
     VALUES_HIGH,
-    VALUES_LOW
+    VALUES_LOW,
+    VALUES_NEGATED
   } values_e;
 
   // ---------------------------------------------------------------------------
@@ -119,6 +121,7 @@ module tb_blend
     int start[ZONES];
     int blend[ZONES];
     bit paired[ZONES];
+    bit inverted[ZONES];
   } line_t;
 
   typedef struct {
@@ -131,9 +134,9 @@ module tb_blend
     bit     sat;
   } expect_t;
 
-  longint  model_buffer           [LINE_MAX];
-  expect_t expected_words         [       $];
-  int      expected_done          [       $];
+  longint  model_buffer               [LINE_MAX];
+  expect_t expected_words             [       $];
+  int      expected_done              [       $];
   int      cycle = 0;
   bit      firing_first;
   bit      firing_last;
@@ -142,6 +145,12 @@ module tb_blend
   int      passed = 0;
   int      failed = 0;
   int      clipped_words = 0;
+  int      inverted_first_zone = 0;
+  int      inverted_ramp_samples = 0;
+  int      inverted_full_samples = 0;
+  int      inverted_clipped_words = 0;
+  int      inverted_beside_pair = 0;
+  longint  shot_a_x                   [LINE_MAX];
   values_e values = VALUES_RANDOM;
   string   line_text;
 
@@ -150,6 +159,11 @@ module tb_blend
     if (k < start) return 0;
     if (k >= start + length) return longint'(WEIGHT_ONE);
     return (longint'(k) - longint'(start)) * increment;
+  endfunction
+
+  // Shot B of a coded pair or of an inverted zone
+  function automatic bit fires_twice(line_t line, int j);
+    return line.paired[j] || line.inverted[j];
   endfunction
 
   function automatic longint sat18(longint value);
@@ -332,17 +346,20 @@ module tb_blend
   endtask
 
   // A shot B reads its own span and adds its sample with the weight of its
-  // shot A, which is full scale in the first zone
+  // shot A, which is full scale in the first zone. Shot B of an inverted zone
+  // is uncoded and takes the same path as shot B of a pair.
   task automatic run_firing(line_t line, int j, shot_e shot, ref bit range_acc, ref bit sat_acc);
     bit     second = (shot == SHOT_B);
     int     end_sample = firing_end(line, j);
     int     prev_end = second ? end_sample : (j == 0) ? 0 : firing_end(line, j - 1);
     int     words = (end_sample + SPC - 1) / SPC;
     bit     first = (j == 0) && !second;
-    bit     last = (j == line.count - 1) && (second || !line.paired[j]);
+    bit     last = (j == line.count - 1) && (second || !fires_twice(line, j));
+    bit     invert = second && line.inverted[j];
 
     longint next_buffer                                                             [LINE_MAX];
 
+    if (invert && j == 0) inverted_first_zone++;
     @(negedge clk_i);
     firing_first = first;
     firing_last = last;
@@ -357,6 +374,7 @@ module tb_blend
     fire_i.out_words = WORD_W'(words);
     fire_i.shot = shot;
     fire_i.coded = line.paired[j];
+    fire_i.invert = invert;
     fire_i.first_zone = (j == 0);
     fire_i.beam_words = WORD_W'(words + (line.paired[j] ? COMP_LOOKAHEAD / SPC : 0));
     @(negedge clk_i);
@@ -381,10 +399,15 @@ module tb_blend
       for (int lane = 0; lane < SPC; lane++) begin
         int     k = SPC * w + lane;
         longint x = beam_value();
-        longint v = 4 * x;
+        longint v;
         longint b;
         longint weight;
         longint blended;
+
+        // the echo of shot A with its sign changed, as a linear target gives
+        if (values == VALUES_NEGATED && second) x = sat18(-shot_a_x[k]);
+        if (!second) shot_a_x[k] = x;
+        v = 4 * x;
         beam_data_i[lane] = BEAM_W'(x);
         if (k >= end_sample) begin
           e.data[lane] = 0;
@@ -394,6 +417,8 @@ module tb_blend
           b = model_buffer[k];
           weight = (j == 0) ? longint'(WEIGHT_ONE) : ramp(k, line.start[j], line.blend[j]);
           blended = b + ((v * weight + 16384) >>> 15);
+          if (invert && weight == longint'(WEIGHT_ONE)) inverted_full_samples++;
+          if (invert && weight != 0 && weight != longint'(WEIGHT_ONE)) inverted_ramp_samples++;
         end else if (first || k >= prev_end) begin
           blended = v;
         end else begin
@@ -409,6 +434,7 @@ module tb_blend
       range_acc = range_acc | beam_range_i;
       sat_acc   = sat_acc | beam_sat_i | (last & word_sat);
       if (last && word_sat) clipped_words++;
+      if (last && word_sat && invert) inverted_clipped_words++;
       if (last) begin
         e.due   = cycle + BLEND_LATENCY;
         e.word  = w;
@@ -445,14 +471,20 @@ module tb_blend
             line.zone[j],
             line.start[j],
             line.blend[j],
-            line.paired[j] ? " paired" : ""
+            line.paired[j] ? " paired" : "",
+            line.inverted[j] ? " inverted" : ""
         )
       };
     end
     load_zones(line);
     for (int j = 0; j < line.count; j++) begin
+      bit pair_beside = 1'b0;
+      for (int i = 0; i < line.count; i++) begin
+        if (line.paired[i] && (i == j - 1 || i == j + 1)) pair_beside = 1'b1;
+      end
+      if (line.inverted[j] && pair_beside) inverted_beside_pair++;
       run_firing(line, j, SHOT_A, range_acc, sat_acc);
-      if (line.paired[j]) run_firing(line, j, SHOT_B, range_acc, sat_acc);
+      if (fires_twice(line, j)) run_firing(line, j, SHOT_B, range_acc, sat_acc);
     end
     wait (expected_words.size() == 0);
   endtask
@@ -462,7 +494,10 @@ module tb_blend
     line_t line;
     int    wanted = rnd_range(1, ZONES);
     int    zones[$];
-    for (int j = 0; j < ZONES; j++) line.paired[j] = 1'b0;
+    for (int j = 0; j < ZONES; j++) begin
+      line.paired[j]   = 1'b0;
+      line.inverted[j] = 1'b0;
+    end
     line.samples = LINE_STEP * rnd_range(LINE_MIN / LINE_STEP, LINE_MAX / LINE_STEP);
     line.start[0] = rnd_range(0, line.samples / 8);
     line.blend[0] = rnd_range(0, 4095);
@@ -511,7 +546,10 @@ module tb_blend
     line.zone[3] = z3;
     line.start[3] = s3;
     line.blend[3] = b3;
-    for (int j = 0; j < ZONES; j++) line.paired[j] = 1'b0;
+    for (int j = 0; j < ZONES; j++) begin
+      line.paired[j]   = 1'b0;
+      line.inverted[j] = 1'b0;
+    end
     return line;
   endfunction
 
@@ -519,6 +557,25 @@ module tb_blend
   function automatic line_t paired(line_t line, int mask);
     for (int j = 0; j < ZONES; j++) line.paired[j] = mask[j];
     return line;
+  endfunction
+
+  // Bit j of the mask inverts the j-th zone fired, which the commit allows
+  // only for an uncoded zone, so it clears the pair of that zone
+  function automatic line_t inverted(line_t line, int mask);
+    for (int j = 0; j < ZONES; j++) begin
+      line.inverted[j] = mask[j];
+      if (mask[j]) line.paired[j] = 1'b0;
+    end
+    return line;
+  endfunction
+
+  function automatic line_t random_invert_line();
+    line_t line = random_pair_line();
+    case (rnd() % 4)
+      0: return inverted(line, 4'b1111);
+      1: return inverted(line, 4'b0001);
+      default: return inverted(line, int'(rnd() % 16));
+    endcase
   endfunction
 
   function automatic line_t random_pair_line();
@@ -535,6 +592,7 @@ module tb_blend
   // ---------------------------------------------------------------------------
   initial begin
     line_t four_zones;
+    line_t shallow_zones;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
     if (rng_state == 0) rng_state = 1;
@@ -606,6 +664,49 @@ module tb_blend
     for (int n = 0; n < RANDOM_PAIR_LINES; n++) begin
       run_line(random_pair_line());
     end
+
+    shallow_zones = make_line(800, 4, 0, 3, 0, 1, 99, 37, 2, 137, 100, 3, 237, 600);
+
+    // Inverted zones first and alone take full weight whatever their start
+    run_line(inverted(make_line(LINE_MAX, 1, 3, 0, 0, 0, 0, 0), 4'b0001));
+    run_line(inverted(make_line(512, 1, 1, 300, 50, 0, 0, 0), 4'b0001));
+    run_line(inverted(make_line(2048, 2, 0, 700, 100, 1, 1200, 64), 4'b0001));
+
+    // Later inverted zones take the ramp of their zone, beside pairs
+    run_line(inverted(make_line(LINE_MAX, 2, 0, 0, 0, 1, 1000, 64), 4'b0010));
+    run_line(inverted(paired(make_line(1024, 2, 1, 0, 0, 3, 1014, 64), 4'b0001), 4'b0010));
+    run_line(inverted(paired(make_line(1024, 2, 1, 0, 0, 3, 1014, 64), 4'b0010), 4'b0001));
+    run_line(inverted(paired(four_zones, 4'b0101), 4'b1010));
+    run_line(inverted(paired(shallow_zones, 4'b1001), 4'b0110));
+
+    // Linear echoes that cancel, with ties in the rounding
+    values = VALUES_NEGATED;
+    run_line(inverted(make_line(LINE_MAX, 1, 0, 0, 0, 0, 0, 0), 4'b0001));
+    run_line(inverted(paired(shallow_zones, 4'b0100), 4'b1011));
+
+    // Inverted sums that clip in the final rounding
+    values = VALUES_HIGH;
+    run_line(inverted(make_line(LINE_MAX, 1, 2, 200, 30, 0, 0, 0), 4'b0001));
+    values = VALUES_LOW;
+    run_line(inverted(paired(make_line(1024, 2, 0, 0, 0, 3, 400, 200), 4'b0001), 4'b0010));
+    values = VALUES_HIGH;
+    run_line(inverted(paired(shallow_zones, 4'b0010), 4'b1101));
+    values = VALUES_RANDOM;
+
+    for (int n = 0; n < RANDOM_INVERT_LINES; n++) begin
+      if (n % 3 == 2) values = VALUES_NEGATED;
+      run_line(random_invert_line());
+      values = VALUES_RANDOM;
+    end
+
+    $display("tb_blend: inverted shot B in the first zone %0d, beside a pair %0d",
+             inverted_first_zone, inverted_beside_pair);
+    $display("tb_blend: inverted samples at full weight %0d, on a ramp %0d, clipped words %0d",
+             inverted_full_samples, inverted_ramp_samples, inverted_clipped_words);
+    check(
+        inverted_first_zone > 0 && inverted_ramp_samples > 0 && inverted_full_samples > 0 &&
+              inverted_clipped_words > 0 && inverted_beside_pair > 0,
+        "an inverted case was never exercised");
 
     repeat (10) @(negedge clk_i);
     $display("tb_blend: %0d passed, %0d failed", passed, failed);

@@ -95,6 +95,10 @@ module tb_comp #(
   int     corr_sat_words = 0;
   int     range_words = 0;
   int     coded_firings = 0;
+  int     shot_b_code_a = 0;
+  int     shot_b_code_b = 0;
+  int     inverted_firings = 0;
+  int     inverted_words = 0;
   int     resets = 0;
   longint rng_state;
 
@@ -187,7 +191,7 @@ module tb_comp #(
         int k = SPC * w + l;
         y = 0;
         for (int j = 0; j < n; j++) begin
-          int c = chip_value((shot == SHOT_B) ? set.code_b[j] : set.code_a[j]);
+          int c = chip_value((shot == SHOT_B && set.paired) ? set.code_b[j] : set.code_a[j]);
           y += longint'(c) * f[k+j*len];
         end
         rounded = (shift > 0) ? y + (64'sd1 <<< (shift - 1)) : y;
@@ -213,8 +217,9 @@ module tb_comp #(
   // ---------------------------------------------------------------------------
   // Output word w is due COMP_LATENCY cycles after beam word w + 256 / SPC,
   // and its flags cover beam words 0 to w + 256 / SPC and output words 0 to w.
-  expect_t expected           [$];
+  expect_t expected            [$];
   bit      model_coded = 1'b0;
+  bit      model_invert = 1'b0;
   bit      seen_range;
   bit      seen_sat;
 
@@ -269,6 +274,7 @@ module tb_comp #(
         check(comp_data == beam_data, "bypass data differ from the beam word");
         check(comp_range == beam_range && comp_sat == beam_sat, "bypass flags differ");
         if (beam_tag.valid) bypass_words++;
+        if (beam_tag.valid && model_invert) inverted_words++;
       end
 
       if (model_coded && beam_tag.valid) begin
@@ -290,7 +296,8 @@ module tb_comp #(
       end
 
       if (fire.valid) begin
-        model_coded = fire.coded;
+        model_coded  = fire.coded;
+        model_invert = fire.invert;
         seen_range  = 1'b0;
         seen_sat    = 1'b0;
       end
@@ -323,6 +330,14 @@ module tb_comp #(
       if (with_zero && random_range(0, 5) == 0) code[j] = PULSE_OFF;
     end
     return code;
+  endfunction
+
+  // Codes A and B that differ in a used chip tell the two apart
+  function automatic bit code_differs(code_cfg_t set);
+    for (int j = 0; j < int'(set.chips) && j < CHIPS_MAX; j++) begin
+      if (chip_value(set.code_a[j]) != chip_value(set.code_b[j])) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic void set_filter(int zone, filter_mode_e mode, int len);
@@ -380,7 +395,8 @@ module tb_comp #(
         code_cfg[z] = (code_cfg[z] << 32) | $bits(code_cfg_t)'(next_random());
       end
       set_any_code(z);
-      code_cfg[z].coded = next_random() % 2 == 0;
+      code_cfg[z].coded    = next_random() % 2 == 0;
+      code_cfg[z].inverted = !code_cfg[z].coded && (next_random() % 2 == 0);
     end
   endfunction
 
@@ -408,9 +424,11 @@ module tb_comp #(
   endfunction
 
   // Drive one firing. A positive reset_at resets the unit in that cycle
-  // after the strobe, before or after the last beam word.
+  // after the strobe, before or after the last beam word. Shot B of an
+  // uncoded zone is the inverted shot of an INVERT zone.
   task automatic run_firing(int zone, shot_e shot, bit coded, int out_words, data_mode_e mode,
                             int lead_gap, int range_rate, int sat_rate, int reset_at = 0);
+    bit     invert = !coded && (shot == SHOT_B);
     int     beam_words = coded ? out_words + LOOKAHEAD : out_words;
     int     end_sample = SPC * (out_words - 1) + random_range(1, SPC);
     longint start;
@@ -420,25 +438,33 @@ module tb_comp #(
     for (int k = 0; k < SPC * beam_words; k++) begin
       beam_x[k] = beam_value(mode);
     end
+    code_cfg[zone].coded = coded;
+    if (coded) code_cfg[zone].inverted = 1'b0;
+    if (invert) code_cfg[zone].inverted = 1'b1;
     if (coded) begin
       model_firing(code_cfg[zone], shot, out_words);
       coded_firings++;
+      if (shot == SHOT_B && code_differs(code_cfg[zone])) begin
+        if (code_cfg[zone].paired) shot_b_code_b++;
+        else shot_b_code_a++;
+      end
     end
+    if (invert) inverted_firings++;
 
-    start                = cycle;
-    fire                 = '0;
-    fire.valid           = 1'b1;
-    fire.zone            = ZONE_W'(zone);
-    fire.first           = next_random() % 2 == 0;
-    fire.last            = next_random() % 2 == 0;
-    fire.shot            = shot;
-    fire.coded           = coded;
-    fire.first_zone      = next_random() % 2 == 0;
-    fire.end_sample      = DEPTH_W'(end_sample);
-    fire.prev_end        = DEPTH_W'(random_range(0, end_sample));
-    fire.out_words       = WORD_W'(out_words);
-    fire.beam_words      = WORD_W'(beam_words);
-    code_cfg[zone].coded = coded;
+    start           = cycle;
+    fire            = '0;
+    fire.valid      = 1'b1;
+    fire.zone       = ZONE_W'(zone);
+    fire.first      = next_random() % 2 == 0;
+    fire.last       = next_random() % 2 == 0;
+    fire.shot       = shot;
+    fire.coded      = coded;
+    fire.invert     = invert;
+    fire.first_zone = next_random() % 2 == 0;
+    fire.end_sample = DEPTH_W'(end_sample);
+    fire.prev_end   = DEPTH_W'(random_range(0, end_sample));
+    fire.out_words  = WORD_W'(out_words);
+    fire.beam_words = WORD_W'(beam_words);
     @(negedge clk);
     fire = '0;
 
@@ -573,6 +599,38 @@ module tb_comp #(
       run_firing(zone, SHOT_B, 1'b1, words, DATA_ECHOES, random_range(0, 8), 0, 0);
     end
 
+    // Shot B of a coded zone without PAIR correlates with code A
+    for (int pass = 0; pass < 2; pass++) begin
+      zone   = random_range(0, ZONES - 1);
+      n      = random_range(4, CHIPS_MAX);
+      len    = random_range(1, CHIP_LEN_MAX);
+      code_a = random_code(n, 1'b0);
+      code_b = code_a;
+      for (int j = 0; j < n; j += 2) code_b[j] = (code_a[j] == PULSE_POS) ? PULSE_NEG : PULSE_POS;
+      set_code(zone, n, len, 4, code_a, code_b, 1'b0);
+      set_filter(zone, (pass == 0) ? FILTER_PASS : FILTER_RANDOM, len);
+      words = random_range(10, 80);
+      run_firing(zone, SHOT_A, 1'b1, words, DATA_ECHOES, random_range(0, 4), 0, 0);
+      run_firing(zone, SHOT_B, 1'b1, words, DATA_ECHOES, random_range(0, 4), 0, 0);
+      code_cfg[zone].paired = 1'b1;
+      run_firing(zone, SHOT_B, 1'b1, words, DATA_ECHOES, random_range(0, 4), 0, 0);
+    end
+
+    // Inverted shot B of an uncoded zone passes in the bypass, with the zone's
+    // code set and PAIR left in place, between coded firings
+    for (int pass = 0; pass < 4; pass++) begin
+      zone = random_range(0, ZONES - 1);
+      set_any_code(zone);
+      code_cfg[zone].paired = pass % 2 == 0;
+      words = random_out_words();
+      run_firing(zone, SHOT_A, 1'b0, words, DATA_RANDOM, random_range(0, 4), 20, 20);
+      run_firing(zone, SHOT_B, 1'b0, words, DATA_RANDOM, pass, 20, 20);
+      set_any_code(3 - zone);
+      run_firing(3 - zone, SHOT_A, 1'b1, random_range(1, 40), DATA_RANDOM, 0, 5, 5);
+      set_any_code(zone);
+      run_firing(zone, SHOT_B, 1'b0, random_range(1, 40), DATA_RANDOM, 0, 20, 20);
+    end
+
     // extreme chip counts and lengths
     for (int corner = 0; corner < 4; corner++) begin
       zone = random_range(0, ZONES - 1);
@@ -659,8 +717,14 @@ module tb_comp #(
     check(corr_sat_words > 0, "no correlator output saturated");
     check(range_words > 0, "no output word raised the range flag");
     check(resets == 5, "not every reset ran");
+    check(shot_b_code_a > 0, "no shot B of a coded zone without PAIR");
+    check(shot_b_code_b > 0, "no shot B of a PAIR zone");
+    check(inverted_words > 0, "no inverted shot B passed the bypass");
     $display("tb_comp: %0d coded firings, %0d coded and %0d uncoded words", coded_firings,
              coded_words, bypass_words);
+    $display(
+        "tb_comp: coded shot B with code A %0d, with code B %0d, %0d inverted firings of %0d words",
+        shot_b_code_a, shot_b_code_b, inverted_firings, inverted_words);
     $display("tb_comp: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
     $finish;

@@ -33,6 +33,7 @@ module tb_tx
   logic        [PATTERN_LEN_MAX-1:0][PULSE_W-1:0]              play_code;
   int                                                          play_delay    [NUM_RINGS];
   bit                                                          play_coded;
+  bit                                                          play_invert;
   int                                                          play_chips;
   int                                                          play_chip_len;
   logic        [      CHIPS_MAX-1:0][PULSE_W-1:0]              play_chip;
@@ -43,6 +44,7 @@ module tb_tx
     logic [PATTERN_LEN_MAX-1:0][PULSE_W-1:0] code;
     int                                      delay[NUM_RINGS];
     bit                                      coded;
+    bit                                      invert;
     int                                      chips;
     int                                      chip_len;
     logic [CHIPS_MAX-1:0][PULSE_W-1:0]       chip;
@@ -59,6 +61,25 @@ module tb_tx
   int      chip_len_max = 0;
   int      single_chip = 0;
   int      all_chips = 0;
+  int      shot_b_code_a = 0;
+  int      shot_b_code_b = 0;
+
+  // pulse inversion
+  typedef enum int {
+    MODE_PLAIN,
+    MODE_CODED,
+    MODE_INVERT
+  } mode_e;
+
+  int inverted_firings = 0;
+  int inverted_reserved = 0;
+  int inverted_long = 0;
+  int inverted_paired = 0;
+  int inverted_seen                  [NUM_RINGS][SPC][2];
+  int plain_tail_before_inverted = 0;
+  int inverted_tail_before_plain = 0;
+  int plain_after_inverted = 0;
+  bit after_inverted = 1'b0;
 
   always #8 clk = ~clk;
 
@@ -81,6 +102,8 @@ module tb_tx
   function automatic logic [PULSE_W-1:0] pattern_sample(int i);
     if (i < 0 || i >= play_len || i >= PATTERN_LEN_MAX) return PULSE_OFF;
     if (play_code[i] == PULSE_RSVD) return PULSE_OFF;
+    if (play_invert && play_code[i] == PULSE_POS) return PULSE_NEG;
+    if (play_invert && play_code[i] == PULSE_NEG) return PULSE_POS;
     return play_code[i];
   endfunction
 
@@ -115,14 +138,16 @@ module tb_tx
     if (rst_n) begin
       if (pending.size() != 0 && pending[0].t0 == cycle) begin
         firing_t now;
-        now           = pending.pop_front();
-        t0_cycle      = now.t0;
-        play_len      = now.length;
-        play_code     = now.code;
-        play_coded    = now.coded;
-        play_chips    = now.chips;
-        play_chip_len = now.chip_len;
-        play_chip     = now.chip;
+        now            = pending.pop_front();
+        after_inverted = play_invert && !now.invert;
+        t0_cycle       = now.t0;
+        play_len       = now.length;
+        play_code      = now.code;
+        play_coded     = now.coded;
+        play_invert    = now.invert;
+        play_chips     = now.chips;
+        play_chip_len  = now.chip_len;
+        play_chip      = now.chip;
         for (int r = 0; r < NUM_RINGS; r++) play_delay[r] = now.delay[r];
       end
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -141,6 +166,19 @@ module tb_tx
           passed++;
           if (want != '0) nonzero_words++;
           if (want != '0 && play_coded) coded_words++;
+          if (want != '0 && play_invert) begin
+            for (int l = 0; l < SPC; l++) begin
+              if (want[l] == PULSE_POS) inverted_seen[r][l][0]++;
+              if (want[l] == PULSE_NEG) inverted_seen[r][l][1]++;
+            end
+          end
+          if (want != '0 && after_inverted) plain_after_inverted++;
+
+          // the tail of a firing while the next one waits for its T0
+          if (want != '0 && pending.size() != 0) begin
+            if (!play_invert && pending[0].invert) plain_tail_before_inverted++;
+            if (play_invert && !pending[0].invert) inverted_tail_before_plain++;
+          end
         end
       end
     end else if (tx_pulse !== '0) begin
@@ -175,17 +213,21 @@ module tb_tx
             TX_DELAY_W'($urandom_range(0, 40));
       end
     end
-    randomize_codes(1'b0);
+    randomize_codes(MODE_PLAIN);
   endtask
 
   // Legal code sets, with chip codes of every value but the reserved one.
-  // Only coded_mode sets the coded flag.
-  task automatic randomize_codes(bit coded_mode);
+  // Only MODE_CODED and MODE_INVERT set the coded flag, and only MODE_INVERT
+  // sets INVERT, on uncoded zones as the commit requires.
+  task automatic randomize_codes(mode_e mode);
     for (int z = 0; z < ZONES; z++) begin
       logic [$bits(code_cfg_t)-1:0] bits;
       for (int b = 0; b < $bits(code_cfg_t); b++) bits[b] = 1'($urandom);
       code_cfg[z] = code_cfg_t'(bits);
-      code_cfg[z].coded = coded_mode && ($urandom_range(0, 3) != 0);
+      code_cfg[z].coded = (mode == MODE_CODED) ?
+          ($urandom_range(0, 3) != 0) : (mode == MODE_INVERT) ? ($urandom_range(0, 3) == 0) : 1'b0;
+      code_cfg[z].inverted = (mode == MODE_INVERT) && !code_cfg[z].coded &&
+          ($urandom_range(0, 3) != 0);
       case ($urandom_range(
           0, 3
       ))
@@ -208,10 +250,11 @@ module tb_tx
   endtask
 
   // drive one strobe in the current cycle and scribble over the configuration after it
-  task automatic fire_zone(int zone, bit long_delays, bit coded_mode);
+  task automatic fire_zone(int zone, bit long_delays, mode_e mode);
     pattern_t selected;
     firing_t  next;
     int       latest;
+    bit       second;
     selected = pattern[zone_cfg[zone].pattern];
     fire = '0;
     fire.valid = 1'b1;
@@ -219,16 +262,41 @@ module tb_tx
     fire.first = 1'b1;
     fire.last = 1'b1;
     fire.coded = code_cfg[zone].coded;
-    fire.shot = (fire.coded && $urandom_range(0, 1)) ? SHOT_B : SHOT_A;
+    second = (fire.coded || code_cfg[zone].inverted) && ($urandom_range(0, 1) != 0);
+    fire.shot = second ? SHOT_B : SHOT_A;
+    fire.invert = second && code_cfg[zone].inverted;
     next.t0 = cycle + FIRE_TO_T0;
     next.length = int'(selected.length);
     next.code = selected.code;
     for (int r = 0; r < NUM_RINGS; r++) next.delay[r] = int'(zone_cfg[zone].tx_delay[r]);
     next.coded = fire.coded;
+    next.invert = second && code_cfg[zone].inverted;
     next.chips = int'(code_cfg[zone].chips);
     next.chip_len = int'(code_cfg[zone].chip_len);
-    next.chip = (fire.shot == SHOT_B) ? code_cfg[zone].code_b : code_cfg[zone].code_a;
+    next.chip = (second && code_cfg[zone].paired) ? code_cfg[zone].code_b : code_cfg[zone].code_a;
     pending.push_back(next);
+
+    if (next.invert) begin
+      inverted_firings++;
+      if (next.length > PATTERN_LEN_MAX) inverted_long++;
+      if (code_cfg[zone].paired) inverted_paired++;
+      for (int i = 0; i < next.length && i < PATTERN_LEN_MAX; i++) begin
+        if (next.code[i] == PULSE_RSVD) begin
+          inverted_reserved++;
+          break;
+        end
+      end
+    end
+
+    // shot B of a coded zone takes code B only with PAIR
+    if (next.coded && second) begin
+      bit differs = 1'b0;
+      for (int j = 0; j < next.chips && j < CHIPS_MAX; j++) begin
+        if (code_cfg[zone].code_a[j] != code_cfg[zone].code_b[j]) differs = 1'b1;
+      end
+      if (differs && code_cfg[zone].paired) shot_b_code_b++;
+      if (differs && !code_cfg[zone].paired) shot_b_code_a++;
+    end
 
     // the coded firing before this one is cut if its code is still playing at this T0
     if (coded_end > next.t0) coded_cut++;
@@ -248,7 +316,7 @@ module tb_tx
     @(negedge clk);
     fire = '0;
     randomize_config(long_delays);
-    randomize_codes(coded_mode);
+    randomize_codes(mode);
   endtask
 
   initial begin : main
@@ -265,13 +333,13 @@ module tb_tx
     repeat (3) @(negedge clk);
 
     // every lane offset and short delays, then full-range delays, then the
-    // same with coded zones
-    for (int n = 0; n < 2 * FIRINGS; n++) begin
-      bit long_delays;
-      bit coded_mode;
-      coded_mode  = (n >= FIRINGS);
+    // same with coded zones and with inverted zones among coded ones
+    for (int n = 0; n < 3 * FIRINGS; n++) begin
+      bit    long_delays;
+      mode_e mode;
+      mode        = mode_e'(n / FIRINGS);
       long_delays = (n % FIRINGS >= FIRINGS / 2);
-      if (n == FIRINGS) randomize_codes(1'b1);
+      if (n % FIRINGS == 0) randomize_codes(mode);
       if (n % FIRINGS < 4 * SPC) begin
         for (int z = 0; z < ZONES; z++) begin
           for (int r = 0; r < MAX_RINGS; r++) begin
@@ -281,10 +349,10 @@ module tb_tx
       end
 
       // a chip longer than the pattern now and then
-      if (coded_mode && $urandom_range(0, 3) == 0) begin
+      if (mode != MODE_PLAIN && $urandom_range(0, 3) == 0) begin
         for (int p = 0; p < PATTERNS; p++) pattern[p].length = PATTERN_LEN_W'($urandom_range(0, 8));
       end
-      fire_zone($urandom_range(0, ZONES - 1), long_delays, coded_mode);
+      fire_zone($urandom_range(0, ZONES - 1), long_delays, mode);
 
       // short gaps cut the pattern that is still playing
       case ($urandom_range(
@@ -308,8 +376,28 @@ module tb_tx
     end
     if (coded_words == 0 || coded_cut == 0 || shot_b_firings == 0 || chip_len_one == 0 ||
         chip_len_max == 0 || single_chip == 0 || all_chips == 0 ||
-        (SPC > 2 && chip_len_short == 0)) begin
+        (SPC > 2 && chip_len_short == 0) || shot_b_code_a == 0 || shot_b_code_b == 0) begin
       $fatal(1, "tb_tx: a coded case was never exercised");
+    end
+    $display(
+        "tb_tx: %0d inverted firings, %0d with a reserved code, %0d with LENGTH above 64, %0d of a PAIR zone",
+        inverted_firings, inverted_reserved, inverted_long, inverted_paired);
+    $display(
+        "tb_tx: %0d plain tail words before an inverted T0, %0d inverted before a plain T0, %0d plain words after an inverted firing",
+        plain_tail_before_inverted, inverted_tail_before_plain, plain_after_inverted);
+    $display("tb_tx: coded shot B with code A %0d, with code B %0d", shot_b_code_a, shot_b_code_b);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int l = 0; l < SPC; l++) begin
+        if (inverted_seen[r][l][0] == 0 || inverted_seen[r][l][1] == 0) begin
+          $fatal(1, "tb_tx: ring %0d lane %0d never drove both polarities in an inverted shot", r,
+                 l);
+        end
+      end
+    end
+    if (inverted_reserved == 0 || inverted_long == 0 || inverted_paired == 0 ||
+        plain_tail_before_inverted == 0 || inverted_tail_before_plain == 0 ||
+        plain_after_inverted == 0) begin
+      $fatal(1, "tb_tx: an inverted case was never exercised");
     end
     if (failed != 0) $fatal(1);
     $finish;
