@@ -346,5 +346,7 @@ module alb_line_packer
   `ALB_COVER(cov_fifo_within_record, admit && free_q - record_beats_q < record_beats_q)
   `ALB_COVER(cov_admit_while_stalled, admit && m_axis_tvalid_o && !m_axis_tready_i)
   `ALB_COVER(cov_drop_while_stalled, first_word && !admit && m_axis_tvalid_o && !m_axis_tready_i)
+  `ALB_COVER(cov_inverted_record, end_flush_admitted && meta_q.inverted_mask != '0)
+  `ALB_COVER(cov_inverted_drop, first_word && !admit && meta_q.inverted_mask != '0)
 
 endmodule

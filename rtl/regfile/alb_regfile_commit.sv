@@ -349,4 +349,25 @@ module alb_regfile_commit
   `ALB_COVER(cov_refused_geometry, refused_q && cause_q[CAUSE_GEOMETRY])
   `ALB_COVER(cov_refused_code, refused_q && cause_q[CAUSE_CODE])
 
+`ifndef SYNTHESIS
+  // fired zones that are coded and inverted, or inverted with chip fields
+  // that a coded zone could not have
+  logic [ZONES-1:0] invert_clash;
+  logic [ZONES-1:0] invert_loose;
+
+  always_comb begin
+    for (int z = 0; z < ZONES; z++) begin
+      invert_clash[z] = line_cfg_i.zone_mask[z] && code_cfg_i[z].inverted && code_cfg_i[z].coded;
+      invert_loose[z] = line_cfg_i.zone_mask[z] && code_cfg_i[z].inverted &&
+          !code_cfg_i[z].coded && ((code_cfg_i[z].chips == '0) ||
+          (code_cfg_i[z].chips > CHIP_COUNT_W'(CHIPS_MAX)) || (code_cfg_i[z].chip_len == '0) ||
+          (code_cfg_i[z].chip_len > CHIP_LEN_W'(CHIP_LEN_MAX)));
+    end
+  end
+
+  `ALB_ASSERT(invert_clash_refused_a, check_end && (invert_clash != '0) |-> final_cause[CAUSE_CODE])
+  `ALB_COVER(cov_refused_code_invert, check_end && (invert_clash != '0))
+  `ALB_COVER(cov_applied_invert_loose_chips, apply_o && (invert_loose != '0))
+`endif
+
 endmodule

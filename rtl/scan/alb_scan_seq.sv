@@ -220,10 +220,10 @@ module alb_scan_seq
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int z = 0; z < ZONES; z++) begin
-      coded_set[z]  = code_cfg_i[z].coded;
-      paired_set[z]   = code_cfg_i[z].coded && code_cfg_i[z].paired;
+      coded_set[z] = code_cfg_i[z].coded;
+      paired_set[z] = code_cfg_i[z].coded && code_cfg_i[z].paired;
       inverted_set[z] = code_cfg_i[z].inverted;
-      second_set[z]   = paired_set[z] || inverted_set[z];
+      second_set[z] = paired_set[z] || inverted_set[z];
     end
   end
 
@@ -421,6 +421,8 @@ module alb_scan_seq
   `ALB_ASSERT(
       shot_a_zone_ascends_a,
       fire_q.valid && fire_q.shot == SHOT_A && !fire_q.first |-> fire_q.zone > before_zone_q && !fire_q.first_zone)
+
+  `ALB_COVER(cov_invert_eighth_shot, fire_q.valid && fire_q.invert && shots_q == MAX_SHOTS - 1)
 `endif
 
   // Cover points
@@ -428,7 +430,9 @@ module alb_scan_seq
   `ALB_COVER(cov_pair_later_zone, fire_q.valid && fire_q.shot == SHOT_B && !fire_q.first_zone)
   `ALB_COVER(cov_invert_first_zone, fire_q.valid && fire_q.invert && fire_q.first_zone)
   `ALB_COVER(cov_invert_later_zone, fire_q.valid && fire_q.invert && !fire_q.first_zone)
-  `ALB_COVER(cov_invert_last_zone, fire_q.valid && fire_q.invert && fire_q.last && !fire_q.first_zone)
+  `ALB_COVER(cov_invert_last_zone,
+             fire_q.valid && fire_q.invert && fire_q.last && !fire_q.first_zone)
   `ALB_COVER(cov_coded_last_zone, fire_q.valid && fire_q.last && fire_q.coded)
+  `ALB_COVER(cov_invert_with_pair, fire_q.valid && fire_q.invert && meta_q.paired_mask != '0)
 
 endmodule

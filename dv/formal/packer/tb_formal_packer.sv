@@ -118,16 +118,21 @@ module tb_formal_packer
     end
   end
 
-  // Firings of the current line, which are not limited here
+  // Firings of the current line, which are not limited here, and those of
+  // them with the invert flag
   logic [3:0] firings_q;
+  logic [3:0] inverted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      firings_q <= '0;
+      firings_q  <= '0;
+      inverted_q <= '0;
     end else if (first_fire) begin
-      firings_q <= 4'd1;
+      firings_q  <= 4'd1;
+      inverted_q <= '0;
     end else if (fire.valid && firings_q != '1) begin
-      firings_q <= firings_q + 1'b1;
+      firings_q  <= firings_q + 1'b1;
+      inverted_q <= inverted_q + 4'(fire.invert);
     end
   end
 
@@ -214,5 +219,9 @@ module tb_formal_packer
   paired_line_c :
   cover property (@(posedge clk_i)
       rst_ni && line_done && !line_dropped && firings_q == 4'd8 && meta_q.paired_mask == '1);
+  inverted_line_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && firings_q == 4'd8 && inverted_q == 4'd4 &&
+      meta_q.inverted_mask == '1 && meta_q.coded_mask == '0);
 
 endmodule

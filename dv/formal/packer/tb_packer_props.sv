@@ -28,6 +28,7 @@ module tb_packer_props
   localparam int TYPE_W = 4;
   localparam int TRAILER = 1;
   localparam int MASKS_LSB = 16;
+  localparam int MASKS_W = 3 * ZONES;
 
   typedef logic [LEVEL_W-1:0] beats_t;
 
@@ -53,7 +54,7 @@ module tb_packer_props
   // ---------------------------------------------------------------------------
   logic                         open_q;
   logic [          DEPTH_W-1:0] words_q;
-  logic [          2*ZONES-1:0] masks_q;
+  logic [          MASKS_W-1:0] masks_q;
   logic [LINE_DONE_LATENCY-1:0] last_hist_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -67,7 +68,7 @@ module tb_packer_props
       if (first_fire) begin
         open_q  <= 1'b1;
         words_q <= payload_words(meta_i);
-        masks_q <= {meta_i.paired_mask, meta_i.coded_mask};
+        masks_q <= {meta_i.inverted_mask, meta_i.paired_mask, meta_i.coded_mask};
       end else if (line_done_o) begin
         open_q <= 1'b0;
       end
@@ -115,8 +116,9 @@ module tb_packer_props
         beats = beats + 1'b1;
         frame_error = frame_error || wr_last_q[slot] !=
             (beats == ((rec_type == REC_LINE) ? line_beats(words_q) : beats_t'(RECORD_HDR)));
+        // trailer bits 31:16, the masks and zeros above them
         if (wr_last_q[slot] && rec_type == REC_LINE) begin
-          trailer_error = trailer_error || wr_data_q[slot][MASKS_LSB+:2*ZONES] != masks_q;
+          trailer_error = trailer_error || wr_data_q[slot][MASKS_LSB+:FIELD_W] != FIELD_W'(masks_q);
         end
         if (wr_last_q[slot]) begin
           beats  = '0;

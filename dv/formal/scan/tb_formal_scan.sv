@@ -168,6 +168,8 @@ module tb_formal_scan
   tb_scan_props u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .line_cfg_i      (line_cfg),
+      .code_cfg_i      (code_cfg),
       .fire_o          (fire),
       .firing_done_i   (firing_done),
       .line_done_i     (line_done),
@@ -188,10 +190,25 @@ module tb_formal_scan
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
+  // a coded shot B earlier in the line
+  logic coded_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coded_b_q <= 1'b0;
+    end else if (fire.valid) begin
+      coded_b_q <= !fire.first && (coded_b_q || (fire.shot == SHOT_B && fire.coded));
+    end
+  end
+
   second_firing_c :
   cover property (@(posedge clk_i) rst_ni && fire.valid && !fire.first);
   shot_b_c :
   cover property (@(posedge clk_i) rst_ni && fire.valid && fire.shot == SHOT_B && fire.last);
+  invert_shot_b_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && fire.invert && fire.last);
+  invert_after_pair_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && fire.invert && coded_b_q);
   apply_after_line_c :
   cover property (@(posedge clk_i) rst_ni && apply && line_number != '0);
 

@@ -123,6 +123,9 @@ module tb_packer
   int     lines_dropped = 0;
   int     credit_low_cycles = 0;
   int     most_firings = 0;
+  int     inverted_admitted = 0;
+  int     inverted_dropped = 0;
+  int     most_inverted_firings = 0;
   ready_e ready_mode = READY_ALWAYS;
   string  line_text = "before the first line";
 
@@ -182,6 +185,7 @@ module tb_packer
     beat.data[9] = flags.saturation;
     beat.data[19:16] = meta.coded_mask;
     beat.data[23:20] = meta.paired_mask;
+    beat.data[27:24] = meta.inverted_mask;
     beat.data[63:32] = meta.line_number;
     beat.last = 1'b1;
     expected_beats.push_back(beat);
@@ -312,11 +316,13 @@ module tb_packer
   // One line as the sequencer and the blender present it. A reset_word of 0 or
   // more resets the block at that word instead.
   // An IQ line delivers its 2N/D words in beats of 1 to SPC words with gaps.
-  // A non-zero zone mask fires its zones in order with a pair for every bit of
-  // the pair mask, and then sets the number of firings.
+  // A non-zero zone mask fires its zones in order with a shot B for every bit
+  // of the pair and inverted masks, and then sets the number of firings. A
+  // zone is never both paired and inverted, and an inverted zone is uncoded.
   task automatic run_line(int samples, int firings = 1, int reset_word = -1,
                           bit back_to_back = 1'b0, mode_e mode = MODE_RF, decim_e decim = DECIM_2,
-                          logic [ZONES-1:0] zones = '0, logic [ZONES-1:0] pairs = '0);
+                          logic [ZONES-1:0] zones = '0, logic [ZONES-1:0] pairs = '0,
+                          logic [ZONES-1:0] inverts = '0);
     line_meta_t                  meta;
     fire_t                       strobes   [ $];
     line_flags_t                 flags;
@@ -339,7 +345,9 @@ module tb_packer
     meta.zone_mask = (zones != '0) ? zones : ZONES'(rnd() % 15 + 1);
     meta.timestamp = rnd();
     meta.paired_mask = (zones != '0) ? pairs & zones : ZONES'(rnd()) & meta.zone_mask;
-    meta.coded_mask = (ZONES'(rnd()) & meta.zone_mask) | meta.paired_mask;
+    meta.inverted_mask = ((zones != '0) ? inverts : ZONES'(rnd())) & meta.zone_mask &
+        ~meta.paired_mask;
+    meta.coded_mask = (ZONES'(rnd()) & meta.zone_mask & ~meta.inverted_mask) | meta.paired_mask;
     meta.mode = mode;
     meta.decim = (mode == MODE_IQ) ? decim : decim_e'(rnd() % 3);
     meta.samples = DEPTH_W'(samples);
@@ -366,9 +374,10 @@ module tb_packer
         strobe.first_zone = strobes.size() == 0;
         strobe.first = strobes.size() == 0;
         strobes.push_back(strobe);
-        if (meta.paired_mask[z]) begin
-          strobe.shot  = SHOT_B;
-          strobe.first = 1'b0;
+        if (meta.paired_mask[z] || meta.inverted_mask[z]) begin
+          strobe.shot   = SHOT_B;
+          strobe.first  = 1'b0;
+          strobe.invert = meta.inverted_mask[z];
           strobes.push_back(strobe);
         end
       end
@@ -383,6 +392,9 @@ module tb_packer
     end
     strobes[firings-1].last = 1'b1;
     if (firings > most_firings) most_firings = firings;
+    if (meta.inverted_mask != '0 && firings > most_inverted_firings) begin
+      most_inverted_firings = firings;
+    end
 
     line_text = $sformatf(
         "line %0d, %s, N %0d, %0d payload words, %0d firings",
@@ -404,6 +416,7 @@ module tb_packer
     meta_i.line_number = rnd();
     meta_i.coded_mask = ZONES'(rnd());
     meta_i.paired_mask = ZONES'(rnd());
+    meta_i.inverted_mask = ZONES'(rnd());
 
     // Earlier firings of the line produce no words here
     for (int j = 1; j < firings; j++) begin
@@ -454,6 +467,8 @@ module tb_packer
         promised_next = promised + (admitted ? need : RECORD_HDR);
         if (admitted) lines_admitted++;
         else lines_dropped++;
+        if (meta.inverted_mask != '0 && admitted) inverted_admitted++;
+        if (meta.inverted_mask != '0 && !admitted) inverted_dropped++;
         push_record(meta, payload, admitted, flags);
       end
       if (w == words - 1) begin
@@ -492,6 +507,7 @@ module tb_packer
     int               samples;
     int               firings;
     logic [ZONES-1:0] zones;
+    int               dropped;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
     if (rng_state == 0) rng_state = 1;
@@ -542,11 +558,23 @@ module tb_packer
     run_line(2048, 0, -1, 1'b0, MODE_RF, DECIM_2, 4'b0111, 4'b0001);
     drain();
 
+    // Inverted pairs, alone and mixed with coded pairs, up to eight firings
+    ready_mode = READY_RANDOM;
+    run_line(LINE_MIN, 0, -1, 1'b1, MODE_RF, DECIM_2, 4'b0001, 4'b0000, 4'b0001);
+    run_line(LINE_MAX, 0, -1, 1'b1, MODE_RF, DECIM_2, 4'b1111, 4'b0000, 4'b1111);
+    run_line(1040, 0, -1, 1'b0, MODE_IQ, DECIM_4, 4'b1111, 4'b1010, 4'b0101);
+    run_line(2048, 0, -1, 1'b0, MODE_RF, DECIM_2, 4'b1011, 4'b0001, 4'b1000);
+    run_line(LINE_MIN, 0, -1, 1'b1, MODE_IQ, DECIM_8, 4'b0100, 4'b0000, 4'b0100);
+    drain();
+
     // Full stop that fills the FIFO, drops whole lines and runs out of credit
     ready_mode = READY_STOP;
     run_line(LINE_MAX);
     run_line(LINE_MAX, 0, -1, 1'b0, MODE_RF, DECIM_2, 4'b1111, 4'b1111);
     run_line(2048);
+    dropped = inverted_dropped;
+    run_line(LINE_MAX, 0, -1, 1'b0, MODE_RF, DECIM_2, 4'b0110, 4'b0000, 4'b0110);
+    check(inverted_dropped == dropped + 1, "the inverted line after a full stop must be dropped");
     while (credit_o) run_line(LINE_MIN, 1, -1, 1'b1);
     repeat (200) @(negedge clk_i);
     check(!credit_o && FIFO_BEATS - (promised - consumed) < RECORD_HDR,
@@ -590,7 +618,7 @@ module tb_packer
       firings = rnd_range(1, 4);
       zones   = (rnd() % 2 == 0) ? ZONES'(rnd_range(1, 15)) : '0;
       run_line(samples, firings, -1, 1'(rnd()), mode_e'(rnd() % 2), decim_e'(rnd() % 3), zones,
-               ZONES'(rnd()));
+               ZONES'(rnd()), ZONES'(rnd()));
       if (rnd() % 6 == 0) begin
         ready_mode = READY_STOP;
         repeat (rnd_range(1, 3000)) @(negedge clk_i);
@@ -605,6 +633,13 @@ module tb_packer
           credit_low_cycles
           ));
     check(most_firings == 2 * ZONES, $sformatf("coverage: up to %0d firings a line", most_firings));
+    check(inverted_admitted > 0 && inverted_dropped > 0 && most_inverted_firings == 2 * ZONES,
+          $sformatf(
+          "coverage: inverted lines %0d admitted, %0d dropped, up to %0d firings",
+          inverted_admitted,
+          inverted_dropped,
+          most_inverted_firings
+          ));
     $display("tb_packer: %0d lines admitted, %0d dropped", lines_admitted, lines_dropped);
     $display("tb_packer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

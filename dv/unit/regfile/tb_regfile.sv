@@ -32,6 +32,10 @@ module tb_regfile
   localparam int SCAN_WAITS = 2;
   localparam int REFILL_CYCLES = 513;
 
+  // Block version in BUILD
+  localparam int VERSION_MAJOR = 1;
+  localparam int VERSION_MINOR = 2;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -254,7 +258,7 @@ module tb_regfile
         offset = (addr - 'h300) % 64;
         if (offset == 0) return 32'h7;
         if (offset <= 'hC) return 32'hFFF;
-        if (offset == 'h10) return 32'h0F01_F1F3;
+        if (offset == 'h10) return 32'h0F01_F1F7;
         if (offset <= 'h18) return 32'hFFFF_FFFF;
         return 32'h3FF;
       end
@@ -352,6 +356,7 @@ module tb_regfile
           chip_len = code[16:12];
           if (code[0]) begin
             if (chips < 1 || chips > 16 || chip_len < 1 || chip_len > 16) cause[7] = 1;
+            if (code[2]) cause[7] = 1;
             for (int j = 0; j < chips && j < 16; j++) begin
               if (shadow_m[('h314+64*z)/4][2*j+:2] == 2'b10) cause[7] = 1;
               if (code[1] && shadow_m[('h318+64*z)/4][2*j+:2] == 2'b10) cause[7] = 1;
@@ -436,7 +441,7 @@ module tb_regfile
   function automatic logic [31:0] model_read(int addr);
     case (addr)
       'h0000: return 32'h414C_4246;
-      'h0004: return (1 << 20) | (1 << 16) | (SPC << 4) | NUM_RINGS;
+      'h0004: return (VERSION_MAJOR << 20) | (VERSION_MINOR << 16) | (SPC << 4) | NUM_RINGS;
       'h000C, 'h0054: return 0;
       'h0014: return 32'(m.error_m);
       'h001C: return 32'(m.cause_m);
@@ -527,6 +532,7 @@ module tb_regfile
     for (int z = 0; z < ZONES; z++) begin
       exp_code[z].coded    = m.active_m[('h310+64*z)/4][0];
       exp_code[z].paired   = m.active_m[('h310+64*z)/4][1];
+      exp_code[z].inverted = m.active_m[('h310+64*z)/4][2];
       exp_code[z].chips    = m.active_m[('h310+64*z)/4][8:4];
       exp_code[z].chip_len = m.active_m[('h310+64*z)/4][16:12];
       exp_code[z].shift    = m.active_m[('h310+64*z)/4][27:24];
@@ -891,12 +897,12 @@ module tb_regfile
   endtask
 
   // Code sets, written in the register layout
-  localparam logic [31:0] CODE_FIELDS = 32'h0F01_F1F3;
+  localparam logic [31:0] CODE_FIELDS = 32'h0F01_F1F7;
   localparam logic [1:0] CHIP_RESERVED = 2'b10;
 
   function automatic logic [31:0] code_control(bit coded, bit paired, int chips, int chip_len,
-                                               int shift);
-    return 32'(coded) | (32'(paired) << 1) | ((32'(chips) & 32'h1F) << 4) |
+                                               int shift, bit inverted = 1'b0);
+    return 32'(coded) | (32'(paired) << 1) | (32'(inverted) << 2) | ((32'(chips) & 32'h1F) << 4) |
         ((32'(chip_len) & 32'h1F) << 12) | ((32'(shift) & 32'hF) << 24);
   endfunction
 
@@ -917,15 +923,18 @@ module tb_regfile
     apb_write('h318 + 64 * zone, code_b);
   endtask
 
-  // A random code set that passes the check, unused bits set at random
+  // A random code set that passes the check, unused bits set at random. Only
+  // an uncoded zone may be inverted.
   task automatic write_legal_code(int zone);
     int          chips;
+    bit          coded;
     bit          paired;
     logic [31:0] control;
     chips = $urandom_range(16, 1);
+    coded = $urandom_range(1);
     paired = $urandom_range(1);
-    control =
-        code_control($urandom_range(1), paired, chips, $urandom_range(16, 1), $urandom_range(15));
+    control = code_control(coded, paired, chips, $urandom_range(16, 1), $urandom_range(15),
+                           !coded && $urandom_range(1));
     write_code(zone, control | ($urandom() & ~CODE_FIELDS), legal_chips(chips),
                paired ? legal_chips(chips) : $urandom());
   endtask
@@ -1510,6 +1519,99 @@ module tb_regfile
     apb_write('h0014, '1);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Pulse inversion
+  // ---------------------------------------------------------------------------
+  task automatic test_invert();
+    int          cycles;
+    int          fired;
+    int          idle_zone;
+    int          addr;
+    logic [31:0] ones;
+    logic [31:0] odd;
+    phase = "invert";
+    write_valid_config(0, 0);
+    apb_write('h100, 2048);
+    apb_write('h10C, 32'h3);
+    apb_write('h304, 0);
+    apb_write('h344, 1000);
+    apb_write('h308, 0);
+    apb_write('h348, 0);
+    for (int z = 0; z < ZONES; z++) write_code(z, 0, 0, 0);
+    commit_and_apply(cycles);
+    apb_write('h0014, '1);
+    fired     = $urandom_range(1);
+    idle_zone = 2 + $urandom_range(1);
+    ones      = 32'h5555_5555;
+    odd       = 32'hAAAA_AAAA;
+
+    // Version
+    apb_read('h0004);
+    check(last_rdata[23:20] === 4'(VERSION_MAJOR) && last_rdata[19:16] === 4'(VERSION_MINOR),
+          $sformatf(
+          "BUILD %h does not show version %0d.%0d", last_rdata, VERSION_MAJOR, VERSION_MINOR));
+
+    // INVERT through its own byte strobe, kept by writes of the other bytes
+    for (int z = 0; z < ZONES; z++) begin
+      addr = 'h310 + 64 * z;
+      apb_write(addr, 0);
+      apb_write(addr, 32'h0000_0004, 4'b0001);
+      apb_read(addr);
+      check(last_rdata === 32'h0000_0004, $sformatf("zone %0d INVERT alone reads %h", z, last_rdata
+            ));
+      apb_write(addr, 32'hFFFF_FFFB, 4'b1110);
+      apb_read(addr);
+      check(last_rdata[2] === 1'b1, $sformatf("zone %0d INVERT lost by a write of bytes 3:1", z));
+      apb_write(addr, 32'hFFFF_FFFB, 4'b0001);
+      apb_read(addr);
+      check(last_rdata[2:0] === 3'b011, $sformatf("zone %0d byte 0 write reads %h", z, last_rdata));
+      apb_write(addr, 32'h0000_0004, 4'b1110);
+      apb_read(addr);
+      check(last_rdata[2] === 1'b0, $sformatf("zone %0d INVERT set by bytes 3:1", z));
+      apb_write(addr, $urandom(), 4'($urandom()));
+      apb_read(addr);
+      write_code(z, 0, 0, 0);
+    end
+    commit_and_apply(cycles);
+
+    // CODED with INVERT, with and without PAIR, is refused and leaves the
+    // active set alone
+    expect_code(fired, code_control(1, 0, 4, 4, 0, 1), ones, ones, 1, "CODED and INVERT");
+    expect_code(fired, code_control(1, 1, 4, 4, 0, 1), ones, ones, 1, "CODED, PAIR and INVERT");
+    expect_code(fired, code_control(1, 1, 16, 16, 15, 1), legal_chips(16), legal_chips(16), 1,
+                "CODED, PAIR and INVERT with n = 16, L = 16");
+    check(!code_cfg[fired].inverted && !code_cfg[fired].coded,
+          "a refused inverted code set reached the active set");
+
+    // An uncoded INVERT zone passes whatever its chip fields hold
+    expect_code(fired, code_control(0, 0, 0, 0, 0, 1), odd, odd, 0,
+                "INVERT with n = 0, L = 0 and reserved chips");
+    check(code_cfg[fired].inverted === 1'b1, "INVERT not in the active set");
+    expect_code(fired, code_control(0, 1, 31, 31, 15, 1), odd, odd, 0,
+                "INVERT and PAIR with n = 31, L = 31 and reserved chips");
+    expect_code(1 - fired, code_control(0, 0, 17, 0, 0, 1), odd, ones, 0,
+                "both fired zones inverted");
+    check(code_cfg[0].inverted === 1'b1 && code_cfg[1].inverted === 1'b1,
+          "both fired zones must be inverted");
+    expect_code(idle_zone, code_control(1, 1, 4, 4, 0, 1), ones, ones, 0,
+                "CODED and INVERT on a zone not fired");
+
+    // Refusal beside a second cause, then the set made legal
+    write_code(fired, code_control(1, 0, 4, 4, 0, 1), ones, ones);
+    apb_write('h100, 2040);
+    commit_expect_refusal(8'b1000_1000, "CODED and INVERT with LENGTH");
+    check(m.cause_m == 8'b1000_1000, $sformatf("CODE with LENGTH shown as %b", m.cause_m));
+    apb_write('h0014, '1);
+    apb_write('h100, 2048);
+    expect_code(fired, code_control(1, 0, 4, 4, 0, 0), ones, ones, 0, "INVERT cleared again");
+    check(!code_cfg[fired].inverted && code_cfg[fired].coded, "coded zone not applied uninverted");
+
+    for (int z = 0; z < ZONES; z++) write_code(z, 0, 0, 0);
+    commit_and_apply(cycles);
+    apb_read('h001C);
+    apb_write('h0014, '1);
+  endtask
+
   // Random code sets on random fired zones, judged by the model
   task automatic test_code_random();
     int          cycles;
@@ -1520,6 +1622,10 @@ module tb_regfile
     bit          refused;
     logic [31:0] code_a;
     logic [31:0] code_b;
+    logic [31:0] control;
+    bit          coded;
+    bit          paired;
+    bit          inverted;
     phase = "random code check";
     write_valid_config(0, 0);
     apb_write('h100, 2048);
@@ -1540,9 +1646,11 @@ module tb_regfile
         code_b = legal_chips(chips);
         if ($urandom_range(5) == 0) code_a[2*$urandom_range(15)+:2] = CHIP_RESERVED;
         if ($urandom_range(5) == 0) code_b[2*$urandom_range(15)+:2] = CHIP_RESERVED;
-        write_code(z, code_control(
-                   $urandom_range(3) != 0, $urandom_range(1), chips, chip_len, $urandom_range(15)),
-                   code_a, code_b);
+        coded    = $urandom_range(3) != 0;
+        paired   = $urandom_range(1);
+        inverted = $urandom_range(3) == 0;
+        control  = code_control(coded, paired, chips, chip_len, $urandom_range(15), inverted);
+        write_code(z, control, code_a, code_b);
       end
       commit_and_wait(refused, cycles);
       check(cycles <= CHECK_LIMIT + POLL_SLACK, $sformatf("code check took %0d cycles", cycles));
@@ -2185,6 +2293,7 @@ module tb_regfile
     test_causes();
     test_code_registers();
     test_code_causes();
+    test_invert();
     test_code_random();
     test_in_flight();
     test_back_to_back();

@@ -256,6 +256,15 @@ module tb_scan
     return model_cfg.code[zone].coded && model_cfg.code[zone].paired;
   endfunction
 
+  function automatic bit zone_inverted(int zone);
+    return model_cfg.code[zone].inverted;
+  endfunction
+
+  // A coded pair and an inverted pair both fire a shot B
+  function automatic bit zone_twice(int zone);
+    return zone_paired(zone) || zone_inverted(zone);
+  endfunction
+
   function automatic void plan_line(int crossing_cycle, int entry, bit reverse_crossing);
     int zones[$];
     int samples;
@@ -279,7 +288,7 @@ module tb_scan
         if (end_sample > samples) end_sample = samples;
       end
       words = (end_sample + SPC - 1) / SPC;
-      shots = zone_paired(zones[j]) ? 2 : 1;
+      shots = zone_twice(zones[j]) ? 2 : 1;
       for (int shot = 0; shot < shots; shot++) begin
         fire_t f;
         f            = '0;
@@ -289,6 +298,7 @@ module tb_scan
         f.last       = (j == zones.size() - 1) && (shot == shots - 1);
         f.shot       = (shot == 0) ? SHOT_A : SHOT_B;
         f.coded      = zone_coded(zones[j]);
+        f.invert     = (shot == 1) && zone_inverted(zones[j]);
         f.first_zone = (j == 0);
         f.end_sample = DEPTH_W'(end_sample);
         f.prev_end   = DEPTH_W'((shot == 0) ? prev_end : end_sample);
@@ -311,8 +321,9 @@ module tb_scan
     first.meta.decim = model_cfg.line.decim;
     first.meta.samples = model_cfg.line.samples;
     for (int z = 0; z < ZONES; z++) begin
-      first.meta.coded_mask[z]  = model_cfg.line.zone_mask[z] && zone_coded(z);
+      first.meta.coded_mask[z] = model_cfg.line.zone_mask[z] && zone_coded(z);
       first.meta.paired_mask[z] = model_cfg.line.zone_mask[z] && zone_paired(z);
+      first.meta.inverted_mask[z] = model_cfg.line.zone_mask[z] && zone_inverted(z);
     end
     expected.push_back(first);
     model_lines++;
@@ -1200,16 +1211,18 @@ module tb_scan
     bit    first_zone;
     int    end_sample;
     int    prev_end;
+    bit    invert;
   } shot_t;
 
   // random code set with the given flags
-  task automatic set_code(int zone, bit coded, bit paired);
+  task automatic set_code(int zone, bit coded, bit paired, bit inverted = 1'b0);
     logic [$bits(code_cfg_t)-1:0] bits;
     code_cfg_t code;
     for (int b = 0; b < $bits(code_cfg_t); b++) bits[b] = 1'($urandom);
     code = code_cfg_t'(bits);
     code.coded = coded;
     code.paired = paired;
+    code.inverted = inverted;
     code.chips = CHIP_COUNT_W'($urandom_range(1, CHIPS_MAX));
     code.chip_len = CHIP_LEN_W'($urandom_range(1, CHIP_LEN_MAX));
     shadow.code[zone] = code;
@@ -1248,7 +1261,7 @@ module tb_scan
   // firing's end and the given masks, and the gap between firings must be
   // the dead time plus one
   task automatic check_shots(string what, int lines, shot_t want[$], logic [ZONES-1:0] coded_mask,
-                             logic [ZONES-1:0] paired_mask);
+                             logic [ZONES-1:0] paired_mask, logic [ZONES-1:0] inverted_mask = '0);
     int samples;
     int dead;
     samples = int'(shadow.line.samples);
@@ -1262,14 +1275,19 @@ module tb_scan
             "%s: firing done to next strobe %0d cycles, expected %0d", what, seen_gaps[i], dead + 1
             ));
     end
-    check(last_meta.coded_mask == coded_mask && last_meta.paired_mask == paired_mask, $sformatf(
-          "%s: masks coded %b paired %b, expected %b and %b",
-          what,
-          last_meta.coded_mask,
-          last_meta.paired_mask,
-          coded_mask,
-          paired_mask
-          ));
+    check(
+        last_meta.coded_mask == coded_mask && last_meta.paired_mask == paired_mask &&
+            last_meta.inverted_mask == inverted_mask,
+        $sformatf(
+        "%s: masks coded %b paired %b inverted %b, expected %b, %b and %b",
+        what,
+        last_meta.coded_mask,
+        last_meta.paired_mask,
+        last_meta.inverted_mask,
+        coded_mask,
+        paired_mask,
+        inverted_mask
+        ));
     for (int k = 0; k < seen_fires.size() && k < lines * want.size(); k++) begin
       fire_t seen;
       shot_t shot;
@@ -1281,18 +1299,20 @@ module tb_scan
       beam  = shot.coded ? words + ((BUILD == BUILD_LARGE) ? 64 : 128) : words;
       check(
           seen.zone == ZONE_W'(shot.zone) && seen.shot == shot.shot && seen.coded == shot.coded &&
-            seen.first_zone == shot.first_zone && seen.first == (k % want.size() == 0) &&
+            seen.invert == shot.invert && seen.first_zone == shot.first_zone &&
+            seen.first == (k % want.size() == 0) &&
             seen.last == (k % want.size() == want.size() - 1) &&
             int'(seen.end_sample) == shot.end_sample && int'(seen.prev_end) == shot.prev_end &&
             int'(seen.out_words) == words && int'(seen.beam_words) == beam && words >= 1,
           $sformatf(
-          "%s: firing %0d is %p, expected zone %0d shot %s coded %0b end %0d prev %0d words %0d beam %0d",
+          "%s: firing %0d is %p, expected zone %0d shot %s coded %0b invert %0b end %0d prev %0d words %0d beam %0d",
           what,
           k,
           seen,
           shot.zone,
           shot.shot.name(),
           shot.coded,
+          shot.invert,
           shot.end_sample,
           shot.prev_end,
           words,
@@ -1317,9 +1337,9 @@ module tb_scan
     set_code(1, 1'b0, 1'b1);
     fire_lines(2);
     want = '{
-        '{0, SHOT_A, 1, 1, 341, 0},
-        '{0, SHOT_B, 1, 1, 341, 341},
-        '{1, SHOT_A, 0, 0, 1024, 341}
+        '{0, SHOT_A, 1, 1, 341, 0, 0},
+        '{0, SHOT_B, 1, 1, 341, 341, 0},
+        '{1, SHOT_A, 0, 0, 1024, 341, 0}
     };
     check_shots("pair on the first zone", 2, want, 4'b0001, 4'b0001);
 
@@ -1333,9 +1353,9 @@ module tb_scan
     set_code(2, 1'b1, 1'b1);
     fire_lines(2);
     want = '{
-        '{0, SHOT_A, 1, 1, 216, 0},
-        '{2, SHOT_A, 1, 0, 512, 216},
-        '{2, SHOT_B, 1, 0, 512, 512}
+        '{0, SHOT_A, 1, 1, 216, 0, 0},
+        '{2, SHOT_A, 1, 0, 512, 216, 0},
+        '{2, SHOT_B, 1, 0, 512, 512, 0}
     };
     check_shots("pair on a later zone", 2, want, 4'b0101, 4'b0100);
 
@@ -1346,13 +1366,13 @@ module tb_scan
     shadow.line.dead_time = DEAD_W'(1);
     set_code(0, 1'b1, 1'b1);
     fire_lines(2);
-    want = '{'{0, SHOT_A, 1, 1, 64, 0}, '{0, SHOT_B, 1, 1, 64, 64}};
+    want = '{'{0, SHOT_A, 1, 1, 64, 0, 0}, '{0, SHOT_B, 1, 1, 64, 64, 0}};
     check_shots("single paired zone 0", 2, want, 4'b0001, 4'b0001);
     shadow.line.zone_mask = 4'b1000;
     shadow.line.dead_time = '0;
     set_code(3, 1'b1, 1'b1);
     fire_lines(1);
-    want = '{'{3, SHOT_A, 1, 1, 64, 0}, '{3, SHOT_B, 1, 1, 64, 64}};
+    want = '{'{3, SHOT_A, 1, 1, 64, 0, 0}, '{3, SHOT_B, 1, 1, 64, 64, 0}};
     check_shots("single paired zone 3", 1, want, 4'b1000, 4'b1000);
 
     // four zones, paired zone 3 deep in a full-length line
@@ -1368,11 +1388,11 @@ module tb_scan
     set_code(3, 1'b1, 1'b1);
     fire_lines(2);
     want = '{
-        '{0, SHOT_A, 0, 1, 600, 0},
-        '{1, SHOT_A, 1, 0, 1700, 600},
-        '{2, SHOT_A, 0, 0, 3064, 1700},
-        '{3, SHOT_A, 1, 0, 4096, 3064},
-        '{3, SHOT_B, 1, 0, 4096, 4096}
+        '{0, SHOT_A, 0, 1, 600, 0, 0},
+        '{1, SHOT_A, 1, 0, 1700, 600, 0},
+        '{2, SHOT_A, 0, 0, 3064, 1700, 0},
+        '{3, SHOT_A, 1, 0, 4096, 3064, 0},
+        '{3, SHOT_B, 1, 0, 4096, 4096, 0}
     };
     check_shots("paired zone 3 at 3000", 2, want, 4'b1010, 4'b1000);
 
@@ -1386,14 +1406,14 @@ module tb_scan
     for (int z = 0; z < ZONES; z++) set_code(z, 1'b1, 1'b1);
     fire_lines(2);
     want = '{
-        '{0, SHOT_A, 1, 1, 130, 0},
-        '{0, SHOT_B, 1, 1, 130, 130},
-        '{1, SHOT_A, 1, 0, 400, 130},
-        '{1, SHOT_B, 1, 0, 400, 400},
-        '{2, SHOT_A, 1, 0, 1024, 400},
-        '{2, SHOT_B, 1, 0, 1024, 1024},
-        '{3, SHOT_A, 1, 0, 1024, 1024},
-        '{3, SHOT_B, 1, 0, 1024, 1024}
+        '{0, SHOT_A, 1, 1, 130, 0, 0},
+        '{0, SHOT_B, 1, 1, 130, 130, 0},
+        '{1, SHOT_A, 1, 0, 400, 130, 0},
+        '{1, SHOT_B, 1, 0, 400, 400, 0},
+        '{2, SHOT_A, 1, 0, 1024, 400, 0},
+        '{2, SHOT_B, 1, 0, 1024, 1024, 0},
+        '{3, SHOT_A, 1, 0, 1024, 1024, 0},
+        '{3, SHOT_B, 1, 0, 1024, 1024, 0}
     };
     check_shots("every zone paired", 2, want, 4'b1111, 4'b1111);
 
@@ -1404,6 +1424,136 @@ module tb_scan
     set_zones(4'b0001);
     commit_disabled();
     checkpoint("shots done");
+  endtask
+
+  task automatic case_inverted();
+    shot_t want[$];
+    $display("tb_scan: shot sequences of inverted zones");
+    wait_idle();
+    for (int z = 0; z < ZONES; z++) set_code(z, 1'b0, 1'b0);
+
+    // plain inverted zone 0 alone with reset-value depths, PAIR without effect
+    for (int z = 0; z < ZONES; z++) set_depth(z, 0, 0);
+    shadow.line.samples   = DEPTH_W'(64);
+    shadow.line.zone_mask = 4'b0001;
+    shadow.line.dead_time = '0;
+    set_code(0, 1'b0, 1'b0, 1'b1);
+    fire_lines(2);
+    want = '{'{0, SHOT_A, 0, 1, 64, 0, 0}, '{0, SHOT_B, 0, 1, 64, 64, 1}};
+    check_shots("inverted zone 0 alone", 2, want, 4'b0000, 4'b0000, 4'b0001);
+    set_code(0, 1'b0, 1'b1, 1'b1);
+    fire_lines(1);
+    check_shots("inverted zone 0 with PAIR", 1, want, 4'b0000, 4'b0000, 4'b0001);
+
+    // coded pair line, then a plain inverted line on the same zone
+    shadow.line.zone_mask = 4'b0010;
+    shadow.line.dead_time = DEAD_W'(2);
+    set_code(1, 1'b1, 1'b1);
+    fire_lines(1);
+    want = '{'{1, SHOT_A, 1, 1, 64, 0, 0}, '{1, SHOT_B, 1, 1, 64, 64, 0}};
+    check_shots("coded pair before the inverted line", 1, want, 4'b0010, 4'b0010, 4'b0000);
+    set_code(1, 1'b0, 1'b1, 1'b1);
+    fire_lines(2);
+    want = '{'{1, SHOT_A, 0, 1, 64, 0, 0}, '{1, SHOT_B, 0, 1, 64, 64, 1}};
+    check_shots("inverted line after a coded pair", 2, want, 4'b0000, 4'b0000, 4'b0010);
+
+    // inverted zone 3 alone over a full-length line
+    shadow.line.samples   = DEPTH_W'(4096);
+    shadow.line.zone_mask = 4'b1000;
+    shadow.line.dead_time = DEAD_W'(5);
+    set_code(3, 1'b0, 1'b0, 1'b1);
+    fire_lines(1);
+    want = '{'{3, SHOT_A, 0, 1, 4096, 0, 0}, '{3, SHOT_B, 0, 1, 4096, 4096, 1}};
+    check_shots("inverted zone 3 alone", 1, want, 4'b0000, 4'b0000, 4'b1000);
+
+    // plain, inverted, coded and paired zones, six firings
+    shadow.line.samples   = DEPTH_W'(2048);
+    shadow.line.zone_mask = 4'b1111;
+    shadow.line.dead_time = DEAD_W'(9);
+    set_depth(1, 300, 40);
+    set_depth(2, 900, 100);
+    set_depth(3, 1500, 64);
+    set_code(0, 1'b0, 1'b0);
+    set_code(1, 1'b0, 1'b1, 1'b1);
+    set_code(2, 1'b1, 1'b0);
+    set_code(3, 1'b1, 1'b1);
+    fire_lines(2);
+    want = '{
+        '{0, SHOT_A, 0, 1, 340, 0, 0},
+        '{1, SHOT_A, 0, 0, 1000, 340, 0},
+        '{1, SHOT_B, 0, 0, 1000, 1000, 1},
+        '{2, SHOT_A, 1, 0, 1564, 1000, 0},
+        '{3, SHOT_A, 1, 0, 2048, 1564, 0},
+        '{3, SHOT_B, 1, 0, 2048, 2048, 0}
+    };
+    check_shots("plain, inverted, coded and paired", 2, want, 4'b1100, 4'b1000, 4'b0010);
+
+    // inverted and paired zones in turn, eight firings
+    shadow.line.samples   = DEPTH_W'(1024);
+    shadow.line.dead_time = DEAD_W'(3);
+    set_depth(1, 100, 30);
+    set_depth(2, 400, 0);
+    set_depth(3, 1000, 50);
+    set_code(0, 1'b0, 1'b0, 1'b1);
+    set_code(1, 1'b1, 1'b1);
+    set_code(2, 1'b0, 1'b1, 1'b1);
+    set_code(3, 1'b1, 1'b1);
+    fire_lines(2);
+    want = '{
+        '{0, SHOT_A, 0, 1, 130, 0, 0},
+        '{0, SHOT_B, 0, 1, 130, 130, 1},
+        '{1, SHOT_A, 1, 0, 400, 130, 0},
+        '{1, SHOT_B, 1, 0, 400, 400, 0},
+        '{2, SHOT_A, 0, 0, 1024, 400, 0},
+        '{2, SHOT_B, 0, 0, 1024, 1024, 1},
+        '{3, SHOT_A, 1, 0, 1024, 1024, 0},
+        '{3, SHOT_B, 1, 0, 1024, 1024, 0}
+    };
+    check_shots("inverted and paired in turn", 2, want, 4'b1010, 4'b1010, 4'b0101);
+
+    // every zone inverted with PAIR set, eight firings and no paired zone
+    shadow.line.samples   = DEPTH_W'(512);
+    shadow.line.dead_time = '0;
+    set_depth(1, 50, 10);
+    set_depth(2, 200, 20);
+    set_depth(3, 400, 16);
+    for (int z = 0; z < ZONES; z++) set_code(z, 1'b0, 1'b1, 1'b1);
+    fire_lines(2);
+    want = '{
+        '{0, SHOT_A, 0, 1, 60, 0, 0},
+        '{0, SHOT_B, 0, 1, 60, 60, 1},
+        '{1, SHOT_A, 0, 0, 220, 60, 0},
+        '{1, SHOT_B, 0, 0, 220, 220, 1},
+        '{2, SHOT_A, 0, 0, 416, 220, 0},
+        '{2, SHOT_B, 0, 0, 416, 416, 1},
+        '{3, SHOT_A, 0, 0, 512, 416, 0},
+        '{3, SHOT_B, 0, 0, 512, 512, 1}
+    };
+    check_shots("every zone inverted", 2, want, 4'b0000, 4'b0000, 4'b1111);
+
+    // coded and inverted on a zone that is not fired
+    shadow.line.samples   = DEPTH_W'(256);
+    shadow.line.zone_mask = 4'b0101;
+    shadow.line.dead_time = DEAD_W'(1);
+    set_depth(2, 100, 8);
+    set_code(0, 1'b0, 1'b0, 1'b1);
+    set_code(1, 1'b1, 1'b1, 1'b1);
+    set_code(2, 1'b0, 1'b0);
+    fire_lines(2);
+    want = '{
+        '{0, SHOT_A, 0, 1, 108, 0, 0},
+        '{0, SHOT_B, 0, 1, 108, 108, 1},
+        '{2, SHOT_A, 0, 0, 256, 108, 0}
+    };
+    check_shots("coded and inverted zone not fired", 2, want, 4'b0000, 4'b0000, 4'b0001);
+
+    // back to uncoded single-zone lines
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+    commit_disabled();
+    checkpoint("inverted shots done");
   endtask
 
   task automatic case_encoder();
@@ -1516,7 +1666,12 @@ module tb_scan
         2:
         if (!commit_ready && ready_countdown == 0) begin
           set_zones(ZONES'($urandom_range(1, 15)));
-          for (int z = 0; z < ZONES; z++) set_code(z, 1'($urandom), 1'($urandom));
+          // the register file refuses a fired zone that is coded and inverted
+          for (int z = 0; z < ZONES; z++) begin
+            bit coded;
+            coded = 1'($urandom);
+            set_code(z, coded, 1'($urandom), 1'($urandom) && !(coded && shadow.line.zone_mask[z]));
+          end
           shadow.line.dead_time = DEAD_W'($urandom_range(0, 3));
           shadow.line.min_period = PERIOD_W'($urandom_range(0, 200));
           shadow.scan.bidirectional = 1'($urandom);
@@ -1630,6 +1785,7 @@ module tb_scan
     case_mid_table();
     case_zones();
     case_shots();
+    case_inverted();
     case_reversal_variants();
     case_swap_next_step();
     case_adjacent_crossings();
