@@ -28,14 +28,16 @@ state. A bounded result holds for the stated number of cycles after reset.
    packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction unbounded      2 s
    packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14 cycles      20 s
    packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18 cycles      28 s
-   scan     alb_scan_seq      LARGE  full                          PDR         unbounded      3 s
-   scan     alb_scan_seq      SMALL  full                          PDR         unbounded      3 s
+   scan     alb_scan_seq      LARGE  full                          PDR         unbounded      50 s
+   scan     alb_scan_seq      SMALL  full                          PDR         unbounded      50 s
    commit   alb_regfile       LARGE  full, four registers used     PDR         unbounded      60 s
    commit   alb_regfile       SMALL  full, four registers used     PDR         unbounded      50 s
    ======== ================= ====== ============================= =========== ============== =======
 
 (1) The FIFO has no build parameter and no depth parameter, so it is proved at
-its real size. Times are wall-clock times of one task.
+its real size. Times are wall-clock times of one task on an idle machine. With
+the machine loaded about three times over, the scan tasks took 155 s (LARGE)
+and 132 s (SMALL).
 
 The unbounded packer rows cover ``done_in_line`` and ``done_latency``, and the
 bounded rows cover every packer property of section 3.
@@ -96,8 +98,9 @@ properties are listed below.
                                          is beat 2 of a drop record and beat 3 + ceil(18 W / 64) of a line
                                          record with W payload words
    record_header            bounded      header type is line or drop, and the word count is W or 0
-   record_trailer           bounded      the trailer of a line record carries the coded and paired masks
-                                         of the line's metadata
+   record_trailer           bounded      the trailer of a line record carries the coded, paired and
+                                         inverted masks of the line's metadata in bits 27:16, and bits
+                                         31:28 are zero
    one_record               bounded      one record per line, written while the line is open
    record_at_done           bounded      at ``line_done_o`` the record is complete in the FIFO, and
                                          ``line_dropped_o`` matches its type
@@ -111,7 +114,9 @@ A drop never truncates an admitted record, because an admitted record is
 framed to its full length and the FIFO has room for it. The harness gives
 any number of later fire strobes in a line, so lines of paired zones, with up
 to eight firings, are inside the proof, and a cover shows a record of a line
-whose four zones are all paired.
+whose four zones are all paired. Every later strobe has a free invert flag, so
+inverted pairs, alone or mixed with coded pairs, are inside the proof too, and
+a cover shows the record of a line whose four zones are all inverted.
 
 4. Scan sequencer
 =================
@@ -150,7 +155,20 @@ below.
    first_shot_a             the first firing of a line is a shot A
    shot_b_pairs             a shot B is never a first firing and follows the shot A of its zone
    shots_per_line           a line has at most eight firings
+   shot_b_second            a shot B belongs to a zone of the second-shot set, (CODED and PAIR)
+                            or INVERT
+   shot_a_owes              a shot A of a zone of the second-shot set is never the last firing
+   shot_b_next              the strobe after such a shot A is shot B of the same zone
+   invert_shot_b            the invert flag is set only on shot B of an INVERT zone, never on a
+                            coded firing
+   shot_b_invert            every shot B of an INVERT zone carries the invert flag, and no other
+                            shot B does
    ======================== ==================================================================
+
+The active set has no fired zone with both CODED and INVERT, because the commit
+check refuses such a set (assumption ``code_legal_m``, checked as an assertion
+in the sequencer's unit testbench). The proof shows the order of the shots,
+not that a shot B eventually comes.
 
 5. Register file commit
 =======================
@@ -234,5 +252,6 @@ The commit proof covers the zone mask only, and no commit is applied within a
 bounded cover because the check takes hundreds of cycles, so the apply path
 rests on the unbounded proof and on the regfile testbench. The packer record
 properties are bounded, with N limited to 64, so a drop record (which needs a
-full FIFO) is not reached in the proof and is covered only in simulation. The payload content and the trailer fields are checked by
-the unit testbench, not by a proof.
+full FIFO) is not reached in the proof and is covered only in simulation. The
+trailer masks are checked by ``record_trailer``. The payload and the trailer's
+flag bits are checked by the unit testbench, not by a proof.
