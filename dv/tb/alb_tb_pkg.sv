@@ -155,6 +155,7 @@ package alb_tb_pkg;
     longint scan          [SCAN_ENTRIES];
     bit     coded         [       ZONES];
     bit     paired        [       ZONES];
+    bit     inverted      [       ZONES];
     int     chips         [       ZONES];
     int     chip_len      [       ZONES];
     int     comp_shift    [       ZONES];
@@ -192,6 +193,7 @@ package alb_tb_pkg;
         for (int r = 0; r < MAX_RINGS; r++) tx_delay[z][r] = 0;
         coded[z]      = 0;
         paired[z]     = 0;
+        inverted[z]   = 0;
         chips[z]      = 0;
         chip_len[z]   = 0;
         comp_shift[z] = 0;
@@ -237,6 +239,7 @@ package alb_tb_pkg;
       twin.scan          = scan;
       twin.coded         = coded;
       twin.paired        = paired;
+      twin.inverted      = inverted;
       twin.chips         = chips;
       twin.chip_len      = chip_len;
       twin.comp_shift    = comp_shift;
@@ -268,6 +271,11 @@ package alb_tb_pkg;
       return coded[z] && paired[z];
     endfunction
 
+    // a coded pair or an inverted zone fires shot A, then shot B
+    function bit fires_twice(int z);
+      return (coded[z] && paired[z]) || inverted[z];
+    endfunction
+
     function int code_span(int z);
       return chips[z] * chip_len[z];
     endfunction
@@ -284,9 +292,17 @@ package alb_tb_pkg;
       return mask;
     endfunction
 
+    function int inverted_mask();
+      int mask = 0;
+      for (int z = 0; z < ZONES; z++) if (zone_mask[z] && inverted[z]) mask |= 1 << z;
+      return mask;
+    endfunction
+
+    // CODED with INVERT is refused, and an uncoded zone's chip fields never count
     function bit code_legal(int z);
       int count = (chips[z] > CHIPS_MAX) ? CHIPS_MAX : chips[z];
       if (!coded[z]) return 1;
+      if (inverted[z]) return 0;
       if (chips[z] < 1 || chips[z] > CHIPS_MAX) return 0;
       if (chip_len[z] < 1 || chip_len[z] > CHIP_LEN_MAX) return 0;
       for (int j = 0; j < count; j++) begin
@@ -373,6 +389,8 @@ package alb_tb_pkg;
     int     beam_words;
     bit     coded;
     bit     shot_b;
+    bit     inverted;
+    bit     code_b;
     bit     first_zone;
     longint t0_cycle;
     longint last_word_cycle;
@@ -489,8 +507,8 @@ package alb_tb_pkg;
           if (end_sample > cfg.samples) end_sample = cfg.samples;
         end
 
-        // shot A, then shot B of a pair
-        for (int shot = 0; shot < (cfg.fires_pair(z) ? 2 : 1); shot++) begin
+        // shot A, then shot B of a pair or an inverted zone
+        for (int shot = 0; shot < (cfg.fires_twice(z) ? 2 : 1); shot++) begin
           tb_firing firing = new();
           firing.zone       = z;
           firing.end_sample = end_sample;
@@ -498,6 +516,8 @@ package alb_tb_pkg;
           firing.out_words  = (end_sample + spc - 1) / spc;
           firing.coded      = cfg.coded[z];
           firing.shot_b     = shot == 1;
+          firing.inverted   = firing.shot_b && cfg.inverted[z];
+          firing.code_b     = firing.shot_b && cfg.fires_pair(z);
           firing.first_zone = j == 0;
           firing.beam_words = firing.out_words + (firing.coded ? comp_extra_words(spc) : 0);
           firing.t0_cycle   = t0;
@@ -539,7 +559,7 @@ package alb_tb_pkg;
       longint relative = cfg.rx_origin[z] + index;
       longint t = spc * firing.t0_cycle + relative + cfg.deskew[ring];
       int blank_low = cfg.tx_delay[z][ring];
-      int blank_high = blank_low + cfg.length[cfg.pattern[z]] + cfg.blank_guard;
+      int blank_high = blank_low + cfg.played_length(cfg.pattern[z]) + cfg.blank_guard;
       if (firing.coded) blank_high = blank_low + cfg.code_span(z) + cfg.blank_guard;
       if (relative >= blank_low && relative < blank_high) begin
         value = 0;
@@ -622,7 +642,7 @@ package alb_tb_pkg;
       foreach (out[k]) begin
         longint acc = 0;
         for (int j = 0; j < cfg.chips[z]; j++) begin
-          int chip = firing.shot_b ? cfg.code_b[z][j] : cfg.code_a[z][j];
+          int chip = firing.code_b ? cfg.code_b[z][j] : cfg.code_a[z][j];
           acc += chip * filtered[k+j*cfg.chip_len[z]];
         end
         if (shift > 0) acc = (acc + (longint'(1) << (shift - 1))) >>> shift;
@@ -730,6 +750,7 @@ package alb_tb_pkg;
       trailer[9]     = flag_sat;
       trailer[19:16] = 4'(line.cfg.coded_mask());
       trailer[23:20] = 4'(line.cfg.paired_mask());
+      trailer[27:24] = 4'(line.cfg.inverted_mask());
       trailer[63:32] = 32'(line.number);
       beats.push_back(trailer);
     endfunction
@@ -744,7 +765,7 @@ package alb_tb_pkg;
       int sample;
       if (firing.coded) begin
         if (i < 0 || i >= cfg.code_span(z)) return PULSE_OFF;
-        chip = firing.shot_b ? cfg.code_b[z][int'(i/cfg.chip_len[z])] :
+        chip = firing.code_b ? cfg.code_b[z][int'(i/cfg.chip_len[z])] :
             cfg.code_a[z][int'(i/cfg.chip_len[z])];
         i = i % cfg.chip_len[z];
         if (i >= cfg.played_length(p)) return PULSE_OFF;
@@ -754,7 +775,9 @@ package alb_tb_pkg;
         return (sample == PULSE_POS) ? PULSE_NEG : PULSE_POS;
       end
       if (i < 0 || i >= cfg.played_length(p)) return PULSE_OFF;
-      return cfg.code[p][int'(i)];
+      sample = cfg.code[p][int'(i)];
+      if (!firing.inverted || sample == PULSE_OFF || sample == PULSE_RSVD) return sample;
+      return (sample == PULSE_POS) ? PULSE_NEG : PULSE_POS;
     endfunction
   endclass
 

@@ -237,14 +237,15 @@ module tb_apb_driver
 
   task automatic bf_code(input int zone, input bit coded, input bit paired, input int chips,
                          input int chip_len, input int shift, input int code_a[CHIPS_MAX],
-                         input int code_b[CHIPS_MAX], input int filter[CHIP_TAPS]);
+                         input int code_b[CHIPS_MAX], input int filter[CHIP_TAPS],
+                         input bit inverted = 0);
     logic [31:0] word_a = '0;
     logic [31:0] word_b = '0;
     for (int j = 0; j < CHIPS_MAX; j++) begin
       word_a[2*j+:2] = 2'(chip_code(code_a[j]));
       word_b[2*j+:2] = 2'(chip_code(code_b[j]));
     end
-    bf_code_raw(zone, code_word(coded, paired, chips, chip_len, shift), word_a, word_b);
+    bf_code_raw(zone, code_word(coded, paired, chips, chip_len, shift, inverted), word_a, word_b);
     for (int t = 0; t < CHIP_TAPS; t++) begin
       write(TBL_CHIP + 16'(CHIP_STRIDE * zone + 4 * t), 32'(filter[t] & 16'hFFFF));
       shadow.chip_filter[zone][t] = int'(sign_extend(filter[t], COEF_W));
@@ -252,11 +253,26 @@ module tb_apb_driver
   endtask
 
   function automatic logic [31:0] code_word(input bit coded, input bit paired, input int chips,
-                                            input int chip_len, input int shift);
+                                            input int chip_len, input int shift,
+                                            input bit inverted = 0);
     return (32'(coded) << CODE_CODED) | (32'(paired) << CODE_PAIR) |
-        (32'(chips & 5'h1F) << CODE_CHIPS) | (32'(chip_len & 5'h1F) << CODE_CHIP_LEN) |
-        (32'(shift & 4'hF) << CODE_SHIFT);
+        (32'(inverted) << CODE_INVERT) | (32'(chips & 5'h1F) << CODE_CHIPS) |
+        (32'(chip_len & 5'h1F) << CODE_CHIP_LEN) | (32'(shift & 4'hF) << CODE_SHIFT);
   endfunction
+
+  // ZONE[z].CODE alone, the other fields as the shadow holds them
+  task automatic bf_invert(input int zone, input bit inverted);
+    logic [APB_ADDR_W-1:0] base = TBL_ZONE + 16'(ZONE_STRIDE * zone);
+    write(base + ZONE_CODE, code_word(
+          shadow.coded[zone],
+          shadow.paired[zone],
+          shadow.chips[zone],
+          shadow.chip_len[zone],
+          shadow.comp_shift[zone],
+          inverted
+          ));
+    shadow.inverted[zone] = inverted;
+  endtask
 
   // register words as written, so a reserved chip code can reach the block
   task automatic bf_code_raw(input int zone, input logic [31:0] code, input logic [31:0] word_a,
@@ -267,6 +283,7 @@ module tb_apb_driver
     write(base + ZONE_CODE_B, word_b);
     shadow.coded[zone]      = code[CODE_CODED];
     shadow.paired[zone]     = code[CODE_PAIR];
+    shadow.inverted[zone]   = code[CODE_INVERT];
     shadow.chips[zone]      = int'(code[CODE_CHIPS+:CHIP_COUNT_W]);
     shadow.chip_len[zone]   = int'(code[CODE_CHIP_LEN+:CHIP_LEN_W]);
     shadow.comp_shift[zone] = int'(code[CODE_SHIFT+:COMP_SHIFT_W]);

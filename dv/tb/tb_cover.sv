@@ -114,16 +114,37 @@ module tb_cover
     cp_coded_last: coverpoint coded_last {bins coded_last_zone = {1};}
   endgroup
 
-  cg_line       line_cover;
-  cg_record     record_cover;
-  cg_code       code_cover;
-  cg_coded_line coded_line_cover;
+  // one sample for every checked record
+  bit invert_first;
+  bit invert_later;
+  bit invert_last;
+  bit invert_by_pair;
+  bit invert_reserved;
+  bit eight_firings;
+  bit invert_dropped;
+
+  covergroup cg_invert_line;
+    cp_invert_first: coverpoint invert_first {bins first_zone = {1};}
+    cp_invert_later: coverpoint invert_later {bins later_zone = {1};}
+    cp_invert_last: coverpoint invert_last {bins last_zone = {1};}
+    cp_invert_by_pair: coverpoint invert_by_pair {bins next_to_pair = {1};}
+    cp_invert_reserved: coverpoint invert_reserved {bins reserved_code = {1};}
+    cp_eight_firings: coverpoint eight_firings {bins eight = {1};}
+    cp_invert_drop: coverpoint invert_dropped {bins inverted_drop = {1};}
+  endgroup
+
+  cg_line        line_cover;
+  cg_record      record_cover;
+  cg_code        code_cover;
+  cg_coded_line  coded_line_cover;
+  cg_invert_line invert_line_cover;
 
   initial begin
-    line_cover       = new();
-    record_cover     = new();
-    code_cover       = new();
-    coded_line_cover = new();
+    line_cover        = new();
+    record_cover      = new();
+    code_cover        = new();
+    coded_line_cover  = new();
+    invert_line_cover = new();
   end
 
   // ---------------------------------------------------------------------------
@@ -135,6 +156,7 @@ module tb_cover
     tb_config cfg = line.cfg;
     int first = -1;
     int last = -1;
+    invert_record(line);
     if (cfg.coded_mask() == 0) return;
     for (int z = 0; z < ZONES; z++) begin
       if (!cfg.zone_mask[z]) continue;
@@ -154,6 +176,33 @@ module tb_cover
     comp_saturated = !line.dropped && compressor_saturated;
     coded_last     = cfg.coded[last];
     coded_line_cover.sample();
+  endfunction
+
+  // A later zone is neither the first nor the last fired zone. The firing
+  // count is the model's, because no record shows it.
+  function automatic void invert_record(tb_line line);
+    tb_config cfg = line.cfg;
+    int zones[$];
+    for (int z = 0; z < ZONES; z++) if (cfg.zone_mask[z]) zones.push_back(z);
+    invert_first    = 0;
+    invert_later    = 0;
+    invert_last     = 0;
+    invert_by_pair  = 0;
+    invert_reserved = 0;
+    foreach (zones[j]) begin
+      int z = zones[j];
+      if (!cfg.inverted[z] || line.dropped) continue;
+      if (j == 0) invert_first = 1;
+      if (j == zones.size() - 1) invert_last = 1;
+      if (j > 0 && j < zones.size() - 1) invert_later = 1;
+      if (j > 0 && cfg.fires_pair(zones[j-1])) invert_by_pair = 1;
+      if (j < zones.size() - 1 && cfg.fires_pair(zones[j+1])) invert_by_pair = 1;
+      for (int i = 0; i < cfg.played_length(cfg.pattern[z]); i++)
+      if (cfg.code[cfg.pattern[z]][i] == PULSE_RSVD) invert_reserved = 1;
+    end
+    eight_firings  = !line.dropped && line.firings.size() == 8;
+    invert_dropped = line.dropped && cfg.inverted_mask() != 0;
+    invert_line_cover.sample();
   endfunction
 
   // ---------------------------------------------------------------------------

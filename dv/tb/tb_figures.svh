@@ -156,16 +156,18 @@ task automatic figure_load(int zone, figure_code code);
 endtask
 
 // ---------------------------------------------------------------------------
-// Capture of coded lines for the float model
+// Capture of single-zone lines for the float model
 // ---------------------------------------------------------------------------
-// Acquisitions are read from the pin history with the blanking of a coded
-// zone, for every shot of the line's single zone.
-task automatic figure_capture(string file_name, tb_line line, longint words[], real tone,
-                              real depths[$]);
+// Acquisitions are read from the pin history with the blanking of the zone,
+// for every shot of the line's single zone. The scatterers of tb_top are
+// written with the line when there are any.
+task automatic figure_capture(string file_name, tb_line line, longint words[], real tone);
   tb_config cfg = line.cfg;
   int z = line.firings[0].zone;
   int count = line.firings[0].beam_words * SPC;
+  int played = cfg.played_length(cfg.pattern[z]);
   int file = $fopen(file_name, "w");
+  string text;
   if (file == 0) begin
     check(0, $sformatf("cannot open %s", file_name));
     return;
@@ -174,18 +176,26 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
           NUM_RINGS, SPC);
   $fwrite(file, "  \"samples\": %0d,\n  \"acq_first\": %0d,\n", cfg.samples, ACQ_FIRST);
   if (tone >= 0.0) $fwrite(file, "  \"tone_freq\": %0.6f,\n", tone);
-  if (depths.size() > 0) begin
-    string text = "";
+  if (scatter_depth.size() > 0) begin
     $fwrite(file, "  \"pulse_freq\": %0.6f,\n  \"pulse_width\": %0.6f,\n", u_front_end.pulse_freq,
             u_front_end.pulse_width);
-    foreach (depths[i])
-    text = {text, $sformatf("%0.4f%s", depths[i], (i < depths.size() - 1) ? ", " : "")};
-    $fwrite(file, "  \"scatterers\": [%s],\n", text);
+    $fwrite(file, "  \"echo_transmit\": %0d,\n  \"shot_motion\": %0.6f,\n", echo_transmit,
+            shot_motion);
+    $fwrite(file, "  \"scatterers\": [%s],\n", figure_join_real(scatter_depth));
+    $fwrite(file, "  \"amplitudes\": [%s],\n", figure_join_real(scatter_amp));
+    $fwrite(file, "  \"harmonics\": [%s],\n", figure_join_real(scatter_harm));
+    $fwrite(file, "  \"laterals\": [%s],\n", figure_join_real(scatter_lateral));
   end
   $fwrite(file, "  \"rho_sq\": [%s],\n  \"sag\": [%s],\n", join_ring(cfg.rho_sq), join_ring(cfg.sag
           ));
   $fwrite(file, "  \"join\": [%s],\n  \"ramp\": [%s],\n", join_ring_int(cfg.join_depth, 0),
           join_ring_int(cfg.ramp_len, 0));
+  $fwrite(file, "  \"tx_delay\": [%s],\n  \"rx_origin\": %0d,\n  \"blank_guard\": %0d,\n",
+          join_ring_int(cfg.tx_delay[z], 0), cfg.rx_origin[z], cfg.blank_guard);
+  text = "";
+  for (int i = 0; i < played; i++)
+    text = {text, $sformatf("%0d%s", cfg.code[cfg.pattern[z]][i], (i < played - 1) ? ", " : "")};
+  $fwrite(file, "  \"pattern\": [%s],\n", text);
   $fwrite(file, "  \"coef\": [\n");
   for (int p = 0; p < PHASES; p++) begin
     string row = "";
@@ -193,7 +203,8 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
     row = {row, $sformatf("%0d%s", cfg.coef[z][p][t], (t < TAPS - 1) ? ", " : "")};
     $fwrite(file, "    [%s]%s\n", row, (p < PHASES - 1) ? "," : "");
   end
-  $fwrite(file, "  ],\n  \"coded\": %0d,\n  \"paired\": %0d,\n", cfg.coded[z], cfg.paired[z]);
+  $fwrite(file, "  ],\n  \"coded\": %0d,\n  \"paired\": %0d,\n  \"inverted\": %0d,\n",
+          cfg.coded[z], cfg.paired[z], cfg.inverted[z]);
   $fwrite(file, "  \"chips\": %0d,\n  \"chip_len\": %0d,\n  \"shift\": %0d,\n", cfg.chips[z],
           cfg.chip_len[z], cfg.comp_shift[z]);
   $fwrite(file, "  \"code_a\": [%s],\n  \"code_b\": [%s],\n", figure_join(
@@ -204,10 +215,11 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
     tb_firing firing = line.firings[s];
     $fwrite(file, "    {\"t0_cycle\": %0d, \"acq\": [\n", firing.t0_cycle);
     for (int r = 0; r < NUM_RINGS; r++) begin
+      int blank_end = cfg.tx_delay[z][r] + cfg.blank_guard +
+          (cfg.coded[z] ? cfg.chips[z] * cfg.chip_len[z] : played);
       $fwrite(file, "      [");
       for (int a = ACQ_FIRST; a < count + WIN_HIGH; a++) begin
         int relative = cfg.rx_origin[z] + a;
-        int blank_end = cfg.tx_delay[z][r] + cfg.chips[z] * cfg.chip_len[z] + cfg.blank_guard;
         int value = model.history.sample(r, SPC * firing.t0_cycle + relative + cfg.deskew[r]);
         if (relative >= cfg.tx_delay[z][r] && relative < blank_end) value = 0;
         $fwrite(file, "%0d%s", value, (a < count + WIN_HIGH - 1) ? ", " : "");
@@ -230,6 +242,13 @@ function automatic string figure_join(int values[CHIPS_MAX], int count);
   return text;
 endfunction
 
+function automatic string figure_join_real(real values[$]);
+  string text = "";
+  foreach (values[i])
+  text = {text, $sformatf("%0.6f%s", values[i], (i < values.size() - 1) ? ", " : "")};
+  return text;
+endfunction
+
 function automatic string figure_code_fields(figure_code code);
   return $sformatf(
       "\"paired\": %0d, \"chips\": %0d, \"chip_len\": %0d, \"shift\": %0d, \"code_a\": [%s], \"code_b\": [%s], \"filter\": [%s]",
@@ -249,9 +268,9 @@ function automatic string figure_code_fields(figure_code code);
   );
 endfunction
 
-// one line of a single coded zone, with its record kept
-task automatic figure_line(string what, figure_code code, output tb_line line,
-                           output longint words[]);
+// one line of a single zone, with its record kept and its trailer masks checked
+task automatic figure_line(string what, int coded_mask, int paired_mask, int inverted_mask,
+                           int firings, output tb_line line, output longint words[]);
   logic [63:0] trailer;
   int fired_before = fired_log.size();
   clear_seen();
@@ -272,34 +291,170 @@ task automatic figure_line(string what, figure_code code, output tb_line line,
   line = seen_lines[0];
   words = seen_words[0];
   trailer = seen_trailer[0];
-  check(trailer[9] == 1'b0, $sformatf("%s: saturation flag set, the shift must avoid it", what));
+  check(trailer[9] == 1'b0, $sformatf("%s: saturation flag set, the set-up must avoid it", what));
   check(trailer[8] == 1'b0, $sformatf("%s: delay-range flag set", what));
   check(
-      trailer[19:16] == 4'(line.cfg.zone_mask) && trailer[23:20] ==
-            (code.paired ? 4'(line.cfg.zone_mask) : 4'h0),
+      trailer[19:16] == 4'(coded_mask) && trailer[23:20] == 4'(paired_mask) &&
+            trailer[27:24] == 4'(inverted_mask),
       $sformatf(
-      "%s: trailer coded mask 0x%0h paired mask 0x%0h", what, trailer[19:16], trailer[23:20]));
-  check(line.firings.size() == (code.paired ? 2 : 1), $sformatf(
-        "%s: %0d firings in the line", what, line.firings.size()));
+      "%s: trailer coded mask 0x%0h paired mask 0x%0h inverted mask 0x%0h, expected 0x%0h 0x%0h 0x%0h",
+      what,
+      trailer[19:16],
+      trailer[23:20],
+      trailer[27:24],
+      coded_mask,
+      paired_mask,
+      inverted_mask
+      ));
+  check(line.firings.size() == firings, $sformatf(
+        "%s: %0d firings in the line, expected %0d", what, line.firings.size(), firings));
+endtask
+
+// one line of a single coded zone
+task automatic figure_coded_line(string what, figure_code code, output tb_line line,
+                                 output longint words[]);
+  int mask = u_apb.shadow.zone_mask;
+  figure_line(what, mask, code.paired ? mask : 0, 0, code.paired ? 2 : 1, line, words);
 endtask
 
 // ---------------------------------------------------------------------------
 // Accuracy of coded and paired lines
 // ---------------------------------------------------------------------------
+// 0.25 dB below full scale, and the lowest line peak accepted from a draw
+localparam real FIGURE_FULL_TARGET = 0.971628 * real'(FIGURE_FULL_SCALE);
+localparam real FIGURE_FULL_LOW = 0.9 * real'(FIGURE_FULL_SCALE);
+localparam int FIGURE_FULL_DRAWS = 6;
+
+// chip filter scaled to its largest tap at the top of the Q1.15 range
+function automatic void figure_normalise(figure_code code);
+  int peak = 0;
+  foreach (code.filter[t]) begin
+    int magnitude = (code.filter[t] < 0) ? -code.filter[t] : code.filter[t];
+    if (magnitude > peak) peak = magnitude;
+  end
+  if (peak == 0) return;
+  foreach (code.filter[t])
+  code.filter[t] = int'($floor(real'(code.filter[t]) * 32767.0 / real'(peak) + 0.5));
+endfunction
+
+// Peak of the compressed line, largest peak of one shot's compressed samples
+// and envelope peak, all before the shift, from the float model run on the
+// captured acquisitions of a dry run.
+task automatic figure_predict(string capture_name, output bit ok, output real line_peak,
+                              output real shot_peak, output real envelope);
+  string out_name = {capture_dir, "/", capture_name, ".predict"};
+  int status;
+  int file;
+  int items = 0;
+  line_peak = 0.0;
+  shot_peak = 0.0;
+  envelope = 0.0;
+  status = $system(
+      $sformatf(
+          "python3 \"$ALB_ROOT/dv/model/float_das.py\" --predict \"%s/%s\" > \"%s\"",
+          capture_dir,
+          capture_name,
+          out_name
+      )
+  );
+  check(status == 0, $sformatf("float model prediction exit status %0d on %s", status, capture_name
+        ));
+  file = $fopen(out_name, "r");
+  check(file != 0, $sformatf("cannot read %s", out_name));
+  if (file != 0) begin
+    items = $fscanf(file, "%f %f %f", line_peak, shot_peak, envelope);
+    $fclose(file);
+  end
+  ok = status == 0 && items == 3 && line_peak > 0.0 && shot_peak > 0.0;
+  check(ok, $sformatf(
+        "%s: prediction %0.1f %0.1f %0.1f unreadable", capture_name, line_peak, shot_peak, envelope
+        ));
+endtask
+
+// Tone phases held to the firing: every shot of a line, and of its dry run,
+// acquires the same tone samples counted from its own T0. The phase of a
+// later shot is set half-way between the acquisitions, where none is read.
+task automatic figure_hold_phase(ref bit stop, input real phases[MAX_RINGS]);
+  int seen = fired_log.size();
+  tb_line line;
+  while (!stop && fired_log.size() == seen) @(posedge clk);
+  if (fired_log.size() == seen) return;
+  line = fired_log[seen];
+  foreach (line.firings[j]) begin
+    tb_firing firing = line.firings[j];
+    int origin = line.cfg.rx_origin[firing.zone];
+    real turns = u_front_end.tone_freq * real'(SPC) * real'(firing.t0_cycle);
+    if (j > 0) begin
+      tb_firing previous = line.firings[j-1];
+      longint last = (SPC * previous.t0_cycle + origin + SPC * previous.beam_words + WIN_HIGH) / SPC;
+      longint first = (SPC * firing.t0_cycle + origin + ACQ_FIRST) / SPC;
+      check(first - last > 8, $sformatf(
+            "line %0d: shot %0d acquires %0d cycles after shot %0d",
+            line.number,
+            j,
+            first - last,
+            j - 1
+            ));
+      while (cycle < (last + first) / 2) @(posedge clk);
+    end
+    turns -= $floor(turns);
+    for (int r = 0; r < NUM_RINGS; r++)
+    u_front_end.tone_phase[r] = phases[r] - 2.0 * FIGURE_PI * turns;
+  end
+endtask
+
+// one coded line with its tone phases held to the firings
+task automatic figure_held_line(string what, figure_code code, real phases[MAX_RINGS],
+                                output tb_line line, output longint words[]);
+  bit stop = 0;
+  fork
+    figure_hold_phase(stop, phases);
+    begin
+      figure_coded_line(what, code, line, words);
+      stop = 1;
+    end
+  join
+endtask
+
+// shift and chip-filter gain that put the predicted limit at the target
+function automatic real figure_full_scale(figure_code code, real limit);
+  real gain;
+  code.shift = 0;
+  while (code.shift < 15 && limit / real'(longint'(1) << (code.shift + 1)) >= FIGURE_FULL_TARGET)
+  code.shift++;
+  gain = FIGURE_FULL_TARGET * real'(longint'(1) << code.shift) / limit;
+  if (gain > 1.0) gain = 1.0;
+  foreach (code.filter[t]) code.filter[t] = int'($floor(real'(code.filter[t]) * gain + 0.5));
+  return gain;
+endfunction
+
+// code, chip length and filter of a line, coded as in the accuracy plan
+function automatic void figure_draw_code(figure_code code, int c, bit full_scale);
+  case (c)
+    0, 4: figure_barker(code);
+    1, 5: figure_golay(code, 2 << $urandom_range(3));
+    2: figure_random(code, 0);
+    default: figure_random(code, 1);
+  endcase
+  code.chip_len = $urandom_range(CHIP_LEN_MAX, 1);
+  figure_filter(code, full_scale ? 3 * $urandom_range(1) : $urandom_range(3));
+  if (full_scale) figure_normalise(code);
+endfunction
+
 task automatic test_accuracy_coded();
   int full = 0;
   int geometries;
   int samples;
   int coef[PHASES][TAPS];
   real freqs[] = '{0.03, 0.1, 0.17, 0.23, 0.3};
-  int codes = 4;
+  int codes = 6;
   int rx_origin = 400;
   int plan;
   int entries = 0;
   int captures = 0;
+  int dry_runs = 0;
   int status;
   real bound;
-  real no_depths[$];
 
   void'($value$plusargs("accuracy_full=%d", full));
   geometries = full ? 6 : 1;
@@ -323,8 +478,7 @@ task automatic test_accuracy_coded();
   u_front_end.random_data = 0;
   u_front_end.noise = 0.0;
   u_front_end.tone_amplitude = 2040.0;
-  scatter_depth.delete();
-  scatter_amp.delete();
+  clear_scatterers();
   bound = figure_beam_bound(coef, 2040.0);
 
   plan  = $fopen({capture_dir, "/accuracy_plan.json"}, "w");
@@ -347,30 +501,71 @@ task automatic test_accuracy_coded();
       figure_code code = new();
       tb_line line;
       longint words[];
-      real tone = freqs[$urandom_range(freqs.size()-1)];
+      real tone;
       string file_name = $sformatf("line_%s_%04d.json", build_name, captures);
-      case (c)
-        0: figure_barker(code);
-        1: figure_golay(code, 2 << $urandom_range(3));
-        2: figure_random(code, 0);
-        default: figure_random(code, 1);
-      endcase
-      code.chip_len = $urandom_range(CHIP_LEN_MAX, 1);
-      figure_filter(code, $urandom_range(3));
-      code.shift = figure_shift(code, bound);
+      bit full_scale = c >= 4;
+      bit found = !full_scale;
+      real line_peak = 0.0;
+      real shot_peak = 0.0;
+      real envelope = 0.0;
+      real limit = 0.0;
+      real gain = 1.0;
+      real phases[MAX_RINGS];
+
+      // Near full scale each draw first runs as a dry run, whose captured
+      // input the float model turns into the gain and shift of the line. A
+      // draw whose line cannot reach the target, because the tone meets a
+      // weak part of the code and filter or one shot of a pair peaks above
+      // the pair, is drawn again.
+      for (
+          int draw = 0; draw < (full_scale ? FIGURE_FULL_DRAWS : 1) && (draw == 0 || !found); draw++
+      ) begin
+        figure_draw_code(code, c, full_scale);
+        code.shift = figure_shift(code, bound);
+        tone = freqs[$urandom_range(freqs.size()-1)];
+        u_front_end.tone_freq = tone;
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          phases[r] = 2.0 * FIGURE_PI * real'($urandom_range(65535)) / 65536.0;
+          u_front_end.tone_phase[r] = phases[r];
+        end
+        if (full_scale) begin
+          string dry_name = $sformatf("dry_%s_%04d.json", build_name, dry_runs++);
+          bit ok;
+          figure_load(0, code);
+          commit_now();
+          figure_held_line($sformatf("geometry %0d code %0d dry run %0d", g, c, draw), code, phases,
+                           line, words);
+          if (line == null) continue;
+          figure_capture({capture_dir, "/", dry_name}, line, words, tone);
+          figure_predict(dry_name, ok, line_peak, shot_peak, envelope);
+          limit = (shot_peak > line_peak) ? shot_peak : line_peak;
+          found = ok && limit >= FIGURE_FULL_TARGET &&
+              line_peak * FIGURE_FULL_TARGET / limit >= FIGURE_FULL_LOW;
+        end
+      end
+      check(found, $sformatf(
+            "geometry %0d code %0d: no draw of %0d reaches full scale", g, c, FIGURE_FULL_DRAWS));
+      if (!found) continue;
+      if (full_scale) gain = figure_full_scale(code, limit);
+
       figure_load(0, code);
       commit_now();
-      u_front_end.tone_freq = tone;
-      for (int r = 0; r < NUM_RINGS; r++)
-      u_front_end.tone_phase[r] = 2.0 * FIGURE_PI * real'($urandom_range(65535)) / 65536.0;
-      figure_line($sformatf("geometry %0d code %0d", g, c), code, line, words);
+      if (full_scale)
+        figure_held_line($sformatf("geometry %0d code %0d", g, c), code, phases, line, words);
+      else figure_coded_line($sformatf("geometry %0d code %0d", g, c), code, line, words);
       if (line == null) continue;
-      figure_capture({capture_dir, "/", file_name}, line, words, tone, no_depths);
+      figure_capture({capture_dir, "/", file_name}, line, words, tone);
       captures++;
       $fwrite(plan, "%s\n    {\"file\": \"%s\", \"geometry\": %0d, \"code\": %0d,",
               (entries > 0) ? "," : "", file_name, g, c);
       $fwrite(plan, " \"name\": \"%s\", \"tone\": %0.6f, %s,", code.name, tone, figure_code_fields(
               code));
+      $fwrite(
+          plan,
+          " \"full_scale\": %0d, \"predicted_peak\": %0.3f, \"predicted_shot\": %0.3f, \"predicted_envelope\": %0.3f,",
+          full_scale, line_peak * gain / real'(longint'(1) << code.shift),
+          shot_peak * gain / real'(longint'(1) << code.shift),
+          envelope * gain / real'(longint'(1) << code.shift));
       $fwrite(plan, " \"rho_sq\": [%s], \"sag\": [%s],", join_ring(rho_sq), join_ring(sag));
       $fwrite(plan, " \"join\": [%s], \"ramp\": [%s]}", join_ring_int(join_depth, 0),
               join_ring_int(ramp_len, 0));
@@ -643,35 +838,21 @@ endtask
 // ---------------------------------------------------------------------------
 // Point-target sidelobes of Barker and Golay lines
 // ---------------------------------------------------------------------------
-// echoes of every chip of every shot, placed when the line fires
-task automatic figure_echoes(ref bit stop, input real depths[$], input real amplitude);
-  int placed = fired_log.size();
-  while (!stop) begin
-    @(posedge clk);
-    while (placed < fired_log.size()) begin
-      tb_line   line = fired_log[placed++];
-      tb_config cfg = line.cfg;
-      foreach (line.firings[s]) begin
-        tb_firing firing = line.firings[s];
-        int z = firing.zone;
-        for (int r = 0; r < NUM_RINGS; r++) begin
-          real rho = $sqrt(real'(cfg.rho_sq[r]) / 256.0);
-          real sag_value = real'(cfg.sag[r]) / 16.0;
-          foreach (depths[i]) begin
-            real position = u_front_end.arrival(depths[i], rho, sag_value);
-            for (int j = 0; j < cfg.chips[z]; j++) begin
-              int chip = firing.shot_b ? cfg.code_b[z][j] : cfg.code_a[z][j];
-              if (chip != 0)
-                u_front_end.add_echo(r, firing.t0_cycle, cfg.rx_origin[z],
-                                     position + real'(j * cfg.chip_len[z]),
-                                     amplitude * real'(chip));
-            end
-          end
-        end
-      end
-    end
-  end
+// pattern of one positive sample, so that a chip is one transducer pulse
+task automatic figure_single_pulse(int index);
+  int code[PATTERN_LEN_MAX];
+  foreach (code[i]) code[i] = (i == 0) ? PULSE_POS : PULSE_OFF;
+  u_apb.bf_pattern(index, 1, code);
 endtask
+
+// echo of one chip as the zone's pattern sends it, at offset t in samples
+function automatic real figure_chip_echo(int pattern, int chip_len, real offset);
+  real value = 0.0;
+  int  played = u_apb.shadow.played_length(pattern);
+  for (int i = 0; i < played && i < chip_len; i++)
+  value += real'(chip_value(u_apb.shadow.code[pattern][i])) * figure_pulse(offset - real'(i));
+  return value;
+endfunction
 
 task automatic test_sidelobes();
   int coef[PHASES][TAPS];
@@ -689,6 +870,7 @@ task automatic test_sidelobes();
   sinc_bank(coef, 0.97);
   for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
   load_patterns();
+  figure_single_pulse(1);
   for (int r = 0; r < NUM_RINGS; r++) begin
     real rho = (r == 0) ? 0.0 : 64.0 + 186.0 * real'(r - 1) / real'(NUM_RINGS - 2);
     u_apb.bf_ring(r, (r == 0) ? 0 : longint'(rho * rho * 256.0 + 0.5), 0, 0, 0);
@@ -702,8 +884,11 @@ task automatic test_sidelobes();
   u_front_end.random_data = 0;
   u_front_end.noise = 0.0;
   u_front_end.tone_amplitude = 0.0;
-  scatter_depth.delete();
-  scatter_amp.delete();
+
+  // the echoes follow the chips each shot sends
+  echo_transmit = 1;
+  clear_scatterers();
+  foreach (depths[i]) add_scatterer(depths[i], amplitude);
 
   plan = $fopen({capture_dir, "/sidelobes_plan.json"}, "w");
   check(plan != 0, $sformatf("cannot open %s/sidelobes_plan.json", capture_dir));
@@ -717,51 +902,625 @@ task automatic test_sidelobes();
       figure_code code = new();
       tb_line line;
       longint words[];
-      bit stop = 0;
       real peak;
       string file_name = $sformatf("sidelobes_%s_%0d.json", build_name, entries);
-      string depth_text = "";
       if (kind == 0) figure_barker(code);
       else figure_golay(code, 16);
       code.chip_len = chip_lengths[c];
-      figure_filter(code, 0);
+
+      // filter matched to the echo of one chip as sent
+      foreach (code.filter[t])
+      code.filter[t] =
+          int'($floor(32767.0 * figure_chip_echo(1, code.chip_len, real'(CHIP_CENTRE - t)) + 0.5));
 
       // expected peak of the compressed line, about 40% of full scale
       peak = 0.0;
       for (int t = 0; t < CHIP_TAPS; t++)
-      peak += real'(code.filter[t]) * figure_pulse(real'(t - CHIP_CENTRE)) / 32768.0;
+      peak += real'(code.filter[t]) * figure_chip_echo(
+          1, code.chip_len, real'(t - CHIP_CENTRE)
+      ) / 32768.0;
       peak *= real'(NUM_RINGS) * amplitude * 16.0 * 0.97 / 2.0 * real'(code.abs_sum());
       if (code.paired) peak *= 2.0;
       code.shift = 0;
       while (peak / real'(longint'(1) << code.shift) > 0.4 * real'(FIGURE_FULL_SCALE)) code.shift++;
       figure_load(0, code);
       commit_now();
-      fork
-        figure_echoes(stop, depths, amplitude);
-        begin
-          figure_line($sformatf("%s chip length %0d", code.name, code.chip_len), code, line, words);
-          stop = 1;
-        end
-      join
+      figure_coded_line($sformatf("%s chip length %0d", code.name, code.chip_len), code, line,
+                        words);
       if (line == null) continue;
-      figure_capture({capture_dir, "/", file_name}, line, words, -1.0, depths);
-      foreach (depths[i])
-      depth_text = {
-        depth_text, $sformatf("%0.4f%s", depths[i], (i < depths.size() - 1) ? ", " : "")
-      };
+      figure_capture({capture_dir, "/", file_name}, line, words, -1.0);
       $fwrite(plan, "%s\n    {\"file\": \"%s\", \"name\": \"%s\", \"paired\": %0d,",
               (entries > 0) ? "," : "", file_name, code.name, code.paired);
       $fwrite(plan, " \"chips\": %0d, \"chip_len\": %0d, \"shift\": %0d, \"scatterers\": [%s]}",
-              code.chips, code.chip_len, code.shift, depth_text);
+              code.chips, code.chip_len, code.shift, figure_join_real(depths));
       entries++;
     end
   end
   $fwrite(plan, "\n  ]\n}\n");
   $fclose(plan);
+  echo_transmit = 0;
   check(entries == 4, $sformatf("%0d sidelobe lines captured, expected 4", entries));
 
   status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/sidelobes.py\" \"%s\"", capture_dir));
   check(status == 0, $sformatf("sidelobe figures exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
+// Inverted pairs
+// ---------------------------------------------------------------------------
+// Transducer pulse of the harmonic runs. Its second harmonic, centred on
+// 0.31 fs, falls inside the band of the harmonic-band FIR bank.
+localparam real FIGURE_HARMONIC_FREQ = 0.155;
+localparam real FIGURE_HARMONIC_WIDTH = 5.0;
+
+// The harmonic-band bank has a tap magnitude sum of up to 2.33, so inputs
+// below this bound never saturate the FIR.
+localparam real FIGURE_HARMONIC_INPUT = 860.0;
+
+// harmonic-band bank from its case file, copied beside the run
+task automatic figure_harmonic_bank(output int coef[PHASES][TAPS]);
+  string copy = {capture_dir, "/fir_harmonic_band.hex"};
+  logic [COEF_W-1:0] words[PHASES*TAPS];
+  int status;
+  int nonzero = 0;
+  foreach (words[i]) words[i] = 'x;
+  status = $system($sformatf("cp \"$ALB_ROOT/dv/tests/cases/fir_harmonic_band.hex\" \"%s\"", copy));
+  check(status == 0, $sformatf("cannot copy the harmonic-band bank to %s", copy));
+  $readmemh(copy, words);
+  foreach (coef[p, t]) begin
+    logic [COEF_W-1:0] word = words[TAPS*p+t];
+    check(!$isunknown(word), $sformatf("harmonic-band bank: phase %0d tap %0d not read", p, t));
+    coef[p][t] = int'(sign_extend(longint'(word), COEF_W));
+    if (coef[p][t] != 0) nonzero++;
+  end
+  check(nonzero > PHASES, $sformatf("harmonic-band bank: %0d non-zero taps", nonzero));
+endtask
+
+task automatic figure_harmonic_source();
+  u_front_end.random_data = 0;
+  u_front_end.noise = 0.0;
+  u_front_end.tone_amplitude = 0.0;
+  u_front_end.pulse_freq = FIGURE_HARMONIC_FREQ;
+  u_front_end.pulse_width = FIGURE_HARMONIC_WIDTH;
+  echo_transmit = 1;
+  shot_motion = 0.0;
+  clear_scatterers();
+endtask
+
+// Pattern with every code: positive, reserved (played as off), negative and
+// off. The two pulses two samples apart add at the fundamental.
+task automatic figure_short_pattern(int index, output int on_count);
+  int code[PATTERN_LEN_MAX];
+  foreach (code[i]) code[i] = PULSE_OFF;
+  code[0]  = PULSE_POS;
+  code[1]  = PULSE_RSVD;
+  code[2]  = PULSE_NEG;
+  on_count = 2;
+  u_apb.bf_pattern(index, 4, code);
+endtask
+
+// Spaced point targets along the line, clear of each other's echoes. The
+// harmonic amplitude grows with depth, as nonlinear propagation builds it up.
+// A pattern of several on-samples can add their echoes, so the amplitude is
+// shared out among them.
+task automatic figure_targets(int samples, bit harmonic, int on_count);
+  int count = samples / 128;
+  clear_scatterers();
+  for (int i = 0; i < count; i++) begin
+    int  sixteenths = $urandom_range(15);
+    real depth = 48.0 + real'(i) * real'(samples - 96) / real'(count) + real'(sixteenths) / 16.0;
+    real amplitude = (300.0 + real'($urandom_range(280))) / real'(on_count);
+    real growth = harmonic ? 0.1 + 0.3 * depth / real'(samples) : 0.0;
+    check(real'(on_count) * amplitude + growth * amplitude <= FIGURE_HARMONIC_INPUT, $sformatf(
+          "target %0d: echo peak up to %0.1f, above the input bound",
+          i,
+          real'(on_count) * amplitude + growth * amplitude
+          ));
+    add_scatterer(depth, amplitude, growth * amplitude);
+  end
+endtask
+
+task automatic figure_write_geometry(int plan, longint rho_sq[MAX_RINGS], longint sag[MAX_RINGS],
+                                     int join_depth[MAX_RINGS], int ramp_len[MAX_RINGS]);
+  $fwrite(plan, " \"rho_sq\": [%s], \"sag\": [%s],", join_ring(rho_sq), join_ring(sag));
+  $fwrite(plan, " \"join\": [%s], \"ramp\": [%s]}", join_ring_int(join_depth, 0), join_ring_int(
+          ramp_len, 0));
+endtask
+
+// ---------------------------------------------------------------------------
+// Accuracy of inverted lines in the harmonic band
+// ---------------------------------------------------------------------------
+task automatic test_accuracy_invert();
+  int full = 0;
+  int geometries;
+  int samples;
+  int coef[PHASES][TAPS];
+  int zero_chips[CHIPS_MAX];
+  int zero_filter[CHIP_TAPS];
+  string targets[] = '{"harmonic", "linear"};
+  int plan;
+  int entries = 0;
+  int captures = 0;
+  int status;
+
+  void'($value$plusargs("accuracy_full=%d", full));
+  geometries = full ? 6 : 1;
+  samples = full ? LINE_MAX : 512;
+  foreach (zero_chips[j]) zero_chips[j] = 0;
+  foreach (zero_filter[t]) zero_filter[t] = 0;
+
+  figure_harmonic_bank(coef);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  load_patterns();
+  figure_single_pulse(1);
+  random_deskew();
+  figure_harmonic_source();
+  u_apb.bf_code(0, 0, 0, 0, 0, 0, zero_chips, zero_chips, zero_filter, 1);
+  u_apb.bf_line(samples, 1, 0, 0, $urandom_range(4));
+  scan_table(8, 4, 16, 0);
+
+  plan = $fopen({capture_dir, "/accuracy_plan.json"}, "w");
+  check(plan != 0, $sformatf("cannot open %s/accuracy_plan.json", capture_dir));
+  if (plan == 0) return;
+  $fwrite(plan, "{\n  \"kind\": \"inverted\",\n  \"build\": \"%s\",\n  \"rings\": %0d,\n",
+          build_name, NUM_RINGS);
+  $fwrite(plan, "  \"spc\": %0d,\n  \"samples\": %0d,\n  \"seed\": %0d,\n", SPC, samples, seed);
+  $fwrite(plan, "  \"bank\": \"fir_harmonic_band.hex\",\n");
+  $fwrite(plan, "  \"geometries\": %0d,\n  \"targets\": %0d,\n  \"lines\": [", geometries,
+          targets.size());
+
+  for (int g = 0; g < geometries; g++) begin
+    longint rho_sq[MAX_RINGS];
+    longint sag[MAX_RINGS];
+    int join_depth[MAX_RINGS];
+    int ramp_len[MAX_RINGS];
+    int delays[MAX_RINGS];
+    int pattern = 1 + g % 2;
+    int on_count = 1;
+    accuracy_geometry(samples, rho_sq, sag, join_depth, ramp_len);
+    if (pattern == 2) figure_short_pattern(2, on_count);
+    foreach (delays[r]) delays[r] = 8 * r;
+    u_apb.bf_zone(0, delays, pattern, 0, 0, 64);
+    commit_now();
+
+    foreach (targets[t]) begin
+      tb_line line;
+      longint words[];
+      string file_name = $sformatf("line_%s_%04d.json", build_name, captures);
+      figure_targets(samples, t == 0, on_count);
+      figure_line($sformatf("geometry %0d %s target", g, targets[t]), 0, 0, 1, 2, line, words);
+      if (line == null) continue;
+      figure_capture({capture_dir, "/", file_name}, line, words, -1.0);
+      captures++;
+      $fwrite(plan, "%s\n    {\"file\": \"%s\", \"geometry\": %0d, \"target\": \"%s\",",
+              (entries > 0) ? "," : "", file_name, g, targets[t]);
+      $fwrite(plan, " \"pattern\": %0d,", pattern);
+      figure_write_geometry(plan, rho_sq, sag, join_depth, ramp_len);
+      entries++;
+    end
+  end
+  $fwrite(plan, "\n  ]\n}\n");
+  $fclose(plan);
+  clear_scatterers();
+  echo_transmit = 0;
+
+  status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/float_das.py\" \"%s\"", capture_dir));
+  check(status == 0, $sformatf("float model exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
+// Output latency with inverted zones
+// ---------------------------------------------------------------------------
+localparam int FIGURE_PLAIN = 0;
+localparam int FIGURE_CODED = 1;
+localparam int FIGURE_INVERTED = 2;
+
+// Zones of a short line, each plain, coded or inverted, the last one of the
+// given kind. An inverted zone may keep PAIR set, which has no effect.
+task automatic figure_invert_zones(int last_kind);
+  int mask;
+  int last;
+  random_zones(64, $urandom_range(3, 1), mask);
+  pulse_marker();
+  for (int z = 0; z < ZONES; z++) if (mask[z]) last = z;
+  for (int z = 0; z < ZONES; z++) begin
+    figure_code code = new();
+    int kind = (z == last) ? last_kind : $urandom_range(2);
+    figure_random(code, $urandom_range(1));
+    code.chip_len = $urandom_range(CHIP_LEN_MAX, 1);
+    code.shift = $urandom_range(15);
+    figure_filter(code, 1);
+    u_apb.bf_code(z, kind == FIGURE_CODED, code.paired, code.chips, code.chip_len, code.shift,
+                  code.code_a, code.code_b, code.filter, kind == FIGURE_INVERTED);
+  end
+  u_apb.bf_line(64, mask, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+endtask
+
+// first active pulser word after a cycle, -1 if none
+function automatic longint figure_first_on(longint after);
+  int low = 0;
+  int high = u_pulser.on_cycles.size();
+  while (low < high) begin
+    int middle = (low + high) / 2;
+    if (u_pulser.on_cycles[middle] > after) high = middle;
+    else low = middle + 1;
+  end
+  return (low < u_pulser.on_cycles.size()) ? u_pulser.on_cycles[low] : -1;
+endfunction
+
+// C_T0 of shot B after C_T0 of shot A, from the timing counts of the specification
+function automatic longint figure_shot_gap(tb_config cfg, int zone);
+  int end_sample = cfg.samples;
+  for (int z = zone + 1; z < ZONES; z++) begin
+    if (!cfg.zone_mask[z]) continue;
+    end_sample = cfg.start_depth[z] + cfg.blend_len[z];
+    if (end_sample > cfg.samples) end_sample = cfg.samples;
+    break;
+  end
+  return cfg.rx_origin[zone] / SPC + (end_sample + SPC - 1) / SPC + cfg.dead_time +
+      ((BUILD == BUILD_LARGE) ? 101 : 172);
+endfunction
+
+task automatic test_latency_invert(int lines);
+  int chunk_size = 50;
+  longint low[2][3], high[2][3];
+  int counted[2][3];
+  longint gap_low = 0, gap_high = 0;
+  int gaps = 0;
+  int busy_stream = 0;
+  int lead = (BUILD == BUILD_LARGE) ? 80 : 144;
+  int configs = 0;
+  string kinds[] = '{"plain", "coded", "inverted"};
+  bit stop;
+  void'($value$plusargs("lines=%d", lines));
+  watchdog_limit = 2_000_000 + 4000 * longint'(lines);
+  base_setup(64, 1, 16, 2, 1);
+  source_random();
+  u_sink.ready_percent = 70;
+  u_apb.idle_max = 3;
+  u_pulser.on_cycles.delete();
+  fired_log.delete();
+  figure_first_beat.delete();
+  figure_first_idle.delete();
+  figure_stream_watch = 1;
+
+  // a new zone set every chunk, with traffic stopped while it is written
+  for (int done = 0; done < lines; done += chunk_size) begin
+    int chunk = (lines - done > chunk_size) ? chunk_size : lines - done;
+    stop = 0;
+    set_scan(0);
+    figure_invert_zones(configs % 3);
+    configs++;
+    set_scan(1);
+    fork
+      apb_traffic(stop);
+      begin
+        run_lines(chunk, 20 + $urandom_range(10), 1, 4);
+        u_encoder.trim(64);
+        glitch_burst();
+        stop = 1;
+      end
+    join
+  end
+  wait_records();
+  figure_stream_watch = 0;
+
+  // transmit latency by direction, output latency by the kind of the last firing
+  foreach (counted[i, j]) counted[i][j] = 0;
+  foreach (fired_log[i]) begin
+    tb_line line = fired_log[i];
+    tb_firing first = line.firings[0];
+    tb_firing last = line.firings[$];
+    longint edge_cycle = line.decode_cycle - TX_TO_DECODE;
+    longint t0 = observed_t0(line);
+    longint origin = last.t0_cycle + line.cfg.rx_origin[last.zone] / SPC;
+    longint value;
+    int group;
+    if (t0 < 0) begin
+      check(0, $sformatf("line %0d: no pulse after encoder edge %0d", line.number, edge_cycle));
+      break;
+    end
+    value = t0 - edge_cycle;
+    check(value == TX_LATENCY, $sformatf(
+          "line %0d (%s, %0d firings): encoder edge %0d to T0 %0d cycles, expected %0d",
+          line.number,
+          line.reverse ? "reverse" : "forward",
+          line.firings.size(),
+          edge_cycle,
+          value,
+          TX_LATENCY
+          ));
+    group = line.reverse;
+    if (counted[0][group] == 0 || value < low[0][group]) low[0][group] = value;
+    if (counted[0][group] == 0 || value > high[0][group]) high[0][group] = value;
+    counted[0][group]++;
+
+    // Shot B of an inverted first zone starts its pattern on ring 0, whose
+    // delay is 0, after every ring of shot A has finished its 4 samples.
+    if (line.cfg.inverted[first.zone]) begin
+      longint shot_b = figure_first_on(t0 + (68 + 4) / SPC + 1);
+      longint gap = shot_b - t0 - figure_shot_gap(line.cfg, first.zone);
+      check(shot_b >= 0 && gap == 0, $sformatf(
+            "line %0d: shot B of inverted zone %0d at cycle %0d, %0d cycles off the count",
+            line.number,
+            first.zone,
+            shot_b,
+            gap
+            ));
+      if (gaps == 0 || gap < gap_low) gap_low = gap;
+      if (gaps == 0 || gap > gap_high) gap_high = gap;
+      gaps++;
+    end
+
+    if (!figure_first_beat.exists(line.number)) begin
+      check(0, $sformatf("line %0d: no record seen on the stream", line.number));
+      continue;
+    end
+    if (!figure_first_idle[line.number]) begin
+      busy_stream++;
+      continue;
+    end
+    value = figure_first_beat[line.number] - origin;
+    group = last.coded ? FIGURE_CODED : (line.cfg.inverted[last.zone] ? FIGURE_INVERTED :
+        FIGURE_PLAIN);
+    if (counted[1][group] == 0 || value < low[1][group]) low[1][group] = value;
+    if (counted[1][group] == 0 || value > high[1][group]) high[1][group] = value;
+    counted[1][group]++;
+  end
+  check(counted[0][0] > 0 && counted[0][1] > 0, "lines missing in one direction");
+  foreach (kinds[g]) begin
+    check(counted[1][g] > 0, $sformatf("no timed line with a %s last zone", kinds[g]));
+    check(
+        counted[1][g] == 0 || low[1][g] == high[1][g], $sformatf(
+        "output latency of a %s last zone varies, %0d..%0d cycles", kinds[g], low[1][g], high[1][g]
+        ));
+  end
+  check(gaps > 0, "no line with an inverted first zone");
+  check(low[1][FIGURE_INVERTED] == low[1][FIGURE_PLAIN], $sformatf(
+        "shot B of an inverted last zone %0d cycles, a plain last zone %0d cycles",
+        low[1][FIGURE_INVERTED],
+        low[1][FIGURE_PLAIN]
+        ));
+  check(low[1][FIGURE_CODED] - low[1][FIGURE_PLAIN] == lead, $sformatf(
+        "coded last firing %0d cycles later than uncoded, expected the compressor lead %0d",
+        low[1][FIGURE_CODED] - low[1][FIGURE_PLAIN],
+        lead
+        ));
+  $display(
+      "tb_top latency_invert %s: %0d configurations, transmit forward %0d lines %0d..%0d cycles, reverse %0d lines %0d..%0d cycles",
+      build_name, configs, counted[0][0], low[0][0], high[0][0], counted[0][1], low[0][1],
+      high[0][1]);
+  $display(
+      "tb_top latency_invert %s: first record beat after C_T0 + floor(rx_origin / SPC) of the last firing, plain %0d lines %0d..%0d cycles, inverted %0d lines %0d..%0d cycles, coded %0d lines %0d..%0d cycles, %0d records behind a busy stream not timed",
+      build_name, counted[1][FIGURE_PLAIN], low[1][FIGURE_PLAIN], high[1][FIGURE_PLAIN],
+      counted[1][FIGURE_INVERTED], low[1][FIGURE_INVERTED], high[1][FIGURE_INVERTED],
+      counted[1][FIGURE_CODED], low[1][FIGURE_CODED], high[1][FIGURE_CODED], busy_stream);
+  $display(
+      "tb_top latency_invert %s: shot B after shot A of an inverted first zone, %0d lines, %0d..%0d cycles off floor(rx_origin / SPC) + O + LINE_DEAD_TIME + %0d",
+      build_name, gaps, gap_low, gap_high, (BUILD == BUILD_LARGE) ? 101 : 172);
+  u_sink.ready_percent = 100;
+  u_apb.idle_max = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Line rate of a plain inverted line
+// ---------------------------------------------------------------------------
+task automatic test_line_rate_invert();
+  int lines = 16;
+  int fired[2], dropped[2], overranged[2], refused[2];
+  int model_fired[2], model_refused[2];
+  longint busy = 0;
+  int zone;
+  int delays[MAX_RINGS];
+  int zero_chips[CHIPS_MAX];
+  int zero_filter[CHIP_TAPS];
+  void'($value$plusargs("lines=%d", lines));
+  foreach (zero_chips[j]) zero_chips[j] = 0;
+  foreach (zero_filter[t]) zero_filter[t] = 0;
+  base_setup(4096, 1);
+  pulse_marker();
+  source_random();
+  for (int z = 0; z < ZONES; z++) if (u_apb.shadow.zone_mask[z]) zone = z;
+  u_apb.bf_code(zone, 0, 0, 0, 0, 0, zero_chips, zero_chips, zero_filter, 1);
+
+  // the best rate, with no receive origin and no dead time
+  for (int r = 0; r < MAX_RINGS; r++) delays[r] = u_apb.shadow.tx_delay[zone][r];
+  u_apb.bf_zone(zone, delays, 1, 0, 0, 0);
+  u_apb.bf_line(4096, 1 << zone, 0, 0, 0);
+  scan_table(8, 1, 400, 0);
+  commit_now();
+  fired_log.delete();
+  u_sink.ready_percent = 60;
+
+  // forward from below the table, so that the scan arms going forward
+  u_encoder.move_to(0, 4);
+  u_encoder.move_to(7, 4);
+  set_scan(1);
+  u_encoder.hold(100);
+  u_apb.bf_status(fired[0], dropped[0], overranged[0], refused[0]);
+  model_fired[0]   = scan.count_fired;
+  model_refused[0] = scan.count_refused;
+
+  // one crossing every 2,000 cycles
+  for (int i = 0; i < lines; i++) begin
+    u_encoder.step(1);
+    u_encoder.hold(2000 - 1);
+  end
+  wait_records();
+  u_apb.bf_status(fired[1], dropped[1], overranged[1], refused[1]);
+  model_fired[1]   = scan.count_fired;
+  model_refused[1] = scan.count_refused;
+
+  // busy time of one line, the shortest period the block can follow
+  begin
+    logic [31:0] status;
+    longint rise = -1, fall = -1;
+    fork
+      begin
+        u_encoder.hold(50);
+        u_encoder.step(1);
+      end
+      begin
+        while (fall < 0) begin
+          u_apb.read(REG_STATUS, status);
+          if (status[STATUS_IN_FLIGHT] && rise < 0) rise = cycle;
+          if (!status[STATUS_IN_FLIGHT] && rise >= 0) fall = cycle;
+        end
+      end
+    join
+    wait_records();
+    busy = fall - rise;
+  end
+  check(fired_log.size() > 0 && fired_log[0].firings.size() == 2,
+        "the inverted line fires no shot B");
+  check(fired[1] - fired[0] == model_fired[1] - model_fired[0], $sformatf(
+        "%0d lines fired, the model fired %0d", fired[1] - fired[0], model_fired[1] - model_fired[0]
+        ));
+  check(refused[1] - refused[0] == model_refused[1] - model_refused[0], $sformatf(
+        "%0d crossings refused, the model refused %0d",
+        refused[1] - refused[0],
+        model_refused[1] - model_refused[0]
+        ));
+  check(fired[1] - fired[0] + refused[1] - refused[0] == lines, $sformatf(
+        "%0d crossings, %0d fired and %0d refused",
+        lines,
+        fired[1] - fired[0],
+        refused[1] - refused[0]
+        ));
+  check(busy > 0, "no line in flight seen");
+  $display(
+      "tb_top line_rate_invert %s: inverted pair line 4096 samples, rx_origin 0, dead time 0, %0d crossings at 32 kHz, %0d fired, %0d refused, %0d dropped, line in flight %0d cycles, best rate %0.1f kHz",
+      build_name, lines, fired[1] - fired[0], refused[1] - refused[0], dropped[1] - dropped[0],
+      busy, 64000.0 / real'(busy));
+  set_scan(0);
+  u_sink.ready_percent = 100;
+endtask
+
+// ---------------------------------------------------------------------------
+// Harmonic figures of a point target
+// ---------------------------------------------------------------------------
+string figure_harmonic_entries[$];
+
+// one line of the harmonic target, captured and entered in the plan
+task automatic figure_harmonic_line(string kind, bit inverted, real depth, real amplitude,
+                                    real harmonic, real lateral, real motion);
+  tb_line line;
+  longint words[];
+  string file_name = $sformatf("harmonic_%s_%02d.json", build_name, figure_harmonic_entries.size());
+  clear_scatterers();
+  add_scatterer(depth, amplitude, harmonic, lateral);
+  shot_motion = motion;
+  u_apb.bf_invert(0, inverted);
+  commit_now();
+  figure_line($sformatf("%s line, lateral %0.3f motion %0.3f", kind, lateral, motion), 0, 0,
+              inverted, inverted ? 2 : 1, line, words);
+  if (line != null) figure_capture({capture_dir, "/", file_name}, line, words, -1.0);
+  shot_motion = 0.0;
+  if (line == null) return;
+  figure_harmonic_entries.push_back($sformatf(
+                                    "{\"file\": \"%s\", \"kind\": \"%s\", \"inverted\": %0d, \"lateral\": %0.6f, \"motion\": %0.6f, \"harmonic\": %0.6f}",
+                                    file_name,
+                                    kind,
+                                    inverted,
+                                    lateral,
+                                    motion,
+                                    harmonic
+                                    ));
+endtask
+
+task automatic figure_harmonic_plan(real depth, real amplitude, int samples);
+  int plan = $fopen({capture_dir, "/harmonic_plan.json"}, "w");
+  check(plan != 0, $sformatf("cannot open %s/harmonic_plan.json", capture_dir));
+  if (plan == 0) return;
+  $fwrite(plan, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
+          NUM_RINGS, SPC);
+  $fwrite(plan, "  \"samples\": %0d,\n  \"seed\": %0d,\n  \"depth\": %0.6f,\n", samples, seed,
+          depth);
+  $fwrite(plan, "  \"amplitude\": %0.6f,\n  \"bank\": \"fir_harmonic_band.hex\",\n", amplitude);
+  $fwrite(plan, "  \"lines\": [\n");
+  foreach (figure_harmonic_entries[i])
+    $fwrite(
+        plan,
+        "    %s%s\n",
+        figure_harmonic_entries[i],
+        (i < figure_harmonic_entries.size() - 1) ? "," : ""
+    );
+  $fwrite(plan, "  ]\n}\n");
+  $fclose(plan);
+endtask
+
+task automatic test_harmonic();
+  int coef[PHASES][TAPS];
+  int samples = 2048;
+  real depth = 1000.3125;
+  real amplitude = 600.0;
+  real harmonic = 60.0;
+  real fractions[] = '{1.0 / 17.0, 1.0 / 8.0, 1.0 / 4.0};
+  real width = 0.0;
+  int delays[MAX_RINGS];
+  int status;
+  int file;
+
+  // Ring 0 sits on the axis and the others are flat up to 250 samples off
+  // it, as in the sidelobe figures.
+  figure_harmonic_bank(coef);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  load_patterns();
+  figure_single_pulse(1);
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    real rho = (r == 0) ? 0.0 : 64.0 + 186.0 * real'(r - 1) / real'(NUM_RINGS - 2);
+    u_apb.bf_ring(r, (r == 0) ? 0 : longint'(rho * rho * 256.0 + 0.5), 0, 0, 0);
+    u_apb.bf_deskew(r, 0);
+    u_front_end.latency[r] = 0;
+    delays[r] = 0;
+  end
+  u_apb.bf_zone(0, delays, 1, 0, 0, 64);
+  u_apb.bf_line(samples, 1, 0, 0, 0);
+  scan_table(8, 4, 16, 0);
+  figure_harmonic_source();
+  figure_harmonic_entries.delete();
+
+  // still target, one shot and both shots, then the lateral profile of one shot
+  figure_harmonic_line("plain", 0, depth, amplitude, 0.0, 0.0, 0.0);
+  figure_harmonic_line("linear", 1, depth, amplitude, 0.0, 0.0, 0.0);
+  figure_harmonic_line("harmonic", 1, depth, amplitude, harmonic, 0.0, 0.0);
+  for (int x = 1; x <= 16; x++)
+    figure_harmonic_line("profile", 0, depth, amplitude, 0.0, 0.5 * real'(x), 0.0);
+  figure_harmonic_plan(depth, amplitude, samples);
+
+  // beam width from the profile, for the shifts between the shots
+  status = $system(
+      $sformatf(
+          "python3 \"$ALB_ROOT/dv/model/harmonic.py\" width \"%s\" > \"%s/beam_width.txt\"",
+          capture_dir,
+          capture_dir
+      )
+  );
+  check(status == 0, $sformatf("beam width exit status %0d on %s", status, capture_dir));
+  file = $fopen({capture_dir, "/beam_width.txt"}, "r");
+  if (file != 0) begin
+    void'($fscanf(file, "%f", width));
+    $fclose(file);
+  end
+  check(width > 0.0, $sformatf("no beam width read from %s/beam_width.txt", capture_dir));
+  if (width <= 0.0) return;
+
+  // motion between the shots, on the axis and on the flank of the beam
+  foreach (fractions[f])
+    figure_harmonic_line("motion", 1, depth, amplitude, 0.0, 0.0, fractions[f] * width);
+  figure_harmonic_line("motion_harmonic", 1, depth, amplitude, harmonic, 0.0, width / 17.0);
+  figure_harmonic_line("flank", 1, depth, amplitude, 0.0, width / 2.0, 0.0);
+  foreach (fractions[f])
+    figure_harmonic_line("flank_motion", 1, depth, amplitude, 0.0, width / 2.0,
+                         fractions[f] * width);
+  figure_harmonic_plan(depth, amplitude, samples);
+  clear_scatterers();
+  echo_transmit = 0;
+
+  status =
+      $system($sformatf("python3 \"$ALB_ROOT/dv/model/harmonic.py\" report \"%s\"", capture_dir));
+  check(status == 0, $sformatf("harmonic figures exit status %0d on %s", status, capture_dir));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -771,9 +1530,22 @@ endtask
 `TB_TEST("latency_coded", test_latency_coded(10000))
 `TB_TEST("line_rate_coded", test_line_rate_coded())
 `TB_TEST("sidelobes", test_sidelobes())
+`TB_TEST("accuracy_invert", test_accuracy_invert())
+`TB_TEST("latency_invert", test_latency_invert(10000))
+`TB_TEST("line_rate_invert", test_line_rate_invert())
+`TB_TEST("harmonic", test_harmonic())
 
 function automatic bit known_figure_test(string name);
-  string names[] = '{"accuracy_coded", "latency_coded", "line_rate_coded", "sidelobes"};
+  string names[] = '{
+      "accuracy_coded",
+      "latency_coded",
+      "line_rate_coded",
+      "sidelobes",
+      "accuracy_invert",
+      "latency_invert",
+      "line_rate_invert",
+      "harmonic"
+  };
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;
 endfunction

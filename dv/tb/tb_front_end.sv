@@ -24,27 +24,42 @@ module tb_front_end
   bit            seeded;
 
   // source settings
-  int            latency        [MAX_RINGS];
+  int            latency          [MAX_RINGS];
   real           noise;
   bit            random_data;
   real           tone_amplitude;
   real           tone_freq;
-  real           tone_phase     [MAX_RINGS];
+  real           tone_phase       [MAX_RINGS];
   bit            ramp_mode;
-  int            ramp_offset    [MAX_RINGS];
+  int            ramp_offset      [MAX_RINGS];
   int            ramp_errors;
   int            over_permille;
   real           pulse_freq;
   real           pulse_width;
 
   // echoes in absolute sample time
-  real           echo_time      [        $];
-  real           echo_amp       [        $];
-  int            echo_ring      [        $];
+  real           echo_time        [        $];
+  real           echo_amp         [        $];
+  int            echo_ring        [        $];
+
+  // echoes of transmitted waveforms, sampled when placed
+  int            wave_ring        [        $];
+  longint        wave_start       [        $];
+  real           wave_value       [        $] [];
+
+  // harmonic normalisation of the last sequence
+  int            norm_transmit    [       ];
+  real           norm_value;
+  real           norm_pulse_freq;
+  real           norm_pulse_width;
+  real           norm_pulse_re    [       ];
+  real           norm_pulse_im    [       ];
 
   initial begin
     history = new(NUM_RINGS, SPC);
-    seeded  = 0;
+    seeded = 0;
+    norm_pulse_freq = -1.0;
+    norm_pulse_width = -1.0;
     quiet();
     adc_data_o = '0;
     adc_ovr_o  = '0;
@@ -65,9 +80,16 @@ module tb_front_end
     over_permille  = 0;
     pulse_freq     = 0.15;
     pulse_width    = 3.0;
+    clear_echoes();
+  endfunction
+
+  function automatic void clear_echoes();
     echo_time.delete();
     echo_amp.delete();
     echo_ring.delete();
+    wave_ring.delete();
+    wave_start.delete();
+    wave_value.delete();
   endfunction
 
   // uniform value in [-1, 1)
@@ -83,10 +105,163 @@ module tb_front_end
     echo_ring.push_back(ring);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Echoes of the transmitted waveform
+  // ---------------------------------------------------------------------------
+  // Complex pulse exp(-(u / width)^2) exp(j 2 pi f u). Its real part is the
+  // fixed pulse, so one on-sample transmitted alone echoes with peak a, as the
+  // fixed-pulse echo does.
+  function automatic void pulse_complex(real offset, output real re, output real im);
+    real envelope = $exp(-(offset / pulse_width) * (offset / pulse_width));
+    re = envelope * $cos(2.0 * PI * pulse_freq * offset);
+    im = envelope * $sin(2.0 * PI * pulse_freq * offset);
+  endfunction
+
+  // Peak of Re(e^2) of a still, unspread echo of the sequence, on a grid of
+  // 1/16 sample, so that the harmonic term peaks at b. The last sequence and
+  // the pulse on that grid are kept, because every scatterer of a ring asks
+  // again for the same sequence.
+  function automatic real harmonic_norm(int transmit[]);
+    int steps = int'(PULSE_SPAN) * 16;
+    int count = transmit.size();
+    bit  known = norm_pulse_freq == pulse_freq && norm_pulse_width == pulse_width &&
+        norm_transmit.size() == count;
+    real peak = 0.0;
+    if (known) foreach (transmit[i]) if (transmit[i] != norm_transmit[i]) known = 0;
+    if (known) return norm_value;
+    if (norm_pulse_freq != pulse_freq || norm_pulse_width != pulse_width) begin
+      norm_pulse_re = new[2 * steps + 1];
+      norm_pulse_im = new[2 * steps + 1];
+      foreach (norm_pulse_re[q])
+      pulse_complex(real'(q - steps) / 16.0, norm_pulse_re[q], norm_pulse_im[q]);
+      norm_pulse_freq  = pulse_freq;
+      norm_pulse_width = pulse_width;
+    end
+    for (int q = -steps; q < 16 * count + steps; q++) begin
+      real sum_re = 0.0;
+      real sum_im = 0.0;
+      real square;
+      for (int i = 0; i < count; i++) begin
+        int offset = q - 16 * i;
+        if (transmit[i] == 0 || offset < -steps || offset > steps) continue;
+        sum_re += real'(transmit[i]) * norm_pulse_re[offset+steps];
+        sum_im += real'(transmit[i]) * norm_pulse_im[offset+steps];
+      end
+      square = sum_re * sum_re - sum_im * sum_im;
+      if (square < 0.0) square = -square;
+      if (square > peak) peak = square;
+    end
+    norm_transmit = transmit;
+    norm_value    = peak;
+    return peak;
+  endfunction
+
+  // Echo of one scatterer on one ring for a firing. Transmit sample i (+1, -1
+  // or 0, counted from the ring's own transmit start) arrives at acquisition
+  // position `position` + i, spread over the path differences in `spread`,
+  // which all weigh the same. The echo is a Re(e) + b Re(e^2) / norm, with e
+  // the complex echo of the sequence, so the harmonic keeps its sign when the
+  // transmit is inverted.
+  function automatic void add_transmit_echo(int ring, longint t0_cycle, int rx_origin,
+                                            real position, real spread[$], int transmit[],
+                                            real amplitude, real harmonic);
+    real base = real'(SPC * t0_cycle + rx_origin + latency[ring]) + position;
+    real low = 0.0;
+    real high = 0.0;
+    real norm = 0.0;
+    longint first_n, last_n;
+    real kernel_re[], kernel_im[];
+    real samples    [];
+    bit  any_on = 0;
+    foreach (transmit[i]) if (transmit[i] != 0) any_on = 1;
+    if (!any_on || (amplitude == 0.0 && harmonic == 0.0)) return;
+    if (spread.size() == 0) spread.push_back(0.0);
+    foreach (spread[m]) begin
+      if (spread[m] < low) low = spread[m];
+      if (spread[m] > high) high = spread[m];
+    end
+    if (harmonic != 0.0) norm = harmonic_norm(transmit);
+
+    // path-averaged pulse at the whole-sample offsets n - base
+    first_n = longint'($floor(base + low - PULSE_SPAN));
+    last_n = longint'($ceil(base + high + PULSE_SPAN));
+    kernel_re = new[last_n - first_n + 1];
+    kernel_im = new[last_n - first_n + 1];
+    foreach (kernel_re[n]) begin
+      real offset = real'(first_n + n) - base;
+      kernel_re[n] = 0.0;
+      kernel_im[n] = 0.0;
+      foreach (spread[m]) begin
+        real re, im;
+        if (offset - spread[m] < -PULSE_SPAN || offset - spread[m] > PULSE_SPAN) continue;
+        pulse_complex(offset - spread[m], re, im);
+        kernel_re[n] += re;
+        kernel_im[n] += im;
+      end
+      kernel_re[n] /= real'(spread.size());
+      kernel_im[n] /= real'(spread.size());
+    end
+
+    // the sequence through the kernel, sample u of the echo at time first_n + u
+    samples = new[kernel_re.size() + transmit.size() - 1];
+    foreach (samples[u]) begin
+      real sum_re = 0.0;
+      real sum_im = 0.0;
+      int  first = u - kernel_re.size() + 1;
+      int  last = u;
+      if (first < 0) first = 0;
+      if (last > transmit.size() - 1) last = transmit.size() - 1;
+      for (int i = first; i <= last; i++) begin
+        int n = u - i;
+        if (transmit[i] == 0) continue;
+        sum_re += real'(transmit[i]) * kernel_re[n];
+        sum_im += real'(transmit[i]) * kernel_im[n];
+      end
+      samples[u] = amplitude * sum_re;
+      if (norm > 0.0) samples[u] += harmonic * (sum_re * sum_re - sum_im * sum_im) / norm;
+    end
+    wave_ring.push_back(ring);
+    wave_start.push_back(first_n);
+    wave_value.push_back(samples);
+  endfunction
+
   // arrival of a point scatterer at depth d on a ring, in acquisition samples
   function automatic real arrival(real depth, real rho, real sag_value);
     real axial = depth / 2.0 - sag_value;
     return depth / 2.0 + $sqrt(rho * rho + axial * axial);
+  endfunction
+
+  // Path differences against the same depth on the axis, transmit leg plus
+  // receive leg, in samples. Half a turn of the annulus is sampled, because
+  // the other half mirrors it. For a harmonic phase swing of z radians the
+  // M = ceil(z) + 8 azimuths leave an error of the order of J_2M(z), which is
+  // negligible.
+  function automatic void path_spread(real depth, real lateral, real rho, real sag_value,
+                                      ref real spread[$]);
+    real axial = depth / 2.0 - sag_value;
+    real centre = $sqrt(rho * rho + axial * axial);
+    real leg[$];
+    real phase;
+    int points;
+    spread.delete();
+    if (lateral == 0.0 || centre == 0.0) begin
+      spread.push_back(0.0);
+      return;
+    end
+    if (rho == 0.0) begin
+      spread.push_back(2.0 * ($sqrt(lateral * lateral + axial * axial) - centre));
+      return;
+    end
+    phase  = 4.0 * PI * pulse_freq * rho * ((lateral < 0.0) ? -lateral : lateral) / centre;
+    points = int'($ceil(phase)) + 8;
+    if (points > 64) points = 64;
+    for (int m = 0; m < points; m++) begin
+      real angle = PI * (real'(m) + 0.5) / real'(points);
+      leg.push_back(
+          $sqrt(rho * rho + lateral * lateral - 2.0 * rho * lateral * $cos(angle) + axial * axial
+          ) - centre);
+    end
+    foreach (leg[m]) foreach (leg[n]) spread.push_back(leg[m] + leg[n]);
   endfunction
 
   function automatic real signal_at(int ring, longint t);
@@ -105,6 +280,11 @@ module tb_front_end
           -(offset / pulse_width) * (offset / pulse_width)
       );
     end
+    foreach (wave_ring[i]) begin
+      if (wave_ring[i] != ring || t < wave_start[i] || t >= wave_start[i] + wave_value[i].size())
+        continue;
+      value += wave_value[i][t-wave_start[i]];
+    end
     return value;
   endfunction
 
@@ -114,6 +294,13 @@ module tb_front_end
         echo_time.delete(i);
         echo_amp.delete(i);
         echo_ring.delete(i);
+      end
+    end
+    for (int i = wave_ring.size() - 1; i >= 0; i--) begin
+      if (wave_start[i] + wave_value[i].size() < t) begin
+        wave_ring.delete(i);
+        wave_start.delete(i);
+        wave_value.delete(i);
       end
     end
   endfunction

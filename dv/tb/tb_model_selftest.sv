@@ -15,6 +15,22 @@ module tb_model_selftest
   int passed = 0;
   int failed = 0;
 
+  // front end with its clock stopped, called through its functions only
+  logic                                       clk = 1'b0;
+  longint                                     cycle = 0;
+  logic   [NUM_RINGS-1:0][SPC-1:0][ADC_W-1:0] adc_data;
+  logic   [NUM_RINGS-1:0][SPC-1:0]            adc_ovr;
+
+  tb_front_end #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_front_end (
+      .clk_i     (clk),
+      .cycle_i   (cycle),
+      .adc_data_o(adc_data),
+      .adc_ovr_o (adc_ovr)
+  );
+
   function automatic void check(bit ok, string what);
     if (ok) passed++;
     else begin
@@ -124,6 +140,21 @@ module tb_model_selftest
       bit blanked = k >= 10 && k < 17;
       expect_value(out[k], blanked ? 0 : 4 * k, $sformatf("blanked out[%0d]", k));
     end
+
+    // a length above 64 plays and blanks 64 samples
+    line.cfg.length[0] = 100;
+    line.cfg.tx_delay[0][0] = 3;
+    line.cfg.code[0][63] = PULSE_NEG;
+    line.cfg.code[0][64] = PULSE_POS;
+    model.line_samples(line, out, 0);
+    for (int k = 0; k < 64; k++) begin
+      bit blanked = k >= 3 && k < 3 + 64 + 2;
+      expect_value(out[k], blanked ? 0 : 4 * k, $sformatf("blanked out[%0d], length 100", k));
+    end
+    expect_value(model.tx_code(line, line.firings[0], 0, SPC * 100 + 3 + 63), PULSE_NEG,
+                 "sample 63 of a length 100");
+    expect_value(model.tx_code(line, line.firings[0], 0, SPC * 100 + 3 + 64), PULSE_OFF,
+                 "sample 64 of a length 100");
   endtask
 
   task automatic two_zones();
@@ -329,6 +360,262 @@ module tb_model_selftest
   endtask
 
   // ---------------------------------------------------------------------------
+  // Inverted pairs
+  // ---------------------------------------------------------------------------
+  task automatic inverted_zone();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    longint out[];
+    longint offset;
+    logic [AXIS_W-1:0] beats[$];
+    int pattern[] = '{PULSE_POS, PULSE_NEG, PULSE_OFF, PULSE_RSVD, PULSE_NEG};
+    int inverted[] = '{PULSE_NEG, PULSE_POS, PULSE_OFF, PULSE_OFF, PULSE_POS};
+
+    for (longint c = 0; c < 3000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++)
+          history.put(c, r, lane, int'((SPC * c + lane - SPC * 100) & 12'h7FF), 0);
+    line.cfg = centre_config(64);
+    line.cfg.pattern[0] = 3;
+    line.cfg.length[3] = 5;
+    foreach (pattern[i]) line.cfg.code[3][i] = pattern[i];
+    for (int r = 0; r < MAX_RINGS; r++) line.cfg.tx_delay[0][r] = 900;
+    line.cfg.inverted[0] = 1;
+    line.cfg.dead_time = 5;
+
+    // chip fields of an uncoded zone are ignored, PAIR included
+    line.cfg.paired[0] = 1;
+    line.cfg.chips[0] = 0;
+    line.cfg.chip_len[0] = 31;
+    line.cfg.code_a[0][0] = CHIP_RESERVED;
+    line.cfg.code_b[0][0] = CHIP_RESERVED;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of an inverted zone with stray chips");
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 2, "firings of an inverted zone");
+    check(
+        !line.firings[0].shot_b && !line.firings[0].inverted && line.firings[1].shot_b &&
+          line.firings[1].inverted,
+        "shot order of an inverted zone");
+    check(!line.firings[1].coded && !line.firings[1].code_b, "shot B of an inverted zone is plain");
+    expect_value(line.firings[1].t0_cycle, line.firings[0].last_word_cycle + 5 + 1 + 4,
+                 "T0 of inverted shot B");
+    expect_value(line.firings[1].last_word_cycle, line.firings[1].t0_cycle + receive_latency(SPC
+                 ) + 64 / SPC - 1, "last word of inverted shot B");
+    expect_value(line.done_cycle, line.firings[1].last_word_cycle + DONE_AFTER,
+                 "line done of an inverted zone");
+
+    // shot B swaps the polarity, off and reserved stay off
+    for (int s = -1; s < 7; s++) begin
+      longint t_a = SPC * line.firings[0].t0_cycle + 900 + s;
+      longint t_b = SPC * line.firings[1].t0_cycle + 900 + s;
+      bit playing = s >= 0 && s < 5;
+      int seen_a = model.tx_code(line, line.firings[0], 2, t_a);
+      int seen_b = model.tx_code(line, line.firings[1], 2, t_b);
+      expect_value(seen_a, playing ? pattern[s] : PULSE_OFF, $sformatf(
+                   "inverted zone shot A sample %0d", s));
+      expect_value((seen_b == PULSE_RSVD) ? PULSE_OFF : seen_b, playing ? inverted[s] : PULSE_OFF,
+                   $sformatf("inverted zone shot B sample %0d", s));
+    end
+
+    // shot B adds the acquisition of its own T0 with full weight
+    model.line_samples(line, out, 0);
+    offset = SPC * (line.firings[1].t0_cycle - 100);
+    for (int k = 0; k < 64; k++)
+      expect_value(out[k], 8 * k + 4 * offset, $sformatf("inverted out[%0d]", k));
+    model.expected_record(line, beats);
+    expect_value(beats[$][19:16], 0, "coded mask of an inverted zone");
+    expect_value(beats[$][23:20], 0, "paired mask of an inverted zone");
+    expect_value(beats[$][27:24], 1, "inverted mask of zone 0");
+
+    // coded and inverted on a fired zone is refused, on an unfired zone not
+    line.cfg.coded[0] = 1;
+    line.cfg.paired[0] = 0;
+    line.cfg.chips[0] = 2;
+    line.cfg.chip_len[0] = 3;
+    line.cfg.code_a[0][0] = 1;
+    line.cfg.code_b[0][0] = 1;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 7, "causes of CODED with INVERT");
+    line.cfg.paired[0] = 1;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 7, "causes of CODED, PAIR and INVERT");
+    line.cfg.inverted[0] = 0;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of the pair without INVERT");
+    line.cfg.inverted[2] = 1;
+    line.cfg.coded[2] = 1;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of CODED with INVERT on an unfired zone");
+
+    // a coded pair, a plain zone and two inverted zones make eight firings
+    line.cfg.zone_mask = 4'b1111;
+    line.cfg.coded[2] = 0;
+    line.cfg.inverted[1] = 0;
+    line.cfg.inverted[3] = 1;
+    line.cfg.pattern[2] = 3;
+    line.cfg.tx_delay[2][2] = 900;
+    for (int z = 1; z < ZONES; z++) begin
+      line.cfg.start_depth[z] = 16 * z;
+      line.cfg.blend_len[z]   = 8;
+    end
+    line.cfg.code_a[0][0:1] = '{1, -1};
+    line.cfg.code_b[0][0:1] = '{-1, -1};
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of a mixed line");
+    line.cfg.inverted[1] = 1;
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 8, "firings of a pair and three inverted zones");
+    line.cfg.inverted[1] = 0;
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 7, "firings of a pair, a plain and two inverted zones");
+    check(line.firings[1].code_b && !line.firings[1].inverted && line.firings[1].coded,
+          "shot B of the pair takes code B");
+    check(!line.firings[2].shot_b && line.firings[2].zone == 1, "plain zone fires once");
+    check(
+        line.firings[4].shot_b && line.firings[4].inverted && !line.firings[4].code_b &&
+          line.firings[4].zone == 2,
+        "shot B of inverted zone 2");
+    check(line.firings[6].shot_b && line.firings[6].inverted && line.firings[6].zone == 3,
+          "shot B of inverted zone 3");
+    expect_value(line.firings[4].end_sample, line.firings[3].end_sample, "end of inverted shot B");
+    begin
+      longint start = SPC * line.firings[1].t0_cycle + line.cfg.tx_delay[0][0];
+      expect_value(model.tx_code(line, line.firings[1], 0, start - 1), PULSE_OFF,
+                   "pair shot B of ring 0 before its delay");
+      expect_value(model.tx_code(line, line.firings[1], 0, start), PULSE_NEG,
+                   "pair shot B chip 0 of code B");
+      expect_value(
+          model.tx_code(
+          line, line.firings[0], 0, SPC * line.firings[0].t0_cycle + line.cfg.tx_delay[0][0]),
+          PULSE_POS, "pair shot A chip 0 of code A");
+    end
+    model.expected_record(line, beats);
+    expect_value(beats[$][19:16], 4'b0001, "coded mask of the mixed line");
+    expect_value(beats[$][23:20], 4'b0001, "paired mask of the mixed line");
+    expect_value(beats[$][27:24], 4'b1100, "inverted mask of the mixed line");
+    line.cfg.zone_mask = 4'b0011;
+    model.expected_record(line, beats);
+    expect_value(beats[$][27:24], 0, "inverted mask of unfired inverted zones");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Echoes of the transmitted waveform
+  // ---------------------------------------------------------------------------
+  function automatic void expect_real(real seen, real expected, real tolerance, string what);
+    real error = seen - expected;
+    if (error < 0.0) error = -error;
+    check(error <= tolerance, $sformatf("%s = %0.9f, expected %0.9f", what, seen, expected));
+  endfunction
+
+  task automatic transmit_echoes();
+    real pi = 3.14159265358979;
+    real still[$] = '{0.0};
+    real halves[$] = '{-0.5, 0.5};
+    real spread[$];
+    int single[] = '{1};
+    int pulses[] = '{1, -1, 0, 1, 1};
+    int negated[] = '{-1, 1, 0, -1, -1};
+    real width = u_front_end.pulse_width;
+    real freq = u_front_end.pulse_freq;
+    bit exact = 1;
+    bit same = 1;
+    u_front_end.clear_echoes();
+
+    // one on-sample echoes as the fixed pulse, with peak a, ring 1 against ring 2
+    u_front_end.add_echo(1, 10, 3, 20.25, 100.0);
+    u_front_end.add_transmit_echo(2, 10, 3, 20.25, still, single, 100.0, 0.0);
+    for (longint t = SPC * 10; t < SPC * 10 + 60; t++)
+      expect_real(u_front_end.signal_at(2, t), u_front_end.signal_at(1, t), 1e-9, $sformatf(
+                  "single-sample echo at %0d", t));
+    u_front_end.clear_echoes();
+    u_front_end.add_transmit_echo(0, 0, 0, 7.0, still, single, 100.0, 0.0);
+    expect_real(u_front_end.signal_at(0, 7), 100.0, 1e-9, "peak of a single-sample echo");
+    expect_real(u_front_end.signal_at(0, 8), 100.0 * $cos(2.0 * pi * freq) * $exp(
+                -1.0 / (width * width)), 1e-9, "single-sample echo one sample late");
+
+    // a sequence is the sum of its delayed pulses
+    u_front_end.clear_echoes();
+    u_front_end.add_transmit_echo(0, 0, 0, 30.5, still, pulses, 50.0, 0.0);
+    foreach (pulses[i])
+      if (pulses[i] != 0) u_front_end.add_echo(1, 0, 0, 30.5 + real'(i), -50.0 * pulses[i]);
+    for (longint t = 0; t < 80; t++)
+      expect_real(u_front_end.signal_at(0, t) + u_front_end.signal_at(1, t), 0.0, 1e-9, $sformatf(
+                  "sequence echo at %0d", t));
+
+    // the inverted sequence negates the linear term exactly and keeps the harmonic
+    u_front_end.clear_echoes();
+    u_front_end.add_transmit_echo(0, 0, 0, 30.5, still, pulses, 50.0, 0.0);
+    u_front_end.add_transmit_echo(1, 0, 0, 30.5, still, negated, 50.0, 0.0);
+    u_front_end.add_transmit_echo(2, 0, 0, 30.5, still, pulses, 0.0, 20.0);
+    u_front_end.add_transmit_echo(3, 0, 0, 30.5, still, negated, 0.0, 20.0);
+    for (longint t = 0; t < 80; t++) begin
+      if (u_front_end.signal_at(0, t) != -u_front_end.signal_at(1, t)) exact = 0;
+      if (u_front_end.signal_at(2, t) != u_front_end.signal_at(3, t)) same = 0;
+    end
+    check(exact, "linear echo of the inverted sequence is not the exact negation");
+    check(same, "harmonic echo changes with the transmit polarity");
+
+    // the harmonic of one on-sample peaks at b in the middle of the pulse
+    u_front_end.clear_echoes();
+    u_front_end.add_transmit_echo(0, 0, 0, 12.0, still, single, 0.0, 40.0);
+    expect_real(u_front_end.signal_at(0, 12), 40.0, 1e-9, "harmonic peak of one sample");
+    expect_real(u_front_end.signal_at(0, 13), 40.0 * $cos(4.0 * pi * freq) * $exp(
+                -2.0 / (width * width)), 1e-9, "harmonic one sample late");
+
+    // the harmonic of a sequence peaks at b, seen at 16 sub-sample positions
+    begin
+      real largest = 0.0;
+      for (int q = 0; q < 16; q++) begin
+        u_front_end.clear_echoes();
+        u_front_end.add_transmit_echo(0, 0, 0, 30.0 + real'(q) / 16.0, still, pulses, 0.0, 20.0);
+        for (longint t = 0; t < 80; t++) begin
+          real value = u_front_end.signal_at(0, t);
+          if (value < 0.0) value = -value;
+          if (value > largest) largest = value;
+        end
+      end
+      check(largest <= 20.2 && largest >= 19.6, $sformatf(
+            "harmonic peak of the sequence = %0.4f, expected 20", largest));
+    end
+
+    // a spread averages the pulses of its paths
+    u_front_end.clear_echoes();
+    u_front_end.add_transmit_echo(0, 0, 0, 20.0, halves, single, 80.0, 0.0);
+    u_front_end.add_echo(1, 0, 0, 19.5, 40.0);
+    u_front_end.add_echo(1, 0, 0, 20.5, 40.0);
+    for (longint t = 0; t < 40; t++)
+      expect_real(u_front_end.signal_at(0, t), u_front_end.signal_at(1, t), 1e-9, $sformatf(
+                  "spread echo at %0d", t));
+    u_front_end.clear_echoes();
+
+    // path spread of the geometry
+    u_front_end.path_spread(400.0, 0.0, 100.0, 0.0, spread);
+    check(spread.size() == 1 && spread[0] == 0.0, "spread of a scatterer on the axis");
+    u_front_end.path_spread(400.0, 3.0, 0.0, -16.0, spread);
+    check(spread.size() == 1, "one path of the centre disc");
+    expect_real(spread[0], 2.0 * ($sqrt(9.0 + 216.0 * 216.0) - 216.0), 1e-9,
+                "spread of the centre disc");
+    u_front_end.path_spread(400.0, 3.0, 100.0, 0.0, spread);
+    begin
+      real axial = 200.0;
+      real centre = $sqrt(100.0 * 100.0 + axial * axial);
+      real mean = 0.0;
+      real low = spread[0];
+      real high = spread[0];
+      int  points = int'($sqrt(real'(spread.size())));
+      check(points * points == spread.size() && points >= 8, $sformatf(
+            "%0d paths of an annulus", spread.size()));
+      foreach (spread[m]) begin
+        mean += spread[m] / real'(spread.size());
+        if (spread[m] < low) low = spread[m];
+        if (spread[m] > high) high = spread[m];
+      end
+
+      // each leg swings by about rho x / R either way, and its mean is x^2 / 2 R
+      expect_real(high, 2.0 * 100.0 * 3.0 / centre, 0.15, "largest path difference");
+      expect_real(low, -2.0 * 100.0 * 3.0 / centre, 0.15, "smallest path difference");
+      expect_real(mean, 9.0 / centre * (1.0 - 100.0 * 100.0 / (2.0 * centre * centre)), 0.01,
+                  "mean path difference");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // IQ mode
   // ---------------------------------------------------------------------------
   task automatic iq_mode();
@@ -443,8 +730,11 @@ module tb_model_selftest
     two_zones();
     coded_zone();
     coded_transmit();
+    inverted_zone();
     iq_mode();
     scan_firing();
+    #1;
+    transmit_echoes();
     $display("tb_model_selftest %s: %0d passed, %0d failed",
              (BUILD == BUILD_LARGE) ? "large" : "small", passed, failed);
     if (failed > 0) $fatal(1, "tb_model_selftest failed");

@@ -102,8 +102,7 @@ endfunction
 
 // spaced scatterers, clear of each other's pulses
 task automatic place_scatterers(int samples, int count, real amplitude);
-  scatter_depth.delete();
-  scatter_amp.delete();
+  clear_scatterers();
   for (int i = 0; i < count; i++) begin
     int  spacing = (samples - 48) / ((count > 1) ? count - 1 : 1);
     int  sixteenths = $urandom_range(15);
@@ -1133,7 +1132,7 @@ task automatic test_regs();
 
   // reset values
   u_apb.read_check(REG_ID, ID_VALUE);
-  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'h1 << 20) | (32'h1 << 16));
+  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'h1 << 20) | (32'h2 << 16));
   u_apb.read_check(REG_LINE_SAMPLES, 32'd1024);
   u_apb.read_check(REG_LINE_ZONE_MASK, 32'h1);
   u_apb.read_check(REG_ENC_REVERSE, 32'h1);
@@ -2121,7 +2120,7 @@ endtask
 task automatic test_reset_shot_b();
   longint reset_cycle;
   tb_firing shot;
-  logic [31:0] code_fields = 32'h0F01_F1F3;
+  logic [31:0] code_fields = 32'h0F01_F1F7;
   logic [31:0] first_value = $urandom;
   base_setup(512, 1);
   random_code_zone(0, 1);
@@ -2315,6 +2314,1031 @@ task automatic test_coded_random();
 endtask
 
 // ---------------------------------------------------------------------------
+// Pulse inversion
+// ---------------------------------------------------------------------------
+// largest line sample of a line of inverted zones whose shots acquired
+// exactly negated samples
+localparam int INVERT_RESIDUAL_LARGE = 6;
+localparam int INVERT_RESIDUAL_SMALL = 4;
+localparam real INVERT_FULL_SCALE = 131072.0;
+
+// Fundamental of the harmonic tests in cycles per sample, whose harmonic at
+// 0.31 falls inside the band of the harmonic-band bank (0.23 to 0.39). The
+// front end cuts every pulse this far from its centre.
+localparam real INVERT_F0 = 0.155;
+localparam real INVERT_WIDTH = 6.0;
+localparam real INVERT_PULSE_SPAN = 12.0;
+localparam real INVERT_PI = 3.14159265358979;
+
+// transmit of a zone
+localparam int KIND_PLAIN = 0;
+localparam int KIND_CODED = 1;
+localparam int KIND_PAIRED = 2;
+localparam int KIND_INVERTED = 3;
+
+function automatic int invert_bound();
+  return (BUILD == BUILD_LARGE) ? INVERT_RESIDUAL_LARGE : INVERT_RESIDUAL_SMALL;
+endfunction
+
+function automatic real invert_abs(real value);
+  return (value < 0.0) ? -value : value;
+endfunction
+
+function automatic real invert_dbfs(real value);
+  if (value <= 0.0) return -200.0;
+  return 20.0 * $log10(value / INVERT_FULL_SCALE);
+endfunction
+
+// INVERT with random chip fields, which an uncoded zone never uses or checks
+task automatic invert_code(int zone, bit inverted);
+  logic [31:0] code = u_apb.code_word(
+      0, 1'($urandom_range(1)), $urandom_range(31), $urandom_range(31), $urandom_range(15), inverted
+  );
+  u_apb.bf_code_raw(zone, code, $urandom, $urandom);
+endtask
+
+task automatic invert_kind(int zone, int kind);
+  case (kind)
+    KIND_CODED: random_code_zone(zone, 0);
+    KIND_PAIRED: random_code_zone(zone, 1);
+    KIND_INVERTED: invert_code(zone, 1);
+    default: invert_code(zone, 0);
+  endcase
+endtask
+
+// first `count` entries in random order
+function automatic void invert_shuffle(ref int values[ZONES], input int count);
+  for (int i = count - 1; i > 0; i--) begin
+    int j = $urandom_range(i);
+    int swap = values[i];
+    values[i] = values[j];
+    values[j] = swap;
+  end
+endfunction
+
+function automatic int invert_firings(int kinds[ZONES], int mask);
+  int count = 0;
+  for (int z = 0; z < ZONES; z++)
+  if (mask[z]) count += (kinds[z] == KIND_PAIRED || kinds[z] == KIND_INVERTED) ? 2 : 1;
+  return count;
+endfunction
+
+// Patterns 1 to 7 start with a positive sample and may hold the reserved
+// code, and pattern 7 always holds it inside its played samples.
+task automatic invert_patterns();
+  for (int p = 0; p < PATTERNS; p++) begin
+    int code[PATTERN_LEN_MAX];
+    int length = ($urandom_range(5) == 0) ? $urandom_range(127, 65) : $urandom_range(24, 1);
+    int played = (length > PATTERN_LEN_MAX) ? PATTERN_LEN_MAX : length;
+    for (int i = 0; i < PATTERN_LEN_MAX; i++) begin
+      int choice = $urandom_range(7);
+      code[i] = (choice == 0) ? PULSE_RSVD : (choice < 3) ? PULSE_OFF : (choice < 5) ? PULSE_POS :
+          PULSE_NEG;
+    end
+    code[0] = PULSE_POS;
+    if (p == PATTERNS - 1) begin
+      int last = (played < 2) ? 1 : played - 1;
+      if (played < 2) length = 2;
+      code[$urandom_range(last, 1)] = PULSE_RSVD;
+    end
+    u_apb.bf_pattern(p, length, code);
+  end
+endtask
+
+// pattern p plays one positive sample
+task automatic invert_single_pattern(int p);
+  int code[PATTERN_LEN_MAX];
+  foreach (code[i]) code[i] = PULSE_OFF;
+  code[0] = PULSE_POS;
+  u_apb.bf_pattern(p, 1, code);
+endtask
+
+function automatic logic [31:0] invert_chip_word(int code[CHIPS_MAX]);
+  logic [31:0] word = '0;
+  for (int j = 0; j < CHIPS_MAX; j++) word[2*j+:2] = 2'(chip_code(code[j]));
+  return word;
+endfunction
+
+function automatic int invert_random_mask(int count);
+  int mask = 0;
+  while ($countones(mask) < count) mask |= 1 << $urandom_range(ZONES - 1);
+  return mask;
+endfunction
+
+// zones of the mask with ascending starts and crossfades that never overlap
+task automatic invert_zone_fields(int samples, int mask);
+  int zones[$];
+  int previous_start = 0;
+  int previous_blend = 0;
+  for (int z = 0; z < ZONES; z++) if (mask[z]) zones.push_back(z);
+  foreach (zones[j]) begin
+    int start_depth = 0;
+    int blend_len = 0;
+    if (j > 0) begin
+      int low = (j == 1) ? 1 : previous_start + previous_blend;
+      int high = samples - (zones.size() - j) * 8;
+      if (low <= previous_start) low = previous_start + 1;
+      start_depth = $urandom_range(high, low);
+      blend_len   = $urandom_range((samples - start_depth) / (zones.size() - j + 1) + 1);
+    end
+    coded_zone_fields(zones[j], start_depth, blend_len);
+    previous_start = start_depth;
+    previous_blend = blend_len;
+  end
+endtask
+
+// Dead time after which the echoes of a firing have left the next firing's
+// acquisition, for joins, sags and radii of random_rings and origins of up
+// to 400 samples.
+function automatic int invert_dead_time(int samples);
+  return (samples + 1024) / SPC;
+endfunction
+
+task automatic invert_pulse(real freq, real width);
+  u_front_end.pulse_freq  = freq;
+  u_front_end.pulse_width = width;
+  u_front_end.random_data = 0;
+  u_front_end.noise       = 0.0;
+  echo_transmit           = 1;
+  shot_motion             = 0.0;
+endtask
+
+// scatterers on the axis from `first` on, `spacing` apart
+task automatic invert_scatterers(int first, int spacing, int samples, real amplitude,
+                                 real harmonic);
+  clear_scatterers();
+  for (int depth = first; depth < samples - 16; depth += spacing)
+    add_scatterer(real'(depth) + real'($urandom_range(15)) / 16.0, amplitude, harmonic);
+  u_front_end.random_data = 0;
+endtask
+
+function automatic longint invert_peak(longint words[]);
+  longint peak = 0;
+  foreach (words[k]) begin
+    longint magnitude = (words[k] < 0) ? -words[k] : words[k];
+    if (magnitude > peak) peak = magnitude;
+  end
+  return peak;
+endfunction
+
+// Header and trailer fields of every kept record, read from the record bits
+// apart from the model, so that a model and block that agree on a wrong
+// layout still fail.
+task automatic invert_check_records(string what, int coded_mask, int paired_mask, int inverted_mask,
+                                    int lines);
+  check(seen_lines.size() == lines, $sformatf(
+        "%s: %0d lines seen, expected %0d", what, seen_lines.size(), lines));
+  foreach (seen_lines[i]) begin
+    logic [63:0] head = seen_header[i];
+    logic [63:0] tail = seen_trailer[i];
+    tb_line line = seen_lines[i];
+    check(
+        head[3:0] == 4'(REC_LINE) && head[7:5] == 3'b000 && head[11:8] == 4'(line.cfg.zone_mask) &&
+          head[15:13] == 3'b000 && head[31:16] == 16'(line.cfg.words()) &&
+          head[63:32] == 32'(line.number),
+        $sformatf("%s: line %0d header 0x%016h", what, line.number, head));
+    check(
+        tail[15:10] == 6'b0 && tail[19:16] == 4'(coded_mask) &&
+          tail[23:20] == 4'(paired_mask) && tail[27:24] == 4'(inverted_mask) &&
+          tail[31:28] == 4'b0 && tail[63:32] == 32'(line.number),
+        $sformatf(
+        "%s: line %0d trailer 0x%016h, expected coded 0x%0h, paired 0x%0h, inverted 0x%0h",
+        what,
+        line.number,
+        tail,
+        coded_mask,
+        paired_mask,
+        inverted_mask
+        ));
+  end
+  clear_seen();
+  keep_seen = 1;
+endtask
+
+// Shot B of every inverted zone must have acquired exactly the negated
+// samples of its shot A, none of them -2048, for the residual bound to hold.
+// The pins are read back from the history, which must still hold the line.
+function automatic bit invert_negated(tb_line line, output string reason);
+  int compared = 0;
+  reason = "";
+  if (model.history.newest - line.firings[0].t0_cycle > HISTORY_DEPTH - 2048) begin
+    reason = "the pin history no longer holds the line";
+    return 0;
+  end
+  foreach (line.firings[j]) begin
+    tb_firing shot = line.firings[j];
+    if (!shot.inverted) continue;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int a = ACQ_FIRST; a < SPC * shot.beam_words + ACQ_TAIL; a++) begin
+        int value_a, value_b;
+        bit flag_a, flag_b;
+        model.acquire(line, line.firings[j-1], r, a, value_a, flag_a);
+        model.acquire(line, shot, r, a, value_b, flag_b);
+        if (value_b != -value_a || value_a == -2048 || value_b == -2048) begin
+          reason = $sformatf(
+              "zone %0d ring %0d index %0d: shot A %0d, shot B %0d",
+              shot.zone,
+              r,
+              a,
+              value_a,
+              value_b
+          );
+          return 0;
+        end
+        if (value_a != 0) compared++;
+      end
+    end
+  end
+  if (compared == 0) reason = "no echo acquired";
+  return compared > 0;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Harmonic band
+// ---------------------------------------------------------------------------
+// harmonic-band bank of the case file, copied beside the run to be read
+task automatic invert_harmonic_bank(output int coef[PHASES][TAPS]);
+  string copy = {capture_dir, "/fir_harmonic_band.hex"};
+  logic [COEF_W-1:0] words[PHASES*TAPS];
+  int status;
+  int nonzero = 0;
+  foreach (words[i]) words[i] = 'x;
+  status = $system($sformatf("cp \"$ALB_ROOT/dv/tests/cases/fir_harmonic_band.hex\" \"%s\"", copy));
+  check(status == 0, $sformatf("cannot copy the harmonic-band bank to %s", copy));
+  $readmemh(copy, words);
+  foreach (coef[p, t]) begin
+    logic [COEF_W-1:0] word = words[TAPS*p+t];
+    check(!$isunknown(word), $sformatf("harmonic-band bank: phase %0d tap %0d not read", p, t));
+    coef[p][t] = int'(sign_extend(longint'(word), COEF_W));
+    if (coef[p][t] != 0) nonzero++;
+  end
+  check(nonzero > PHASES, $sformatf("harmonic-band bank: %0d non-zero taps", nonzero));
+endtask
+
+// harmonic echo of one on-sample, peak 1, as the front end draws it
+function automatic real invert_harmonic_pulse(real offset);
+  real envelope;
+  if (offset < -INVERT_PULSE_SPAN || offset > INVERT_PULSE_SPAN) return 0.0;
+  envelope = $exp(-(offset / u_front_end.pulse_width) * (offset / u_front_end.pulse_width));
+  return envelope * envelope * $cos(4.0 * INVERT_PI * u_front_end.pulse_freq * offset);
+endfunction
+
+// envelope of the harmonic echo, peak 1
+function automatic real invert_harmonic_envelope(real offset);
+  real envelope = $exp(-(offset / u_front_end.pulse_width) * (offset / u_front_end.pulse_width));
+  return envelope * envelope;
+endfunction
+
+// Largest error of the bank on the harmonic echo against the echo's peak,
+// over every phase and 1/16-sample placement of the echo.
+function automatic real invert_bank_error(int coef[PHASES][TAPS]);
+  real worst = 0.0;
+  int  reach = int'(INVERT_PULSE_SPAN) + 4;
+  for (int p = 0; p < PHASES; p++) begin
+    for (int place = 0; place < 16; place++) begin
+      real centre = real'(place) / 16.0;
+      for (int n = -reach; n <= reach; n++) begin
+        real value = 0.0;
+        real error;
+        for (int t = 0; t < TAPS; t++)
+        value += real'(coef[p][t]) / 32768.0 * invert_harmonic_pulse(real'(n + t - 3) - centre);
+        error = invert_abs(value - invert_harmonic_pulse(real'(n) + real'(p) / 16.0 - centre));
+        if (error > worst) worst = error;
+      end
+    end
+  end
+  return worst;
+endfunction
+
+// Distance from the scatterer within which the largest line sample must lie.
+// Each ring's echo peaks at the depth, stretched in depth by its slope s <= 1.
+// The sample nearest the depth is at most half a sample off, so it carries
+// at least `floor_value` of the peak, and a sample at distance d at most
+// envelope(d s) plus the errors, so no sample beyond the returned distance can
+// be the largest.
+function automatic real invert_peak_tolerance(real slope, real error, real residual,
+                                              output real floor_value);
+  real nearest = invert_harmonic_envelope(0.5) * $cos(2.0 * INVERT_PI * u_front_end.pulse_freq);
+  floor_value = nearest - error - residual;
+  for (int step = 32; step < 64 * 64; step++) begin
+    real distance = real'(step) / 64.0;
+    if (invert_harmonic_envelope(distance * slope) + error + residual < floor_value)
+      return distance;
+  end
+  return 64.0;
+endfunction
+
+// slope of the arrival against depth, smallest over the rings of the build
+function automatic real invert_slope(tb_config cfg, real depth);
+  real slope = 1.0;
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    real rho = $sqrt(real'(cfg.rho_sq[r]) / 256.0);
+    real axial = depth / 2.0 - real'(cfg.sag[r]) / 16.0;
+    real ring = 0.5 + 0.5 * axial / $sqrt(rho * rho + axial * axial);
+    if (ring < slope) slope = ring;
+  end
+  return slope;
+endfunction
+
+// The slope grows with depth, so it is taken at the shallow end of the
+// window. The summed line of a still target on rings of full weight is about
+// 16 R b times the harmonic echo, 8 R for each shot, so its peak can exceed
+// that only by the bank error. The allowance covers the linear residual and
+// the roundings of both shots.
+task automatic invert_check_harmonic(string what, tb_line line, longint words[], real bank_error,
+                                     real spacing);
+  real allowance = real'(invert_bound() + NUM_RINGS + 4);
+  foreach (scatter_depth[s]) begin
+    real depth = scatter_depth[s];
+    real scale = 16.0 * real'(NUM_RINGS) * scatter_harm[s];
+    real slope = invert_slope(line.cfg, depth - spacing / 2.0);
+    real floor_value;
+    real tolerance = invert_peak_tolerance(slope, bank_error, allowance / scale, floor_value);
+    real ceiling = scale * (1.0 + bank_error) + allowance;
+    int low = int'($ceil(depth - spacing / 2.0));
+    int high = int'($floor(depth + spacing / 2.0));
+    int best = -1;
+    longint best_value = -1;
+    if (low < 0) low = 0;
+    if (high > line.cfg.samples - 1) high = line.cfg.samples - 1;
+    for (int k = low; k <= high; k++) begin
+      longint magnitude = (words[k] < 0) ? -words[k] : words[k];
+      if (magnitude > best_value) begin
+        best_value = magnitude;
+        best = k;
+      end
+    end
+    check(tolerance < spacing / 4.0, $sformatf(
+          "%s: peak tolerance %0.2f samples is no bound (slope %0.3f, bank error %0.4f)",
+          what,
+          tolerance,
+          slope,
+          bank_error
+          ));
+    check(invert_abs(real'(best) - depth) <= tolerance && real'(best_value) >= floor_value * scale &&
+          real'(best_value) <= ceiling, $sformatf(
+          "%s: line %0d, harmonic of the scatterer at %0.4f peaks at %0d with %0d, expected within %0.2f samples and between %0.0f and %0.0f",
+          what,
+          line.number,
+          depth,
+          best,
+          best_value,
+          tolerance,
+          floor_value * scale,
+          ceiling
+          ));
+    $display(
+        "tb_top invert_harmonic %s: %s line %0d, scatterer %0.4f, peak at %0d (%0.2f off, tolerance %0.2f), %0d LSB, bounds %0.0f to %0.0f",
+        build_name, what, line.number, depth, best, real'(best) - depth, tolerance, best_value,
+        floor_value * scale, ceiling);
+  end
+endtask
+
+// Pair m of an IQ line is centred on depth m D, and the filters are
+// symmetric, so the largest |I + jQ| is the pair nearest the scatterer. One
+// sample of slack covers what the filter leaves of the image at 4 f0.
+task automatic invert_check_envelope(string what, tb_line line, longint words[], real spacing);
+  int factor = line.cfg.factor();
+  int pairs = line.cfg.samples / factor;
+  foreach (scatter_depth[s]) begin
+    real depth = scatter_depth[s];
+    int low = int'($ceil((depth - spacing / 2.0) / real'(factor)));
+    int high = int'($floor((depth + spacing / 2.0) / real'(factor)));
+    int best = -1;
+    longint best_value = -1;
+    if (low < 0) low = 0;
+    if (high > pairs - 1) high = pairs - 1;
+    for (int m = low; m <= high; m++) begin
+      longint power = words[2*m] * words[2*m] + words[2*m+1] * words[2*m+1];
+      if (power > best_value) begin
+        best_value = power;
+        best = m;
+      end
+    end
+    check(invert_abs(real'(best * factor) - depth
+          ) <= real'(factor) / 2.0 + 1.0 && best_value >= 1000 * 1000, $sformatf(
+          "%s: line %0d, D %0d, envelope of the scatterer at %0.4f peaks at pair %0d (depth %0d, |IQ| %0.0f)",
+          what,
+          line.number,
+          factor,
+          depth,
+          best,
+          best * factor,
+          $sqrt(
+              real'(best_value)
+          )
+          ));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Inverted lines of a still linear target
+// ---------------------------------------------------------------------------
+// Each zone set runs plain and then inverted on the same echoes. The plain
+// line shows the target's size, and the inverted line must hold every sample
+// between 0 and the bound.
+task automatic test_invert_linear();
+  int bound = invert_bound();
+  longint worst = 0;
+  real energy = 0.0;
+  longint counted = 0;
+  load_banks(1);
+  invert_patterns();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  invert_pulse(0.15, 3.0);
+  for (int set_index = 0; set_index < 5; set_index++) begin
+    int zones = (set_index < ZONES) ? set_index + 1 : $urandom_range(ZONES, 1);
+    int samples = random_samples(128, 768);
+    int mask = invert_random_mask(zones);
+    longint plain_peak;
+    longint line_worst = 0;
+    real line_energy = 0.0;
+    int nonzero = 0;
+    longint words[];
+    string reason;
+    string what;
+    random_rings();
+    invert_zone_fields(samples, mask);
+    u_apb.bf_line(samples, mask, 0, invert_dead_time(samples), $urandom_range(12));
+    for (int z = 0; z < ZONES; z++) invert_code(z, 0);
+    invert_scatterers(40 + $urandom_range(40), 128, samples, 150.0, 0.0);
+    what = $sformatf("zones 0x%0h, N %0d", mask, samples);
+
+    // plain
+    commit_now();
+    clear_seen();
+    keep_seen = 1;
+    code_lines(1);
+    check(seen_lines.size() == 1, $sformatf("%s: %0d plain lines seen", what, seen_lines.size()));
+    plain_peak = (seen_lines.size() > 0) ? invert_peak(seen_words[0]) : 0;
+    check(plain_peak >= 2000, $sformatf(
+          "%s: plain line peaks at %0d LSB, too weak to show the cancellation", what, plain_peak));
+    clear_seen();
+
+    // inverted
+    for (int z = 0; z < ZONES; z++) invert_code(z, 1);
+    commit_now();
+    keep_seen = 1;
+    code_lines(1);
+    check(seen_lines.size() == 1, $sformatf("%s: %0d inverted lines seen", what, seen_lines.size()
+          ));
+    if (seen_lines.size() == 0) continue;
+    check(invert_negated(seen_lines[0], reason), $sformatf(
+          "%s: conditions of the residual bound not met, %s", what, reason));
+    check(seen_trailer[0][9] == 1'b0, $sformatf(
+          "%s: saturation flag set, conditions of the residual bound not met", what));
+    check(seen_trailer[0][27:24] == 4'(mask), $sformatf(
+          "%s: trailer 0x%016h without the inverted mask", what, seen_trailer[0]));
+    words = seen_words[0];
+    foreach (words[k]) begin
+      longint value = words[k];
+      check(value >= 0 && value <= bound, $sformatf(
+            "%s: line %0d sample %0d is %0d, outside 0 .. %0d",
+            what,
+            seen_lines[0].number,
+            k,
+            value,
+            bound
+            ));
+      if (value != 0) nonzero++;
+      if (value > line_worst) line_worst = value;
+      if (-value > line_worst) line_worst = -value;
+      line_energy += real'(value) * real'(value);
+    end
+    $display(
+        "tb_top invert_linear %s: %s, plain peak %0d LSB, inverted residual max %0d LSB (%0.1f dBFS), %0d of %0d samples non-zero, RMS %0.1f dBFS",
+        build_name, what, plain_peak, line_worst, invert_dbfs(real'(line_worst)), nonzero, samples,
+        invert_dbfs($sqrt(line_energy / real'(samples))));
+    if (line_worst > worst) worst = line_worst;
+    energy += line_energy;
+    counted += samples;
+    clear_seen();
+  end
+  $display("tb_top invert_linear %s: residual max %0d LSB against the bound %0d, RMS %0.1f dBFS",
+           build_name, worst, bound, invert_dbfs($sqrt(energy / real'((counted > 0) ? counted : 1))
+           ));
+endtask
+
+// ---------------------------------------------------------------------------
+// Harmonic target
+// ---------------------------------------------------------------------------
+task automatic test_invert_harmonic();
+  int coef[PHASES][TAPS];
+  real bank_error;
+  int spacing = 128;
+  int samples = 768;
+  invert_pulse(INVERT_F0, INVERT_WIDTH);
+  invert_harmonic_bank(coef);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  bank_error = invert_bank_error(coef);
+  $display("tb_top invert_harmonic %s: harmonic-band bank error %0.1f dB of the echo peak",
+           build_name, 20.0 * $log10(bank_error));
+  invert_single_pattern(1);
+  gentle_rings(0);
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  for (int set_index = 0; set_index < 3; set_index++) begin
+    int zones = (set_index == 0) ? 1 : (set_index == 1) ? 3 : ZONES;
+    int mask = invert_random_mask(zones);
+    int starts[ZONES] = '{0, 224, 416, 608};
+    int blends[ZONES] = '{0, 32, 64, 24};
+    int j = 0;
+    string what = $sformatf("zones 0x%0h", mask);
+
+    // every zone plays pattern 1 from behind its acquisition
+    for (int z = 0; z < ZONES; z++) begin
+      int delays[MAX_RINGS];
+      foreach (delays[r]) delays[r] = $urandom_range(160);
+      if (mask[z]) begin
+        u_apb.bf_zone(z, delays, 1, starts[j], blends[j], 200 + $urandom_range(200));
+        j++;
+      end
+      invert_code(z, 1);
+    end
+    u_apb.bf_line(samples, mask, 0, invert_dead_time(samples), 0);
+    invert_scatterers(224, spacing, samples, 500.0, 250.0);
+    commit_now();
+    clear_seen();
+    keep_seen = 1;
+    code_lines(2);
+    check(seen_lines.size() == 2, $sformatf("%s: %0d lines seen", what, seen_lines.size()));
+    foreach (seen_lines[i]) begin
+      check(seen_trailer[i][9] == 1'b0, $sformatf("%s: saturation flag set", what));
+      invert_check_harmonic(what, seen_lines[i], seen_words[i], bank_error, real'(spacing));
+    end
+    clear_seen();
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Inverted zones among plain, coded and paired zones
+// ---------------------------------------------------------------------------
+// Sets 0 to 3 give each zone another of the four transmits, with the inverted
+// zone first, in the middle and last, and sets 4 and 5 fire every zone twice.
+task automatic test_invert_mixed();
+  load_banks(1);
+  invert_patterns();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  for (int set_index = 0; set_index < 6; set_index++) begin
+    int kinds[ZONES];
+    int samples = random_samples(256, 512);
+    int coded_mask = 0;
+    int paired_mask = 0;
+    int inverted_mask = 0;
+    int expected_firings;
+    int lines_before = lines_checked;
+    string what;
+    if (set_index < ZONES) begin
+      int others[ZONES] = '{KIND_PLAIN, KIND_CODED, KIND_PAIRED, KIND_PLAIN};
+      int next = 0;
+      invert_shuffle(others, 3);
+      for (int z = 0; z < ZONES; z++) begin
+        if (z == set_index) kinds[z] = KIND_INVERTED;
+        else begin
+          kinds[z] = others[next];
+          next++;
+        end
+      end
+    end else begin
+      kinds[0] = KIND_INVERTED;
+      kinds[1] = KIND_PAIRED;
+      for (int z = 2; z < ZONES; z++) kinds[z] = $urandom_range(1) ? KIND_INVERTED : KIND_PAIRED;
+      invert_shuffle(kinds, ZONES);
+    end
+    random_rings();
+    invert_zone_fields(samples, 4'b1111);
+    for (int z = 0; z < ZONES; z++) begin
+      invert_kind(z, kinds[z]);
+      if (kinds[z] == KIND_CODED || kinds[z] == KIND_PAIRED) coded_mask |= 1 << z;
+      if (kinds[z] == KIND_PAIRED) paired_mask |= 1 << z;
+      if (kinds[z] == KIND_INVERTED) inverted_mask |= 1 << z;
+    end
+    expected_firings = invert_firings(kinds, 4'b1111);
+    u_apb.bf_line(samples, 4'b1111, 0, $urandom_range(8), $urandom_range(12));
+    commit_now();
+    what = $sformatf("set %0d, kinds %0d %0d %0d %0d", set_index, kinds[0], kinds[1], kinds[2],
+                     kinds[3]);
+    if (set_index % 3 == 2) source_random();
+    else begin
+      invert_pulse(0.15, 3.0);
+      u_front_end.noise = 2.0;
+      invert_scatterers(24 + $urandom_range(24), 48 + $urandom_range(48), samples, 150.0, 80.0);
+    end
+    u_sink.ready_percent = 40 + $urandom_range(60);
+    clear_seen();
+    keep_seen = 1;
+    code_lines(2);
+    u_sink.ready_percent = 100;
+    foreach (seen_lines[i])
+    check(seen_lines[i].firings.size() == expected_firings, $sformatf(
+          "%s: model fires %0d times, expected %0d",
+          what,
+          seen_lines[i].firings.size(),
+          expected_firings
+          ));
+    invert_check_records(what, coded_mask, paired_mask, inverted_mask, 2);
+    check(lines_checked - lines_before == 2, $sformatf(
+          "%s: %0d line records checked", what, lines_checked - lines_before));
+  end
+  clear_seen();
+endtask
+
+// ---------------------------------------------------------------------------
+// IQ at the harmonic
+// ---------------------------------------------------------------------------
+// Each factor runs a line of inverted zones, whose envelope must peak at the
+// scatterers, and a line that mixes inverted and plain zones.
+task automatic test_invert_iq();
+  int harmonic[PHASES][TAPS];
+  int plain[PHASES][TAPS];
+  int nco = int'($floor(2.0 * INVERT_F0 * 65536.0 + 0.5));
+  int spacing = 128;
+  int samples = 640;
+  invert_pulse(INVERT_F0, INVERT_WIDTH);
+  invert_harmonic_bank(harmonic);
+  sinc_bank(plain, 0.9);
+  invert_single_pattern(1);
+  gentle_rings(0);
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  invert_scatterers(160, spacing, samples, 500.0, 250.0);
+  for (int decim = DECIM_2; decim <= DECIM_8; decim++) begin
+    for (int mixed = 0; mixed < 2; mixed++) begin
+      int mask = mixed ? 4'b1111 : 4'b0011;
+      int starts[ZONES] = '{0, 160, 320, 480};
+      int blends[ZONES] = '{0, 48, 32, 64};
+      int inverted_mask = mixed ? 0 : mask;
+      string what;
+
+      // the mixed line has the case of zone 0 inverted and zone 1 plain
+      if (mixed) begin
+        inverted_mask = 4'b0001 | ($urandom_range(3) << 2);
+      end
+      for (int z = 0; z < ZONES; z++) begin
+        int delays[MAX_RINGS];
+        foreach (delays[r]) delays[r] = $urandom_range(160);
+        u_apb.bf_zone(z, delays, 1, starts[z], blends[z], 200 + $urandom_range(200));
+        if (inverted_mask[z]) u_apb.bf_load_fd(z, harmonic);
+        else u_apb.bf_load_fd(z, plain);
+        invert_code(z, inverted_mask[z]);
+      end
+      u_apb.bf_line(samples, mask, 0, invert_dead_time(samples), 0, MODE_IQ, decim, nco);
+      commit_now();
+      what = $sformatf("D %0d, zones 0x%0h, inverted 0x%0h", 2 << decim, mask, inverted_mask);
+      clear_seen();
+      keep_seen = 1;
+      code_lines(2);
+      foreach (seen_lines[i])
+      if (!mixed) invert_check_envelope(what, seen_lines[i], seen_words[i], real'(spacing));
+      invert_check_records(what, 0, 0, inverted_mask, 2);
+    end
+  end
+  clear_seen();
+endtask
+
+// ---------------------------------------------------------------------------
+// Commit checks of INVERT
+// ---------------------------------------------------------------------------
+// one commit on a zone, then a line whose trailer shows the active masks
+task automatic invert_commit_case(
+    string what, bit refused, logic [31:0] code, int zone, int coded_mask, int paired_mask,
+    int inverted_mask, logic [31:0] word_a = 32'h5555_5555, logic [31:0] word_b = 32'hFFFF_FFFF);
+  clear_seen();
+  keep_seen = 1;
+  code_commit_case(what, refused, code, word_a, word_b, zone);
+  invert_check_records(what, coded_mask, paired_mask, inverted_mask, 1);
+  clear_seen();
+endtask
+
+task automatic test_invert_refusals();
+  logic [31:0] plus = 32'h5555_5555;
+  logic [31:0] minus = 32'hFFFF_FFFF;
+  logic [31:0] reserved = 32'hAAAA_AAAA;
+  load_banks(1);
+  invert_patterns();
+  random_rings();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  source_random();
+  coded_zone_fields(0, 0, 0);
+  coded_zone_fields(2, 64, 16);
+  u_apb.bf_line(128, 4'b0101, 0, 0, 0);
+  for (int z = 0; z < ZONES; z++) invert_code(z, 0);
+  u_apb.bf_code_raw(2, u_apb.code_word(0, 0, 0, 0, 0, 1), 32'h0, 32'h0);
+  commit_now();
+  clear_seen();
+  keep_seen = 1;
+  code_lines(1);
+  invert_check_records("zone 2 inverted", 0, 0, 4'b0100, 1);
+
+  // INVERT with CODED is refused and leaves zone 2 inverted
+  invert_commit_case("INVERT with CODED", 1, u_apb.code_word(1, 0, 5, 3, 1, 1), 2, 0, 0, 4'b0100);
+  invert_commit_case("INVERT with CODED and PAIR", 1, u_apb.code_word(1, 1, 8, 4, 2, 1), 2, 0, 0,
+                     4'b0100, plus, minus);
+  invert_commit_case("INVERT with CODED and n = 0", 1, u_apb.code_word(1, 1, 0, 4, 2, 1), 2, 0, 0,
+                     4'b0100);
+
+  // a valid commit applies
+  invert_commit_case("coded pair after the refusals", 0, u_apb.code_word(1, 1, 8, 4, 2, 0), 2,
+                     4'b0100, 4'b0100, 0, plus, minus);
+  invert_commit_case("INVERT with CODED and PAIR on the pair", 1, u_apb.code_word(1, 1, 8, 4, 2, 1),
+                     2, 4'b0100, 4'b0100, 0, plus, minus);
+
+  // the chip fields of an uncoded zone are ignored
+  invert_commit_case("INVERT with PAIR alone", 0, u_apb.code_word(0, 1, 8, 4, 2, 1), 2, 0, 0,
+                     4'b0100, plus, minus);
+  invert_commit_case("INVERT with n = 0 and L = 0", 0, u_apb.code_word(0, 0, 0, 0, 0, 1), 2, 0, 0,
+                     4'b0100, reserved, reserved);
+  invert_commit_case("INVERT with n = 31, L = 31 and code 10", 0, u_apb.code_word(
+                     0, 1, 31, 31, 15, 1), 2, 0, 0, 4'b0100, reserved, reserved);
+  invert_commit_case("INVERT with n = 17 and L = 17", 0, u_apb.code_word(0, 0, 17, 17, 3, 1), 2, 0,
+                     0, 4'b0100, plus ^ 32'h3, reserved);
+
+  // only fired zones are checked
+  invert_commit_case("INVERT with CODED on a zone not fired", 0, u_apb.code_word(1, 1, 8, 4, 2, 1),
+                     1, 0, 0, 4'b0100, plus, minus);
+  invert_commit_case("INVERT with CODED on zone 0", 1, u_apb.code_word(1, 0, 4, 4, 2, 1), 0, 0, 0,
+                     4'b0100);
+  invert_commit_case("zone 0 inverted as well", 0, u_apb.code_word(0, 0, 4, 4, 2, 1), 0, 0, 0,
+                     4'b0101);
+
+  // a zone-order fault beside INVERT with CODED shows both causes
+  u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
+  u_apb.bf_code_raw(2, u_apb.code_word(1, 0, 3, 3, 1, 1), plus, plus);
+  u_apb.bf_zone(2, u_apb.shadow.tx_delay[2], u_apb.shadow.pattern[2], 0, 16, 0);
+  check(u_apb.shadow.causes(NUM_RINGS) == (32'(1 << CAUSE_CODE) | 32'(1 << CAUSE_ZONE_ORDER)),
+        $sformatf(
+        "model causes 0x%0h of INVERT with CODED and a zone-order fault",
+        u_apb.shadow.causes(
+            NUM_RINGS
+        )
+        ));
+  commit_now();
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'(1 << CAUSE_CODE) | 32'(1 << CAUSE_ZONE_ORDER));
+  u_apb.read_check(REG_ERROR, 32'(1 << ERR_CONFIG), 32'(1 << ERR_CONFIG));
+  clear_seen();
+  keep_seen = 1;
+  code_lines(1);
+  invert_check_records("after the double refusal", 0, 0, 4'b0101, 1);
+  clear_seen();
+endtask
+
+// ---------------------------------------------------------------------------
+// Inverted zones without a code
+// ---------------------------------------------------------------------------
+// An inverted zone alone, after a coded pair line and beside a coded pair in
+// one line. Pattern 7 holds the reserved code.
+task automatic test_invert_alone();
+  int zone = $urandom_range(ZONES - 1, 1);
+  int code_a[CHIPS_MAX], code_b[CHIPS_MAX];
+  int chip_len = $urandom_range(CHIP_LEN_MAX, 1);
+  int delays[MAX_RINGS];
+  load_banks(1);
+  invert_patterns();
+  random_rings();
+  random_deskew();
+  scan_table(8, 4, 32, 0);
+  invert_pulse(0.15, 3.0);
+  u_front_end.noise = 2.0;
+  invert_scatterers(30, 60, 256, 150.0, 60.0);
+  for (int z = 0; z < ZONES; z++) clear_code(z);
+  foreach (delays[r]) delays[r] = $urandom_range(160);
+
+  // zone 0 alone, START and BLEND at their reset values
+  u_apb.bf_zone(0, delays, PATTERNS - 1, 0, 0, $urandom_range(400));
+  invert_code(0, 1);
+  u_apb.bf_line(256, 4'b0001, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  clear_seen();
+  keep_seen = 1;
+  code_lines(2);
+  foreach (seen_lines[i])
+    check(seen_lines[i].firings.size() == 2, $sformatf(
+          "zone 0 alone: model fires %0d times", seen_lines[i].firings.size()));
+  invert_check_records("zone 0 inverted alone", 0, 0, 4'b0001, 2);
+
+  // a later zone alone with its crossfade fields set, PAIR and code B present
+  u_apb.bf_zone(zone, delays, PATTERNS - 1, $urandom_range(200, 40), $urandom_range(60, 8),
+                $urandom_range(400));
+  golay_pair(8, code_a, code_b);
+  u_apb.bf_code_raw(zone, u_apb.code_word(0, 1, 8, chip_len, 3, 1), 32'h5555_5555, 32'hFFFF_FFFF);
+  u_apb.bf_line(256, 1 << zone, 0, $urandom_range(8), $urandom_range(12));
+  commit_now();
+  code_lines(2);
+  invert_check_records($sformatf("zone %0d inverted alone with PAIR", zone), 0, 0, 1 << zone, 2);
+
+  // a coded pair line, then the same zone inverted
+  set_code(zone, 1, 8, chip_len, 3, code_a, code_b);
+  commit_now();
+  code_lines(1);
+  invert_check_records($sformatf("zone %0d coded pair", zone), 1 << zone, 1 << zone, 0, 1);
+  u_apb.bf_code_raw(zone, u_apb.code_word(0, 1, 8, chip_len, 3, 1), invert_chip_word(code_a),
+                    invert_chip_word(code_b));
+  commit_now();
+  code_lines(1);
+  invert_check_records($sformatf("zone %0d inverted after its pair", zone), 0, 0, 1 << zone, 1);
+
+  // a coded pair and an inverted zone in one line, in both orders
+  for (int order = 0; order < 2; order++) begin
+    int pair_zone = order ? zone : 0;
+    int inverted_zone = order ? 0 : zone;
+    u_apb.bf_zone(0, delays, PATTERNS - 1, 0, 0, $urandom_range(400));
+    set_code(pair_zone, 1, 8, chip_len, 3, code_a, code_b);
+    invert_code(inverted_zone, 1);
+    u_apb.bf_line(256, 1 | (1 << zone), 0, $urandom_range(8), $urandom_range(12));
+    commit_now();
+    code_lines(2);
+    invert_check_records($sformatf("pair on zone %0d, inverted zone %0d", pair_zone, inverted_zone),
+                         1 << pair_zone, 1 << pair_zone, 1 << inverted_zone, 2);
+  end
+  clear_seen();
+endtask
+
+// ---------------------------------------------------------------------------
+// Reset, stalls and random lines
+// ---------------------------------------------------------------------------
+// reset while shot B of an inverted line runs and the stream holds a record
+task automatic test_reset_invert_shot_b();
+  longint reset_cycle;
+  tb_firing shot;
+  logic [31:0] code_fields = 32'h0F01_F1F7;
+  logic [31:0] first_value = $urandom | 32'(1 << CODE_INVERT);
+  int zone;
+  base_setup(512, 1);
+  invert_patterns();
+  for (zone = 0; !scan.active.zone_mask[zone]; zone++);
+  for (int z = 0; z < ZONES; z++) begin
+    coded_zone_fields(z, u_apb.shadow.start_depth[z], u_apb.shadow.blend_len[z]);
+    invert_code(z, 1);
+  end
+  commit_now();
+  source_random();
+  u_sink.stopped = 1;
+  set_scan(1);
+  run_lines(2, 3);
+  shot = scan.last_fired.firings[$];
+  check(shot.shot_b && shot.inverted, "last firing of the line is no inverted shot B");
+
+  // half the resets fall while shot B transmits
+  if ($urandom_range(1))
+    reset_cycle = shot.t0_cycle + longint'($urandom_range(
+        (u_apb.shadow.tx_delay[zone][0] + 64) / SPC, 1
+    ));
+  else
+    reset_cycle = shot.t0_cycle + longint'($urandom_range(
+        shot.last_word_cycle - shot.t0_cycle - 2, 2
+    ));
+  while (cycle < reset_cycle) @(posedge clk);
+  check(scan.in_flight(cycle), "no line in flight at the reset");
+  check(tvalid === 1'b1 && tready === 1'b0, $sformatf(
+        "stream not stalled at the reset (tvalid %b, tready %b)", tvalid, tready));
+  apply_reset(3 + $urandom_range(6));
+
+  // setup phase in the first cycle after the release
+  u_apb.write(TBL_ZONE + ZONE_CODE, first_value);
+  check(u_apb.last_setup_cycle == scan.reset_cycle + 1 && !u_apb.last_aborted, $sformatf(
+        "first access after reset: setup edge %0d, reset released after edge %0d",
+        u_apb.last_setup_cycle,
+        scan.reset_cycle
+        ));
+  u_apb.read_check(TBL_ZONE + ZONE_CODE, first_value & code_fields);
+  u_apb.write(TBL_ZONE + ZONE_CODE, 32'h0);
+  for (int z = 0; z < ZONES; z++)
+    u_apb.read_check(TBL_ZONE + 16'(ZONE_STRIDE * z) + ZONE_CODE, 32'h0);
+  u_apb.read_check(REG_BUILD, 32'h0012_0000, 32'h00FF_0000);
+  u_apb.read_check(REG_LINE_NUMBER, 32'd0);
+  u_apb.read_check(REG_CNT_FIRED, 32'd0);
+  u_apb.read_check(REG_CNT_DROPPED, 32'd0);
+  check(irq === 1'b0, "irq_o high after reset");
+
+  // nothing of the cut line leaves the stream
+  u_sink.stopped = 0;
+  repeat (50) @(posedge clk);
+  #1;
+  check(u_sink.records.size() == 0 && u_sink.partial.size() == 0,
+        "stream activity after reset with no line fired");
+
+  // inverted lines run normally again
+  u_encoder.move_to(u_encoder.position & ~longint'(3), 4);
+  u_encoder.hold(40);
+  preset_count(u_encoder.position);
+  base_setup(128, 2);
+  for (int z = 0; z < ZONES; z++) begin
+    coded_zone_fields(z, u_apb.shadow.start_depth[z], u_apb.shadow.blend_len[z]);
+    invert_code(z, 1);
+  end
+  commit_now();
+  clear_seen();
+  keep_seen = 1;
+  code_lines(2);
+  invert_check_records("inverted lines after the reset", 0, 0, scan.active.zone_mask, 2);
+  clear_seen();
+endtask
+
+// With N = 512 a record is 147 beats, so thirteen records fit and the
+// fourteenth inverted line drops.
+task automatic test_invert_stall_drop();
+  int drops = 0;
+  int fired, dropped, overranged, refused;
+  logic [31:0] error;
+  base_setup(512, 1);
+  for (int z = 0; z < ZONES; z++) invert_code(z, 1);
+  commit_now();
+  source_random();
+  u_sink.stopped = 1;
+  set_scan(1);
+  run_lines(14, 3);
+  while (cycle <= scan.last_fired.done_cycle + 20) @(posedge clk);
+  #1;
+  foreach (expected_lines[i]) if (expected_lines[i].dropped) drops++;
+  check(
+      drops == 1 && !expected_lines[expected_lines.size()-1].drop_unsure && expected_lines[expected_lines.size()-1].dropped,
+      $sformatf("stall set-up gives %0d drops, intended the last line alone", drops));
+  u_apb.read(REG_ERROR, error);
+  check(error[ERR_DROPPED] == 1'b1, $sformatf("ERROR 0x%08h without DROPPED", error));
+  u_apb.read_check(REG_CNT_DROPPED, 32'd1);
+  u_sink.stopped = 0;
+  wait_records();
+  check(drops_checked == 1, $sformatf("%0d drop records, expected 1", drops_checked));
+
+  // more inverted lines behind random stalls
+  u_sink.ready_percent = 25 + $urandom_range(40);
+  for (int burst = 0; burst < 2; burst++) begin
+    u_sink.stall($urandom_range(1500));
+    run_lines(2, 3);
+  end
+  wait_records();
+  set_scan(0);
+  u_sink.ready_percent = 100;
+  u_apb.bf_status(fired, dropped, overranged, refused);
+  check(dropped == drops_checked, $sformatf(
+        "CNT_DROPPED %0d, %0d drop records", dropped, drops_checked));
+endtask
+
+task automatic test_invert_random();
+  int sets = 6;
+  bit stop = 0;
+  void'($value$plusargs("invert_sets=%d", sets));
+  u_apb.idle_max = 3;
+  for (int i = 0; i < sets; i++) begin
+    int samples = random_samples(64, ($urandom_range(3) == 0) ? 1024 : 384);
+    int mode = (i % 3 == 2) ? MODE_IQ : MODE_RF;
+    int nco = $urandom_range(
+        1
+    ) ? int'($floor(
+        2.0 * INVERT_F0 * 65536.0 + 0.5
+    )) : $urandom_range(
+        16'hFFFF
+    );
+    int inverted = 0;
+    base_setup(samples, $urandom_range(ZONES, 1), 32, 4, 0, mode, $urandom_range(DECIM_8), nco);
+    invert_patterns();
+    for (int z = 0; z < ZONES; z++) begin
+      int pick = $urandom_range(5);
+      int kind = (pick < 2) ? KIND_INVERTED : (pick == 2) ? KIND_PLAIN : (pick == 3) ? KIND_CODED :
+          KIND_PAIRED;
+      if (scan.active.zone_mask[z] && kind == KIND_INVERTED) inverted++;
+      invert_kind(z, kind);
+    end
+    if (inverted == 0)
+      for (int z = 0; z < ZONES; z++) if (scan.active.zone_mask[z]) invert_code(z, 1);
+    commit_now();
+    if ($urandom_range(2) == 0) source_random();
+    else begin
+      invert_pulse($urandom_range(1) ? INVERT_F0 : 0.15, 3.0 + real'($urandom_range(3)));
+      u_front_end.noise = real'($urandom_range(4));
+      clear_scatterers();
+      for (int s = 0; s < 3; s++)
+      add_scatterer(real'(16 + $urandom_range(samples - 32)) + real'($urandom_range(15)) / 16.0,
+                    real'(100 + $urandom_range(200)), real'($urandom_range(150)),
+                    real'($urandom_range(4)) / 2.0 - 1.0);
+      shot_motion = real'($urandom_range(2)) / 4.0;
+    end
+    u_sink.ready_percent = 30 + $urandom_range(70);
+    stop = 0;
+    set_scan(1);
+    fork
+      apb_traffic(stop);
+      begin
+        run_lines(2, 4, 0, 3);
+        u_sink.stall($urandom_range(1500));
+        run_lines(2, 4, 0, 3);
+        stop = 1;
+      end
+    join
+    wait_records();
+    set_scan(0);
+  end
+  echo_transmit = 0;
+  u_sink.ready_percent = 100;
+  u_apb.idle_max = 0;
+  check(lines_checked + drops_checked >= 4 * sets, $sformatf(
+        "%0d records checked for %0d inverted sets", lines_checked + drops_checked, sets));
+endtask
+
+// ---------------------------------------------------------------------------
 // End of test
 // ---------------------------------------------------------------------------
 task automatic final_counters();
@@ -2385,6 +3409,15 @@ endtask
 `TB_TEST("reset_shot_b", test_reset_shot_b())
 `TB_TEST("code_refusals", test_code_refusals())
 `TB_TEST("coded_random", test_coded_random())
+`TB_TEST("invert_linear", test_invert_linear())
+`TB_TEST("invert_harmonic", test_invert_harmonic())
+`TB_TEST("invert_mixed", test_invert_mixed())
+`TB_TEST("invert_iq", test_invert_iq())
+`TB_TEST("invert_refusals", test_invert_refusals())
+`TB_TEST("invert_alone", test_invert_alone())
+`TB_TEST("reset_invert_shot_b", test_reset_invert_shot_b())
+`TB_TEST("invert_stall_drop", test_invert_stall_drop())
+`TB_TEST("invert_random", test_invert_random())
 
 function automatic bit known_test(string name);
   string names[] = '{
@@ -2428,8 +3461,17 @@ function automatic bit known_test(string name);
       "pair_stall_drop",
       "reset_shot_b",
       "code_refusals",
-      "coded_random"
+      "coded_random",
+      "invert_linear",
+      "invert_harmonic",
+      "invert_mixed",
+      "invert_iq",
+      "invert_refusals",
+      "invert_alone",
+      "reset_invert_shot_b",
+      "invert_stall_drop",
+      "invert_random"
   };
   foreach (names[i]) if (names[i] == name) return 1;
-  return known_figure_test(name);
+  return known_figure_test(name) || known_coded_test(name);
 endfunction

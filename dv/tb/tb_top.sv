@@ -266,9 +266,16 @@ module tb_top
   longint              count_offset;
   int                  pending_filter;
 
-  // scatterers placed for every fired line, depth in output samples
+  // Scatterers placed for every fired line, depth in output samples. The
+  // harmonic amplitude and the lateral offset count only with echo_transmit,
+  // and an entry missing from their queues is 0. The lateral offset is in the
+  // unit of the ring radius, a sample of one-way travel.
   real                 scatter_depth     [$];
   real                 scatter_amp       [$];
+  real                 scatter_harm      [$];
+  real                 scatter_lateral   [$];
+  real                 shot_motion;
+  bit                  echo_transmit;
 
   bit                  test_started;
   bit                  test_finished;
@@ -297,6 +304,8 @@ module tb_top
     popped_base       = 0;
     capture_on        = 0;
     capture_count     = 0;
+    shot_motion       = 0.0;
+    echo_transmit     = 0;
     test_started      = 0;
     test_finished     = 0;
     rst_n             = 1'b0;
@@ -351,6 +360,10 @@ module tb_top
   end
 
   function automatic void place_echoes(tb_line line);
+    if (echo_transmit) begin
+      place_transmit_echoes(line);
+      return;
+    end
     foreach (line.firings[j]) begin
       tb_firing firing = line.firings[j];
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -362,6 +375,51 @@ module tb_top
                                scatter_amp[i]);
         end
       end
+    end
+  endfunction
+
+  // Simplified: each ring hears only its own transmit, taken as focused on the
+  // axis at the scatterer's depth, so a scatterer on the axis arrives exactly
+  // as in the fixed-pulse mode. Off the axis both legs run from points of the
+  // annulus to the scatterer. The harmonic squares the received echo rather
+  // than the field at the scatterer, which is exact only on the axis.
+  function automatic void place_transmit_echoes(tb_line line);
+    tb_config cfg = line.cfg;
+    foreach (line.firings[j]) begin
+      tb_firing firing = line.firings[j];
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        real rho = $sqrt(real'(cfg.rho_sq[r]) / 256.0);
+        real sag_value = real'(cfg.sag[r]) / 16.0;
+        int transmit[];
+        transmitted(line, j, r, transmit);
+        foreach (scatter_depth[i]) begin
+          real harmonic = (i < scatter_harm.size()) ? scatter_harm[i] : 0.0;
+          real lateral = (i < scatter_lateral.size()) ? scatter_lateral[i] : 0.0;
+          real spread[$];
+          u_front_end.path_spread(scatter_depth[i], lateral + real'(j) * shot_motion, rho,
+                                  sag_value, spread);
+          u_front_end.add_transmit_echo(r, firing.t0_cycle, cfg.rx_origin[firing.zone],
+                                        u_front_end.arrival(scatter_depth[i], rho, sag_value),
+                                        spread, transmit, scatter_amp[i], harmonic);
+        end
+      end
+    end
+  endfunction
+
+  // pulser values (+1, -1, 0) of one ring and firing from the ring's own
+  // transmit start, cut where the next firing of the line starts
+  function automatic void transmitted(tb_line line, int index, int ring, output int transmit[]);
+    tb_config cfg = line.cfg;
+    tb_firing firing = line.firings[index];
+    int       z = firing.zone;
+    int       count = firing.coded ? cfg.code_span(z) : cfg.played_length(cfg.pattern[z]);
+    longint   start = SPC * firing.t0_cycle + cfg.tx_delay[z][ring];
+    longint   cut = start + count;
+    if (index + 1 < line.firings.size()) cut = SPC * line.firings[index+1].t0_cycle;
+    transmit = new[count];
+    foreach (transmit[i]) begin
+      int value = chip_value(model.tx_code(line, firing, ring, start + i));
+      transmit[i] = (start + i < cut && value != CHIP_RESERVED) ? value : 0;
     end
   endfunction
 
@@ -461,7 +519,8 @@ module tb_top
       end
     end
     check(mismatches == 0, $sformatf("line %0d: %0d beats differ", line.number, mismatches));
-    if (mismatches > 0 && line.cfg.coded_mask() != 0) $display("%s", code_summary(line));
+    if (mismatches > 0 && (line.cfg.coded_mask() != 0 || line.cfg.inverted_mask() != 0))
+      $display("%s", code_summary(line));
   endtask
 
   // code set and firings of a line, printed with a mismatch
@@ -472,7 +531,7 @@ module tb_top
     for (int z = 0; z < ZONES; z++) begin
       if (!cfg.zone_mask[z]) continue;
       text = {text, $sformatf(
-              "\n  zone %0d: S %0d B %0d rx_origin %0d pattern %0d (length %0d) coded %0b paired %0b n %0d L %0d shift %0d",
+              "\n  zone %0d: S %0d B %0d rx_origin %0d pattern %0d (length %0d) coded %0b paired %0b inverted %0b n %0d L %0d shift %0d",
               z,
               cfg.start_depth[z],
               cfg.blend_len[z],
@@ -481,6 +540,7 @@ module tb_top
               cfg.length[cfg.pattern[z]],
               cfg.coded[z],
               cfg.paired[z],
+              cfg.inverted[z],
               cfg.chips[z],
               cfg.chip_len[z],
               cfg.comp_shift[z]
@@ -491,7 +551,7 @@ module tb_top
               "\n  firing %0d: zone %0d shot %s, T0 cycle %0d, last word cycle %0d, E %0d",
               j,
               line.firings[j].zone,
-              line.firings[j].shot_b ? "B" : "A",
+              line.firings[j].inverted ? "B inverted" : line.firings[j].shot_b ? "B" : "A",
               line.firings[j].t0_cycle,
               line.firings[j].last_word_cycle,
               line.firings[j].end_sample
@@ -588,9 +648,7 @@ module tb_top
     admit_pending.delete();
     u_sink.flush();
     u_pulser.flush();
-    u_front_end.echo_time.delete();
-    u_front_end.echo_amp.delete();
-    u_front_end.echo_ring.delete();
+    u_front_end.clear_echoes();
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -836,17 +894,34 @@ module tb_top
     set_reverse_distance(3);
   endtask
 
-  task automatic source_random();
-    u_front_end.random_data = 1;
+  task automatic clear_scatterers();
     scatter_depth.delete();
     scatter_amp.delete();
+    scatter_harm.delete();
+    scatter_lateral.delete();
+  endtask
+
+  task automatic add_scatterer(real depth, real amplitude, real harmonic = 0.0, real lateral = 0.0);
+    // align the side queues with scatterers pushed without them
+    while (scatter_harm.size() > scatter_depth.size()) void'(scatter_harm.pop_back());
+    while (scatter_lateral.size() > scatter_depth.size()) void'(scatter_lateral.pop_back());
+    while (scatter_harm.size() < scatter_depth.size()) scatter_harm.push_back(0.0);
+    while (scatter_lateral.size() < scatter_depth.size()) scatter_lateral.push_back(0.0);
+    scatter_depth.push_back(depth);
+    scatter_amp.push_back(amplitude);
+    scatter_harm.push_back(harmonic);
+    scatter_lateral.push_back(lateral);
+  endtask
+
+  task automatic source_random();
+    u_front_end.random_data = 1;
+    clear_scatterers();
   endtask
 
   task automatic source_echoes(int count, real amplitude, int samples);
     u_front_end.random_data = 0;
     u_front_end.noise       = 6.0;
-    scatter_depth.delete();
-    scatter_amp.delete();
+    clear_scatterers();
     for (int i = 0; i < count; i++) begin
       int whole = 16 + $urandom_range(samples - 32);
       int sixteenths = $urandom_range(15);
@@ -901,6 +976,7 @@ module tb_top
   // Tests
   // ---------------------------------------------------------------------------
   `include "tb_tests.svh"
+  `include "tb_tests_coded.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
