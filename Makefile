@@ -19,7 +19,7 @@ SIMS            ?= sim verilator
 TESTS           ?=
 SEED            ?= 1
 SEEDS           ?= 11 23 37
-SEED_TESTS      ?= rf_single_zone multi_zone stall_traffic long_stall_drop iq_lines coded_random \
+SEED_TESTS      ?= rf_single_zone multi_zone stall_traffic long_stall_drop iq_lines coded_random invert_random \
                    encoder_errors dither_commit
 SEED_SIM        ?= sim
 JOBS            ?= $(shell nproc)
