@@ -228,6 +228,8 @@ accuracy:
 	  ( $(call RUN_FIGURE,accuracy_coded,$$build,+capture_dir=. +accuracy_full=1) ) || { echo "accuracy coded $$build: simulation failed"; status=1; }; \
 	  echo "accuracy coded $$build: simulation $$(( $$(date +%s) - start )) s"; \
 	  python3 $(ALB_ROOT)/dv/model/float_das.py $(FIGURE_DIR)/accuracy_coded/$$build || status=1; \
+	  $(ACCURACY_CODED_CHECK) \
+	  $(ACCURACY_INVERT_RUN) \
 	done; \
 	exit $$status
 
@@ -240,6 +242,7 @@ latency:
 	  grep -h "^tb_top latency" $(FIGURE_DIR)/latency_long/$$build/run.log; \
 	  ( $(call RUN_FIGURE,latency_coded,$$build,) ) || { echo "latency coded $$build: failed"; status=1; }; \
 	  grep -h "^tb_top latency_coded" $(FIGURE_DIR)/latency_coded/$$build/run.log; \
+	  $(LATENCY_INVERT_RUN) \
 	done; \
 	exit $$status
 
@@ -252,6 +255,7 @@ line-rate:
 	  grep -h "^tb_top line_rate" $(FIGURE_DIR)/line_rate/$$build/run.log; \
 	  ( $(call RUN_FIGURE,line_rate_coded,$$build,) ) || { echo "line-rate coded $$build: failed"; status=1; }; \
 	  grep -h "^tb_top line_rate_coded" $(FIGURE_DIR)/line_rate_coded/$$build/run.log; \
+	  $(LINE_RATE_INVERT_RUN) \
 	done; \
 	exit $$status
 
@@ -263,6 +267,7 @@ sidelobes:
 	for build in $(BUILDS); do \
 	  ( $(call RUN_FIGURE,sidelobes,$$build,+capture_dir=.) ) || { echo "sidelobes $$build: simulation failed"; status=1; }; \
 	  python3 $(ALB_ROOT)/dv/model/sidelobes.py $(FIGURE_DIR)/sidelobes/$$build || status=1; \
+	  $(SIDELOBES_CHECK) \
 	done; \
 	exit $$status
 
@@ -277,7 +282,7 @@ delay-accuracy:
 	done; \
 	exit $$status
 
-figures: delay-accuracy accuracy latency line-rate sidelobes
+figures: delay-accuracy accuracy latency line-rate sidelobes harmonic
 
 # =============================================================================
 # Mutants
@@ -350,3 +355,4 @@ include $(ALB_ROOT)/dv/formal/formal.mk
 include $(ALB_ROOT)/dv/coverage/coverage.mk
 include $(ALB_ROOT)/tools/pnr.mk
 include $(ALB_ROOT)/tools/gls.mk
+include $(ALB_ROOT)/dv/model/figures_invert.mk

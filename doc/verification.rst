@@ -124,6 +124,28 @@ requirements and the design review as below.
      - every commit refusal of the code check and its accepted neighbours
    * - ``coded_random``
      - random coded and paired configurations under stalls and APB traffic
+   * - ``blank_long``
+     - a plain and a coded zone whose pattern length is written above 64, with echoes inside and just past the 64-sample blanking window, and the length read back as written
+   * - ``lookahead_sat``
+     - a coded line that saturates only inside the extra beam words of its firing, with the trailer flag, ``ERROR.SATURATION`` and the records against the model
+   * - ``coded_point_targets``
+     - a Barker-13 line and a Golay-16 pair line on a point target, with the echo of the chip waveform actually sent, and the compression peak at the scatterer's depth
+   * - ``invert_linear``
+     - inverted zones on a purely linear target with the echo of what each shot sent, every summed sample inside the residual bound of the specification
+   * - ``invert_harmonic``
+     - a harmonic target on inverted zones, records against the model and the harmonic peak at the scatterer's depth
+   * - ``invert_mixed``
+     - inverted zones mixed with plain, coded and paired zones with crossfades, four zones and eight firings
+   * - ``invert_iq``
+     - IQ at 2 f0 for every factor, and a line that mixes inverted and plain zones (DR-38)
+   * - ``invert_refusals``
+     - refusal of ``INVERT`` with ``CODED``, and with ``CODED`` and ``PAIR``, and acceptance of an uncoded inverted zone with illegal chip fields (DR-35)
+   * - ``invert_alone``
+     - a plain inverted line alone and after a coded pair line, with the trailer masks read from the record bits (DR-39)
+   * - ``reset_invert_shot_b``, ``invert_stall_drop``
+     - reset in the middle of shot B of an inverted line with the output stalled and an access in the first cycle after it, and a stall that drops an inverted line
+   * - ``invert_random``
+     - random lines mixing inverted, plain, coded and paired zones under stalls and APB traffic
 
 4. Measured targets
 ===================
@@ -141,13 +163,15 @@ delay-accuracy``, ``make accuracy``, ``make latency``, ``make line-rate`` and
    * - ``make delay-accuracy``
      - share of exact delays and the largest error over random legal geometries, per build
    * - ``make accuracy``
-     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters
+     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets
    * - ``make latency``
-     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones
+     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives
    * - ``make line-rate``
-     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, and the best rate of a Barker-13 line and of a Golay-16 pair line
+     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, and the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line
+   * - ``make harmonic``
+     - error of the harmonic-band FIR bank against the ideal delay across its band and above it, and the fundamental cancellation and harmonic peak of a point target, still and with lateral motion between the shots, on the axis and half a beam width off it. The requirements set no figure for them.
    * - ``make sidelobes``
-     - peak position, main-lobe width, peak and integrated sidelobe levels of a point target for a Barker-13 line and a Golay-16 pair line at a short and at the longest chip, with the real-geometry echo model, against the float model and the unstretched code. The requirements set no figure for them.
+     - peak position, main-lobe width, peak and integrated sidelobe levels of a point target for a Barker-13 line and a Golay-16 pair line at a short and at the longest chip, with the echo of the chips actually sent and the real-geometry echo model, against the float model and the unstretched code. The requirements set no figure for them.
    * - ``make mutants``
      - the 30 drawn one-line faults against the unit tests named in ``dv/mutants/mutants.tsv``
    * - ``make gls``

@@ -9,8 +9,13 @@ coefficient bank of the capture, and sums in float arithmetic with no rounding
 or saturation. The delay of each ring is the focus law on the 1/16-sample grid
 of the bank's phases. A coded line is compressed in float arithmetic with its
 chip filter and code, and the shots of a pair are summed before the output
-shift. The error is given relative to the RMS of a full-scale sine at the
-18-bit output (2^17 / sqrt(2)), over every sample of the line.
+shift. The two shots of an inverted line are summed as they are. The error is
+given relative to the RMS of a full-scale sine at the 18-bit output
+(2^17 / sqrt(2)), over every sample of the line.
+
+With --predict, a dry-run capture of a coded tone line gives the peak of its
+compressed float line before the shift, the largest peak of one shot's
+compressed samples and the envelope peak of the line.
 """
 
 import argparse
@@ -50,6 +55,15 @@ COMP_LOOKAHEAD = 256
 # Input check, a full-scale tone within rounding
 TONE_MIN_AMPLITUDE = 2000.0
 TONE_MAX_RESIDUAL = 0.5
+
+# Near full scale a coded line peaks within this much of the 18-bit limit
+FULL_SCALE_MARGIN_DB = 1.0
+
+# Echo inputs of inverted lines: every shot holds echoes of this size, and the
+# two shots of a harmonic target leave at least this peak in the float line.
+ECHO_MIN_PEAK = 100
+HARMONIC_MIN_PEAK = 1024.0
+BANK_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 
 class MeasureError(Exception):
@@ -97,18 +111,26 @@ def legal(rho_sq, sag):
     return (rho_sq == 0 and sag <= 0) or rho_sq >= RHO_SQ_MIN
 
 
+# plan kind: its count of variants per geometry, and the key of a line's variant
+KINDS = {"uncoded": ("tones", "tone"), "coded": ("codes", "code"), "inverted": ("targets", "target")}
+
+
 def read_plan(directory):
     plan = load(os.path.join(directory, PLAN_NAME))
-    coded = plan.get("kind", "uncoded") == "coded" if isinstance(plan, dict) else False
-    variants = "codes" if coded else "tones"
-    header = {key: field(plan, key, PLAN_NAME)
-              for key in ("build", "rings", "spc", "samples", "seed", "geometries", variants)}
-    header["coded"] = coded
+    kind = plan.get("kind", "uncoded") if isinstance(plan, dict) else "uncoded"
+    if kind not in KINDS:
+        raise MeasureError(f"{PLAN_NAME}: unknown kind {kind}")
+    variants, key = KINDS[kind]
+    header = {name: field(plan, name, PLAN_NAME)
+              for name in ("build", "rings", "spc", "samples", "seed", "geometries", variants)}
+    header["kind"] = kind
+    header["coded"] = kind == "coded"
+    header["inverted"] = kind == "inverted"
     header["variants"] = header[variants]
+    header["bank"] = plan.get("bank")
     lines = field(plan, "lines", PLAN_NAME)
     if not isinstance(lines, list) or not lines:
         raise MeasureError(f"{PLAN_NAME}: no lines")
-    key = "code" if coded else "tone"
     pairs = {(field(line, "geometry", PLAN_NAME), field(line, key, PLAN_NAME)) for line in lines}
     expected = header["geometries"] * header["variants"]
     if len(lines) != expected or len(pairs) != expected:
@@ -122,8 +144,9 @@ def check_capture(capture, header, line):
     for key in ("build", "rings", "spc", "samples"):
         if field(capture, key, name) != header[key]:
             raise MeasureError(f"{name}: {key} {capture[key]}, plan {header[key]}")
-    if abs(field(capture, "tone_freq", name) - field(line, "tone", PLAN_NAME)) > 1e-6:
-        raise MeasureError(f"{name}: tone {capture['tone_freq']}, plan {line['tone']}")
+    if "tone" in line or not header["inverted"]:
+        if abs(field(capture, "tone_freq", name) - field(line, "tone", PLAN_NAME)) > 1e-6:
+            raise MeasureError(f"{name}: tone {capture['tone_freq']}, plan {line['tone']}")
     if field(capture, "acq_first", name) != -PRE_ROLL:
         raise MeasureError(f"{name}: acquisition starts at {capture['acq_first']}")
     rings = header["rings"]
@@ -141,6 +164,33 @@ def check_capture(capture, header, line):
             raise MeasureError(f"{name}: ring {ring} ramp outside the register range")
     if header["coded"]:
         check_code(capture, line)
+    if header["inverted"]:
+        if field(capture, "inverted", name) != 1 or field(capture, "coded", name) != 0:
+            raise MeasureError(f"{name}: inverted {capture['inverted']} coded "
+                               f"{capture['coded']}, expected an uncoded inverted zone")
+    if header["bank"] is not None:
+        check_bank(capture, header["bank"], name)
+
+
+def check_bank(capture, bank_file, name):
+    """The zone's coefficients must be the bank that the plan names."""
+    path = os.path.join(BANK_DIR, os.path.basename(bank_file))
+    if not os.path.isfile(path):
+        raise MeasureError(f"missing bank file {bank_file}")
+    words = []
+    with open(path, encoding="ascii") as handle:
+        for row in handle:
+            row = row.split("//")[0].strip()
+            if row:
+                word = int(row, 16)
+                words.append(word - 0x10000 if word & 0x8000 else word)
+    stored = np.array(words, dtype=np.int64)
+    if stored.size != PHASES * TAPS:
+        raise MeasureError(f"{bank_file}: {stored.size} taps, expected {PHASES * TAPS}")
+    coef = integers(field(capture, "coef", name), (PHASES, TAPS), COEF_MIN, COEF_MAX,
+                    f"{name} coef")
+    if not np.array_equal(coef, stored.reshape(PHASES, TAPS)):
+        raise MeasureError(f"{name}: coefficients differ from {bank_file}")
 
 
 def check_code(capture, line):
@@ -200,39 +250,52 @@ def check_tone(acq, tone, name, ring):
                            f"(amplitude {amplitude:.1f}, residual {residual:.2f} RMS)")
 
 
+def ring_law(capture, ring, samples, name):
+    """Tap index, phase and weight of one ring over beam samples 0 .. samples - 1."""
+    k = np.arange(samples, dtype=np.int64)
+    delay = focus_delay(capture["rho_sq"][ring], capture["sag"][ring], k)
+    index = delay >> 4
+    phase = delay & 15
+    weight = ramp(k, capture["join"][ring], capture["ramp"][ring])
+    live = weight != 0
+
+    # A weighted tap outside the delay window is clamped by the block, which
+    # no delay-and-sum matches, so the geometry does not measure.
+    outside = live & ((index - 3 < k - WIN_LOW) | (index + 4 > k + WIN_HIGH))
+    if outside.any():
+        raise MeasureError(f"{name}: ring {ring} leaves the delay window at "
+                           f"{int(outside.sum())} weighted samples from {int(k[outside][0])}")
+    return index, phase, weight, live
+
+
+def delay_and_sum(capture, acq_all, samples, name):
+    """Float beam of real acquisitions (rings x span) over beam samples 0 .. samples - 1."""
+    coef = integers(field(capture, "coef", name), (PHASES, TAPS), COEF_MIN, COEF_MAX,
+                    f"{name} coef").astype(float)
+    beam = np.zeros(samples)
+    for ring in range(capture["rings"]):
+        index, phase, weight, live = ring_law(capture, ring, samples, name)
+        taps = index[live, None] + np.arange(TAPS)[None, :] - 3 + PRE_ROLL
+        focused = (coef[phase[live]] * acq_all[ring][taps]).sum(axis=1) / 2.0**11
+        beam[live] += focused * weight[live] / 2.0**16
+    return beam
+
+
+def acquisitions(capture, name, acquired, samples):
+    span = samples + PRE_ROLL + WIN_HIGH
+    return integers(acquired, (capture["rings"], span), ADC_MIN, ADC_MAX, f"{name} acq")
+
+
 def beamform(capture, name, acquired=None, count=None):
     """Float beam of one firing over beam samples 0 .. count - 1."""
     samples = capture["samples"] if count is None else count
-    rings = capture["rings"]
-    span = samples + PRE_ROLL + WIN_HIGH
-    coef = integers(field(capture, "coef", name), (PHASES, TAPS), COEF_MIN, COEF_MAX,
-                    f"{name} coef").astype(float)
     if acquired is None:
         acquired = field(capture, "acq", name)
-    acq_all = integers(acquired, (rings, span), ADC_MIN, ADC_MAX, f"{name} acq")
-    k = np.arange(samples, dtype=np.int64)
-    beam = np.zeros(samples)
-    for ring in range(rings):
-        acq = acq_all[ring].astype(float)
-        if "tone_freq" in capture:
-            check_tone(acq, capture["tone_freq"], name, ring)
-        delay = focus_delay(capture["rho_sq"][ring], capture["sag"][ring], k)
-        index = delay >> 4
-        phase = delay & 15
-        weight = ramp(k, capture["join"][ring], capture["ramp"][ring])
-        live = weight != 0
-
-        # A weighted tap outside the delay window is clamped by the block, which
-        # no delay-and-sum matches, so the geometry does not measure.
-        outside = live & ((index - 3 < k - WIN_LOW) | (index + 4 > k + WIN_HIGH))
-        if outside.any():
-            raise MeasureError(f"{name}: ring {ring} leaves the delay window at "
-                               f"{int(outside.sum())} weighted samples from {int(k[outside][0])}")
-
-        taps = index[live, None] + np.arange(TAPS)[None, :] - 3 + PRE_ROLL
-        focused = (coef[phase[live]] * acq[taps]).sum(axis=1) / 2.0**11
-        beam[live] += focused * weight[live] / 2.0**16
-    return beam
+    acq_all = acquisitions(capture, name, acquired, samples)
+    if "tone_freq" in capture:
+        for ring in range(capture["rings"]):
+            check_tone(acq_all[ring].astype(float), capture["tone_freq"], name, ring)
+    return delay_and_sum(capture, acq_all.astype(float), samples, name)
 
 
 def correlate(beam, taps, code, chip_len, samples):
@@ -253,7 +316,8 @@ def correlate(beam, taps, code, chip_len, samples):
 
 def shot_acquisitions(capture, name):
     shots = field(capture, "shots", name)
-    expected = 2 if capture["paired"] else 1
+    twice = (capture["coded"] and capture["paired"]) or capture.get("inverted", 0)
+    expected = 2 if twice else 1
     if not isinstance(shots, list) or len(shots) != expected:
         raise MeasureError(f"{name}: {len(shots) if isinstance(shots, list) else 0} shots, "
                            f"expected {expected}")
@@ -278,6 +342,59 @@ def compressed_line(capture, name):
     return total / 2.0**capture["shift"]
 
 
+def inverted_line(capture, name):
+    """Float line of a single-zone inverted pair, the sum of its two shots."""
+    samples = capture["samples"]
+    shots = []
+    for shot, acquired in enumerate(shot_acquisitions(capture, name)):
+        acq = acquisitions(capture, f"{name} shot {'AB'[shot]}", acquired, samples)
+        peak = int(np.max(np.abs(acq)))
+        if peak < ECHO_MIN_PEAK:
+            raise MeasureError(f"{name}: shot {'AB'[shot]} acquired no echo "
+                               f"(peak {peak} LSB, expected at least {ECHO_MIN_PEAK})")
+        shots.append(acq)
+    beams = [delay_and_sum(capture, acq.astype(float), samples, name) for acq in shots]
+    negated = bool(np.array_equal(shots[1], -shots[0]) and shots[0].min() > ADC_MIN)
+    return beams[0] + beams[1], beams[0], negated
+
+
+def quadrature(acq, tone):
+    """In-phase and quadrature tones fitted to one ring's acquisition."""
+    a = np.arange(acq.size)
+    sine, cosine = np.sin(2 * np.pi * tone * a), np.cos(2 * np.pi * tone * a)
+    basis = np.stack([sine, cosine, np.ones(acq.size)], axis=1)
+    (s, c, _), *_ = np.linalg.lstsq(basis, acq, rcond=None)
+    return s * sine + c * cosine, s * cosine - c * sine
+
+
+def predict(path):
+    """Peaks of a coded tone line before the shift: the line, its largest shot, its envelope."""
+    name = os.path.basename(path)
+    capture = load(path)
+    if not field(capture, "coded", name):
+        raise MeasureError(f"{name}: the prediction is for coded lines")
+    tone = field(capture, "tone_freq", name)
+    samples = capture["samples"]
+    count = field(capture, "beam_samples", name)
+    taps = np.array(field(capture, "filter", name), dtype=float)
+    total = np.zeros(samples)
+    analytic = np.zeros(samples, dtype=complex)
+    shot_peak = 0.0
+    for shot, acquired in enumerate(shot_acquisitions(capture, name)):
+        acq = acquisitions(capture, name, acquired, count).astype(float)
+        code = capture["code_b"] if shot and capture["paired"] else capture["code_a"]
+        for ring in range(capture["rings"]):
+            check_tone(acq[ring], tone, name, ring)
+        beam = delay_and_sum(capture, acq, count, name)
+        compressed = correlate(beam, taps, code, capture["chip_len"], samples)
+        shot_peak = max(shot_peak, float(np.max(np.abs(compressed))))
+        total += compressed
+        fitted = [quadrature(acq[ring], tone)[1] for ring in range(capture["rings"])]
+        beam = delay_and_sum(capture, np.array(fitted), count, name)
+        analytic += compressed + 1j * correlate(beam, taps, code, capture["chip_len"], samples)
+    return float(np.max(np.abs(total))), shot_peak, float(np.max(np.abs(analytic)))
+
+
 # =============================================================================
 # Measure
 # =============================================================================
@@ -287,20 +404,80 @@ def level(values):
     return 20 * math.log10(max(rms, 1e-12) / (FULL_SCALE / math.sqrt(2)))
 
 
-def describe(line, coded):
-    if not coded:
+def describe(line, header):
+    if header["inverted"]:
+        return f"{line['target']} target pattern {line['pattern']}"
+    if not header["coded"]:
         return f"tone {line['tone']:.3f} fs"
     pair = " pair" if line["paired"] else ""
-    return (f"code {line['name']}{pair} {line['chips']}x{line['chip_len']} "
+    scale = " near full scale" if line.get("full_scale") else ""
+    return (f"code {line['name']}{pair}{scale} {line['chips']}x{line['chip_len']} "
             f"shift {line['shift']} tone {line['tone']:.3f} fs")
+
+
+def residual_bound(rings):
+    """Largest line sample of a single-zone inverted line of exactly negated shots."""
+    return 1 + rings // 2
+
+
+def measure_line(capture, header, line, name, where):
+    """Error of one line against the float model, and the figure lines it prints."""
+    samples = header["samples"]
+    out = integers(field(capture, "out", name), (samples,), BEAM_MIN, BEAM_MAX, f"{name} out")
+    notes = []
+    failed = False
+    if header["coded"]:
+        clipped = int(np.count_nonzero((out == BEAM_MIN) | (out == BEAM_MAX)))
+        if clipped:
+            raise MeasureError(f"{clipped} output samples at the 18-bit limit, "
+                               "the plan must keep the compressed line inside it")
+        error = out - compressed_line(capture, name)
+        notes.append(f"line at {level(out):.1f} dBFS RMS")
+        if line.get("full_scale"):
+            peak = int(np.max(np.abs(out)))
+            peak_db = 20 * math.log10(max(peak, 1) / BEAM_MAX)
+            near = peak_db >= -FULL_SCALE_MARGIN_DB
+            failed |= not near
+            notes.append(f"peak {peak} LSB at {peak_db:.2f} dB of full scale (predicted "
+                         f"{line['predicted_peak']:.0f}, one shot {line['predicted_shot']:.0f}, "
+                         f"envelope {line['predicted_envelope']:.0f}), within "
+                         f"{FULL_SCALE_MARGIN_DB:.0f} dB {'yes' if near else 'no, FAIL'}")
+    elif header["inverted"]:
+        model, shot_a, negated = inverted_line(capture, name)
+        error = out - model
+        if line["target"] == "harmonic":
+            model_peak = float(np.max(np.abs(model)))
+            if model_peak < HARMONIC_MIN_PEAK:
+                raise MeasureError(f"float line peaks at {model_peak:.1f} LSB, the harmonic "
+                                   f"targets must leave at least {HARMONIC_MIN_PEAK:.0f}")
+            notes.append(f"line at {level(out):.1f} dBFS RMS, peak {int(np.max(np.abs(out)))} LSB")
+        else:
+            low, high = int(out.min()), int(out.max())
+            single = float(np.max(np.abs(shot_a)))
+            residual = max(abs(low), abs(high))
+            cancel = 20 * math.log10(max(residual, 0.5) / max(single, 1e-12))
+            text = (f"residual {low}..{high} LSB, {level(out):.1f} dBFS RMS, one shot peaks at "
+                    f"{single:.0f} LSB, cancellation {cancel:.1f} dB")
+            if negated:
+                bound = residual_bound(header["rings"])
+                inside = low >= 0 and high <= bound
+                failed |= not inside
+                text += (f", shots exactly negated, specified 0..{bound} LSB "
+                         f"{'held' if inside else 'not held, FAIL'}")
+            else:
+                text += ", shots not exactly negated, no bound applies"
+            notes.append(text)
+    else:
+        error = out - beamform(capture, name)
+    return level(error), notes, failed
 
 
 def measure(directory):
     header, lines = read_plan(directory)
     build = header["build"]
     samples = header["samples"]
-    coded = header["coded"]
-    title = "accuracy coded" if coded else "accuracy"
+    title = {"uncoded": "accuracy", "coded": "accuracy coded",
+             "inverted": "accuracy inverted"}[header["kind"]]
     planned = {line["file"] for line in lines}
     for path in sorted(glob.glob(os.path.join(directory, "line_*.json"))):
         if os.path.basename(path) not in planned:
@@ -310,43 +487,33 @@ def measure(directory):
     failed = 0
     for line in lines:
         name = field(line, "file", PLAN_NAME)
-        where = f"{title} {build} geometry {line['geometry']} {describe(line, coded)}"
+        where = f"{title} {build} geometry {line['geometry']} {describe(line, header)}"
         try:
             capture = load(os.path.join(directory, name))
             check_capture(capture, header, line)
-            out = integers(field(capture, "out", name), (samples,), BEAM_MIN, BEAM_MAX,
-                           f"{name} out")
-            if coded:
-                clipped = int(np.count_nonzero((out == BEAM_MIN) | (out == BEAM_MAX)))
-                if clipped:
-                    raise MeasureError(f"{clipped} output samples at the 18-bit limit, "
-                                       "the plan must keep the compressed line inside it")
-                error = out - compressed_line(capture, name)
-            else:
-                error = out - beamform(capture, name)
+            dbfs, notes, other = measure_line(capture, header, line, name, where)
         except MeasureError as problem:
             print(f"{where}: error: {problem}, FAIL")
             failed += 1
             continue
-        dbfs = level(error)
-        verdict = "pass" if dbfs < TARGET_DBFS else "FAIL"
+        verdict = "pass" if dbfs < TARGET_DBFS and not other else "FAIL"
         failed += verdict == "FAIL"
-        signal = f", line at {level(out):.1f} dBFS RMS" if coded else ""
+        signal = "".join(f", {note}" for note in notes)
         print(f"{where}: {dbfs:6.1f} dBFS RMS error over samples 0..{samples - 1}{signal}, "
               f"target < {TARGET_DBFS:.0f} dBFS, {verdict}")
         if verdict == "FAIL":
             print(f"{title} {build} geometry {line['geometry']}: rho_sq {capture['rho_sq']} "
                   f"sag {capture['sag']} join {capture['join']} ramp {capture['ramp']}")
-            if coded:
+            if header["coded"]:
                 print(f"{title} {build} geometry {line['geometry']}: code_a {capture['code_a']} "
                       f"code_b {capture['code_b']} filter {capture['filter']}")
         if worst is None or dbfs > worst[0]:
-            worst = (dbfs, line["geometry"], describe(line, coded))
+            worst = (dbfs, line["geometry"], describe(line, header))
 
     verdict = "FAIL" if failed else "pass"
     figure = "none measured" if worst is None else \
         f"{worst[0]:.1f} dBFS RMS error (geometry {worst[1]}, {worst[2]})"
-    variants = "codes" if coded else "tones"
+    variants = KINDS[header["kind"]][0]
     print(f"{title} {build} worst: {figure}, "
           f"{header['geometries']} geometries x {header['variants']} {variants} "
           f"x {samples} samples, seed {header['seed']}, target < {TARGET_DBFS:.0f} dBFS, "
@@ -356,9 +523,16 @@ def measure(directory):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("capture_dir")
+    parser.add_argument("capture_dir", nargs="?")
+    parser.add_argument("--predict", metavar="CAPTURE")
     args = parser.parse_args()
     try:
+        if args.predict:
+            line_peak, shot_peak, envelope = predict(args.predict)
+            print(f"{line_peak:.3f} {shot_peak:.3f} {envelope:.3f}")
+            return 0
+        if not args.capture_dir:
+            raise MeasureError("no capture folder given")
         return measure(args.capture_dir)
     except MeasureError as error:
         print(f"accuracy: error: {error}")

@@ -20,6 +20,9 @@ BEAM_MIN, BEAM_MAX = float_das.BEAM_MIN, float_das.BEAM_MAX
 PULSE_REACH = 16
 PULSE_SPAN = 12.0
 
+# pulser code to the value it sends
+PULSER_VALUES = {1: 1, 3: -1}
+
 # The peak is searched this close to the scatterer, because another
 # scatterer's sidelobes must not be taken for it.
 PEAK_SEARCH = 24
@@ -98,20 +101,31 @@ def point_figures(line, depth, span):
     }
 
 
+def chip_values(capture):
+    """Signed pulser values of the chip waveform, the first L pattern samples."""
+    codes = field(capture, "pattern", "capture")
+    values = [PULSER_VALUES.get(code, 0) for code in codes[:capture["chip_len"]]]
+    if not any(values):
+        raise MeasureError("the chip waveform sends nothing")
+    return values
+
+
 def ideal_line(capture, depth):
-    """Compressed echo of an unstretched code, the same on every ring."""
+    """Compressed echo of an unstretched code of the chips as sent, the same on every ring."""
     samples = capture["samples"]
     freq = field(capture, "pulse_freq", "capture")
     width = field(capture, "pulse_width", "capture")
     k = np.arange(samples + float_das.COMP_LOOKAHEAD, dtype=float)
     taps = np.array(capture["filter"], dtype=float)
+    chip = chip_values(capture)
     total = np.zeros(samples)
     for code in [capture["code_a"], capture["code_b"]][:2 if capture["paired"] else 1]:
         beam = np.zeros(k.size)
-        for j, chip in enumerate(code):
-            offset = k - depth - j * capture["chip_len"]
-            pulse = np.cos(2.0 * np.pi * freq * offset) * np.exp(-(offset / width) ** 2)
-            beam += chip * np.where(np.abs(offset) <= PULSE_SPAN, pulse, 0.0)
+        for j, sign in enumerate(code):
+            for i, value in enumerate(chip):
+                offset = k - depth - j * capture["chip_len"] - i
+                pulse = np.cos(2.0 * np.pi * freq * offset) * np.exp(-(offset / width) ** 2)
+                beam += sign * value * np.where(np.abs(offset) <= PULSE_SPAN, pulse, 0.0)
         total += float_das.correlate(beam, taps, code, capture["chip_len"], samples)
     return total
 
@@ -143,6 +157,8 @@ def measure(directory):
             for key in ("paired", "chips", "chip_len"):
                 if field(capture, key, name) != field(line, key, PLAN_NAME):
                     raise MeasureError(f"{key} {capture[key]}, plan {line[key]}")
+            if field(capture, "echo_transmit", name) != 1:
+                raise MeasureError("echoes not made from the transmitted chips")
             samples = field(capture, "samples", name)
             out = integers(field(capture, "out", name), (samples,), BEAM_MIN, BEAM_MAX,
                            f"{name} out")

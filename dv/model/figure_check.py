@@ -1,0 +1,189 @@
+#!/usr/bin/env python3
+# =============================================================================
+# figure_check.py : presence and parse check of measured figures
+# =============================================================================
+"""Fails unless a run log holds every figure line of its run.
+
+Each figure is a pattern that must match a given number of log lines, and
+every number it captures must parse as finite. The runs check their own
+targets, so this check only makes sure that no figure went missing.
+"""
+
+import argparse
+import math
+import re
+import sys
+
+NUMBER = r"(-?\d+(?:\.\d+)?)"
+
+
+def accuracy(title, build, run, per_line):
+    """Per-line figures, counted from the worst line's geometries and variants."""
+    return {
+        "count_from": (rf"^{title} {build} worst: {NUMBER} dBFS RMS error .*, (\d+) geometries x "
+                       rf"(\d+) \w+ x (\d+) samples, seed \d+, target < -66 dBFS, (\d+) passed, "
+                       r"0 failed, pass$"),
+        "per_line": per_line,
+        "fixed": [(rf"^tb_top {run} {build}: (\d+) passed, 0 failed$", 1)],
+    }
+
+
+def figures(run, build):
+    per_line_error = rf" geometry \d+ .*: +{NUMBER} dBFS RMS error over samples 0\.\.\d+"
+    if run == "accuracy_invert":
+        spec = accuracy("accuracy inverted", build, run,
+                        [(rf"^accuracy inverted {build}{per_line_error}.*, pass$", 1)])
+        spec["fixed"] += [(rf"^accuracy inverted {build} geometry \d+ linear target .*residual "
+                           rf"{NUMBER}\.\.{NUMBER} LSB, {NUMBER} dBFS RMS, one shot peaks at "
+                           rf"{NUMBER} LSB, cancellation {NUMBER} dB", "geometries"),
+                          (rf"^accuracy inverted {build} geometry \d+ harmonic target .*line at "
+                           rf"{NUMBER} dBFS RMS, peak {NUMBER} LSB", "geometries")]
+        return spec
+    if run == "accuracy_coded":
+        spec = accuracy("accuracy coded", build, run,
+                        [(rf"^accuracy coded {build}{per_line_error}, line at {NUMBER} dBFS RMS"
+                          r".*, pass$", 1)])
+        spec["fixed"] += [(rf"^accuracy coded {build} geometry \d+ code \w+( pair)? near full "
+                           rf"scale .*: +{NUMBER} dBFS RMS error .*, peak {NUMBER} LSB at "
+                           rf"{NUMBER} dB of full scale \(predicted {NUMBER}, one shot {NUMBER}, envelope "
+                           rf"{NUMBER}\), "
+                           r"within 1 dB yes, target < -66 dBFS, pass$", "2 geometries")]
+        return spec
+    if run == "latency_invert":
+        return {"fixed": [
+            (rf"^tb_top latency_invert {build}: (\d+) configurations, transmit forward (\d+) lines "
+             rf"(\d+)\.\.(\d+) cycles, reverse (\d+) lines (\d+)\.\.(\d+) cycles$", 1),
+            (rf"^tb_top latency_invert {build}: first record beat .*, plain (\d+) lines "
+             rf"(\d+)\.\.(\d+) cycles, inverted (\d+) lines (\d+)\.\.(\d+) cycles, coded (\d+) "
+             rf"lines (\d+)\.\.(\d+) cycles, (\d+) records behind a busy stream not timed$", 1),
+            (rf"^tb_top latency_invert {build}: shot B after shot A of an inverted first zone, "
+             rf"(\d+) lines, {NUMBER}\.\.{NUMBER} cycles off", 1),
+            (rf"^tb_top latency_invert {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "line_rate_invert":
+        return {"fixed": [
+            (rf"^tb_top line_rate_invert {build}: inverted pair line 4096 samples, .*, (\d+) "
+             rf"crossings at 32 kHz, (\d+) fired, (\d+) refused, (\d+) dropped, line in flight "
+             rf"(\d+) cycles, best rate {NUMBER} kHz$", 1),
+            (rf"^tb_top line_rate_invert {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "harmonic":
+        prefix = rf"^harmonic {build}:"
+        return {"fixed": [
+            (rf"{prefix} harmonic bank as loaded: band 0\.23\.\.0\.39 fs error worst +{NUMBER} dB "
+             rf"\(phase \d+, {NUMBER} fs\), RMS +{NUMBER} dB$", 1),
+            (rf"{prefix} harmonic bank as loaded: above band .* error worst +{NUMBER} dB", 2),
+            (rf"{prefix} beam width W {NUMBER} samples at depth {NUMBER}", 1),
+            (rf"{prefix} one shot of the target peaks at {NUMBER} dBFS \({NUMBER} LSB\) at "
+             rf"{NUMBER}$", 1),
+            (rf"{prefix} still linear target, fundamental cancellation {NUMBER} dB", 1),
+            (rf"{prefix} still harmonic target .* harmonic peak {NUMBER} dBFS at {NUMBER} "
+             rf"\(([+-]\d+\.\d+) samples\), {NUMBER} dB against one shot's fundamental$", 1),
+            (rf"{prefix} motion {NUMBER} samples = W/{NUMBER} between shots, fundamental "
+             rf"cancellation {NUMBER} dB", 3),
+            (rf"{prefix} motion .* = W/17\.0 between shots, .*section 4\.16 expects below -20 dB "
+             r"at W/17, (below|above)$", 1),
+            (rf"{prefix} on the (axis|flank), (residual reaches -20 dB at a shift of W/{NUMBER} "
+             r"|residual of -20 dB not crossed)", 2),
+            (rf"{prefix} harmonic target with motion .*, harmonic peak {NUMBER} dBFS at {NUMBER}, "
+             rf"([+-]\d+\.\d) dB against still, residual fundamental {NUMBER} dB against it$", 1),
+            (rf"{prefix} flank target at lateral {NUMBER} \(W/2\), still, fundamental "
+             rf"cancellation {NUMBER} dB", 1),
+            (rf"{prefix} flank target at lateral {NUMBER} \(W/2\), motion .*, fundamental "
+             rf"cancellation {NUMBER} dB$", 3),
+            (rf"{prefix} (\d+) figures, float model error worst {NUMBER} dBFS RMS over (\d+) "
+             r"lines, target < -66 dBFS, 0 failed, pass$", 1),
+            (rf"^tb_top harmonic {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "harmonic_bank":
+        return {"fixed": [
+            (rf"^harmonic bank file: 0 of 128 taps differ from the design, pass$", 1),
+            (rf"^harmonic bank file: band 0\.23\.\.0\.39 fs error worst +{NUMBER} dB", 1),
+            (rf"^harmonic bank file: above band .* error worst +{NUMBER} dB", 2),
+            (rf"^harmonic bank bound: least squares over .* unrounded worst +{NUMBER} dB, "
+             rf"largest tap {NUMBER}$", 2),
+            (rf"^harmonic bank bound: minimax 8-tap bank .* worst +{NUMBER} dB", 4),
+            (rf"^harmonic bank bound: (Kaiser|Blackman) windowed-sinc bank over .* worst +{NUMBER} "
+             r"dB", 4),
+        ]}
+    if run == "sidelobes":
+        point = (rf"peak +{NUMBER} \(([+-]\d+\.\d+)\), main lobe +{NUMBER} samples at -6 dB, PSL "
+                 rf"+{NUMBER} dB, ISL +{NUMBER} dB")
+        return {"fixed": [
+            (rf"^sidelobes {build} \w+ (line|pair) \d+x\d+ \(span \d+\) depth +{NUMBER}: design "
+             rf"{point}; float model {point}; unstretched code {point}$", 12),
+            (rf"^sidelobes {build}: 12 points measured on 4 lines, .* 0 failed, pass$", 1),
+            (rf"^tb_top sidelobes {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    raise ValueError(f"unknown run {run}")
+
+
+def parsed(match):
+    for group in match.groups():
+        if group is None or not re.fullmatch(NUMBER, group):
+            continue
+        if not math.isfinite(float(group)):
+            return False
+    return True
+
+
+def check(run, build, path):
+    try:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            rows = handle.read().splitlines()
+    except OSError as error:
+        print(f"figures {run} {build}: cannot read {path}: {error}, FAIL")
+        return 1
+    spec = figures(run, build)
+    problems = []
+    expected = {"geometries": None}
+    if "count_from" in spec:
+        matches = [re.search(spec["count_from"], row) for row in rows]
+        matches = [match for match in matches if match]
+        if len(matches) != 1 or not parsed(matches[0]):
+            problems.append(f"{len(matches)} worst lines, expected 1")
+        else:
+            geometries, variants = int(matches[0].group(2)), int(matches[0].group(3))
+            expected["geometries"] = geometries
+            for pattern, _ in spec["per_line"]:
+                count = sum(1 for row in rows if re.search(pattern, row))
+                if count != geometries * variants:
+                    problems.append(f"{count} line figures, expected {geometries * variants}")
+    total = 0
+    for pattern, wanted in spec["fixed"]:
+        if isinstance(wanted, str):
+            factor = int(wanted.split()[0]) if " " in wanted else 1
+            wanted = factor * expected["geometries"] if expected["geometries"] else None
+            if wanted is None:
+                problems.append(f"no geometry count for /{pattern}/")
+                continue
+        found = [re.search(pattern, row) for row in rows]
+        found = [match for match in found if match]
+        if len(found) != wanted:
+            problems.append(f"{len(found)} lines match /{pattern}/, expected {wanted}")
+        bad = [match.group(0) for match in found if not parsed(match)]
+        problems += [f"unparsed figure: {row}" for row in bad]
+        total += len(found)
+    for problem in problems:
+        print(f"figures {run} {build}: {problem}")
+    verdict = "FAIL" if problems else "pass"
+    print(f"figures {run} {build}: {total} figure lines parsed, {len(problems)} missing or "
+          f"unparsed, {verdict}")
+    return 1 if problems else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("run")
+    parser.add_argument("build")
+    parser.add_argument("log")
+    args = parser.parse_args()
+    try:
+        return check(args.run, args.build, args.log)
+    except ValueError as error:
+        print(f"figures: error: {error}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
