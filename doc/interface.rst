@@ -464,7 +464,10 @@ must satisfy
    v < W / (17 T\ :sub:`AB`).
 
 For example, with W = 100 um and T\ :sub:`AB` = 18 us the sweep must stay
-below 0.33 m/s. A plain inverted line of 4,096 samples is in flight for about
+below 0.33 m/s. The bound is set by a target half a beam width off the
+axis, where the two beams overlap least. ``make harmonic`` measures 20 dB of
+cancellation there at a shift of W / 16.6 in the large build and W / 8.3 in the
+small build, and on the axis at about W / 6. A plain inverted line of 4,096 samples is in flight for about
 2 T\ :sub:`AB` and runs at about 28 kHz at most in the large build.
 
 5. Records
