@@ -3,10 +3,11 @@
 Alaotra-BF is the digital transmit and receive beamformer of a 20 to 50 MHz
 annular-array skin-imaging probe. It fires lines at encoder positions, drives
 tri-level pulsers per ring, focuses the echoes dynamically at 1/16-sample
-resolution, compresses coded transmissions, blends up to four transmit zones
+resolution, compresses coded transmissions, sums inverted pulse pairs for tissue harmonic
+imaging, blends up to four transmit zones
 and streams each line as a record on a 64-bit AXI4-Stream. It is written in
 synthesizable SystemVerilog for one 64 MHz clock and the IHP SG13G2 130 nm kit.
-This revision is release 1.1 of the block, which the BUILD register reports.
+This revision is release 1.2 of the block, which the BUILD register reports.
 
 ## Block diagram
 
@@ -54,6 +55,10 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
   compressed on chip by a 16-tap chip filter and a code correlator after
   dynamic focus, and complementary pairs (code A then code B) summed in the
   line buffer. Uncoded zones keep the samples and timing of release 1.0.
+- Pulse-inversion harmonic imaging per zone: an inverted pair (shot A, then
+  shot B with every pulse inverted) summed in the line buffer, so the linear
+  echo cancels and the second harmonic of the tissue adds. Zones without the
+  flag keep the samples and timing of release 1.1.
 - Per-ring deskew, transmit blanking and overrange collection.
 - Exact dynamic receive focus on every sample from a square-root recurrence
   with periodic exact anchors.
@@ -77,16 +82,21 @@ named with it. The targets are the requirements' figures.
 | --- | --- | --- | --- | --- |
 | Applied delay equal to the exact law, 24 random legal geometries with coded firings whose look-ahead reaches sample 4,351 | >= 99.9%, never > 1 phase step off | 100.0000% of 1,135,232 samples (30,048 past sample 4,095), 0 steps | 100.0000% of 702,226 samples (22,302 past sample 4,095), 0 steps | `make delay-accuracy` |
 | RF error against the float delay-and-sum, 8 random legal geometries with joins and ramps inside 4,096-sample lines, full-scale tones 0.03 to 0.3 fs | < -66 dBFS RMS | worst -105.5 dBFS over 40 lines | worst -106.3 dBFS over 40 lines | `make accuracy` |
-| Compressed RF error against the float model with the same chips and chip filters, 6 geometries x 4 codes (Barker-13, Golay pairs, random codes and pairs) | < -66 dBFS RMS | worst -106.0 dBFS over 24 lines | worst -106.5 dBFS over 24 lines | `make accuracy` |
+| Compressed RF error against the float model with the same chips and chip filters, 6 geometries x 4 codes (Barker-13, Golay pairs, random codes and pairs), and 12 coded and paired lines peaking within 1 dB of full scale | < -66 dBFS RMS | worst -77.6 dBFS over 36 lines, near-full-scale lines at -0.25 dB peak, none clipped | worst -85.4 dBFS over 36 lines, near-full-scale lines at -0.25 dB peak, none clipped | `make accuracy` |
+| Summed RF error of inverted lines in the harmonic band against the float model of the two shots, harmonic-band bank, 6 geometries x 2 targets (linear, harmonic) | < -66 dBFS RMS | worst -108.7 dBFS, linear residual 0 to 2 LSB (bound 0 to 6) | worst -109.6 dBFS, linear residual 0 to 2 LSB (bound 0 to 4) | `make accuracy` |
 | Encoder edge to T0 over 10,000 lines, both directions, random stalls and APB traffic | one cycle count, zero variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | `make latency` |
 | Encoder edge to T0 and output latency over 10,000 lines with coded and uncoded last zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on all lines, first record beat 103 cycles (uncoded) and 183 cycles (coded) after C_T0 + floor(rx_origin / SPC) of the last firing, 0 variation | T0 26 cycles on all lines, first record beat 174 cycles (uncoded) and 318 cycles (coded), 0 variation | `make latency` |
+| Encoder edge to T0 and output latency over 10,000 lines with inverted zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles, first record beat 103 cycles (plain or inverted last zone) and 183 cycles (coded), 0 variation | T0 26 cycles, first record beat 174 and 318 cycles, 0 variation | `make latency` |
 | 32 kHz line rate, 4,096-sample lines, 60% random ready | no lost samples | 0 refused, 0 dropped | 8 of 16 crossings refused, line in flight 2,307 cycles (known issue) | `make line-rate` |
 | Best line rate of a coded line and of a coded pair line, 4,096-sample lines, 60% random ready | reported | Barker-13 line 1,209 cycles in flight (52.9 kHz), Golay-16 pair line 2,415 cycles (26.5 kHz), 0 dropped | Barker-13 line 2,370 cycles (27.0 kHz), Golay-16 pair line 4,734 cycles (13.5 kHz), 0 dropped | `make line-rate` |
+| Best line rate of a plain inverted line, 4,096-sample lines, 60% random ready | reported | 2,256 cycles in flight (28.4 kHz), 0 dropped | 4,446 cycles (14.4 kHz), 0 dropped | `make line-rate` |
+| Harmonic-band FIR bank (least squares, Q1.15) against the ideal delay | reported, no figure in the requirements | worst -32.4 dB over 0.23 to 0.39 fs, -4.2 dB over 0.39 to 0.47 fs | same bank | `make harmonic` |
+| Fundamental cancellation of an inverted point target, still and with lateral motion between shots of W/17, W/8 and W/4 (W the receive beam width) | reported, no figure in the requirements | still -86.4 dB; on axis -38.0 / -25.1 / -14.1 dB; half a beam off axis -20.2 / -14.7 / -10.8 dB; harmonic peak -24.8 dBFS, 0.05 samples from the target | still -81.9 dB; on axis -35.7 / -23.1 / -12.7 dB; half a beam off axis -24.6 / -19.7 / -16.0 dB; harmonic peak -28.9 dBFS, 0.05 samples from the target | `make harmonic` |
 | Point-target peak sidelobe, Golay-16 pair with 4-sample chips at depths 1,000 / 2,000 / 3,000, real-geometry echoes, ring 250 samples off axis | reported, no figure in the requirements | -20.1 / -31.8 / -34.9 dB (unstretched code -44.5 dB), peak within 0.4 samples of the target | -20.5 / -32.2 / -35.0 dB, peak within 0.4 samples | `make sidelobes` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 41 rows: 29 of release 1.0 (one left when its line was rewritten) and 12 on the compressor and the changed lines (14 drawn, two left when their lines were rewritten), 39 killed, 2 waived, both waivers proved equivalent | | `make mutants` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 810 of 819 line points (98.9%) and 631 of 633 branch points (99.7%) after 12 exclusions, 114 cover points and bins all hit in each build that has them | | `make coverage` |
-| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 986,221 cells, 17.20 mm2 with SRAM macros, worst setup slack +0.38 ns (zone blender crossfade product) | 453,897 cells, 9.82 mm2, worst setup slack +0.77 ns (IQ filter product) | `make synth` |
-| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 units pass, worst setup +1.17 ns (sequencer), worst hold +0.08 ns (delay memory, line packer) | 12 of 12 units pass, worst setup +0.98 ns (sequencer), worst hold +0.08 ns (line packer) | `make pnr` |
+| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 988,229 cells, 17.23 mm2 with SRAM macros, worst setup slack +0.02 ns (IQ mixer product) | 454,246 cells, 9.83 mm2, worst setup slack +0.94 ns (IQ filter product) | `make synth` |
+| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 units pass, worst setup +0.95 ns (sequencer), worst hold +0.08 ns (delay memory) | 12 of 12 units pass, worst setup +1.17 ns (sequencer), worst hold +0.09 ns (delay memory) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 12 of 12 equal | 12 of 12 equal | `make equiv` |
 | Synthesized full-size netlist, top-level test `rf_single_zone` | pass | pass, 3,914 checks against the reference model | pass, 3,585 checks against the reference model | `make gls` |
 | Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after | pass, every output known in reset and 500 cycles after | `make gls-reset` |
@@ -98,8 +108,11 @@ configuration and one set of constraints, except the large build's FIR bank,
 which is laid out at one ring of eight (360,000 cells at eight rings). The
 runs, their sizes and what was not run are given in `doc/signoff.rst`. The
 open items, the small build's line rate among them, are listed in
-`doc/known_issues.rst`. The layouts of the IQ demodulator are kept from
-release 1.0, because its RTL did not change.
+`doc/known_issues.rst`. For this revision nine units of each build were laid
+out and proved again, because their logic or their ports changed. The layouts
+of the delay memory and the summation are kept from release 1.1 and those of
+the IQ demodulator from release 1.0, because their RTL and ports did not
+change.
 
 ## Layout
 
