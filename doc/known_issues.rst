@@ -18,7 +18,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - The block is laid out unit by unit
      - ``make pnr`` lays out each of the twelve units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
    * - One path from the register file through the sequencer and back stays combinational
-     - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +1.17 ns at the slow corner (``make pnr``).
+     - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +0.95 ns at the slow corner (``make pnr``).
    * - Equivalence of the register file and the large transmit generator allows x in the reference
      - The reference of ``alb_regfile`` holds x from the ``unique case`` of the commit state machine, and that of the large build's ``alb_tx_gen`` holds x in a 2-bit chip index whose fourth value never occurs, so their equivalence jobs let an x take any value (``make equiv``). The routed transmit generator was also proved with x kept free, outside the target. The other units are proved without that allowance.
    * - Packer record proof is bounded
