@@ -345,6 +345,30 @@ The cover properties are listed below with the tests that hit them.
      - ``alb_regfile_commit``
      - a commit is refused for its code check
      - ``tb_regfile``, ``code_refusals``
+   * - ``cov_refused_code_invert``, ``cov_applied_invert_loose_chips``
+     - ``alb_regfile_commit``
+     - a commit is refused for a fired zone with CODED and INVERT, or applied with an uncoded inverted zone whose chip fields a coded zone could not have
+     - ``tb_regfile``, ``invert_refusals``
+   * - ``cov_invert_first_zone``, ``cov_invert_later_zone``, ``cov_invert_last_zone``, ``cov_invert_eighth_shot``, ``cov_invert_with_pair``
+     - ``alb_scan_seq``
+     - an inverted shot B of the first, a later or the last zone starts, an inverted shot B is the eighth firing, or it fires in a line with a paired zone
+     - ``tb_scan``, ``invert_mixed``, ``invert_random``
+   * - ``cov_invert_latched``, ``cov_invert_cuts_pattern``
+     - ``alb_tx_gen``
+     - an inverted firing is latched, or it cuts a pattern still playing
+     - ``tb_tx``, ``invert_random``
+   * - ``cov_shot_b_unpaired``, ``cov_invert_bypass``
+     - ``alb_pulse_comp``
+     - a coded shot B without PAIR starts (driven by the unit testbench only, because the sequencer never fires one), or an inverted shot B takes the bypass
+     - ``tb_comp`` (both), ``invert_random`` (bypass)
+   * - ``cov_invert_shot_b``, ``cov_invert_first_zone``, ``cov_invert_later_zone``
+     - ``alb_zone_blend``
+     - an inverted shot B starts, on the first zone or on a later zone
+     - ``tb_blend``, ``invert_mixed``, ``invert_random``
+   * - ``cov_inverted_record``, ``cov_inverted_drop``
+     - ``alb_line_packer``
+     - the record of a line with an inverted zone is written, or such a line is dropped
+     - ``tb_packer``, ``invert_stall_drop``, ``invert_random``
 
 The covergroup ``cg_line`` is sampled on every line record and ``cg_record``
 on every record. Their bins are listed below with the tests that hit them.
@@ -397,3 +421,18 @@ on every record. Their bins are listed below with the tests that hit them.
    * - ``cg_coded_line.cp_coded_last``
      - a line whose last zone is coded
      - ``coded_random``, ``pair_stall_drop`` and most coded tests
+   * - ``cg_invert_line.cp_invert_first``, ``cp_invert_later``, ``cp_invert_last``
+     - a line whose first, a later or the last zone is inverted
+     - ``invert_mixed``, ``invert_random``
+   * - ``cg_invert_line.cp_invert_by_pair``
+     - a line with an inverted zone next to a paired zone
+     - ``invert_mixed``, ``invert_random``
+   * - ``cg_invert_line.cp_invert_reserved``
+     - an inverted zone whose pattern holds a reserved code
+     - ``invert_mixed``, ``invert_random``
+   * - ``cg_invert_line.cp_eight_firings``
+     - a line of eight firings
+     - ``invert_mixed``
+   * - ``cg_invert_line.cp_invert_drop``
+     - an inverted line dropped whole
+     - ``invert_stall_drop``
