@@ -219,29 +219,36 @@ The classes of the covergroup bins are listed below.
 
 .. table:: Covergroup bins
 
-   =================== =========================== ==========================================================
-   Coverpoint          Bins                        Class
-   =================== =========================== ==========================================================
-   ``cp_zones``        one, two, three, four       zones in the zone mask of a line record
-   ``cp_format``       rf, iq_decim_2, 4 and 8     output mode and, in IQ mode, the decimation factor
-   ``cr_zones_format`` 16                          cross of the two above
-   ``cp_length``       short, mid and full line    N up to 256, from 257 to 4,095, and 4,096
-   ``cp_type``         line, drop                  record type
-   ``cp_direction``    forward, reverse            direction bit of the header
-   ``cp_ready``        always, high, low, stall    ready on every cycle, on half or more, on less than
-                                                   half, or low for 200 cycles in a row
-   ``cp_chips``        one, 2 to 7, 8 to 12,       chip count of each coded zone of a line record
-                       13 to 16
-   ``cp_chip_len``     one, sixteen                chip length of a coded zone
-   ``cp_pair``         first zone, later zone      place of a paired zone in the line
-   ``cp_pair_drop``    shot B drop                 a line with a paired zone dropped whole
-   ``cp_comp_sat``     saturated                   a coded line whose compressed samples saturated
-   ``cp_coded_last``   coded last zone             a line whose last zone is coded
-   =================== =========================== ==========================================================
+   ======================== =========================== ==========================================================
+   Coverpoint               Bins                        Class
+   ======================== =========================== ==========================================================
+   ``cp_zones``             one, two, three, four       zones in the zone mask of a line record
+   ``cp_format``            rf, iq_decim_2, 4 and 8     output mode and, in IQ mode, the decimation factor
+   ``cr_zones_format``      16                          cross of the two above
+   ``cp_length``            short, mid and full line    N up to 256, from 257 to 4,095, and 4,096
+   ``cp_type``              line, drop                  record type
+   ``cp_direction``         forward, reverse            direction bit of the header
+   ``cp_ready``             always, high, low, stall    ready on every cycle, on half or more, on less than
+                                                        half, or low for 200 cycles in a row
+   ``cp_chips``             one, 2 to 7, 8 to 12,       chip count of each coded zone of a line record
+                            13 to 16
+   ``cp_chip_len``          one, sixteen                chip length of a coded zone
+   ``cp_pair``              first zone, later zone      place of a paired zone in the line
+   ``cp_pair_drop``         shot B drop                 a line with a paired zone dropped whole
+   ``cp_comp_sat``          saturated                   a coded line whose compressed samples saturated
+   ``cp_coded_last``        coded last zone             a line whose last zone is coded
+   ``cp_invert_first``      first zone                  a line whose first zone is inverted
+   ``cp_invert_later``      later zone                  a line with an inverted zone that is neither first nor last
+   ``cp_invert_last``       last zone                   a line whose last zone is inverted
+   ``cp_invert_by_pair``    next to pair                a line with an inverted zone and a paired zone
+   ``cp_invert_reserved``   reserved code               an inverted zone whose pattern holds the reserved code
+   ``cp_eight_firings``     eight                       a line of eight firings
+   ``cp_invert_drop``       inverted drop               a line with an inverted zone dropped whole
+   ======================== =========================== ==========================================================
 
-The bins of coded lines are sampled by the top-level scoreboard with the
-line's code set, because a drop record carries no masks and no header field
-gives the chip counts.
+The bins of coded and inverted lines are sampled by the top-level scoreboard
+with the line's code set, because a drop record carries no masks and no header
+field gives the chip counts or the number of firings.
 
 6.2 Counting
 ------------
