@@ -133,7 +133,7 @@ installs what they need. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
-`make accuracy`, `make latency`, `make line-rate` and `make sidelobes`, run
-outside CI. The
+`make accuracy`, `make latency`, `make line-rate`, `make sidelobes` and
+`make harmonic`, run outside CI. The
 commands and versions of the team's simulator, synthesis, equivalence and
 layout tools are in `tools/README.rst`.
