@@ -25,7 +25,7 @@ SEED_SIM        ?= sim
 JOBS            ?= $(shell nproc)
 LONG            ?= 0
 TEST_TIMEOUT    ?= 600
-COMPILE_TIMEOUT ?= 3000
+COMPILE_TIMEOUT ?= 4800
 VL_BUILD_JOBS   ?= 2
 KNOWN_FAILURES  ?= $(ALB_ROOT)/dv/known_failures.txt
 

@@ -86,7 +86,9 @@ The two Verilator builds of the top-level testbench take most of the time.
 With ``JOBS=3`` they took 10 and 14 minutes at a load average near 8. While
 other builds kept the load average between 20 and 40 they took 19 to 35
 minutes, and one of them ran past the 3,000 s limit of ``COMPILE_TIMEOUT``, so
-the measurement was made with ``COMPILE_TIMEOUT=6000``.
+the measurement was made with ``COMPILE_TIMEOUT=6000``. The limit of both targets is
+now 4,800 s, because on a loaded machine the larger testbench of release 1.2
+ran past 3,000 s again.
 
 4. Figures
 ==========

@@ -19,7 +19,7 @@ VERILATOR       ?= verilator
 VL_BUILD_JOBS   ?= 2
 VL_OPT          ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VL_XFLAGS       ?= --x-assign unique --x-initial unique
-COMPILE_TIMEOUT ?= 1800
+COMPILE_TIMEOUT ?= 4800
 TEST_TIMEOUT    ?= 600
 KNOWN_FAILURES  ?= $(ALB_ROOT)/dv/known_failures.txt
 TOP_LIST        ?= $(ALB_ROOT)/dv/tests/top_tests.txt
