@@ -94,7 +94,9 @@ ran past 3,000 s again.
 ==========
 
 The figures per unit folder and in total are listed below. Every figure was
-measured by ``make coverage`` with ``SEED=1`` in both builds.
+measured by ``make coverage`` with ``SEED=1`` in both builds, on release 1.1.
+Release 1.2 adds a few lines of logic for inverted pairs, and its figures were
+not read into these tables. The 90 % limit is checked on every CI run.
 
 .. table:: Coverage
 
@@ -275,7 +277,10 @@ counts from the coverage data.
 -----------
 
 Every cover point is hit in each build that has it, and none is waived
-(``make coverage`` in ``.ci/run``). The counts below are those of that run.
+(``make coverage`` in ``.ci/run``). The counts below are those of the run of
+release 1.1. The points added for inverted pairs in release 1.2 are judged by
+the same target on every CI run, but their counts were not read into this
+table.
 
 The cover properties are listed below with their counts.
 
