@@ -93,8 +93,8 @@ named with it. The targets are the requirements' figures.
 | Harmonic-band FIR bank (least squares, Q1.15) against the ideal delay | reported, no figure in the requirements | worst -32.4 dB over 0.23 to 0.39 fs, -4.2 dB over 0.39 to 0.47 fs | same bank | `make harmonic` |
 | Fundamental cancellation of an inverted point target, still and with lateral motion between shots of W/17, W/8 and W/4 (W the receive beam width) | reported, no figure in the requirements | still -86.4 dB; on axis -38.0 / -25.1 / -14.1 dB; half a beam off axis -20.2 / -14.7 / -10.8 dB; harmonic peak -24.8 dBFS, 0.05 samples from the target | still -81.9 dB; on axis -35.7 / -23.1 / -12.7 dB; half a beam off axis -24.6 / -19.7 / -16.0 dB; harmonic peak -28.9 dBFS, 0.05 samples from the target | `make harmonic` |
 | Point-target peak sidelobe, Golay-16 pair with 4-sample chips at depths 1,000 / 2,000 / 3,000, real-geometry echoes, ring 250 samples off axis | reported, no figure in the requirements | -20.1 / -31.8 / -34.9 dB (unstretched code -44.5 dB), peak within 0.4 samples of the target | -20.5 / -32.2 / -35.0 dB, peak within 0.4 samples | `make sidelobes` |
-| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 41 rows: 29 of release 1.0 (one left when its line was rewritten) and 12 on the compressor and the changed lines (14 drawn, two left when their lines were rewritten), 39 killed, 2 waived, both waivers proved equivalent | | `make mutants` |
-| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 810 of 819 line points (98.9%) and 631 of 633 branch points (99.7%) after 12 exclusions, 114 cover points and bins all hit in each build that has them | | `make coverage` |
+| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 45 rows: 29 of release 1.0, 12 of release 1.1 and 4 on the lines changed for pulse inversion, 43 killed, 2 waived, both waivers proved equivalent | | `make mutants` |
+| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 810 of 819 line points (98.9%) and 631 of 633 branch points (99.7%) after 12 exclusions, 114 cover points and bins all hit in each build that has them (measured on release 1.1; the points added for inverted pairs are checked by the same target in CI, figures not read for this table) | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 988,229 cells, 17.23 mm2 with SRAM macros, worst setup slack +0.02 ns (IQ mixer product) | 454,246 cells, 9.83 mm2, worst setup slack +0.94 ns (IQ filter product) | `make synth` |
 | Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 units pass, worst setup +0.95 ns (sequencer), worst hold +0.08 ns (delay memory) | 12 of 12 units pass, worst setup +1.17 ns (sequencer), worst hold +0.09 ns (delay memory) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 12 of 12 equal | 12 of 12 equal | `make equiv` |
