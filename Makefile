@@ -23,10 +23,13 @@ SEED_TESTS      ?= rf_single_zone multi_zone stall_traffic long_stall_drop iq_li
                    encoder_errors dither_commit
 SEED_SIM        ?= sim
 JOBS            ?= $(shell nproc)
+
+# A long top-level test runs for about ten minutes in Verilator, so LONG
+# raises the time limit of every run
 LONG            ?= 0
-TEST_TIMEOUT    ?= 600
+TEST_TIMEOUT    ?= $(if $(filter 1,$(LONG)),1800,600)
 COMPILE_TIMEOUT ?= 4800
-VL_BUILD_JOBS   ?= 2
+VL_DIR          ?= $(BUILD_DIR)/verilator
 KNOWN_FAILURES  ?= $(ALB_ROOT)/dv/known_failures.txt
 
 export KNOWN_FAILURES TEST_TIMEOUT PDK_ROOT
@@ -37,12 +40,8 @@ RUNNER    := $(ALB_ROOT)/dv/testrun.sh
 VERILATOR := verilator
 SLANG     := slang
 
-# Light C++ optimization keeps the top-level testbench build to minutes
-VL_OPT    := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-
 # Random initial state in Verilator. Its seed 0 asks for a fresh seed on every
 # run, so SEED 0 is mapped to the largest seed it takes.
-VL_XFLAGS := --x-assign unique --x-initial unique
 vl_seed    = $(if $(filter 0,$(1)),2147483647,$(1))
 vl_random  = +verilator+rand+reset+2 +verilator+seed+$(call vl_seed,$(1))
 
@@ -136,7 +135,7 @@ job_top   = $(if $(filter unit,$(1)),tb_$(2),tb_top)
 job_test  = $(firstword $(subst -seed, ,$(1)))
 job_seed  = $(or $(word 2,$(subst -seed, ,$(1))),$(SEED))
 job_args  = $(if $(filter top,$(1)),+TEST=$(call job_test,$(2)))
-vl_dir    = $(TEST_DIR)/verilator/$(2)/$(if $(filter unit,$(3)),unit/$(4),top)
+vl_dir    = $(VL_DIR)/$(2)/$(if $(filter unit,$(3)),unit/$(4),top)
 vl_prereq = $(if $(filter verilator,$(call job_word,$(1),1)),$(call vl_dir,,$(call job_word,$(1),2),$(call job_word,$(1),3),$(call job_word,$(1),4))/obj.done)
 
 test: check-dut
@@ -153,9 +152,11 @@ check-dut:
 	done; \
 	exit $$status
 
-# The top-level builds are the longest, so they start first
+# The top-level builds are the longest, so they start first. Verilator builds
+# are shared with the coverage target, and each run also writes the coverage
+# data of its own.
 VL_TOP_BUILDS := $(if $(filter verilator,$(SIMS)),$(sort $(foreach e,$(filter top/%,$(ENTRIES)),\
-  $(TEST_DIR)/verilator/$(word 2,$(subst @, ,$(e)))/top/obj.done)))
+  $(VL_DIR)/$(word 2,$(subst @, ,$(e)))/top/obj.done)))
 
 test-jobs: $(VL_TOP_BUILDS) $(RESULTS)
 
@@ -173,20 +174,8 @@ $(TEST_DIR)/%.result: FORCE $$(call vl_prereq,$$*)
 	@cd $(TEST_DIR)/$* && $(RUNNER) run $@ $(kind)/$(name) $(build) $(sim) $(top) -- \
 	  $(if $(filter verilator,$(sim)), \
 	    $(call vl_dir,,$(build),$(kind),$(name))/obj/V$(top) +seed=$(seed) $(call vl_random,$(seed)) \
-	      $(call job_args,$(kind),$(name)), \
+	      $(call job_args,$(kind),$(name)) +verilator+coverage+file+coverage.dat, \
 	    $(call SIM_RUN,$(call job_files,$(kind),$(name)),$(top),$(call build_param,$(build)),$(seed),$(call job_args,$(kind),$(name))))
-
-# Verilator build, one per testbench and build
-$(TEST_DIR)/verilator/%/obj.done:
-	@$(eval build := $(call job_word,$*,1))
-	@$(eval kind  := $(call job_word,$*,2))
-	@$(eval name  := $(call job_word,$*,3))
-	@mkdir -p $(@D)
-	@cd $(@D) && timeout $(COMPILE_TIMEOUT) $(VERILATOR) --binary --timing --assert -Wno-fatal \
-	  $(VL_XFLAGS) -j $(VL_BUILD_JOBS) $(VL_OPT) -f $(call job_files,$(kind),$(name)) \
-	  --top-module $(call job_top,$(kind),$(name)) -GBUILD=$(call build_param,$(build)) \
-	  --Mdir obj > compile.log 2>&1 || echo "compile failed" >> compile.log
-	@touch $@
 
 # Elaboration of the selected testbenches in the simulator
 sim-elab:
