@@ -7,8 +7,8 @@ Alaotra-BF Code Coverage
 
 Line and branch coverage of the RTL is measured by Verilator, because the
 simulator counts none. Every unit testbench and every top-level test that the
-test target runs, except those tagged ``long``, is built a second time with
-``--coverage-line`` and ``--coverage-user`` and run in both builds with
+test target runs, except those tagged ``long``, is built once with
+``--coverage-line`` and ``--coverage-user``, shared with the test target, and run in both builds with
 ``+seed=1``, from the random start state of that seed (Alaotra-BF
 Verification, section 1). The data of all runs are merged by ``verilator_coverage`` and
 the figures are taken over the files under ``rtl/`` only. The same runs count

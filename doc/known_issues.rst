@@ -45,5 +45,3 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``dv/tb/tb_model_selftest.sv`` checks the reference model's rules, inverted shots among them, but only a run by hand starts it.
    * - The blender checks the second-shot rule only in part
      - The zone blender sees the coded and invert flags but not the pair flag, so its assertion on a shot B checks that exactly one of them is set, which is weaker than the sequencer's rule, (CODED and PAIR) or INVERT.
-   * - The CI run takes over half an hour
-     - ``.ci/run`` took 63 minutes on a clean clone of release 1.1 on an 8-core machine, against the half hour the requirements aim at. The two Verilator builds of the top-level testbench take about 20 minutes each on an idle machine and are built twice, once for ``make test`` and once for ``make coverage``, and their largest generated files compile on one core each. This revision adds 12 top-level tests.

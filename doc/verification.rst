@@ -30,6 +30,18 @@ of ``SEEDS`` (11, 23 and 37). Such a run is named after its test and seed (for
 example ``top/multi_zone-seed23``) in the results and in
 ``dv/known_failures.txt``.
 
+CI runs ``.ci/run``, which installs the packages it needs and runs its targets in
+three lanes at once: ``make test`` followed by ``make coverage``, ``make formal``
+followed by ``make formal-sim``, and ``make lint``, ``make elab`` and ``make
+mutants``. Each target's log is printed whole when it ends, followed by a table
+of every target's result and time, and the last line is the passed and failed
+count of the tests. Verilator builds each testbench once per build, with its
+coverage counters, in ``build/verilator``, and every Verilator run of ``make
+test`` writes its coverage data, which CI measures (``COV_RUNS``) instead of
+running the tests again. Verilator's lifetime optimizations are skipped, and
+files that hold coroutines are compiled without optimization. A clean CI run
+took 19 minutes (1,154 s, 314 tests passed) on the 8-core machine.
+
 2. Unit testbenches
 ===================
 

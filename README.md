@@ -128,7 +128,8 @@ change.
 ## Use
 
 `make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
-`make mutants` and `make coverage` are what CI runs through `.ci/run`, which
+`make mutants` and `make coverage` are what CI runs through `.ci/run` (19
+minutes on a clean clone on an 8-core machine), which
 installs what they need. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
