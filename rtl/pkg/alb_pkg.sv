@@ -209,6 +209,36 @@ package alb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Doppler ensemble
+  // ---------------------------------------------------------------------------
+  localparam int MEMBERS_MAX   = 16;
+  localparam int MEMBER_W      = 4;   // member index 0 .. 15
+  localparam int ENSEMBLE_W    = 5;   // M, 2 .. 16 legal
+  localparam int PRI_W         = 20;
+  localparam int GATE_W        = 2;   // G = 1 << gate
+  localparam int WALL_W        = 2;   // K, the filter has K + 1 taps
+  localparam int WALL_TAPS     = 4;
+  localparam int WALL_COEF_W   = 16;  // Q2.14
+  localparam int WALL_SHIFT    = 14;
+  localparam int WALL_Y_W      = 22;  // rounded wall-filter output
+  localparam int DOP_CELLS     = 512;
+  localparam int CELL_W        = 9;   // cell index 0 .. 511
+  localparam int CELL_COUNT_W  = 10;  // C, up to 512
+  localparam int DOP_WORDS     = 4;   // e, R0, Re R1, Im R1 per output cell
+
+  // last IQ pair of an output cell at the processor input, to the output
+  // cell's first word at the line packer
+  localparam int DOPPLER_LATENCY = 24;
+
+  typedef struct packed {
+    logic [ENSEMBLE_W-1:0]                         ensemble;
+    logic [PRI_W-1:0]                              pri;
+    logic [GATE_W-1:0]                             gate;
+    logic [WALL_W-1:0]                             wall;
+    logic [WALL_TAPS-1:0][WALL_COEF_W-1:0]         taps;
+  } doppler_cfg_t;
+
+  // ---------------------------------------------------------------------------
   // Stream and records
   // ---------------------------------------------------------------------------
   localparam int AXIS_W      = 64;
@@ -239,6 +269,7 @@ package alb_pkg;
   typedef struct packed {
     logic [DEPTH_W-1:0]  samples;
     mode_e               mode;
+    logic                doppler;
     decim_e              decim;
     logic [NCO_W-1:0]    nco;
     logic [ZONES-1:0]    zone_mask;
@@ -287,19 +318,25 @@ package alb_pkg;
   // ---------------------------------------------------------------------------
   // Firing descriptor, line metadata and datapath word tag
   // ---------------------------------------------------------------------------
+  // first and last bound the firings of one member (of the line when it is
+  // not a Doppler line), line_first marks the first firing of member 0
   typedef struct packed {
-    logic               valid;
-    logic [ZONE_W-1:0]  zone;
-    logic               first;
-    logic               last;
-    shot_e              shot;
-    logic               coded;
-    logic               invert;
-    logic               first_zone;
-    logic [DEPTH_W-1:0] end_sample;
-    logic [DEPTH_W-1:0] prev_end;
-    logic [WORD_W-1:0]  out_words;
-    logic [WORD_W-1:0]  beam_words;
+    logic                valid;
+    logic [ZONE_W-1:0]   zone;
+    logic                line_first;
+    logic                first;
+    logic                last;
+    logic [MEMBER_W-1:0] member;
+    logic                last_member;
+    shot_e               shot;
+    logic                coded;
+    logic                paired;
+    logic                invert;
+    logic                first_zone;
+    logic [DEPTH_W-1:0]  end_sample;
+    logic [DEPTH_W-1:0]  prev_end;
+    logic [WORD_W-1:0]   out_words;
+    logic [WORD_W-1:0]   beam_words;
   } fire_t;
 
   typedef struct packed {
@@ -309,18 +346,23 @@ package alb_pkg;
     logic [ZONES-1:0]        zone_mask;
     logic [31:0]             timestamp;
     mode_e                   mode;
+    logic                    doppler;
     decim_e                  decim;
+    logic [GATE_W-1:0]       gate;
     logic [DEPTH_W-1:0]      samples;
     logic [ZONES-1:0]        coded_mask;
     logic [ZONES-1:0]        paired_mask;
     logic [ZONES-1:0]        inverted_mask;
   } line_meta_t;
 
+  // member and last_member are set from the blender on, zero before it
   typedef struct packed {
-    logic              valid;
-    logic              first;
-    logic              last;
-    logic [WORD_W-1:0] word;
+    logic                valid;
+    logic                first;
+    logic                last;
+    logic [MEMBER_W-1:0] member;
+    logic                last_member;
+    logic [WORD_W-1:0]   word;
   } word_tag_t;
 
   // per-line flags reported with the record

@@ -8,7 +8,7 @@ package alb_reg_pkg;
   localparam int APB_DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE      = 32'h414C_4246;
-  localparam int          BLOCK_VERSION = 'h12;
+  localparam int          BLOCK_VERSION = 'h13;
 
   // ---------------------------------------------------------------------------
   // Control, status and counters
@@ -47,6 +47,9 @@ package alb_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LINE_DEAD_TIME  = 16'h0114;
   localparam logic [APB_ADDR_W-1:0] REG_LINE_BLANK      = 16'h0118;
   localparam logic [APB_ADDR_W-1:0] REG_SCAN_CONFIG     = 16'h011C;
+  localparam logic [APB_ADDR_W-1:0] REG_DOPPLER_CONFIG  = 16'h0120;
+  localparam logic [APB_ADDR_W-1:0] REG_DOPPLER_PRI     = 16'h0124;
+  localparam logic [APB_ADDR_W-1:0] REG_DOPPLER_TAP     = 16'h0128;  // + 4 j
   localparam logic [APB_ADDR_W-1:0] REG_DESKEW          = 16'h0140;  // + 4 r
 
   // ---------------------------------------------------------------------------
@@ -111,7 +114,8 @@ package alb_reg_pkg;
   localparam int ERR_DROPPED     = 7;
   localparam int ERR_LOCKED      = 8;
   localparam int ERR_FOCUS       = 9;
-  localparam int ERR_BITS        = 10;
+  localparam int ERR_PRI_LATE    = 10;
+  localparam int ERR_BITS        = 11;
 
   localparam int CAUSE_EMPTY_MASK = 0;
   localparam int CAUSE_ZONE_ORDER = 1;
@@ -121,7 +125,8 @@ package alb_reg_pkg;
   localparam int CAUSE_SCAN       = 5;
   localparam int CAUSE_GEOMETRY   = 6;
   localparam int CAUSE_CODE       = 7;
-  localparam int CAUSE_BITS       = 8;
+  localparam int CAUSE_DOPPLER    = 8;
+  localparam int CAUSE_BITS       = 9;
 
   localparam int CLEAR_FIRED     = 0;
   localparam int CLEAR_REFUSED   = 1;
@@ -139,6 +144,11 @@ package alb_reg_pkg;
 
   localparam int MODE_BIT    = 0;
   localparam int DECIM_LSB   = 4;
+  localparam int DOPPLER_BIT = 8;
+
+  localparam int DOPPLER_ENSEMBLE = 0;   // 4:0 M
+  localparam int DOPPLER_GATE     = 8;   // 9:8, G = 1 << GATE
+  localparam int DOPPLER_WALL     = 12;  // 13:12 K, K + 1 taps
   localparam int SCAN_BIDIR  = 16;
 
 endpackage

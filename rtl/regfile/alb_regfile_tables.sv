@@ -71,6 +71,7 @@ module alb_regfile_tables
   localparam line_cfg_t LINE_RESET = '{
       samples: DEPTH_W'(LINE_SAMPLES_RESET),
       mode: MODE_RF,
+      doppler: 1'b0,
       decim: DECIM_2,
       nco: '0,
       zone_mask: ZONES'(ZONE_MASK_RESET),
