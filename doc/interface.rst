@@ -11,7 +11,9 @@ to four firings, one per transmit zone. Each firing sends a tri-level pulse
 pattern on every ring with the zone's own transmit delays, acquires the echoes
 of every ring, focuses them with a delay recomputed for every output sample,
 weights and sums the rings and blends the result into the line. The finished
-line leaves on a 64-bit AXI4-Stream as a record.
+line leaves on a 64-bit AXI4-Stream as a record. A Doppler line repeats its
+firings as an ensemble and carries autocorrelations per depth cell instead
+(section 4.17).
 
 Two builds share one RTL and are selected by the top-level parameter
 ``BUILD``. No other build exists, and an elaboration check refuses any other
@@ -286,7 +288,8 @@ checks of section 7.3 refuse such a set.
 ------------
 
 In IQ mode the line samples x\ :sub:`k` (k = 0 .. N - 1) are mixed down and
-decimated by D = 2, 4 or 8. The NCO phase of sample k is
+decimated by D = 2, 4 or 8. Each member of a Doppler line is demodulated as a
+line of its own. The NCO phase of sample k is
 phi\ :sub:`k` = (k ``LINE_NCO``) mod 2\ :sup:`16`, so it starts at 0 for each
 line, and u\ :sub:`k` = phi\ :sub:`k` >> 6 indexes the tables
 
@@ -470,6 +473,134 @@ cancellation there at a shift of W / 16.6 in the large build and W / 8.3 in the
 small build, and on the axis at about W / 6. A plain inverted line of 4,096 samples is in flight for about
 2 T\ :sub:`AB` and runs at about 28 kHz at most in the large build.
 
+4.17 Doppler ensemble
+---------------------
+
+A line with ``LINE_MODE.DOPPLER`` set is a Doppler line. It fires an
+ensemble of M members at one encoder position, and its one record carries the
+lag-0 and lag-1 autocorrelations of a wall-filtered slow-time signal at each
+depth cell, from which the host derives the flow velocity, power and
+variance. A Doppler line is always an IQ line with D = 4 or 8 (section 7.3).
+Lines without the flag are unchanged, so B-mode and Doppler frames can
+alternate, switched by a commit at a frame boundary.
+
+The ensemble is set by ``DOPPLER_CONFIG`` and ``DOPPLER_PRI`` (section 8.2).
+
+.. table:: Ensemble parameters
+
+   ============= ================================ =====================================
+   Symbol        Field                            Range
+   ============= ================================ =====================================
+   M             ``DOPPLER_CONFIG.ENSEMBLE``      2 .. 16 members
+   G             1 << ``DOPPLER_CONFIG.GATE``     1, 2, 4 or 8 cells
+   K             ``DOPPLER_CONFIG.WALL``          0 .. 3, a wall filter of K + 1 taps
+   h\ :sub:`j`   ``DOPPLER_TAP[j]``               Q2.14, two's complement, j = 0 .. K
+   T             ``DOPPLER_PRI``                  0 .. 2\ :sup:`20` - 1 cycles
+   ============= ================================ =====================================
+
+**Members.** Every member is a complete line of sections 4.1 to 4.10: it
+fires every zone and shot of the line in order, and its IQ pairs are
+computed exactly as those of a line of its own. The first firing of each
+member stores its samples in the line buffer, the NCO phase starts at 0 and
+the decimation filter takes the samples outside the member as 0, so no member
+sees the samples of another. A still target therefore gives the same IQ pairs
+in every member, bit for bit. Let x\ :sub:`m`\ (c) = (I\ :sub:`c`,
+Q\ :sub:`c`) be pair c of member m, for c = 0 .. C - 1 with C = N / D.
+
+**Member times.** Let F\ :sub:`m` be the cycle in which the first firing of
+member m starts, and R\ :sub:`m` (m >= 1) the cycle in which it would start by
+the next-firing rule of section 4.2, that is ``LINE_DEAD_TIME`` + 1 cycles
+after member m - 1 has produced its last output word. Member m starts at
+
+   F\ :sub:`m` = max(F\ :sub:`0` + m T, R\ :sub:`m`).
+
+A member with R\ :sub:`m` > F\ :sub:`0` + m T is late. It starts as soon as
+it can, the line's PRI-late flag is set in the trailer (section 5.1) and
+``ERROR.PRI_LATE`` is set. Later members stay due at F\ :sub:`0` + m T, and
+the record is produced as for any other line. A member lasts
+
+   sum over its firings of ( O + floor(``rx_origin`` / SPC) + 101 + ``LINE_DEAD_TIME`` + 80 c ) cycles (large build),
+
+   sum over its firings of ( O + floor(``rx_origin`` / SPC) + 172 + ``LINE_DEAD_TIME`` + 144 c ) cycles (small build),
+
+where O and ``rx_origin`` are those of each firing and c is 1 for a coded
+firing and 0 otherwise (section 9). With T at least that duration no member
+is late, and with T one cycle shorter every member after the first is late.
+A single uncoded 4,096-sample firing in the large build lasts
+1,125 + floor(``rx_origin`` / 4) + ``LINE_DEAD_TIME`` cycles.
+
+The whole ensemble is one line in flight (section 4.2). Crossings during it
+are refused, an armed commit waits for its line done, ``CNT_FIRED`` counts it
+once, and its line number, position and timestamp are those of member 0. The
+line's overrange mask, delay-range flag and saturation flag are the OR over
+every member.
+
+**Wall filter and autocorrelation.** For every cell c the processor computes,
+for members m = K .. M - 1,
+
+   y\ :sub:`m` = ( sum over j = 0..K of h\ :sub:`j` x\ :sub:`m-j` + 2\ :sup:`13` ) >> 14
+
+with I and Q filtered alike by the real taps and the shift arithmetic. y is
+kept in 22 bits, which no legal input and taps can overflow. Then
+
+   R0(c) = sum over m = K .. M - 1 of ( yI\ :sub:`m`\ :sup:`2` + yQ\ :sub:`m`\ :sup:`2` ),
+
+   Re R1(c) = sum over m = K + 1 .. M - 1 of ( yI\ :sub:`m` yI\ :sub:`m-1` + yQ\ :sub:`m` yQ\ :sub:`m-1` ),
+
+   Im R1(c) = sum over m = K + 1 .. M - 1 of ( yQ\ :sub:`m` yI\ :sub:`m-1` - yI\ :sub:`m` yQ\ :sub:`m-1` ),
+
+that is R1 = sum of y\ :sub:`m` conj(y\ :sub:`m-1`). These sums are exact, so
+abs(R1) <= R0 holds for every cell. A wall filter whose taps sum to zero
+removes a still target exactly, and R0 is then 0.
+
+**Range gate.** Output cell q, for q = 0 .. C / G - 1, sums R0, Re R1 and
+Im R1 of cells q G to q G + G - 1, exactly. It is centred at depth
+(q G + (G - 1) / 2) D in output samples.
+
+**Block floating point.** With rnd(v, s) = (v + 2\ :sup:`s-1`) >> s for
+s > 0 (arithmetic shift) and rnd(v, 0) = v, the exponent e of an output cell
+is the smallest s >= 0 for which rnd(R0, s) < 2\ :sup:`17`. Note that this is
+one more than the position of the leading one of R0 where every bit below the
+leading one is set, because the rounding then carries R0 to
+2\ :sup:`17`. Each output cell gives four 18-bit two's-complement payload
+words, in this order:
+
+   e, rnd(R0, e), rnd(Re R1, e), rnd(Im R1, e).
+
+Because abs(R1) <= R0, the last two always fit. The payload is 4 C / G words
+(section 5.1).
+
+**State memory.** The processor keeps one state word per cell in a memory that
+is never cleared. Members 0 to M - 2 read and write it, and the last member
+reads it and completes the sums. A member only ever uses state that earlier
+members of the same line wrote, so nothing left by an earlier line or before a
+reset can reach an output.
+
+**Velocity.** The pulse repetition frequency is PRF = 64 MHz / T. An
+axial velocity v (positive away from the probe) at an echo centre frequency
+f\ :sub:`0` turns the phase of R1 by -4 pi f\ :sub:`0` v / (c PRF), where c is
+the speed of sound, so
+
+   v = -(c PRF / (4 f\ :sub:`0`)) arg(R1) / pi,
+
+and the velocity range without aliasing is plus or minus
+c PRF / (4 f\ :sub:`0`). At f\ :sub:`0` = 30 MHz and T = 64,000 cycles
+(1 kHz) it is 12.8 mm/s. The power is R0 2\ :sup:`2e`, and the
+normalised variance is 1 - abs(R1) / R0.
+
+**Probe motion.** The swept probe moves during the ensemble, and the clutter
+of successive members then no longer matches, so it leaks through the wall
+filter. As for pulse inversion (section 4.16), the lateral shift between two
+members, v\ :sub:`sweep` T / 64 MHz, must stay below about 1/17 of the
+receive beam width W for the clutter of a two-tap filter to fall 20 dB below
+a still target, so firmware slows the sweep during Doppler frames.
+``make doppler`` reports the clutter rejection of each wall filter, still and
+with motion.
+
+**Limits.** A record of 2,048 payload words is 576 beats and fits the output
+FIFO. With N = 4,096, D = 8, M = 8 and T = 1,300 cycles a Doppler line takes
+about 10,400 cycles and runs at 6.2 kHz at most.
+
 5. Records
 ==========
 
@@ -491,9 +622,10 @@ The header and trailer fields are listed below. Unlisted bits are 0.
    ====== ======= ==========================================================
    0      3:0     record type, 1 line, 2 drop
    0      4       mode, 0 RF, 1 IQ
+   0      5       Doppler line (section 4.17)
    0      11:8    zone mask of the line
    0      12      direction of the crossing, 1 reverse
-   0      31:16   payload word count (N in RF mode, 2 N / D in IQ mode)
+   0      31:16   payload word count (N in RF mode, 2 N / D in IQ mode, 4 C / G for a Doppler line)
    0      63:32   line number
    1      23:0    encoder position of the crossing (the scan entry value)
    1      31:24   sign extension of the position
@@ -501,6 +633,7 @@ The header and trailer fields are listed below. Unlisted bits are 0.
    last   7:0     overrange ring mask, bit r for ring r
    last   8       delay-range flag
    last   9       saturation flag
+   last   10      PRI-late flag, a member of a Doppler line started late
    last   19:16   coded mask, bit z for a fired zone with ``CODE.CODED``
    last   23:20   paired mask, bit z for a fired zone with ``CODE.CODED`` and ``CODE.PAIR``
    last   27:24   inverted mask, bit z for a fired zone with ``CODE.INVERT``
@@ -511,7 +644,8 @@ The payload is a dense little-endian bit stream of 18-bit two's-complement
 words. Word i occupies stream bits 18 i to 18 i + 17, and payload beat b
 carries stream bits 64 b to 64 b + 63, so 32 words fill 9 beats. The last
 payload beat is padded with zeros. In RF mode word i is output sample i, and in
-IQ mode words 2 m and 2 m + 1 are I\ :sub:`m` and Q\ :sub:`m`.
+IQ mode words 2 m and 2 m + 1 are I\ :sub:`m` and Q\ :sub:`m`. In a Doppler
+record words 4 q to 4 q + 3 are e, R0, Re R1 and Im R1 of output cell q.
 
 The line number counts fired lines from 0 after reset and is used by line and
 drop records alike. Refused crossings take no number. The timestamp is the
@@ -717,6 +851,7 @@ that fails.
    SCAN         ``SCAN_CONFIG.COUNT`` > 512, or entries 0 .. count - 1 not strictly ascending
    GEOMETRY     a ring of the build outside the legal geometry of section 4.5
    CODE         a fired zone with ``CODE.CODED`` has ``CHIPS`` or ``CHIP_LEN`` outside 1 .. 16, or chip code 10 among chips 0 .. n - 1 of ``CODE_A``, or of ``CODE_B`` when ``CODE.PAIR`` is set, or has ``CODE.INVERT`` set as well
+   DOPPLER      ``LINE_MODE.DOPPLER`` is set and the mode is RF, or D = 2, or C = N / D > 512, or C is not a multiple of G, or M < K + 2, or M > 16
    ============ ====================================================================================
 
 8. Registers
@@ -768,16 +903,16 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    Offset     Name                Access Fields
    ========== =================== ====== ============================================================
    0x0000     ID                  RO     0x414C4246
-   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.2)
+   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.3)
    0x0008     CTRL                RW     0 SCAN_ENABLE, 1 INDEX_PRESET, 2 TP_ENABLE
    0x000C     CMD                 WO     0 COMMIT, 1 ENC_PRESET
    0x0010     STATUS              RO     0 BUSY, 1 ARMED, 2 REFILL, 3 IN_FLIGHT, 4 SCAN_ARMED, 5 REVERSE
    0x0014     ERROR               W1C    0 CONFIG, 1 DELAY_RANGE, 2 OVERRANGE, 3 SATURATION,
                                          4 TP_MISMATCH, 5 ILLEGAL, 6 REFUSED, 7 DROPPED, 8 LOCKED,
-                                         9 FOCUS
-   0x0018     IRQ_ENABLE          RW     9:0, one bit for each ERROR bit
+                                         9 FOCUS, 10 PRI_LATE
+   0x0018     IRQ_ENABLE          RW     10:0, one bit for each ERROR bit
    0x001C     CONFIG_CAUSE        RO     0 EMPTY_MASK, 1 ZONE_ORDER, 2 OVERLAP, 3 LENGTH, 4 MODE,
-                                         5 SCAN, 6 GEOMETRY, 7 CODE
+                                         5 SCAN, 6 GEOMETRY, 7 CODE, 8 DOPPLER
    0x0020     ENC_POSITION        RO     31:0 count, sign-extended
    0x0024     ENC_PRESET          RW     23:0
    0x0028     ENC_INDEX_POSITION  RO     31:0 count at the last index edge, sign-extended
@@ -793,13 +928,16 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0054     CNT_CLEAR           WO     0 FIRED, 1 REFUSED, 2 DROPPED, 3 OVERRANGE, 4 ILLEGAL, 5 TP
    0x0060+4r  TP_ERRORS[r]        RO     15:0
    0x0100     LINE_SAMPLES        SH     12:0 N
-   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8)
+   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8), 8 DOPPLER
    0x0108     LINE_NCO            SH     15:0
    0x010C     LINE_ZONE_MASK      SH     3:0
    0x0110     LINE_MIN_PERIOD     SH     19:0 cycles
    0x0114     LINE_DEAD_TIME      SH     15:0 cycles
    0x0118     LINE_BLANK_GUARD    SH     7:0 samples
    0x011C     SCAN_CONFIG         SH     9:0 COUNT, 16 BIDIRECTIONAL
+   0x0120     DOPPLER_CONFIG      SH     4:0 ENSEMBLE (M), 9:8 GATE (G = 1 << GATE), 13:12 WALL (K)
+   0x0124     DOPPLER_PRI         SH     19:0 T, cycles
+   0x0128+4j  DOPPLER_TAP[j]      SH     15:0 h\ :sub:`j`, two's complement Q2.14, j = 0 .. 3
    0x0140+4r  DESKEW[r]           SH     4:0 samples
    0x0200+16r RING[r].RHO_SQ      SH     23:0
    +0x4       RING[r].SAG         SH     15:0, two's complement
@@ -876,8 +1014,14 @@ edges of ``clk_i``.
                             blender output, uncoded firing
    Compressor lead          output word w at the blender output, coded firing       LARGE 80, SMALL 144
                             against an uncoded firing (256 / SPC + 16)
-   IQ pair latency          line word that holds sample m D + 4 D - 1, to pair m    12
-                            at the line packer
+   IQ pair latency          line word that holds sample m D + 4 D - 1, to pair m    13
+                            at the line packer (at the Doppler processor for a
+                            Doppler line)
+   Member spacing           first firing of member 0 of a Doppler line, to the      m T
+                            first firing of member m, unless a member is late
+   Doppler latency          last IQ pair of output cell q at the Doppler            24
+                            processor, to the first payload word of cell q at the
+                            line packer
    Next firing              last output word of a firing, to the start of the       ``LINE_DEAD_TIME`` + 1
                             next firing of the line
    ======================== ======================================================= ===================
@@ -890,7 +1034,11 @@ C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 177 + w in the large build and
 C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 312 + w in the small build. The
 delays and beam words of a coded firing keep the uncoded timing for all W
 beam words. The
-transmit latency is the same for forward and reverse crossings.
+transmit latency is the same for forward and reverse crossings. Every member of
+a Doppler line keeps the counts of its firings, so C\ :sub:`T0` of member m is
+m T cycles after that of member 0 when no member is late (section 4.17). In
+the small build the four words of a Doppler output cell reach the line packer
+two at a time in two consecutive cycles, and in the large build in one.
 
 10. Reset values
 ================
@@ -936,6 +1084,7 @@ Each error case has one outcome, listed below.
    Invalid configuration at commit                refused, CONFIG_CAUSE, ERROR.CONFIG
    FIR, sum, compressor or blend overflow         saturation, trailer flag, ERROR.SATURATION
    Focus-law correction window left               lane held to the anchor, ERROR.FOCUS
+   Doppler member due before the previous ends    member starts late, trailer flag, ERROR.PRI_LATE
    ============================================== ===============================================
 
 12. Requests that meet
