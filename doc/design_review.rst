@@ -294,3 +294,37 @@ budgets. The findings are listed below.
      - minor
      - The sequencer has a second-shot set, (CODED and PAIR) or INVERT, apart from the paired mask. Code B is selected only for shot B of a PAIR zone. The assertions follow the second-shot set, and the invert flag is latched with the play state of the firing.
      - top-level test ``invert_alone``, sequencer, transmitter and compressor unit tests
+
+The addition of the Doppler ensemble was reviewed before its design by a reader
+who had no part in it and who had the requirements, the plan and the
+specification of the built block. The reader worked cases of ordinary
+operation, limits, mode changes and budgets. The findings are listed below.
+
+.. list-table:: Review of the Doppler ensemble
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-40
+     - K = 2 with taps [1, -2, 1], M = 4 and a still cell of 20,000 in every member. The plan let every member below K ignore what it read, so member 1 dropped x0 from the history and member 2 computed x2 - 2 x1 + 0 = -20,000, giving R0 = 4e8 for pure clutter, or stale data of an earlier line or of the state before a reset. Member K also used an R0, R1 and y that no rule defined.
+     - critical
+     - The rule is set per field. Every member shifts the raw history, and member m uses only the history written by members m - 1 to 0. Member K ignores the R0, R1 and y it reads and writes R0 = abs(y)\ :sup:`2`, R1 = 0 and y. Members above K use the whole word.
+     - top-level test ``doppler_still`` (K = 1, 2 and 3 from a random state memory), Doppler processor unit test
+   * - DR-41
+     - R0 = 2\ :sup:`18` - 1. The smallest shift that brings R0 below 2\ :sup:`17` is 1, and rounding half up then gives 131,072 = 2\ :sup:`17`, which the 18-bit word reads as -131,072. Cutting bits of the products before accumulation would also have broken abs(R1) <= R0, on which the R1 words rely.
+     - critical
+     - The exponent is the smallest shift for which the rounded R0 is below 2\ :sup:`17`. y is rounded once to 22 bits, and every later product and sum is exact.
+     - top-level test ``doppler_exponent``, Doppler processor unit test
+   * - DR-42
+     - N = 4,096, D = 8, no dead time and a PRI equal to the member duration. Member m's last IQ pair reached the packer 17 cycles after member m + 1's strobe, and the ingest and blender cleared the overrange, range and saturation flags on every first strobe, so an overrange in member 0 alone left the trailer mask 0, ``CNT_OVERRANGE`` uncounted and ``ERROR.OVERRANGE`` clear. The plan's read-after-write gap between members was also about 88 clocks, not more than a hundred.
+     - major
+     - The first flag is split into member-first (datapath restart) and line-first (flags, packer, in-flight checks). The member index and last-member flag travel in the word tag, and the flags reach the trailer as the OR over every member. The read-after-write assertion is per cell.
+     - top-level test ``doppler_flags``, blender, IQ demodulator and ingest unit tests
+   * - DR-43
+     - The plan's member duration counted the delay lead twice. The timing counts give 1,125 + floor(rx_origin / 4) + dead clocks for a 4,096-sample firing in the large build, so its example PRI of 1,200 was late for any rx_origin of 304 and more. A record of 2,048 words is 576 beats, not 1,152, and y needs 22 bits, not 21.
+     - minor
+     - The member duration is given from the timing counts, summed over the member's firings with the compressor's lead of coded firings. The figures were corrected and y is 22 bits.
+     - top-level test ``doppler_pri`` (PRI equal to the duration and one cycle shorter), ``make latency``
