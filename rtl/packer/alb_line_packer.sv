@@ -15,17 +15,21 @@ module alb_line_packer
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the first strobe of a line matters here
+    // Only the line-first strobe opens a line, the others are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                                   fire_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  line_meta_t                              meta_i,
+    // The member index of a word is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  word_tag_t                               in_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed [      SPC-1:0][BEAM_W-1:0] in_data_i,
     input  logic        [          2:0]             in_count_i,
     input  logic                                    in_range_i,
     input  logic                                    in_sat_i,
     input  logic        [NUM_RINGS-1:0]             line_overrange_i,
+    input  logic                                    pri_late_i,
     output logic        [   AXIS_W-1:0]             m_axis_tdata_o,
     output logic                                    m_axis_tvalid_o,
     input  logic                                    m_axis_tready_i,
@@ -44,47 +48,55 @@ module alb_line_packer
   localparam int BITS_W = $clog2(PAYLOAD_W * LINE_MAX + AXIS_W);
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
   localparam int COUNT_W = 3;
+  localparam int SHIFT_W = 3;
   localparam int HALF_W = AXIS_W / 2;
   localparam int FIELD_W = 16;
   localparam int TRAILER = 1;
   localparam int CODED_LSB = 16;
   localparam int PAIRED_LSB = CODED_LSB + ZONES;
   localparam int INVERTED_LSB = PAIRED_LSB + ZONES;
+  localparam int PRI_LATE_BIT = MAX_RINGS + 2;
 
   localparam logic [SPACE_W-1:0] DROP_BEATS = SPACE_W'(RECORD_HDR);
 
   // ---------------------------------------------------------------------------
   // Line state
   // ---------------------------------------------------------------------------
-  // The size fields and the zone masks are taken from meta_i at the first strobe
+  // The size fields and the zone masks are taken from meta_i at the line-first strobe
   /* verilator lint_off UNUSEDSIGNAL */
   line_meta_t               meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       [SHIFT_W-1:0] payload_shift;
   logic       [DEPTH_W-1:0] payload_words;
   logic       [DEPTH_W-1:0] payload_words_q;
   logic       [SPACE_W-1:0] record_beats_q;
   logic                     line_open_q;
   logic                     awaiting_first_q;
   logic                     admitted_q;
-  logic                     first_fire;
+  logic                     line_fire;
   logic                     first_word;
   logic                     admit;
   logic                     last_word;
   logic       [SPACE_W-1:0] free_q;
   logic       [ BITS_W-1:0] payload_bits;
 
-  assign first_fire   = fire_i.valid && fire_i.first;
+  assign line_fire    = fire_i.valid && fire_i.line_first;
   assign first_word   = in_tag_i.valid && awaiting_first_q;
   assign admit        = first_word && (free_q >= record_beats_q);
   assign last_word    = in_tag_i.valid && in_tag_i.last;
   assign payload_bits = BITS_W'(payload_words) * BITS_W'(PAYLOAD_W) + BITS_W'(AXIS_W - 1);
 
-  // An IQ line carries 2N/D words, which is N shifted by the decimation code
+  // An IQ line carries 2N/D words and a Doppler line 4C/G words, both N shifted
+  // right. A Doppler line has D of 4 or 8, so its shift never goes below zero.
   always_comb begin
-    payload_words = meta_i.samples;
+    payload_shift = '0;
     if (meta_i.mode == MODE_IQ) begin
-      payload_words = meta_i.samples >> meta_i.decim;
+      payload_shift = SHIFT_W'(meta_i.decim);
     end
+    if (meta_i.doppler) begin
+      payload_shift = SHIFT_W'(meta_i.decim) + SHIFT_W'(meta_i.gate) - SHIFT_W'(1);
+    end
+    payload_words = meta_i.samples >> payload_shift;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,7 +108,7 @@ module alb_line_packer
       awaiting_first_q <= 1'b0;
       admitted_q       <= 1'b0;
     end else begin
-      if (first_fire) begin
+      if (line_fire) begin
         meta_q           <= meta_i;
         payload_words_q  <= payload_words;
         record_beats_q   <= SPACE_W'(payload_bits >> BEAT_SHIFT) + SPACE_W'(RECORD_HDR + TRAILER);
@@ -149,6 +161,7 @@ module alb_line_packer
   logic                 end_flush_admitted;
   logic                 tail_range_q;
   logic                 tail_sat_q;
+  logic                 tail_pri_late_q;
   logic [MAX_RINGS-1:0] tail_overrange_q;
   logic [   AXIS_W-1:0] trailer;
 
@@ -160,6 +173,7 @@ module alb_line_packer
       end_admitted_q   <= 1'b0;
       tail_range_q     <= 1'b0;
       tail_sat_q       <= 1'b0;
+      tail_pri_late_q  <= 1'b0;
       tail_overrange_q <= '0;
       line_done_o      <= 1'b0;
       line_dropped_o   <= 1'b0;
@@ -174,6 +188,7 @@ module alb_line_packer
         end_admitted_q   <= admit || admitted_q;
         tail_range_q     <= in_range_i;
         tail_sat_q       <= in_sat_i;
+        tail_pri_late_q  <= pri_late_i;
         tail_overrange_q <= MAX_RINGS'(line_overrange_i);
       end
       if (end_write_q) begin
@@ -209,6 +224,7 @@ module alb_line_packer
     header_type = '0;
     header_type[3:0] = admit ? REC_LINE : REC_DROP;
     header_type[4] = meta_q.mode;
+    header_type[5] = meta_q.doppler;
     header_type[8+:ZONES] = meta_q.zone_mask;
     header_type[12] = meta_q.reverse;
     header_type[FIELD_W+:FIELD_W] = admit ? FIELD_W'(payload_words_q) : '0;
@@ -222,6 +238,7 @@ module alb_line_packer
     trailer[MAX_RINGS-1:0] = tail_overrange_q;
     trailer[MAX_RINGS] = tail_range_q;
     trailer[MAX_RINGS+1] = tail_sat_q;
+    trailer[PRI_LATE_BIT] = tail_pri_late_q;
     trailer[CODED_LSB+:ZONES] = meta_q.coded_mask;
     trailer[PAIRED_LSB+:ZONES] = meta_q.paired_mask;
     trailer[INVERTED_LSB+:ZONES] = meta_q.inverted_mask;
@@ -318,10 +335,11 @@ module alb_line_packer
   `ALB_ASSERT_INIT(build_legal_a, build_ok(NUM_RINGS, SPC))
   `ALB_ASSERT_INIT(rings_fit_trailer_a, NUM_RINGS <= MAX_RINGS)
 
-  // One line_done_o closes every line that a first strobe opens
-  `ALB_ASSERT(one_line_at_a_time_a, first_fire |-> !line_open_q)
+  // One line_done_o closes every line that a line-first strobe opens
+  `ALB_ASSERT(one_line_at_a_time_a, line_fire |-> !line_open_q)
+  `ALB_ASSERT(later_fire_in_line_a, fire_i.valid && !fire_i.line_first |-> line_open_q)
   `ALB_ASSERT(done_closes_open_line_a, line_done_o |-> line_open_q)
-  `ALB_ASSERT(words_inside_line_a, in_tag_i.valid |-> line_open_q && !first_fire)
+  `ALB_ASSERT(words_inside_line_a, in_tag_i.valid |-> line_open_q && !line_fire)
   `ALB_ASSERT(first_word_flag_a, in_tag_i.valid |-> in_tag_i.first == awaiting_first_q)
   `ALB_ASSERT(
       last_word_ends_line_a,
@@ -331,7 +349,31 @@ module alb_line_packer
   `ALB_ASSERT(
       iq_word_count_a,
       in_tag_i.valid && meta_q.mode == MODE_IQ |-> in_count_i != '0 && in_count_i <= COUNT_W'(SPC))
+
   `ALB_ASSERT(end_chain_quiet_a, first_word |-> !end_merge_q && !end_flush_q && pack_count == '0)
+
+  // Doppler records
+`ifndef SYNTHESIS
+  logic        doppler_word;
+  logic        doppler_decim;
+  logic        tail_busy;
+  logic [31:0] words_through;
+
+  assign doppler_word  = in_tag_i.valid && meta_q.doppler;
+  assign doppler_decim = meta_i.decim == DECIM_4 || meta_i.decim == DECIM_8;
+  assign tail_busy     = end_merge_q || end_flush_q || end_write_q || line_done_o;
+  assign words_through = (32'(in_tag_i.word) + 1) * 32'(in_count_i);
+`endif
+
+  `ALB_ASSERT(doppler_line_legal_a,
+              line_fire && meta_i.doppler |-> meta_i.mode == MODE_IQ && doppler_decim)
+  `ALB_ASSERT(doppler_word_count_a,
+              doppler_word |-> in_count_i == COUNT_W'(2) || in_count_i == COUNT_W'(4))
+  `ALB_ASSERT(doppler_last_word_a,
+              doppler_word && in_tag_i.last |-> words_through == 32'(payload_words_q))
+  `ALB_ASSERT(doppler_last_member_a, doppler_word |-> in_tag_i.last_member)
+  `ALB_ASSERT(pri_late_doppler_only_a, last_word && !meta_q.doppler |-> !pri_late_i)
+  `ALB_ASSERT(pri_late_held_a, tail_busy |-> $stable(pri_late_i))
 
   // Level, promised beats and free space add up to the FIFO size
   `ALB_ASSERT(space_accounting_a, 32'(level_q) + 32'(pending_q) + 32'(free_q) == FIFO_BEATS)
@@ -348,5 +390,8 @@ module alb_line_packer
   `ALB_COVER(cov_drop_while_stalled, first_word && !admit && m_axis_tvalid_o && !m_axis_tready_i)
   `ALB_COVER(cov_inverted_record, end_flush_admitted && meta_q.inverted_mask != '0)
   `ALB_COVER(cov_inverted_drop, first_word && !admit && meta_q.inverted_mask != '0)
+  `ALB_COVER(cov_doppler_record, end_flush_admitted && meta_q.doppler)
+  `ALB_COVER(cov_doppler_drop, first_word && !admit && meta_q.doppler)
+  `ALB_COVER(cov_pri_late_trailer, end_flush_admitted && tail_pri_late_q)
 
 endmodule

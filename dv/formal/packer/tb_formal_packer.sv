@@ -19,6 +19,7 @@ module tb_formal_packer
     input logic                                    range_in,
     input logic                                    sat_in,
     input logic        [NUM_RINGS-1:0]             overrange_in,
+    input logic                                    pri_late_in,
     input logic                                    tready
 );
 
@@ -50,45 +51,73 @@ module tb_formal_packer
   logic        [DEPTH_W-1:0] total_q;
   logic        [DEPTH_W-1:0] sent_q;
   logic        [ WORD_W-1:0] word_q;
+  logic                      pri_late_q;
   fire_t                     fire;
   line_meta_t                meta;
   word_tag_t                 tag;
   logic        [COUNT_W-1:0] count;
-  logic                      first_fire;
+  logic                      line_fire;
   logic                      credit;
   logic                      line_done;
   logic                      line_dropped;
   line_flags_t               line_flags;
   logic        [DEPTH_W-1:0] total;
+  logic        [DEPTH_W-1:0] cells;
+  logic        [DEPTH_W-1:0] cells_legal;
+  logic        [DEPTH_W-1:0] gate_mask;
 
-  assign total = (meta_in.mode == MODE_IQ) ? meta_in.samples >> meta_in.decim : meta_in.samples;
+  // N/D cells and 4C/G Doppler words, which the commit keeps to at most 512
+  // cells and a whole number of gates
+  assign cells       = meta_in.samples >> (3'(meta_in.decim) + 3'd1);
+  assign cells_legal = DEPTH_W'(DOP_CELLS);
+  assign gate_mask   = (DEPTH_W'(1) << meta_in.gate) - DEPTH_W'(1);
 
   always_comb begin
-    fire       = fire_in;
-    fire.valid = fire_in.valid && (fire_in.first ? phase_q == IDLE : phase_q == LINE);
-    first_fire = fire.valid && fire.first;
-    meta       = first_fire ? meta_in : meta_q;
+    total = meta_in.samples;
+    if (meta_in.mode == MODE_IQ) begin
+      total = cells << 1;
+    end
+    if (meta_in.doppler) begin
+      total = (cells << 2) >> meta_in.gate;
+    end
+  end
 
-    count      = (meta.mode == MODE_IQ) ? count_in : COUNT_W'(SPC);
-    tag        = '0;
-    tag.valid  = word_in && phase_q == LINE;
-    tag.first  = word_q == '0;
-    tag.last   = sent_q + DEPTH_W'(count) == total_q;
-    tag.word   = word_q;
+  always_comb begin
+    fire            = fire_in;
+    fire.valid      = fire_in.valid && (fire_in.line_first ? phase_q == IDLE : phase_q == LINE);
+    line_fire       = fire.valid && fire.line_first;
+    meta            = line_fire ? meta_in : meta_q;
+
+    count           = (meta.mode == MODE_IQ && !meta.doppler) ? count_in : COUNT_W'(SPC);
+    tag             = '0;
+    tag.valid       = word_in && phase_q == LINE;
+    tag.first       = word_q == '0;
+    tag.last        = sent_q + DEPTH_W'(count) == total_q;
+    tag.last_member = 1'b1;
+    tag.word        = word_q;
   end
 
   // Legal line settings, credit at the fire and whole words
   always_comb begin
-    if (first_fire) begin
+    if (line_fire) begin
       samples_legal_m :
       assume (meta_in.samples >= LINE_MIN && meta_in.samples <= MAX_SAMPLES &&
               meta_in.samples[3:0] == '0);
       decim_legal_m : assume (meta_in.mode == MODE_RF || meta_in.decim != DECIM_RSVD);
+      doppler_legal_m :
+      assume (!meta_in.doppler || (meta_in.mode == MODE_IQ && meta_in.decim != DECIM_2 &&
+                                   cells <= cells_legal && (cells & gate_mask) == '0));
       credit_m : assume (credit);
     end
     if (tag.valid) begin
       count_legal_m :
       assume (count != '0 && 32'(count) <= SPC && sent_q + DEPTH_W'(count) <= total_q);
+    end
+    if (tag.valid && tag.last && !meta.doppler) begin
+      pri_late_doppler_m : assume (!pri_late_in);
+    end
+    if (phase_q == TAIL) begin
+      pri_late_held_m : assume (pri_late_in == pri_late_q);
     end
   end
 
@@ -101,7 +130,7 @@ module tb_formal_packer
       word_q  <= '0;
     end else begin
       meta_q <= meta;
-      if (first_fire) begin
+      if (line_fire) begin
         phase_q <= LINE;
         total_q <= total;
         sent_q  <= '0;
@@ -118,22 +147,30 @@ module tb_formal_packer
     end
   end
 
-  // Firings of the current line, which are not limited here, and those of
-  // them with the invert flag
+  // Firings of the current line, which are not limited here, those of them
+  // with the invert flag, and the member strobes among them
   logic [3:0] firings_q;
   logic [3:0] inverted_q;
+  logic [3:0] members_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       firings_q  <= '0;
       inverted_q <= '0;
-    end else if (first_fire) begin
+      members_q  <= '0;
+    end else if (line_fire) begin
       firings_q  <= 4'd1;
       inverted_q <= '0;
+      members_q  <= '0;
     end else if (fire.valid && firings_q != '1) begin
       firings_q  <= firings_q + 1'b1;
       inverted_q <= inverted_q + 4'(fire.invert);
+      members_q  <= members_q + 4'(fire.first);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pri_late_q <= pri_late_in;
   end
 
   // ---------------------------------------------------------------------------
@@ -157,6 +194,7 @@ module tb_formal_packer
       .in_range_i      (range_in),
       .in_sat_i        (sat_in),
       .line_overrange_i(overrange_in),
+      .pri_late_i      (pri_late_in),
       .m_axis_tdata_o  (tdata),
       .m_axis_tvalid_o (tvalid),
       .m_axis_tready_i (tready),
@@ -175,6 +213,7 @@ module tb_formal_packer
       .fire_i        (fire),
       .meta_i        (meta),
       .in_tag_i      (tag),
+      .pri_late_i    (pri_late_in),
       .line_done_o   (line_done),
       .line_dropped_o(line_dropped),
       .wr_count_q    (u_dut.wr_count_q),
@@ -215,7 +254,7 @@ module tb_formal_packer
   line_record_c :
   cover property (@(posedge clk_i) rst_ni && line_done && !line_dropped);
   second_line_c :
-  cover property (@(posedge clk_i) rst_ni && first_fire && u_props.rec_closed_q);
+  cover property (@(posedge clk_i) rst_ni && line_fire && u_props.rec_closed_q);
   paired_line_c :
   cover property (@(posedge clk_i)
       rst_ni && line_done && !line_dropped && firings_q == 4'd8 && meta_q.paired_mask == '1);
@@ -223,5 +262,9 @@ module tb_formal_packer
   cover property (@(posedge clk_i)
       rst_ni && line_done && !line_dropped && firings_q == 4'd8 && inverted_q == 4'd4 &&
       meta_q.inverted_mask == '1 && meta_q.coded_mask == '0);
+  doppler_line_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && meta_q.doppler && members_q == 4'd2 &&
+      u_props.late_q);
 
 endmodule

@@ -14,6 +14,7 @@ module tb_packer_props
     input fire_t                        fire_i,
     input line_meta_t                   meta_i,
     input word_tag_t                    in_tag_i,
+    input logic                         pri_late_i,
     input logic                         line_done_o,
     input logic                         line_dropped_o,
     input logic       [1:0]             wr_count_q,
@@ -27,6 +28,8 @@ module tb_packer_props
   localparam int FIELD_W = 16;
   localparam int TYPE_W = 4;
   localparam int TRAILER = 1;
+  localparam int MODE_LSB = 4;
+  localparam int PRI_LATE_BIT = 10;
   localparam int MASKS_LSB = 16;
   localparam int MASKS_W = 3 * ZONES;
 
@@ -38,39 +41,52 @@ module tb_packer_props
     return beats_t'(RECORD_HDR + (bits + AXIS_W - 1) / AXIS_W + TRAILER);
   endfunction
 
-  // 2N/D payload words in IQ mode, with D = 2, 4 or 8 for codes 0, 1 and 2
+  // 2N/D payload words in IQ mode, with D = 2, 4 or 8 for codes 0, 1 and 2,
+  // and 4C/G in a Doppler line, with C = N/D cells and G = 1, 2, 4 or 8
   function automatic logic [DEPTH_W-1:0] payload_words(line_meta_t meta);
-    return (meta.mode == MODE_IQ) ? meta.samples >> meta.decim : meta.samples;
+    int cells;
+    cells = int'(meta.samples) >> (int'(meta.decim) + 1);
+    if (meta.mode == MODE_RF) return meta.samples;
+    if (meta.doppler) return DEPTH_W'((4 * cells) >> meta.gate);
+    return DEPTH_W'(2 * cells);
   endfunction
 
-  logic first_fire;
+  logic line_fire;
   logic last_word;
 
-  assign first_fire = fire_i.valid && fire_i.first;
-  assign last_word  = in_tag_i.valid && in_tag_i.last;
+  assign line_fire = fire_i.valid && fire_i.line_first;
+  assign last_word = in_tag_i.valid && in_tag_i.last;
 
   // ---------------------------------------------------------------------------
   // Line state
   // ---------------------------------------------------------------------------
   logic                         open_q;
   logic [          DEPTH_W-1:0] words_q;
+  logic [                  1:0] mode_q;
   logic [          MASKS_W-1:0] masks_q;
+  logic                         late_q;
   logic [LINE_DONE_LATENCY-1:0] last_hist_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q      <= 1'b0;
       words_q     <= '0;
+      mode_q      <= '0;
       masks_q     <= '0;
+      late_q      <= 1'b0;
       last_hist_q <= '0;
     end else begin
       last_hist_q <= {last_hist_q[LINE_DONE_LATENCY-2:0], last_word};
-      if (first_fire) begin
+      if (line_fire) begin
         open_q  <= 1'b1;
         words_q <= payload_words(meta_i);
+        mode_q  <= {meta_i.doppler, meta_i.mode};
         masks_q <= {meta_i.inverted_mask, meta_i.paired_mask, meta_i.coded_mask};
       end else if (line_done_o) begin
         open_q <= 1'b0;
+      end
+      if (last_word) begin
+        late_q <= pri_late_i;
       end
     end
   end
@@ -106,6 +122,7 @@ module tb_packer_props
         if (beats == '0) begin
           rec_type     = wr_data_q[slot][TYPE_W-1:0];
           extra_record = extra_record || closed || !open_q;
+          header_error = header_error || wr_data_q[slot][MODE_LSB+:2] != mode_q;
           if (rec_type == REC_LINE) begin
             header_error = header_error || wr_data_q[slot][FIELD_W+:FIELD_W] != FIELD_W'(words_q);
           end else begin
@@ -116,9 +133,10 @@ module tb_packer_props
         beats = beats + 1'b1;
         frame_error = frame_error || wr_last_q[slot] !=
             (beats == ((rec_type == REC_LINE) ? line_beats(words_q) : beats_t'(RECORD_HDR)));
-        // trailer bits 31:16, the masks and zeros above them
+        // trailer bits 31:16, the masks and zeros above them, and the PRI-late bit
         if (wr_last_q[slot] && rec_type == REC_LINE) begin
-          trailer_error = trailer_error || wr_data_q[slot][MASKS_LSB+:FIELD_W] != FIELD_W'(masks_q);
+          trailer_error = trailer_error || wr_data_q[slot][MASKS_LSB+:FIELD_W] != FIELD_W'(masks_q) ||
+              wr_data_q[slot][PRI_LATE_BIT] != late_q;
         end
         if (wr_last_q[slot]) begin
           beats  = '0;
@@ -138,7 +156,7 @@ module tb_packer_props
     end else begin
       rec_beats_q  <= beats;
       rec_type_q   <= rec_type;
-      rec_closed_q <= closed && !first_fire;
+      rec_closed_q <= closed && !line_fire;
       rec_drop_q   <= drop;
     end
   end

@@ -35,6 +35,7 @@ module tb_packer
   logic                                    in_range_i;
   logic                                    in_sat_i;
   logic        [NUM_RINGS-1:0]             line_overrange_i;
+  logic                                    pri_late_i;
   logic        [   AXIS_W-1:0]             m_axis_tdata_o;
   logic                                    m_axis_tvalid_o;
   logic                                    m_axis_tready_i;
@@ -60,6 +61,7 @@ module tb_packer
       .in_range_i      (in_range_i),
       .in_sat_i        (in_sat_i),
       .line_overrange_i(line_overrange_i),
+      .pri_late_i      (pri_late_i),
       .m_axis_tdata_o  (m_axis_tdata_o),
       .m_axis_tvalid_o (m_axis_tvalid_o),
       .m_axis_tready_i (m_axis_tready_i),
@@ -126,6 +128,11 @@ module tb_packer
   int     inverted_admitted = 0;
   int     inverted_dropped = 0;
   int     most_inverted_firings = 0;
+  int     doppler_admitted = 0;
+  int     doppler_dropped = 0;
+  int     late_records = 0;
+  int     most_members = 0;
+  bit     doppler_shapes                      [4] [4];
   ready_e ready_mode = READY_ALWAYS;
   string  line_text = "before the first line";
 
@@ -133,19 +140,26 @@ module tb_packer
     return RECORD_HDR + (PAYLOAD_W * words + AXIS_W - 1) / AXIS_W + 1;
   endfunction
 
-  // Payload words of a line, 2N/D in IQ mode
-  function automatic int payload_words(line_meta_t meta);
-    if (meta.mode == MODE_RF) return int'(meta.samples);
-    case (meta.decim)
-      DECIM_2: return 2 * int'(meta.samples) / 2;
-      DECIM_4: return 2 * int'(meta.samples) / 4;
-      default: return 2 * int'(meta.samples) / 8;
+  function automatic int decimation(decim_e decim);
+    case (decim)
+      DECIM_2: return 2;
+      DECIM_4: return 4;
+      default: return 8;
     endcase
+  endfunction
+
+  // Payload words of a line, 2N/D in IQ mode and 4C/G with C = N/D in a
+  // Doppler line
+  function automatic int payload_words(line_meta_t meta);
+    int cells = int'(meta.samples) / decimation(meta.decim);
+    if (meta.mode == MODE_RF) return int'(meta.samples);
+    if (meta.doppler) return DOP_WORDS * cells / (1 << meta.gate);
+    return 2 * cells;
   endfunction
 
   // Builds the record as the consumer must see it
   task automatic push_record(line_meta_t meta, logic [PAYLOAD_W-1:0] words[], bit admitted,
-                             line_flags_t flags);
+                             line_flags_t flags, bit pri_late);
     beat_t beat;
     int    count = payload_words(meta);
     int    payload_beats = (PAYLOAD_W * count + AXIS_W - 1) / AXIS_W;
@@ -153,6 +167,7 @@ module tb_packer
     beat.data = '0;
     beat.data[3:0] = admitted ? 4'd1 : 4'd2;
     beat.data[4] = meta.mode;
+    beat.data[5] = meta.doppler;
     beat.data[11:8] = meta.zone_mask;
     beat.data[12] = meta.reverse;
     beat.data[31:16] = admitted ? 16'(count) : 16'd0;
@@ -183,6 +198,7 @@ module tb_packer
     beat.data[7:0] = flags.overrange;
     beat.data[8] = flags.delay_range;
     beat.data[9] = flags.saturation;
+    beat.data[10] = pri_late;
     beat.data[19:16] = meta.coded_mask;
     beat.data[23:20] = meta.paired_mask;
     beat.data[27:24] = meta.inverted_mask;
@@ -302,6 +318,7 @@ module tb_packer
   task automatic apply_reset();
     rst_ni = 1'b0;
     idle_inputs();
+    pri_late_i = 1'b0;
     repeat (3) @(negedge clk_i);
     expected_beats.delete();
     expected_done.delete();
@@ -319,24 +336,41 @@ module tb_packer
   // A non-zero zone mask fires its zones in order with a shot B for every bit
   // of the pair and inverted masks, and then sets the number of firings. A
   // zone is never both paired and inverted, and an inverted zone is uncoded.
+  // A non-zero member count makes a Doppler line. Its firings repeat once per
+  // member, and its 4C/G words follow the last member, four words of a cell in
+  // one cycle or in two consecutive cycles of two. With late set, pri_late_i
+  // rises at the first strobe of a random later member and falls in the cycle
+  // after the next line-first strobe.
   task automatic run_line(int samples, int firings = 1, int reset_word = -1,
                           bit back_to_back = 1'b0, mode_e mode = MODE_RF, decim_e decim = DECIM_2,
                           logic [ZONES-1:0] zones = '0, logic [ZONES-1:0] pairs = '0,
-                          logic [ZONES-1:0] inverts = '0);
+                          logic [ZONES-1:0] inverts = '0, int members = 0,
+                          logic [GATE_W-1:0] gate = '0, bit late = 1'b0);
     line_meta_t                  meta;
-    fire_t                       strobes   [ $];
+    fire_t                       pattern     [ $];
+    fire_t                       strobes     [ $];
     line_flags_t                 flags;
     int                          total;
     int                          words;
-    int                          chunk     [ $];
-    logic        [PAYLOAD_W-1:0] payload   [];
-    bit                          word_range[];
-    bit                          word_sat  [];
+    int                          chunk       [ $];
+    logic        [PAYLOAD_W-1:0] payload     [];
+    bit                          word_range  [];
+    bit                          word_sat    [];
     bit                          admitted;
+    bit                          doppler;
+    int                          ensemble;
+    int                          group;
+    int                          late_member;
     int                          need;
     int                          sent;
+    logic        [        127:0] noise;
+    string                       kind;
 
     while (!credit_o) @(negedge clk_i);
+
+    doppler = members != 0;
+    ensemble = doppler ? members : 1;
+    group = (SPC < DOP_WORDS) ? SPC : DOP_WORDS;
 
     meta = '0;
     meta.line_number = line_number++;
@@ -348,12 +382,16 @@ module tb_packer
     meta.inverted_mask = ((zones != '0) ? inverts : ZONES'(rnd())) & meta.zone_mask &
         ~meta.paired_mask;
     meta.coded_mask = (ZONES'(rnd()) & meta.zone_mask & ~meta.inverted_mask) | meta.paired_mask;
-    meta.mode = mode;
-    meta.decim = (mode == MODE_IQ) ? decim : decim_e'(rnd() % 3);
+    meta.mode = doppler ? MODE_IQ : mode;
+    meta.doppler = doppler;
+    meta.decim = (meta.mode == MODE_IQ) ? decim : decim_e'(rnd() % 3);
+    meta.gate = doppler ? gate : GATE_W'(rnd());
     meta.samples = DEPTH_W'(samples);
     total = payload_words(meta);
     need = record_beats(total);
-    if (mode == MODE_RF) begin
+    if (doppler) begin
+      for (int w = 0; w < total / group; w++) chunk.push_back(group);
+    end else if (mode == MODE_RF) begin
       for (int w = 0; w < samples / SPC; w++) chunk.push_back(SPC);
     end else begin
       for (int left = total; left > 0;) begin
@@ -364,6 +402,7 @@ module tb_packer
     end
     words = chunk.size();
 
+    // Firings of one member
     if (zones != '0) begin
       for (int z = 0; z < ZONES; z++) begin
         fire_t strobe = '0;
@@ -371,37 +410,52 @@ module tb_packer
         strobe.valid = 1'b1;
         strobe.zone = ZONE_W'(z);
         strobe.coded = meta.coded_mask[z];
-        strobe.first_zone = strobes.size() == 0;
-        strobe.first = strobes.size() == 0;
-        strobes.push_back(strobe);
+        strobe.paired = meta.paired_mask[z];
+        strobe.first_zone = pattern.size() == 0;
+        pattern.push_back(strobe);
         if (meta.paired_mask[z] || meta.inverted_mask[z]) begin
           strobe.shot   = SHOT_B;
-          strobe.first  = 1'b0;
           strobe.invert = meta.inverted_mask[z];
-          strobes.push_back(strobe);
+          pattern.push_back(strobe);
         end
       end
-      firings = strobes.size();
+      firings = pattern.size();
     end else begin
       for (int j = 0; j < firings; j++) begin
         fire_t strobe = '0;
         strobe.valid = 1'b1;
-        strobe.first = (j == 0);
-        strobes.push_back(strobe);
+        pattern.push_back(strobe);
       end
     end
-    strobes[firings-1].last = 1'b1;
     if (firings > most_firings) most_firings = firings;
     if (meta.inverted_mask != '0 && firings > most_inverted_firings) begin
       most_inverted_firings = firings;
     end
+    if (ensemble > most_members) most_members = ensemble;
 
+    // Every member repeats them
+    for (int m = 0; m < ensemble; m++) begin
+      for (int j = 0; j < firings; j++) begin
+        fire_t strobe = pattern[j];
+        strobe.line_first  = m == 0 && j == 0;
+        strobe.first       = j == 0;
+        strobe.last        = j == firings - 1;
+        strobe.member      = MEMBER_W'(m);
+        strobe.last_member = m == ensemble - 1;
+        strobes.push_back(strobe);
+      end
+    end
+    late_member = (doppler && late) ? rnd_range(1, ensemble - 1) : -1;
+
+    kind = "RF";
+    if (meta.mode == MODE_IQ) kind = $sformatf("IQ by %0d", decimation(meta.decim));
+    if (doppler) begin
+      kind = $sformatf("%s, Doppler G %0d M %0d%s", kind, 1 << gate, ensemble, late ? " late" : "");
+    end
     line_text = $sformatf(
         "line %0d, %s, N %0d, %0d payload words, %0d firings",
         meta.line_number,
-        (mode == MODE_IQ) ? $sformatf(
-            "IQ by %0d", 2 << meta.decim
-        ) : "RF",
+        kind,
         samples,
         total,
         firings
@@ -412,16 +466,15 @@ module tb_packer
     line_overrange_i = NUM_RINGS'(rnd());
     @(negedge clk_i);
     fire_i = '0;
-    meta_i = '0;
-    meta_i.line_number = rnd();
-    meta_i.coded_mask = ZONES'(rnd());
-    meta_i.paired_mask = ZONES'(rnd());
-    meta_i.inverted_mask = ZONES'(rnd());
+    pri_late_i = 1'b0;
+    noise = {rnd(), rnd(), rnd(), rnd()};
+    meta_i = noise[$bits(line_meta_t)-1:0];
 
-    // Earlier firings of the line produce no words here
-    for (int j = 1; j < firings; j++) begin
-      repeat (rnd_range(1, 40)) @(negedge clk_i);
+    // Earlier firings and members of the line produce no words here
+    for (int j = 1; j < strobes.size(); j++) begin
+      repeat (rnd_range(1, doppler ? 12 : 40)) @(negedge clk_i);
       fire_i = strobes[j];
+      if (strobes[j].first && int'(strobes[j].member) == late_member) pri_late_i = 1'b1;
       @(negedge clk_i);
       fire_i = '0;
     end
@@ -446,7 +499,7 @@ module tb_packer
         apply_reset();
         return;
       end
-      if (mode == MODE_IQ && w != 0) begin
+      if (meta.mode == MODE_IQ && w != 0 && (!doppler || (w * group) % DOP_WORDS == 0)) begin
         idle_inputs();
         in_data_i = {SPC{BEAM_W'(rnd())}};
         repeat (rnd() % 3) @(negedge clk_i);
@@ -454,6 +507,8 @@ module tb_packer
       in_tag_i.valid = 1'b1;
       in_tag_i.first = (w == 0);
       in_tag_i.last = (w == words - 1);
+      in_tag_i.member = MEMBER_W'(ensemble - 1);
+      in_tag_i.last_member = 1'b1;
       in_tag_i.word = WORD_W'(w);
       in_count_i = 3'(chunk[w]);
       in_range_i = word_range[w];
@@ -469,7 +524,13 @@ module tb_packer
         else lines_dropped++;
         if (meta.inverted_mask != '0 && admitted) inverted_admitted++;
         if (meta.inverted_mask != '0 && !admitted) inverted_dropped++;
-        push_record(meta, payload, admitted, flags);
+        if (doppler && admitted) begin
+          doppler_admitted++;
+          doppler_shapes[decim][gate] = 1'b1;
+          if (late) late_records++;
+        end
+        if (doppler && !admitted) doppler_dropped++;
+        push_record(meta, payload, admitted, flags, late);
       end
       if (w == words - 1) begin
         done_t done;
@@ -485,6 +546,20 @@ module tb_packer
     wait (expected_done.size() == 0);
     @(negedge clk_i);
   endtask
+
+  // A Doppler line of N samples that the commit accepts: C = N/D cells, at
+  // most 512 and a multiple of G, with N a multiple of 16 from 64 on
+  function automatic int doppler_samples(decim_e decim, logic [GATE_W-1:0] gate);
+    int factor = decimation(decim);
+    int step = ((1 << gate) > LINE_STEP / factor) ? (1 << gate) : LINE_STEP / factor;
+    int low = (LINE_MIN / factor + step - 1) / step;
+    int high = DOP_CELLS / step;
+    case (rnd() % 4)
+      0: return step * low * factor;
+      1: return step * high * factor;
+      default: return step * rnd_range(low, high) * factor;
+    endcase
+  endfunction
 
   task automatic drain();
     ready_mode = READY_RANDOM;
@@ -504,10 +579,12 @@ module tb_packer
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    int               samples;
-    int               firings;
-    logic [ZONES-1:0] zones;
-    int               dropped;
+    int                  samples;
+    int                  firings;
+    logic   [ ZONES-1:0] zones;
+    int                  dropped;
+    decim_e              decim;
+    logic   [GATE_W-1:0] gate;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
     if (rng_state == 0) rng_state = 1;
@@ -515,6 +592,7 @@ module tb_packer
     idle_inputs();
     meta_i = '0;
     line_overrange_i = '0;
+    pri_late_i = 1'b0;
     m_axis_tready_i = 1'b0;
 
     // A falling edge of the reset, so the flops start from it and not from X
@@ -567,6 +645,27 @@ module tb_packer
     run_line(LINE_MIN, 0, -1, 1'b1, MODE_IQ, DECIM_8, 4'b0100, 4'b0000, 4'b0100);
     drain();
 
+    // Doppler lines of both factors and every gate
+    ready_mode = READY_RANDOM;
+    for (int d = 0; d < 2; d++) begin
+      for (int g = 0; g < 4; g++) begin
+        decim = (d == 0) ? DECIM_4 : DECIM_8;
+        run_line(doppler_samples(decim, GATE_W'(g)), rnd_range(1, 2), -1, 1'(rnd()), MODE_IQ, decim,
+                 '0, '0, '0, rnd_range(2, MEMBERS_MAX), GATE_W'(g), 1'(rnd()));
+      end
+    end
+
+    // The largest record from 16 members of eight firings, then a late line
+    // and ordinary lines right after it
+    run_line(LINE_MAX, 0, -1, 1'b1, MODE_IQ, DECIM_8, 4'b1111, 4'b1010, 4'b0101, MEMBERS_MAX, 2'd0,
+             1'b1);
+    run_line(2048, 1, -1, 1'b1, MODE_IQ, DECIM_4, '0, '0, '0, 2, 2'd3, 1'b1);
+    run_line(LINE_MIN, 1, -1, 1'b1);
+    run_line(LINE_MIN, 2, -1, 1'b1, MODE_IQ, DECIM_8, '0, '0, '0, 3, 2'd2, 1'b1);
+    run_line(1040, 1, -1, 1'b1, MODE_IQ, DECIM_4);
+    run_line(LINE_MIN, 1, -1, 1'b1, MODE_IQ, DECIM_8, '0, '0, '0, 2, 2'd3);
+    drain();
+
     // Full stop that fills the FIFO, drops whole lines and runs out of credit
     ready_mode = READY_STOP;
     run_line(LINE_MAX);
@@ -575,6 +674,9 @@ module tb_packer
     dropped = inverted_dropped;
     run_line(LINE_MAX, 0, -1, 1'b0, MODE_RF, DECIM_2, 4'b0110, 4'b0000, 4'b0110);
     check(inverted_dropped == dropped + 1, "the inverted line after a full stop must be dropped");
+    dropped = doppler_dropped;
+    run_line(LINE_MAX, 1, -1, 1'b0, MODE_IQ, DECIM_8, '0, '0, '0, 8, 2'd0, 1'b1);
+    check(doppler_dropped == dropped + 1, "the Doppler line after a full stop must be dropped");
     while (credit_o) run_line(LINE_MIN, 1, -1, 1'b1);
     repeat (200) @(negedge clk_i);
     check(!credit_o && FIFO_BEATS - (promised - consumed) < RECORD_HDR,
@@ -617,8 +719,15 @@ module tb_packer
       samples = random_samples();
       firings = rnd_range(1, 4);
       zones   = (rnd() % 2 == 0) ? ZONES'(rnd_range(1, 15)) : '0;
-      run_line(samples, firings, -1, 1'(rnd()), mode_e'(rnd() % 2), decim_e'(rnd() % 3), zones,
-               ZONES'(rnd()), ZONES'(rnd()));
+      if (rnd() % 4 == 0) begin
+        decim = (rnd() % 2 == 0) ? DECIM_4 : DECIM_8;
+        gate  = GATE_W'(rnd());
+        run_line(doppler_samples(decim, gate), firings, -1, 1'(rnd()), MODE_IQ, decim, zones,
+                 ZONES'(rnd()), ZONES'(rnd()), rnd_range(2, MEMBERS_MAX), gate, 1'(rnd()));
+      end else begin
+        run_line(samples, firings, -1, 1'(rnd()), mode_e'(rnd() % 2), decim_e'(rnd() % 3), zones,
+                 ZONES'(rnd()), ZONES'(rnd()));
+      end
       if (rnd() % 6 == 0) begin
         ready_mode = READY_STOP;
         repeat (rnd_range(1, 3000)) @(negedge clk_i);
@@ -640,6 +749,19 @@ module tb_packer
           inverted_dropped,
           most_inverted_firings
           ));
+    check(doppler_admitted > 0 && doppler_dropped > 0 && late_records > 0, $sformatf(
+          "coverage: Doppler lines %0d admitted, %0d dropped, %0d late",
+          doppler_admitted,
+          doppler_dropped,
+          late_records
+          ));
+    check(most_members == MEMBERS_MAX, $sformatf("coverage: up to %0d members", most_members));
+    for (int d = 1; d <= 2; d++) begin
+      for (int g = 0; g < 4; g++) begin
+        check(doppler_shapes[d][g], $sformatf(
+              "coverage: no Doppler record with D %0d and G %0d", 2 << d, 1 << g));
+      end
+    end
     $display("tb_packer: %0d lines admitted, %0d dropped", lines_admitted, lines_dropped);
     $display("tb_packer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
