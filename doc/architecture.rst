@@ -25,6 +25,7 @@ the parameters ``NUM_RINGS`` and ``SPC`` of the build.
    Pulse compressor     alb_pulse_comp        chip filter, code correlator, uncoded bypass
    Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, line streaming
    IQ demodulator       alb_iq_demod          NCO mixer, decimation by 2, 4 or 8, RF bypass
+   Doppler processor    alb_doppler           wall filter, lag-0 and lag-1 sums, range gate, exponent
    Line packer          alb_line_packer       records, dense packing, output FIFO, drops, AXI4-Stream
    ==================== ===================== ============================================================
 
@@ -53,10 +54,14 @@ The scan sequencer starts every firing with a one-cycle strobe on ``fire_o``
    ============ ==================================================================
    valid        one-cycle strobe at the start of the firing (cycle F)
    zone         zone index z of the firing
-   first        first firing of the line
-   last         last firing of the line
+   line_first   first firing of the line (of member 0 of a Doppler line)
+   first        first firing of a member, equal to line_first outside a Doppler line
+   last         last firing of a member
+   member       member index m of a Doppler line, 0 otherwise
+   last_member  the firing belongs to the last member (set on every firing of a line without the Doppler flag)
    shot         SHOT_A, or SHOT_B for the second firing of a pair or an inverted pair
    coded        the zone is coded
+   paired       the zone is coded and paired
    invert       the firing is shot B of an inverted zone and transmits inverted
    first_zone   the firing belongs to the first zone of the line
    end_sample   E, output samples produced by the firing (the zone's end)
@@ -66,7 +71,11 @@ The scan sequencer starts every firing with a one-cycle strobe on ``fire_o``
    ============ ==================================================================
 
 The line metadata (``line_meta_t``) is valid with the strobe of the first
-firing and is held until the next first firing. Lines never overlap, and a
+firing and is held until the next first firing. A Doppler line fires the
+firing sequence of the line once per member, and each member's first firing
+restarts the datapath as a line's first firing does. Only line_first clears
+the per-line flags of the ingest and the blender and opens the line in the
+packer, so the flags of every member reach the trailer. Lines never overlap, and a
 later firing of a line starts only after the previous firing's last word has
 left the blender, so every unit may hold its descriptor from the strobe until
 its own last word.
@@ -96,9 +105,12 @@ R = C\ :sub:`T0` + floor(rx_origin / SPC) + ``acq_latency(SPC)``.
    ``line_tag`` word w     alb_zone_blend                 comp_tag + ``BLEND_LATENCY``, last firing only
    ``firing_done``         alb_zone_blend                 the cycle of the last word at the blender output
    ``out_tag``             alb_iq_demod                   line_tag + ``IQ_RF_LATENCY`` in RF mode
-   ``out_tag`` (IQ)        alb_iq_demod                   line_tag + 12 for the pairs a word completes,
-                                                          last word 12 + floor((3 D - 1) / SPC) + 1
+   ``out_tag`` (IQ)        alb_iq_demod                   line_tag + 13 for the pairs a word completes,
+                                                          last word 13 + floor((3 D - 1) / SPC) + 1
                                                           after the last line word
+   ``dop_tag``             alb_doppler                    ``out_tag`` in the same cycle without the Doppler
+                                                          flag, ``DOPPLER_LATENCY`` after the pair of the
+                                                          last cell of an output cell on a Doppler line
    ``line_done``           alb_line_packer                ``LINE_DONE_LATENCY`` after the last out word,
                                                           with the trailer or drop record in the FIFO
    ======================= ============================== ================================================
@@ -111,7 +123,9 @@ R + w + 264 / SPC. The delays arrive two cycles before that, so the delay
 memory can start its read of the window's oldest word in time.
 
 Every tag (``word_tag_t``) carries valid, first and last flags and the word
-index. Up to the beam tag the first and last flags mark word 0 and word W - 1
+index. From the blender on it also carries the member index and the
+last-member flag of the firing that made the word, because the last IQ pairs
+of a member can leave the demodulator after the next member's fire strobe. Up to the beam tag the first and last flags mark word 0 and word W - 1
 of the firing, and from the compressor on word 0 and word O - 1. The package
 widths of the depth and the word index hold the beam indices of a coded firing
 (k up to 4,351, word up to 2,175 in the small build), and the top checks this
@@ -304,11 +318,54 @@ output word of the line before it.
 5.12 Line packer
 ----------------
 
-``alb_line_packer`` latches ``meta_i`` at the first fire strobe, admits or
+``alb_line_packer`` latches ``meta_i`` at the line-first fire strobe, admits or
 drops the line at its first payload word, packs the payload, writes header,
 payload and trailer beats into the output FIFO and drives the stream. It reads
 ``line_overrange_i`` and the last word's flags for the trailer.
 ``line_done_o`` pulses once per line with ``line_dropped_o`` and
 ``line_flags_o``. The payload word count and the admission size are N in RF
-mode and 2 N / D in IQ mode. The trailer takes the coded, paired and inverted
-masks from ``meta_i``.
+mode, 2 N / D in IQ mode and 4 C / G on a Doppler line. The trailer takes the
+coded, paired and inverted masks from ``meta_i`` and the PRI-late flag from
+``pri_late_i`` with the last word.
+
+5.13 Doppler processor
+----------------------
+
+``alb_doppler`` sits between ``alb_iq_demod`` and ``alb_line_packer``. A line
+without the Doppler flag passes through it with no register. On a Doppler line
+it counts the cells of each member from the word tag's first flag and computes
+section 4.17 of the interface specification in a fixed pipeline, so the first
+word of an output cell leaves exactly ``DOPPLER_LATENCY`` cycles after the
+pair of its last cell. Only the last member produces output, four words of one
+output cell in one cycle in the large build and two in each of two cycles in
+the small build. The stages of the pipeline are given below, counted from the
+input pair in cycle t.
+
+.. table:: Doppler pipeline
+
+   ============ ================================================================
+   Cycles       Step
+   ============ ================================================================
+   t .. t + 9   input pad, where the data is narrowest
+   t + 10       state-memory read of the cell
+   t + 11       state word, field masks of the member, wall-filter partial products
+   .. t + 15    partial-product sums, y rounded to 22 bits
+   .. t + 18    lag products from 12-bit halves, cell sums split at bit 23 with a
+                registered carry, state write-back
+   .. t + 24    range gate split at bit 24, leading-one search, shift, rounding
+                carry check, rounding, output word
+   ============ ================================================================
+
+The state memory is one ``alb_ram_2p`` of 512 words of 290 bits: three raw
+samples of 36 bits, the previous y of 44 bits and the three cell sums of 46
+bits. It maps to ten 512 x 32 two-port macros. Each member reads a cell's word
+once and writes it 8 cycles later, and the next member reads it about a member
+duration later, so a read never meets a write of the same cell. An assertion
+checks this per cell. The field rule masks what a member reads before any
+arithmetic: a member below K takes no history slot that no earlier member of
+the line wrote, and member K ignores the sums and y it reads. The memory is
+never cleared.
+
+The wall taps and K are registered inside the unit, one cycle behind the
+configuration, which keeps the configuration ports off the multipliers. The
+widest adder of the unit is 28 bits.
