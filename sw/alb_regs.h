@@ -32,6 +32,9 @@
 #define ALB_CHIP_LEN_MAX           16u
 #define ALB_CHIP_TAPS              16u
 #define ALB_SCAN_ENTRIES           512u
+#define ALB_DOPPLER_MEMBERS_MAX    16u
+#define ALB_DOPPLER_CELLS_MAX      512u
+#define ALB_DOPPLER_TAPS           4u
 
 // =============================================================================
 // Control, status and counters
@@ -51,7 +54,7 @@
 #define ALB_BUILD_MAJOR_MASK          0x00F00000u
 #define ALB_BUILD_MINOR_SHIFT         16u
 #define ALB_BUILD_MINOR_MASK          0x000F0000u
-#define ALB_BLOCK_VERSION             0x12u
+#define ALB_BLOCK_VERSION             0x13u
 
 #define ALB_CTRL_OFFSET               0x0008u
 #define ALB_CTRL_SCAN_ENABLE_SHIFT    0u
@@ -103,10 +106,12 @@
 #define ALB_ERROR_LOCKED_MASK         0x00000100u
 #define ALB_ERROR_FOCUS_SHIFT         9u
 #define ALB_ERROR_FOCUS_MASK          0x00000200u
-#define ALB_ERROR_ALL_MASK            0x000003FFu
+#define ALB_ERROR_PRI_LATE_SHIFT      10u
+#define ALB_ERROR_PRI_LATE_MASK       0x00000400u
+#define ALB_ERROR_ALL_MASK            0x000007FFu
 
 #define ALB_IRQ_ENABLE_OFFSET         0x0018u
-#define ALB_IRQ_ENABLE_MASK           0x000003FFu
+#define ALB_IRQ_ENABLE_MASK           0x000007FFu
 
 #define ALB_CONFIG_CAUSE_OFFSET       0x001Cu
 #define ALB_CAUSE_EMPTY_MASK_SHIFT    0u
@@ -125,6 +130,8 @@
 #define ALB_CAUSE_GEOMETRY_MASK       0x00000040u
 #define ALB_CAUSE_CODE_SHIFT          7u
 #define ALB_CAUSE_CODE_MASK           0x00000080u
+#define ALB_CAUSE_DOPPLER_SHIFT       8u
+#define ALB_CAUSE_DOPPLER_MASK        0x00000100u
 
 #define ALB_ENC_POSITION_OFFSET       0x0020u
 #define ALB_ENC_PRESET_OFFSET         0x0024u
@@ -166,6 +173,8 @@
 #define ALB_LINE_MODE_IQ_MASK         0x00000001u
 #define ALB_LINE_MODE_DECIM_SHIFT     4u
 #define ALB_LINE_MODE_DECIM_MASK      0x00000030u
+#define ALB_LINE_MODE_DOPPLER_SHIFT   8u
+#define ALB_LINE_MODE_DOPPLER_MASK    0x00000100u
 #define ALB_DECIM_BY_2                0u
 #define ALB_DECIM_BY_4                1u
 #define ALB_DECIM_BY_8                2u
@@ -186,6 +195,18 @@
 #define ALB_SCAN_CONFIG_COUNT_MASK    0x000003FFu
 #define ALB_SCAN_CONFIG_BIDIR_SHIFT   16u
 #define ALB_SCAN_CONFIG_BIDIR_MASK    0x00010000u
+
+#define ALB_DOPPLER_CONFIG_OFFSET     0x0120u
+#define ALB_DOPPLER_ENSEMBLE_SHIFT    0u
+#define ALB_DOPPLER_ENSEMBLE_MASK     0x0000001Fu
+#define ALB_DOPPLER_GATE_SHIFT        8u
+#define ALB_DOPPLER_GATE_MASK         0x00000300u
+#define ALB_DOPPLER_WALL_SHIFT        12u
+#define ALB_DOPPLER_WALL_MASK         0x00003000u
+#define ALB_DOPPLER_PRI_OFFSET        0x0124u
+#define ALB_DOPPLER_PRI_MASK          0x000FFFFFu
+#define ALB_DOPPLER_TAP_OFFSET(j)     (0x0128u + 4u * (j))
+#define ALB_DOPPLER_TAP_MASK          0x0000FFFFu
 
 #define ALB_DESKEW_OFFSET(r)          (0x0140u + 4u * (r))
 #define ALB_DESKEW_MASK               0x0000001Fu

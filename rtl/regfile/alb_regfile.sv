@@ -11,67 +11,69 @@ module alb_regfile
     parameter int NUM_RINGS = 8,
     parameter int SPC       = 4
 ) (
-    input  logic                                                   clk_i,
+    input  logic                                                    clk_i,
     // The assertion macros read rst_ni in disable iff, beside the async reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                   rst_ni,
+    input  logic                                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // APB4 slave
-    input  logic        [  APB_ADDR_W-1:0]                         paddr_i,
-    input  logic                                                   psel_i,
-    input  logic                                                   penable_i,
-    input  logic                                                   pwrite_i,
-    input  logic        [  APB_DATA_W-1:0]                         pwdata_i,
-    input  logic        [APB_DATA_W/8-1:0]                         pstrb_i,
-    input  logic        [             2:0]                         pprot_i,
-    output logic                                                   pready_o,
-    output logic        [  APB_DATA_W-1:0]                         prdata_o,
-    output logic                                                   pslverr_o,
-    output logic                                                   irq_o,
+    input  logic         [  APB_ADDR_W-1:0]                         paddr_i,
+    input  logic                                                    psel_i,
+    input  logic                                                    penable_i,
+    input  logic                                                    pwrite_i,
+    input  logic         [  APB_DATA_W-1:0]                         pwdata_i,
+    input  logic         [APB_DATA_W/8-1:0]                         pstrb_i,
+    input  logic         [             2:0]                         pprot_i,
+    output logic                                                    pready_o,
+    output logic         [  APB_DATA_W-1:0]                         prdata_o,
+    output logic                                                    pslverr_o,
+    output logic                                                    irq_o,
     // Active set
-    output line_cfg_t                                              line_cfg_o,
-    output ring_cfg_t   [   NUM_RINGS-1:0]                         ring_cfg_o,
-    output zone_cfg_t   [       ZONES-1:0]                         zone_cfg_o,
-    output code_cfg_t   [       ZONES-1:0]                         code_cfg_o,
-    output pattern_t    [    PATTERNS-1:0]                         pattern_o,
-    output coef_t       [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef_o,
-    output logic        [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_o,
-    output scan_cfg_t                                              scan_cfg_o,
+    output line_cfg_t                                               line_cfg_o,
+    output ring_cfg_t    [   NUM_RINGS-1:0]                         ring_cfg_o,
+    output zone_cfg_t    [       ZONES-1:0]                         zone_cfg_o,
+    output code_cfg_t    [       ZONES-1:0]                         code_cfg_o,
+    output pattern_t     [    PATTERNS-1:0]                         pattern_o,
+    output coef_t        [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef_o,
+    output logic         [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_o,
+    output scan_cfg_t                                               scan_cfg_o,
+    output doppler_cfg_t                                            doppler_cfg_o,
     // Immediate controls
-    output enc_cfg_t                                               enc_cfg_o,
-    output logic                                                   scan_enable_o,
-    output logic                                                   enc_preset_o,
-    output logic                                                   tp_enable_o,
+    output enc_cfg_t                                                enc_cfg_o,
+    output logic                                                    scan_enable_o,
+    output logic                                                    enc_preset_o,
+    output logic                                                    tp_enable_o,
     // Scan table read port
-    input  logic                                                   scan_rd_en_i,
-    input  logic        [ SCAN_ADDR_W-1:0]                         scan_rd_addr_i,
-    output logic signed [       POS_W-1:0]                         scan_rd_data_o,
+    input  logic                                                    scan_rd_en_i,
+    input  logic         [ SCAN_ADDR_W-1:0]                         scan_rd_addr_i,
+    output logic signed  [       POS_W-1:0]                         scan_rd_data_o,
     // Commit handshake
-    output logic                                                   commit_ready_o,
-    input  logic                                                   commit_apply_i,
-    output logic                                                   commit_done_o,
-    output logic                                                   commit_scan_o,
-    output line_cfg_t                                              commit_line_o,
-    output zone_cfg_t   [       ZONES-1:0]                         commit_zone_o,
-    output scan_cfg_t                                              commit_scan_cfg_o,
-    output logic                                                   commit_swap_o,
+    output logic                                                    commit_ready_o,
+    input  logic                                                    commit_apply_i,
+    output logic                                                    commit_done_o,
+    output logic                                                    commit_scan_o,
+    output line_cfg_t                                               commit_line_o,
+    output zone_cfg_t    [       ZONES-1:0]                         commit_zone_o,
+    output scan_cfg_t                                               commit_scan_cfg_o,
+    output logic                                                    commit_swap_o,
     // Events
-    input  logic                                                   ev_fired_i,
-    input  logic                                                   ev_refused_i,
-    input  logic                                                   ev_illegal_i,
-    input  logic                                                   ev_focus_i,
-    input  logic        [   NUM_RINGS-1:0]                         ev_tp_error_i,
-    input  logic                                                   line_done_i,
-    input  logic                                                   line_dropped_i,
-    input  line_flags_t                                            line_flags_i,
+    input  logic                                                    ev_fired_i,
+    input  logic                                                    ev_refused_i,
+    input  logic                                                    ev_illegal_i,
+    input  logic                                                    ev_focus_i,
+    input  logic                                                    ev_pri_late_i,
+    input  logic         [   NUM_RINGS-1:0]                         ev_tp_error_i,
+    input  logic                                                    line_done_i,
+    input  logic                                                    line_dropped_i,
+    input  line_flags_t                                             line_flags_i,
     // Status
-    input  logic signed [       POS_W-1:0]                         enc_position_i,
-    input  logic signed [       POS_W-1:0]                         index_position_i,
-    input  logic        [            31:0]                         line_number_i,
-    input  logic        [            31:0]                         timestamp_i,
-    input  logic                                                   line_in_flight_i,
-    input  logic                                                   scan_armed_i,
-    input  logic                                                   reverse_i
+    input  logic signed  [       POS_W-1:0]                         enc_position_i,
+    input  logic signed  [       POS_W-1:0]                         index_position_i,
+    input  logic         [            31:0]                         line_number_i,
+    input  logic         [            31:0]                         timestamp_i,
+    input  logic                                                    line_in_flight_i,
+    input  logic                                                    scan_armed_i,
+    input  logic                                                    reverse_i
 );
 
   // ===========================================================================
@@ -79,49 +81,11 @@ module alb_regfile
   // ===========================================================================
   localparam int WORD_LSB = 2;
   localparam int WORD_BYTES = APB_DATA_W / 8;
-  localparam int RING_IDX_W = $clog2(MAX_RINGS);
-  localparam int ZONE_IDX_W = $clog2(ZONES);
-  localparam int PATTERN_IDX_BITS = $clog2(PATTERNS);
-  localparam int FIR_ENTRIES = BANKS * PHASES * TAPS;
-  localparam int FIR_IDX_W = $clog2(FIR_ENTRIES);
-  localparam int TAP_W = $clog2(TAPS);
-  localparam int PHASE_IDX_W = $clog2(PHASES);
-  localparam int CODES_PER_WORD = APB_DATA_W / PULSE_W;
-  localparam int CODE_WORDS = PATTERN_LEN_MAX / CODES_PER_WORD;
-  localparam int CODE_WORD_W = $clog2(CODE_WORDS);
-  localparam int CHIP_TAP_W = $clog2(CHIP_TAPS);
-
-  localparam int RING_ARRAY_SPAN = MAX_RINGS * WORD_BYTES;
-  localparam int RING_SPAN = MAX_RINGS * RING_STRIDE;
-  localparam int ZONE_SPAN = ZONES * ZONE_STRIDE;
-  localparam int PATTERN_SPAN = PATTERNS * PATTERN_STRIDE;
-  localparam int FIR_SPAN = FIR_ENTRIES * WORD_BYTES;
-  localparam int SCAN_SPAN = SCAN_ENTRIES * WORD_BYTES;
-  localparam int TX_DELAY_SPAN = MAX_RINGS * WORD_BYTES;
-  localparam int CODE_SPAN = CODE_WORDS * WORD_BYTES;
-  localparam int CHIP_SPAN = ZONES * CHIP_STRIDE;
-  localparam int CHIP_FILTER_SPAN = CHIP_TAPS * WORD_BYTES;
-
-  localparam int RING_LSB = $clog2(RING_STRIDE);
-  localparam int ZONE_LSB = $clog2(ZONE_STRIDE);
-  localparam int PATTERN_LSB = $clog2(PATTERN_STRIDE);
-  localparam int CHIP_LSB = $clog2(CHIP_STRIDE);
-
   localparam int ENC_REVERSE_RESET = 1;
   localparam int CLEAR_BITS = CLEAR_TP + 1;
   localparam int CTRL_BITS = CTRL_TP_ENABLE + 1;
-  localparam int BUILD_COUNT_W = 4;
-  localparam int BUILD_RINGS_LSB = 0;
-  localparam int BUILD_SPC_LSB = 4;
-  localparam int BUILD_VERSION_LSB = 16;
-  localparam int BUILD_VERSION_W = 8;
-
 
   typedef logic [APB_ADDR_W-1:0] addr_t;
-
-  function automatic logic in_block(addr_t addr, addr_t base, addr_t span);
-    return (addr >= base) && (addr < base + span);
-  endfunction
 
   function automatic logic [APB_DATA_W-1:0] strobe_merge(logic [APB_DATA_W-1:0] old_word,
                                                          logic [APB_DATA_W-1:0] new_word,
@@ -133,102 +97,69 @@ module alb_regfile
     return merged;
   endfunction
 
-  // Every table base is aligned to its span, so the fields are address bits
-  localparam int FIELD_BITS = WORD_LSB + FIR_IDX_W;
-
-  typedef struct packed {
-    logic [RING_IDX_W-1:0]       ring;
-    logic [RING_LSB-1:0]         ring_field;
-    logic [ZONE_IDX_W-1:0]       zone;
-    logic [ZONE_LSB-1:0]         zone_field;
-    logic [RING_IDX_W-1:0]       zone_ring;
-    logic [PATTERN_IDX_BITS-1:0] pattern;
-    logic [PATTERN_LSB-1:0]      pattern_field;
-    logic [CODE_WORD_W-1:0]      code_word;
-    logic [ZONE_IDX_W-1:0]       chip_zone;
-    logic [CHIP_TAP_W-1:0]       chip_tap;
-    logic [FIR_IDX_W-1:0]        fir;
-  } fields_t;
-
-  function automatic fields_t split(logic [FIELD_BITS-1:0] low);
-    fields_t f;
-    f.ring          = low[RING_LSB+:RING_IDX_W];
-    f.ring_field    = low[RING_LSB-1:0];
-    f.zone          = low[ZONE_LSB+:ZONE_IDX_W];
-    f.zone_field    = low[ZONE_LSB-1:0];
-    f.zone_ring     = low[WORD_LSB+:RING_IDX_W];
-    f.pattern       = low[PATTERN_LSB+:PATTERN_IDX_BITS];
-    f.pattern_field = low[PATTERN_LSB-1:0];
-    f.code_word     = low[WORD_LSB+:CODE_WORD_W];
-    f.chip_zone     = low[CHIP_LSB+:ZONE_IDX_W];
-    f.chip_tap      = low[WORD_LSB+:CHIP_TAP_W];
-    f.fir           = low[WORD_LSB+:FIR_IDX_W];
-    return f;
-  endfunction
-
   // ===========================================================================
   // Storage
   // ===========================================================================
   // Immediate registers
-  logic      [ CTRL_BITS-1:0]                           ctrl_q;
-  logic      [  ERR_BITS-1:0]                           irq_enable_q;
-  logic      [  ERR_BITS-1:0]                           irq_enable_d;
-  logic      [     POS_W-1:0]                           enc_preset_value_q;
-  logic      [  FILTER_W-1:0]                           enc_filter_q;
-  logic      [REV_DIST_W-1:0]                           enc_reverse_q;
-  logic                                                 enc_preset_q;
+  logic         [ CTRL_BITS-1:0]                           ctrl_q;
+  logic         [  ERR_BITS-1:0]                           irq_enable_q;
+  logic         [  ERR_BITS-1:0]                           irq_enable_d;
+  logic         [     POS_W-1:0]                           enc_preset_value_q;
+  logic         [  FILTER_W-1:0]                           enc_filter_q;
+  logic         [REV_DIST_W-1:0]                           enc_reverse_q;
+  logic                                                    enc_preset_q;
 
   // Shadow set
-  line_cfg_t                                            line_shadow;
-  ring_cfg_t [ NUM_RINGS-1:0]                           ring_shadow;
-  zone_cfg_t [     ZONES-1:0]                           zone_shadow;
-  code_cfg_t [     ZONES-1:0]                           code_shadow;
-  pattern_t  [  PATTERNS-1:0]                           pattern_shadow;
-  coef_t     [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_shadow;
-  logic      [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_shadow;
-  scan_cfg_t                                            scan_cfg_shadow;
+  line_cfg_t                                               line_shadow;
+  ring_cfg_t    [ NUM_RINGS-1:0]                           ring_shadow;
+  zone_cfg_t    [     ZONES-1:0]                           zone_shadow;
+  code_cfg_t    [     ZONES-1:0]                           code_shadow;
+  pattern_t     [  PATTERNS-1:0]                           pattern_shadow;
+  coef_t        [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_shadow;
+  logic         [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_shadow;
+  scan_cfg_t                                               scan_cfg_shadow;
+  doppler_cfg_t                                            doppler_shadow;
 
   // Active set
-  line_cfg_t                                            line_active;
-  ring_cfg_t [ NUM_RINGS-1:0]                           ring_active;
-  zone_cfg_t [     ZONES-1:0]                           zone_active;
-  code_cfg_t [     ZONES-1:0]                           code_active;
-  pattern_t  [  PATTERNS-1:0]                           pattern_active;
-  coef_t     [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_active;
-  logic      [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_active;
-  scan_cfg_t                                            scan_cfg_active;
+  line_cfg_t                                               line_active;
+  ring_cfg_t    [ NUM_RINGS-1:0]                           ring_active;
+  zone_cfg_t    [     ZONES-1:0]                           zone_active;
+  code_cfg_t    [     ZONES-1:0]                           code_active;
+  pattern_t     [  PATTERNS-1:0]                           pattern_active;
+  coef_t        [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_active;
+  logic         [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_active;
+  scan_cfg_t                                               scan_cfg_active;
+  doppler_cfg_t                                            doppler_active;
 
   // Commit, scan table and event state
-  logic                                                 armed;
-  logic                                                 apply;
-  logic                                                 refill;
-  logic      [CAUSE_BITS-1:0]                           config_cause;
-  logic                                                 commit_refused;
-  logic      [ NUM_RINGS-1:0][  WEIGHT_W-1:0]           ramp_inc;
-  logic      [     ZONES-1:0][  WEIGHT_W-1:0]           blend_inc;
-  logic      [          31:0]                           cnt_fired;
-  logic      [          31:0]                           cnt_refused;
-  logic      [          31:0]                           cnt_dropped;
-  logic      [          31:0]                           cnt_overrange;
-  logic      [          31:0]                           cnt_illegal;
-  logic      [ NUM_RINGS-1:0][TP_COUNT_W-1:0]           tp_errors;
-  logic      [  ERR_BITS-1:0]                           error_flags;
+  logic                                                    armed;
+  logic                                                    apply;
+  logic                                                    refill;
+  logic         [CAUSE_BITS-1:0]                           config_cause;
+  logic                                                    commit_refused;
+  logic         [ NUM_RINGS-1:0][  WEIGHT_W-1:0]           ramp_inc;
+  logic         [     ZONES-1:0][  WEIGHT_W-1:0]           blend_inc;
+  logic         [          31:0]                           cnt_fired;
+  logic         [          31:0]                           cnt_refused;
+  logic         [          31:0]                           cnt_dropped;
+  logic         [          31:0]                           cnt_overrange;
+  logic         [          31:0]                           cnt_illegal;
+  logic         [ NUM_RINGS-1:0][TP_COUNT_W-1:0]           tp_errors;
+  logic         [  ERR_BITS-1:0]                           error_flags;
 
   // ===========================================================================
   // Address decode and read data
   // ===========================================================================
-  addr_t                                                bus_addr;
-  fields_t                                              bus_fields;
-  logic                                                 dec_mapped;
-  logic                                                 dec_read_only;
-  logic                                                 dec_shadow;
-  logic                                                 dec_scan;
-  logic      [APB_DATA_W-1:0]                           dec_rdata;
-  logic      [APB_DATA_W-1:0]                           status_word;
-  addr_t                                                addr_q;
+  addr_t                                                   bus_addr;
+  logic                                                    dec_mapped;
+  logic                                                    dec_read_only;
+  logic                                                    dec_shadow;
+  logic                                                    dec_scan;
+  logic         [APB_DATA_W-1:0]                           dec_rdata;
+  logic         [APB_DATA_W-1:0]                           status_word;
+  addr_t                                                   addr_q;
 
-  assign bus_addr   = addr_q;
-  assign bus_fields = split(bus_addr[FIELD_BITS-1:0]);
+  assign bus_addr = addr_q;
 
   always_comb begin
     status_word                    = '0;
@@ -240,254 +171,47 @@ module alb_regfile
     status_word[STATUS_REVERSE]    = reverse_i;
   end
 
-  // Ring entries are picked by a loop so that no read passes the last ring
-  logic      [TP_COUNT_W-1:0] tp_errors_sel;
-  logic      [  DESKEW_W-1:0] deskew_sel;
-  ring_cfg_t                  ring_sel;
+  alb_regfile_decode #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_decode (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .addr_i           (bus_addr),
+      .ctrl_i           (ctrl_q),
+      .irq_enable_i     (irq_enable_q),
+      .enc_preset_i     (enc_preset_value_q),
+      .enc_filter_i     (enc_filter_q),
+      .enc_reverse_i    (enc_reverse_q),
+      .status_i         (status_word),
+      .error_i          (error_flags),
+      .cause_i          (config_cause),
+      .enc_position_i   (enc_position_i),
+      .index_position_i (index_position_i),
+      .line_number_i    (line_number_i),
+      .timestamp_i      (timestamp_i),
+      .cnt_fired_i      (cnt_fired),
+      .cnt_refused_i    (cnt_refused),
+      .cnt_dropped_i    (cnt_dropped),
+      .cnt_overrange_i  (cnt_overrange),
+      .cnt_illegal_i    (cnt_illegal),
+      .tp_errors_i      (tp_errors),
+      .line_shadow_i    (line_shadow),
+      .ring_shadow_i    (ring_shadow),
+      .zone_shadow_i    (zone_shadow),
+      .code_shadow_i    (code_shadow),
+      .pattern_shadow_i (pattern_shadow),
+      .fir_shadow_i     (fir_shadow),
+      .deskew_shadow_i  (deskew_shadow),
+      .scan_cfg_shadow_i(scan_cfg_shadow),
+      .doppler_shadow_i (doppler_shadow),
+      .mapped_o         (dec_mapped),
+      .read_only_o      (dec_read_only),
+      .shadow_o         (dec_shadow),
+      .scan_o           (dec_scan),
+      .rdata_o          (dec_rdata)
+  );
 
-  always_comb begin
-    tp_errors_sel = '0;
-    deskew_sel    = '0;
-    ring_sel      = '0;
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      if (int'(bus_fields.zone_ring) == r) begin
-        tp_errors_sel = tp_errors[r];
-        deskew_sel    = deskew_shadow[r];
-      end
-      if (int'(bus_fields.ring) == r) begin
-        ring_sel = ring_shadow[r];
-      end
-    end
-  end
-
-  always_comb begin
-    dec_mapped    = 1'b1;
-    dec_read_only = 1'b0;
-    dec_shadow    = 1'b0;
-    dec_scan      = 1'b0;
-    dec_rdata     = '0;
-
-    case (bus_addr)
-      // Control, status and counters
-      REG_ID: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = ID_VALUE;
-      end
-      REG_BUILD: begin
-        dec_read_only                                 = 1'b1;
-        dec_rdata[BUILD_RINGS_LSB+:BUILD_COUNT_W]     = BUILD_COUNT_W'(NUM_RINGS);
-        dec_rdata[BUILD_SPC_LSB+:BUILD_COUNT_W]       = BUILD_COUNT_W'(SPC);
-        dec_rdata[BUILD_VERSION_LSB+:BUILD_VERSION_W] = BUILD_VERSION_W'(BLOCK_VERSION);
-      end
-      REG_CTRL:        dec_rdata = APB_DATA_W'(ctrl_q);
-      REG_CMD:         dec_rdata = '0;
-      REG_STATUS: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = status_word;
-      end
-      REG_ERROR:       dec_rdata = APB_DATA_W'(error_flags);
-      REG_IRQ_ENABLE:  dec_rdata = APB_DATA_W'(irq_enable_q);
-      REG_CONFIG_CAUSE: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = APB_DATA_W'(config_cause);
-      end
-      REG_ENC_POSITION: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = APB_DATA_W'(enc_position_i);
-      end
-      REG_ENC_PRESET:  dec_rdata = APB_DATA_W'(enc_preset_value_q);
-      REG_ENC_INDEX_POS: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = APB_DATA_W'(index_position_i);
-      end
-      REG_ENC_FILTER:  dec_rdata = APB_DATA_W'(enc_filter_q);
-      REG_ENC_REVERSE: dec_rdata = APB_DATA_W'(enc_reverse_q);
-      REG_TIMESTAMP: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = timestamp_i;
-      end
-      REG_LINE_NUMBER: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = line_number_i;
-      end
-      REG_CNT_FIRED: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = cnt_fired;
-      end
-      REG_CNT_REFUSED: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = cnt_refused;
-      end
-      REG_CNT_DROPPED: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = cnt_dropped;
-      end
-      REG_CNT_OVERRANGE: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = cnt_overrange;
-      end
-      REG_CNT_ILLEGAL: begin
-        dec_read_only = 1'b1;
-        dec_rdata     = cnt_illegal;
-      end
-      REG_CNT_CLEAR:   dec_rdata = '0;
-
-      // Shadowed line configuration
-      REG_LINE_SAMPLES: begin
-        dec_shadow = 1'b1;
-        dec_rdata  = APB_DATA_W'(line_shadow.samples);
-      end
-      REG_LINE_MODE: begin
-        dec_shadow                           = 1'b1;
-        dec_rdata[MODE_BIT]                  = line_shadow.mode;
-        dec_rdata[DECIM_LSB+:$bits(decim_e)] = line_shadow.decim;
-      end
-      REG_LINE_NCO: begin
-        dec_shadow = 1'b1;
-        dec_rdata  = APB_DATA_W'(line_shadow.nco);
-      end
-      REG_LINE_ZONE_MASK: begin
-        dec_shadow = 1'b1;
-        dec_rdata  = APB_DATA_W'(line_shadow.zone_mask);
-      end
-      REG_LINE_MIN_PERIOD: begin
-        dec_shadow = 1'b1;
-        dec_rdata  = APB_DATA_W'(line_shadow.min_period);
-      end
-      REG_LINE_DEAD_TIME: begin
-        dec_shadow = 1'b1;
-        dec_rdata  = APB_DATA_W'(line_shadow.dead_time);
-      end
-      REG_LINE_BLANK: begin
-        dec_shadow = 1'b1;
-        dec_rdata  = APB_DATA_W'(line_shadow.blank_guard);
-      end
-      REG_SCAN_CONFIG: begin
-        dec_shadow                  = 1'b1;
-        dec_rdata[SCAN_COUNT_W-1:0] = scan_cfg_shadow.count;
-        dec_rdata[SCAN_BIDIR]       = scan_cfg_shadow.bidirectional;
-      end
-
-      default: begin
-        dec_mapped = 1'b0;
-
-        // Per-ring registers
-        if (in_block(bus_addr, REG_TP_ERRORS, addr_t'(RING_ARRAY_SPAN))) begin
-          if (int'(bus_fields.zone_ring) < NUM_RINGS) begin
-            dec_mapped    = 1'b1;
-            dec_read_only = 1'b1;
-            dec_rdata     = APB_DATA_W'(tp_errors_sel);
-          end
-        end
-        if (in_block(bus_addr, REG_DESKEW, addr_t'(RING_ARRAY_SPAN))) begin
-          if (int'(bus_fields.zone_ring) < NUM_RINGS) begin
-            dec_mapped = 1'b1;
-            dec_shadow = 1'b1;
-            dec_rdata  = APB_DATA_W'(deskew_sel);
-          end
-        end
-
-        // Ring table
-        if (in_block(
-                bus_addr, TBL_RING, addr_t'(RING_SPAN)
-            ) && (int'(bus_fields.ring) < NUM_RINGS)) begin
-          dec_mapped = 1'b1;
-          dec_shadow = 1'b1;
-          case (int'(bus_fields.ring_field))
-            RING_RHO_SQ: dec_rdata = APB_DATA_W'(ring_sel.rho_sq);
-            RING_SAG:    dec_rdata = APB_DATA_W'(unsigned'(ring_sel.sag));
-            RING_JOIN:   dec_rdata = APB_DATA_W'(ring_sel.join_depth);
-            RING_RAMP:   dec_rdata = APB_DATA_W'(ring_sel.ramp_len);
-            default:     dec_rdata = '0;
-          endcase
-        end
-
-        // Zone table
-        if (in_block(bus_addr, TBL_ZONE, addr_t'(ZONE_SPAN))) begin
-          dec_shadow = 1'b1;
-          case (int'(bus_fields.zone_field))
-            ZONE_PATTERN: begin
-              dec_mapped = 1'b1;
-              dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].pattern);
-            end
-            ZONE_START: begin
-              dec_mapped = 1'b1;
-              dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].start_depth);
-            end
-            ZONE_BLEND: begin
-              dec_mapped = 1'b1;
-              dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].blend_len);
-            end
-            ZONE_RX_ORIGIN: begin
-              dec_mapped = 1'b1;
-              dec_rdata  = APB_DATA_W'(zone_shadow[bus_fields.zone].rx_origin);
-            end
-            ZONE_CODE: begin
-              dec_mapped                           = 1'b1;
-              dec_rdata[CODE_CODED]                = code_shadow[bus_fields.zone].coded;
-              dec_rdata[CODE_PAIR]                 = code_shadow[bus_fields.zone].paired;
-              dec_rdata[CODE_INVERT]               = code_shadow[bus_fields.zone].inverted;
-              dec_rdata[CODE_CHIPS+:CHIP_COUNT_W]  = code_shadow[bus_fields.zone].chips;
-              dec_rdata[CODE_CHIP_LEN+:CHIP_LEN_W] = code_shadow[bus_fields.zone].chip_len;
-              dec_rdata[CODE_SHIFT+:COMP_SHIFT_W]  = code_shadow[bus_fields.zone].shift;
-            end
-            ZONE_CODE_A: begin
-              dec_mapped = 1'b1;
-              dec_rdata  = code_shadow[bus_fields.zone].code_a;
-            end
-            ZONE_CODE_B: begin
-              dec_mapped = 1'b1;
-              dec_rdata  = code_shadow[bus_fields.zone].code_b;
-            end
-            default: begin
-              if ((int'(bus_fields.zone_field) >= ZONE_TX_DELAY) &&
-                  (int'(bus_fields.zone_ring) < NUM_RINGS)) begin
-                dec_mapped = 1'b1;
-                dec_rdata  = APB_DATA_W'(
-                    zone_shadow[bus_fields.zone].tx_delay[bus_fields.zone_ring]);
-              end
-            end
-          endcase
-        end
-
-        // Chip filters
-        if (in_block(bus_addr, TBL_CHIP, addr_t'(CHIP_SPAN))) begin
-          dec_mapped = 1'b1;
-          dec_shadow = 1'b1;
-          dec_rdata  = APB_DATA_W'(code_shadow[bus_fields.chip_zone].filter[bus_fields.chip_tap]);
-        end
-
-        // Pattern table
-        if (in_block(bus_addr, TBL_PATTERN, addr_t'(PATTERN_SPAN))) begin
-          dec_shadow = 1'b1;
-          if (int'(bus_fields.pattern_field) == PATTERN_LENGTH) begin
-            dec_mapped = 1'b1;
-            dec_rdata  = APB_DATA_W'(pattern_shadow[bus_fields.pattern].length);
-          end else if (int'(bus_fields.pattern_field) >= PATTERN_CODE) begin
-            dec_mapped = 1'b1;
-            dec_rdata  = pattern_shadow[bus_fields.pattern].code[
-                bus_fields.code_word*CODES_PER_WORD+:CODES_PER_WORD];
-          end
-        end
-
-        // FIR coefficients
-        if (in_block(bus_addr, TBL_FIR, addr_t'(FIR_SPAN))) begin
-          dec_mapped = 1'b1;
-          dec_shadow = 1'b1;
-          dec_rdata =
-              APB_DATA_W'(unsigned'(fir_shadow[bus_fields.fir[TAP_W+PHASE_IDX_W+:$clog2(BANKS)]][
-                                    bus_fields.fir[TAP_W+:PHASE_IDX_W]][bus_fields.fir[0+:TAP_W]]));
-        end
-
-        // Scan table, served by the SRAM halves
-        if (in_block(bus_addr, TBL_SCAN, addr_t'(SCAN_SPAN))) begin
-          dec_mapped = 1'b1;
-          dec_shadow = 1'b1;
-          dec_scan   = 1'b1;
-        end
-      end
-    endcase
-  end
 
   // ===========================================================================
   // APB transfer
@@ -648,6 +372,7 @@ module alb_regfile
       .fir_shadow_o     (fir_shadow),
       .deskew_shadow_o  (deskew_shadow),
       .scan_cfg_shadow_o(scan_cfg_shadow),
+      .doppler_shadow_o (doppler_shadow),
       .line_active_o    (line_active),
       .ring_active_o    (ring_active),
       .zone_active_o    (zone_active),
@@ -655,7 +380,8 @@ module alb_regfile
       .pattern_active_o (pattern_active),
       .fir_active_o     (fir_active),
       .deskew_active_o  (deskew_active),
-      .scan_cfg_active_o(scan_cfg_active)
+      .scan_cfg_active_o(scan_cfg_active),
+      .doppler_active_o (doppler_active)
   );
 
   assign line_cfg_o = line_active;
@@ -666,6 +392,7 @@ module alb_regfile
   assign fir_coef_o = fir_active;
   assign deskew_o = deskew_active;
   assign scan_cfg_o = scan_cfg_active;
+  assign doppler_cfg_o = doppler_active;
 
   assign enc_cfg_o = '{
           filter: enc_filter_q,
@@ -724,6 +451,7 @@ module alb_regfile
       .zone_cfg_i      (zone_shadow),
       .code_cfg_i      (code_shadow),
       .scan_cfg_i      (scan_cfg_shadow),
+      .doppler_cfg_i   (doppler_shadow),
       .check_req_o     (check_req),
       .check_addr_o    (check_addr),
       .check_gnt_i     (check_gnt),
@@ -758,6 +486,7 @@ module alb_regfile
       .ev_refused_i   (ev_refused_i),
       .ev_illegal_i   (ev_illegal_i),
       .ev_focus_i     (ev_focus_i),
+      .ev_pri_late_i  (ev_pri_late_i),
       .ev_tp_error_i  (ev_tp_error_i),
       .line_done_i    (line_done_i),
       .line_dropped_i (line_dropped_i),
@@ -779,18 +508,12 @@ module alb_regfile
 
   // Bits that carry no function here
   logic unused_bits;
-  assign unused_bits = ^{pprot_i, paddr_i[WORD_LSB-1:0], penable_i, ring_sel.ramp_inc};
+  assign unused_bits = ^{pprot_i, paddr_i[WORD_LSB-1:0], penable_i};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `ALB_ASSERT_INIT(build_legal_a, build_ok(NUM_RINGS, SPC))
-  `ALB_ASSERT_INIT(
-      bases_aligned_a,
-      ((int'(TBL_RING) % RING_SPAN) == 0) && ((int'(TBL_ZONE) % ZONE_SPAN) == 0) && ((int'(TBL_PATTERN) % PATTERN_SPAN) == 0) && ((int'(TBL_FIR) % FIR_SPAN) == 0) && ((int'(TBL_CHIP) % CHIP_SPAN) == 0) && ((int'(TBL_SCAN) % SCAN_SPAN) == 0) && ((int'(REG_TP_ERRORS) % RING_ARRAY_SPAN) == 0) && ((int'(REG_DESKEW) % RING_ARRAY_SPAN) == 0) && (FIR_SPAN == SCAN_SPAN))
-  `ALB_ASSERT_INIT(
-      fields_fit_a,
-      (RING_SPAN <= ZONE_SPAN) && (CODE_SPAN + PATTERN_CODE <= PATTERN_STRIDE) && (TX_DELAY_SPAN + ZONE_TX_DELAY <= ZONE_STRIDE) && (ZONE_CODE_B + WORD_BYTES <= ZONE_TX_DELAY) && (CHIP_FILTER_SPAN <= CHIP_STRIDE))
 
   // APB protocol
   `ALB_ASSERT(apb_enable_needs_select_a, penable_i |-> psel_i)

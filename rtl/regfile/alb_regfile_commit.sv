@@ -10,35 +10,36 @@ module alb_regfile_commit
 #(
     parameter int NUM_RINGS = 8
 ) (
-    input  logic                                        clk_i,
+    input  logic                                         clk_i,
     // The assertion macros read rst_ni in disable iff, beside the async reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                        rst_ni,
+    input  logic                                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                        commit_req_i,
-    input  logic                                        refill_i,
+    input  logic                                         commit_req_i,
+    input  logic                                         refill_i,
     // Frozen shadow set
-    input  line_cfg_t                                   line_cfg_i,
-    input  ring_cfg_t   [  NUM_RINGS-1:0]               ring_cfg_i,
-    input  zone_cfg_t   [      ZONES-1:0]               zone_cfg_i,
-    input  code_cfg_t   [      ZONES-1:0]               code_cfg_i,
-    input  scan_cfg_t                                   scan_cfg_i,
+    input  line_cfg_t                                    line_cfg_i,
+    input  ring_cfg_t    [  NUM_RINGS-1:0]               ring_cfg_i,
+    input  zone_cfg_t    [      ZONES-1:0]               zone_cfg_i,
+    input  code_cfg_t    [      ZONES-1:0]               code_cfg_i,
+    input  scan_cfg_t                                    scan_cfg_i,
+    input  doppler_cfg_t                                 doppler_cfg_i,
     // Scan entries of the shadow half
-    output logic                                        check_req_o,
-    output logic        [SCAN_ADDR_W-1:0]               check_addr_o,
-    input  logic                                        check_gnt_i,
-    input  logic signed [      POS_W-1:0]               check_data_i,
+    output logic                                         check_req_o,
+    output logic         [SCAN_ADDR_W-1:0]               check_addr_o,
+    input  logic                                         check_gnt_i,
+    input  logic signed  [      POS_W-1:0]               check_data_i,
     // Handshake with the sequencer
-    input  logic                                        commit_apply_i,
-    input  logic                                        line_in_flight_i,
-    output logic                                        apply_o,
-    output logic                                        ready_o,
-    output logic                                        done_o,
-    output logic                                        armed_o,
-    output logic                                        refused_o,
-    output logic        [ CAUSE_BITS-1:0]               cause_o,
-    output logic        [  NUM_RINGS-1:0][WEIGHT_W-1:0] ramp_inc_o,
-    output logic        [      ZONES-1:0][WEIGHT_W-1:0] blend_inc_o
+    input  logic                                         commit_apply_i,
+    input  logic                                         line_in_flight_i,
+    output logic                                         apply_o,
+    output logic                                         ready_o,
+    output logic                                         done_o,
+    output logic                                         armed_o,
+    output logic                                         refused_o,
+    output logic         [ CAUSE_BITS-1:0]               cause_o,
+    output logic         [  NUM_RINGS-1:0][WEIGHT_W-1:0] ramp_inc_o,
+    output logic         [      ZONES-1:0][WEIGHT_W-1:0] blend_inc_o
 );
 
   localparam int ITEMS = NUM_RINGS + ZONES;
@@ -62,6 +63,7 @@ module alb_regfile_commit
   // ---------------------------------------------------------------------------
   logic [CAUSE_BITS-1:0] static_cause;
   logic [CAUSE_BITS-1:0] static_cause_q;
+  logic                  doppler_bad;
 
   // The first fired zone starts at depth 0 whatever its start_depth holds.
   always_comb begin
@@ -137,7 +139,44 @@ module alb_regfile_commit
         static_cause[CAUSE_GEOMETRY] = 1'b1;
       end
     end
+
+    static_cause[CAUSE_DOPPLER] = line_cfg_i.doppler && doppler_bad;
   end
+
+  // ---------------------------------------------------------------------------
+  // Doppler ensemble
+  // ---------------------------------------------------------------------------
+  // The cell count and the gate rules need D, so a reserved decimation code
+  // is left to the MODE cause.
+  localparam int GATE_CODE_MAX = (1 << GATE_W) - 1;
+
+  logic [DEPTH_W-1:0] cells;
+  logic               cells_misaligned;
+  logic               cells_bad;
+
+  always_comb begin
+    unique case (line_cfg_i.decim)
+      DECIM_4: cells = line_cfg_i.samples >> 2;
+      DECIM_8: cells = line_cfg_i.samples >> 3;
+      default: cells = line_cfg_i.samples >> 1;
+    endcase
+  end
+
+  always_comb begin
+    cells_misaligned = 1'b0;
+    for (int b = 0; b < GATE_CODE_MAX; b++) begin
+      if (GATE_W'(b) < doppler_cfg_i.gate) begin
+        cells_misaligned |= cells[b];
+      end
+    end
+  end
+
+  assign cells_bad = (line_cfg_i.decim != DECIM_RSVD) &&
+      ((cells > DEPTH_W'(DOP_CELLS)) || cells_misaligned);
+
+  assign doppler_bad = (line_cfg_i.mode == MODE_RF) || (line_cfg_i.decim == DECIM_2) ||
+      cells_bad || (doppler_cfg_i.ensemble < ENSEMBLE_W'(doppler_cfg_i.wall) + ENSEMBLE_W'(2)) ||
+      (doppler_cfg_i.ensemble > ENSEMBLE_W'(MEMBERS_MAX));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -322,7 +361,8 @@ module alb_regfile_commit
   logic unused_cfg;
   always_comb begin
     unused_cfg = ^{line_cfg_i.nco, line_cfg_i.min_period, line_cfg_i.dead_time,
-                   line_cfg_i.blank_guard, scan_cfg_i.bidirectional};
+                   line_cfg_i.blank_guard, scan_cfg_i.bidirectional, doppler_cfg_i.pri,
+                   doppler_cfg_i.taps};
     for (int z = 0; z < ZONES; z++) begin
       unused_cfg ^= ^{code_cfg_i[z].shift, code_cfg_i[z].filter};
     end
@@ -332,6 +372,8 @@ module alb_regfile_commit
   // Assertions
   // ---------------------------------------------------------------------------
   `ALB_ASSERT_INIT(items_a, ITEMS < (1 << ITEM_W))
+  `ALB_ASSERT_INIT(doppler_widths_a,
+                   (DOP_CELLS < (1 << DEPTH_W)) && (MEMBERS_MAX < (1 << ENSEMBLE_W)))
   `ALB_ASSERT(apply_when_ready_a, commit_apply_i |-> ready_o)
   `ALB_ASSERT(apply_idle_line_a, commit_apply_i |-> !line_in_flight_i)
   `ALB_ASSERT(check_after_refill_a, checking |-> !refill_i)
@@ -348,6 +390,7 @@ module alb_regfile_commit
   `ALB_COVER(cov_refused_scan, refused_q && cause_q[CAUSE_SCAN])
   `ALB_COVER(cov_refused_geometry, refused_q && cause_q[CAUSE_GEOMETRY])
   `ALB_COVER(cov_refused_code, refused_q && cause_q[CAUSE_CODE])
+  `ALB_COVER(cov_refused_doppler, refused_q && cause_q[CAUSE_DOPPLER])
 
 `ifndef SYNTHESIS
   // fired zones that are coded and inverted, or inverted with chip fields

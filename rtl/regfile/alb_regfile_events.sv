@@ -20,6 +20,7 @@ module alb_regfile_events
     input  logic                                        ev_refused_i,
     input  logic                                        ev_illegal_i,
     input  logic                                        ev_focus_i,
+    input  logic                                        ev_pri_late_i,
     input  logic        [NUM_RINGS-1:0]                 ev_tp_error_i,
     input  logic                                        line_done_i,
     input  logic                                        line_dropped_i,
@@ -153,6 +154,7 @@ module alb_regfile_events
     error_set[ERR_DROPPED]     = line_drop;
     error_set[ERR_LOCKED]      = ev_locked_i;
     error_set[ERR_FOCUS]       = ev_focus_i;
+    error_set[ERR_PRI_LATE]    = ev_pri_late_i;
   end
 
   assign error_d = (error_q & ~error_clear_i) | error_set;

@@ -10,36 +10,38 @@ module alb_regfile_tables
 #(
     parameter int NUM_RINGS = 8
 ) (
-    input  logic                                               clk_i,
+    input  logic                                                  clk_i,
     // The assertion macros read rst_ni in disable iff, beside the async reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                               rst_ni,
+    input  logic                                                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Register write, strobes already merged
-    input  logic                                               write_i,
-    input  logic      [APB_ADDR_W-1:0]                         addr_i,
-    input  logic      [APB_DATA_W-1:0]                         wdata_i,
-    input  logic                                               apply_i,
-    input  logic      [ NUM_RINGS-1:0][WEIGHT_W-1:0]           ramp_inc_i,
-    input  logic      [     ZONES-1:0][WEIGHT_W-1:0]           blend_inc_i,
+    input  logic                                                  write_i,
+    input  logic         [APB_ADDR_W-1:0]                         addr_i,
+    input  logic         [APB_DATA_W-1:0]                         wdata_i,
+    input  logic                                                  apply_i,
+    input  logic         [ NUM_RINGS-1:0][WEIGHT_W-1:0]           ramp_inc_i,
+    input  logic         [     ZONES-1:0][WEIGHT_W-1:0]           blend_inc_i,
     // Shadow set
-    output line_cfg_t                                          line_shadow_o,
-    output ring_cfg_t [ NUM_RINGS-1:0]                         ring_shadow_o,
-    output zone_cfg_t [     ZONES-1:0]                         zone_shadow_o,
-    output code_cfg_t [     ZONES-1:0]                         code_shadow_o,
-    output pattern_t  [  PATTERNS-1:0]                         pattern_shadow_o,
-    output coef_t     [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_o,
-    output logic      [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_o,
-    output scan_cfg_t                                          scan_cfg_shadow_o,
+    output line_cfg_t                                             line_shadow_o,
+    output ring_cfg_t    [ NUM_RINGS-1:0]                         ring_shadow_o,
+    output zone_cfg_t    [     ZONES-1:0]                         zone_shadow_o,
+    output code_cfg_t    [     ZONES-1:0]                         code_shadow_o,
+    output pattern_t     [  PATTERNS-1:0]                         pattern_shadow_o,
+    output coef_t        [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_o,
+    output logic         [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_o,
+    output scan_cfg_t                                             scan_cfg_shadow_o,
+    output doppler_cfg_t                                          doppler_shadow_o,
     // Active set
-    output line_cfg_t                                          line_active_o,
-    output ring_cfg_t [ NUM_RINGS-1:0]                         ring_active_o,
-    output zone_cfg_t [     ZONES-1:0]                         zone_active_o,
-    output code_cfg_t [     ZONES-1:0]                         code_active_o,
-    output pattern_t  [  PATTERNS-1:0]                         pattern_active_o,
-    output coef_t     [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_o,
-    output logic      [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_o,
-    output scan_cfg_t                                          scan_cfg_active_o
+    output line_cfg_t                                             line_active_o,
+    output ring_cfg_t    [ NUM_RINGS-1:0]                         ring_active_o,
+    output zone_cfg_t    [     ZONES-1:0]                         zone_active_o,
+    output code_cfg_t    [     ZONES-1:0]                         code_active_o,
+    output pattern_t     [  PATTERNS-1:0]                         pattern_active_o,
+    output coef_t        [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_o,
+    output logic         [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_o,
+    output scan_cfg_t                                             scan_cfg_active_o,
+    output doppler_cfg_t                                          doppler_active_o
 );
 
   localparam int WORD_LSB = 2;
@@ -129,22 +131,24 @@ module alb_regfile_tables
   // ---------------------------------------------------------------------------
   // Shadow set
   // ---------------------------------------------------------------------------
-  line_cfg_t                                         line_shadow_q;
-  ring_cfg_t [NUM_RINGS-1:0]                         ring_shadow_q;
-  zone_cfg_t [    ZONES-1:0]                         zone_shadow_q;
-  code_cfg_t [    ZONES-1:0]                         code_shadow_q;
-  pattern_t  [ PATTERNS-1:0]                         pattern_shadow_q;
-  coef_t     [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_q;
-  logic      [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_q;
-  scan_cfg_t                                         scan_cfg_shadow_q;
-  line_cfg_t                                         line_active_q;
-  ring_cfg_t [NUM_RINGS-1:0]                         ring_active_q;
-  zone_cfg_t [    ZONES-1:0]                         zone_active_q;
-  code_cfg_t [    ZONES-1:0]                         code_active_q;
-  pattern_t  [ PATTERNS-1:0]                         pattern_active_q;
-  coef_t     [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_q;
-  logic      [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_q;
-  scan_cfg_t                                         scan_cfg_active_q;
+  line_cfg_t                                            line_shadow_q;
+  ring_cfg_t    [NUM_RINGS-1:0]                         ring_shadow_q;
+  zone_cfg_t    [    ZONES-1:0]                         zone_shadow_q;
+  code_cfg_t    [    ZONES-1:0]                         code_shadow_q;
+  pattern_t     [ PATTERNS-1:0]                         pattern_shadow_q;
+  coef_t        [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_q;
+  logic         [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_q;
+  scan_cfg_t                                            scan_cfg_shadow_q;
+  doppler_cfg_t                                         doppler_shadow_q;
+  line_cfg_t                                            line_active_q;
+  ring_cfg_t    [NUM_RINGS-1:0]                         ring_active_q;
+  zone_cfg_t    [    ZONES-1:0]                         zone_active_q;
+  code_cfg_t    [    ZONES-1:0]                         code_active_q;
+  pattern_t     [ PATTERNS-1:0]                         pattern_active_q;
+  coef_t        [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_q;
+  logic         [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_q;
+  scan_cfg_t                                            scan_cfg_active_q;
+  doppler_cfg_t                                         doppler_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,8 +162,9 @@ module alb_regfile_tables
       case (addr_i)
         REG_LINE_SAMPLES:    line_shadow_q.samples <= wdata_i[DEPTH_W-1:0];
         REG_LINE_MODE: begin
-          line_shadow_q.mode  <= mode_e'(wdata_i[MODE_BIT]);
-          line_shadow_q.decim <= decim_e'(wdata_i[DECIM_LSB+:$bits(decim_e)]);
+          line_shadow_q.mode    <= mode_e'(wdata_i[MODE_BIT]);
+          line_shadow_q.doppler <= wdata_i[DOPPLER_BIT];
+          line_shadow_q.decim   <= decim_e'(wdata_i[DECIM_LSB+:$bits(decim_e)]);
         end
         REG_LINE_NCO:        line_shadow_q.nco <= wdata_i[NCO_W-1:0];
         REG_LINE_ZONE_MASK:  line_shadow_q.zone_mask <= wdata_i[ZONES-1:0];
@@ -252,6 +257,28 @@ module alb_regfile_tables
     end
   end
 
+  // Doppler ensemble
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      doppler_shadow_q <= '0;
+    end else if (write_i) begin
+      case (addr_i)
+        REG_DOPPLER_CONFIG: begin
+          doppler_shadow_q.ensemble <= wdata_i[DOPPLER_ENSEMBLE+:ENSEMBLE_W];
+          doppler_shadow_q.gate     <= wdata_i[DOPPLER_GATE+:GATE_W];
+          doppler_shadow_q.wall     <= wdata_i[DOPPLER_WALL+:WALL_W];
+        end
+        REG_DOPPLER_PRI: doppler_shadow_q.pri <= wdata_i[PRI_W-1:0];
+        default:         ;
+      endcase
+      for (int j = 0; j < WALL_TAPS; j++) begin
+        if (addr_i == REG_DOPPLER_TAP + addr_t'(WORD_BYTES * j)) begin
+          doppler_shadow_q.taps[j] <= wdata_i[WALL_COEF_W-1:0];
+        end
+      end
+    end
+  end
+
   // The coefficient flops are written entry by entry to avoid a write mux.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,6 +309,7 @@ module alb_regfile_tables
       fir_active_q      <= '0;
       deskew_active_q   <= '0;
       scan_cfg_active_q <= '0;
+      doppler_active_q  <= '0;
     end else if (apply_i) begin
       line_active_q     <= line_shadow_q;
       code_active_q     <= code_shadow_q;
@@ -289,6 +317,7 @@ module alb_regfile_tables
       fir_active_q      <= fir_shadow_q;
       deskew_active_q   <= deskew_shadow_q;
       scan_cfg_active_q <= scan_cfg_shadow_q;
+      doppler_active_q  <= doppler_shadow_q;
       for (int r = 0; r < NUM_RINGS; r++) begin
         ring_active_q[r]          <= ring_shadow_q[r];
         ring_active_q[r].ramp_inc <= ramp_inc_i[r];
@@ -308,6 +337,7 @@ module alb_regfile_tables
   assign fir_shadow_o      = fir_shadow_q;
   assign deskew_shadow_o   = deskew_shadow_q;
   assign scan_cfg_shadow_o = scan_cfg_shadow_q;
+  assign doppler_shadow_o  = doppler_shadow_q;
   assign line_active_o     = line_active_q;
   assign ring_active_o     = ring_active_q;
   assign zone_active_o     = zone_active_q;
@@ -316,6 +346,7 @@ module alb_regfile_tables
   assign fir_active_o      = fir_active_q;
   assign deskew_active_o   = deskew_active_q;
   assign scan_cfg_active_o = scan_cfg_active_q;
+  assign doppler_active_o  = doppler_active_q;
 
   // Bits that carry no function here
   logic unused_bits;
@@ -327,6 +358,7 @@ module alb_regfile_tables
   `ALB_ASSERT(active_stable_a, !apply_i |=> $stable(line_active_q) && $stable(ring_active_q)
                                && $stable(zone_active_q) && $stable(code_active_q) && $stable
                                (pattern_active_q) && $stable(fir_active_q) && $stable
-                               (deskew_active_q) && $stable(scan_cfg_active_q))
+                               (deskew_active_q) && $stable(scan_cfg_active_q) && $stable
+                               (doppler_active_q))
 
 endmodule

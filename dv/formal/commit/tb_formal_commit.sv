@@ -151,6 +151,7 @@ module tb_formal_commit
       .ev_refused_i     (1'b0),
       .ev_illegal_i     (1'b0),
       .ev_focus_i       (1'b0),
+      .ev_pri_late_i    (1'b0),
       .ev_tp_error_i    ('0),
       .line_done_i      (1'b0),
       .line_dropped_i   (1'b0),

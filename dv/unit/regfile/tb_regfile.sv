@@ -34,7 +34,12 @@ module tb_regfile
 
   // Block version in BUILD
   localparam int VERSION_MAJOR = 1;
-  localparam int VERSION_MINOR = 2;
+  localparam int VERSION_MINOR = 3;
+
+  // Bits added for the Doppler ensemble
+  localparam int PRI_LATE_BIT = 10;
+  localparam int DOPPLER_CAUSE = 8;
+  localparam int ERROR_ALL = 32'h7FF;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -47,55 +52,57 @@ module tb_regfile
     forever #(HALF_PERIOD) clk = ~clk;
   end
 
-  logic        [  APB_ADDR_W-1:0]                         paddr;
-  logic                                                   psel;
-  logic                                                   penable;
-  logic                                                   pwrite;
-  logic        [  APB_DATA_W-1:0]                         pwdata;
-  logic        [APB_DATA_W/8-1:0]                         pstrb;
-  logic        [             2:0]                         pprot;
-  logic                                                   pready;
-  logic        [  APB_DATA_W-1:0]                         prdata;
-  logic                                                   pslverr;
-  logic                                                   irq;
-  line_cfg_t                                              line_cfg;
-  ring_cfg_t   [   NUM_RINGS-1:0]                         ring_cfg;
-  zone_cfg_t   [       ZONES-1:0]                         zone_cfg;
-  code_cfg_t   [       ZONES-1:0]                         code_cfg;
-  pattern_t    [    PATTERNS-1:0]                         pattern;
-  coef_t       [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
-  logic        [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
-  scan_cfg_t                                              scan_cfg;
-  enc_cfg_t                                               enc_cfg;
-  logic                                                   scan_enable;
-  logic                                                   enc_preset;
-  logic                                                   tp_enable;
-  logic                                                   scan_rd_en;
-  logic        [ SCAN_ADDR_W-1:0]                         scan_rd_addr;
-  logic signed [       POS_W-1:0]                         scan_rd_data;
-  logic                                                   commit_ready;
-  logic                                                   commit_apply;
-  logic                                                   commit_done;
-  logic                                                   commit_scan;
-  line_cfg_t                                              commit_line;
-  zone_cfg_t   [       ZONES-1:0]                         commit_zone;
-  scan_cfg_t                                              commit_scan_cfg;
-  logic                                                   commit_swap;
-  logic                                                   ev_fired;
-  logic                                                   ev_refused;
-  logic                                                   ev_illegal;
-  logic                                                   ev_focus;
-  logic        [   NUM_RINGS-1:0]                         ev_tp_error;
-  logic                                                   line_done;
-  logic                                                   line_dropped;
-  line_flags_t                                            line_flags;
-  logic signed [       POS_W-1:0]                         enc_position;
-  logic signed [       POS_W-1:0]                         index_position;
-  logic        [            31:0]                         line_number;
-  logic        [            31:0]                         timestamp;
-  logic                                                   line_in_flight;
-  logic                                                   scan_armed;
-  logic                                                   reverse;
+  logic         [  APB_ADDR_W-1:0]                         paddr;
+  logic                                                    psel;
+  logic                                                    penable;
+  logic                                                    pwrite;
+  logic         [  APB_DATA_W-1:0]                         pwdata;
+  logic         [APB_DATA_W/8-1:0]                         pstrb;
+  logic         [             2:0]                         pprot;
+  logic                                                    pready;
+  logic         [  APB_DATA_W-1:0]                         prdata;
+  logic                                                    pslverr;
+  logic                                                    irq;
+  line_cfg_t                                               line_cfg;
+  ring_cfg_t    [   NUM_RINGS-1:0]                         ring_cfg;
+  zone_cfg_t    [       ZONES-1:0]                         zone_cfg;
+  code_cfg_t    [       ZONES-1:0]                         code_cfg;
+  pattern_t     [    PATTERNS-1:0]                         pattern;
+  coef_t        [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
+  logic         [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
+  scan_cfg_t                                               scan_cfg;
+  doppler_cfg_t                                            doppler_cfg;
+  enc_cfg_t                                                enc_cfg;
+  logic                                                    scan_enable;
+  logic                                                    enc_preset;
+  logic                                                    tp_enable;
+  logic                                                    scan_rd_en;
+  logic         [ SCAN_ADDR_W-1:0]                         scan_rd_addr;
+  logic signed  [       POS_W-1:0]                         scan_rd_data;
+  logic                                                    commit_ready;
+  logic                                                    commit_apply;
+  logic                                                    commit_done;
+  logic                                                    commit_scan;
+  line_cfg_t                                               commit_line;
+  zone_cfg_t    [       ZONES-1:0]                         commit_zone;
+  scan_cfg_t                                               commit_scan_cfg;
+  logic                                                    commit_swap;
+  logic                                                    ev_fired;
+  logic                                                    ev_refused;
+  logic                                                    ev_illegal;
+  logic                                                    ev_focus;
+  logic                                                    ev_pri_late;
+  logic         [   NUM_RINGS-1:0]                         ev_tp_error;
+  logic                                                    line_done;
+  logic                                                    line_dropped;
+  line_flags_t                                             line_flags;
+  logic signed  [       POS_W-1:0]                         enc_position;
+  logic signed  [       POS_W-1:0]                         index_position;
+  logic         [            31:0]                         line_number;
+  logic         [            31:0]                         timestamp;
+  logic                                                    line_in_flight;
+  logic                                                    scan_armed;
+  logic                                                    reverse;
 
   alb_regfile #(
       .NUM_RINGS(NUM_RINGS),
@@ -122,6 +129,7 @@ module tb_regfile
       .fir_coef_o       (fir_coef),
       .deskew_o         (deskew),
       .scan_cfg_o       (scan_cfg),
+      .doppler_cfg_o    (doppler_cfg),
       .enc_cfg_o        (enc_cfg),
       .scan_enable_o    (scan_enable),
       .enc_preset_o     (enc_preset),
@@ -141,6 +149,7 @@ module tb_regfile
       .ev_refused_i     (ev_refused),
       .ev_illegal_i     (ev_illegal),
       .ev_focus_i       (ev_focus),
+      .ev_pri_late_i    (ev_pri_late),
       .ev_tp_error_i    (ev_tp_error),
       .line_done_i      (line_done),
       .line_dropped_i   (line_dropped),
@@ -204,6 +213,7 @@ module tb_regfile
         'h000C, 'h0054: return K_WO;
         'h0014: return K_W1C;
         'h0100, 'h0104, 'h0108, 'h010C, 'h0110, 'h0114, 'h0118, 'h011C: return K_SH;
+        'h0120, 'h0124, 'h0128, 'h012C, 'h0130, 'h0134: return K_SH;
         default: ;
       endcase
       if (addr >= 'h0060 && addr < 'h0080)
@@ -231,19 +241,22 @@ module tb_regfile
     function logic [31:0] mask_of(int addr);
       int offset;
       case (addr)
-        'h0008:  return 32'h7;
-        'h0018:  return 32'h3FF;
-        'h0024:  return 32'hFF_FFFF;
-        'h002C:  return 32'hF;
-        'h0030:  return 32'hFF;
-        'h0100:  return 32'h1FFF;
-        'h0104:  return 32'h31;
-        'h0108:  return 32'hFFFF;
-        'h010C:  return 32'hF;
-        'h0110:  return 32'hF_FFFF;
-        'h0114:  return 32'hFFFF;
-        'h0118:  return 32'hFF;
-        'h011C:  return 32'h1_03FF;
+        'h0008: return 32'h7;
+        'h0018: return 32'h7FF;
+        'h0024: return 32'hFF_FFFF;
+        'h002C: return 32'hF;
+        'h0030: return 32'hFF;
+        'h0100: return 32'h1FFF;
+        'h0104: return 32'h131;
+        'h0108: return 32'hFFFF;
+        'h010C: return 32'hF;
+        'h0110: return 32'hF_FFFF;
+        'h0114: return 32'hFFFF;
+        'h0118: return 32'hFF;
+        'h011C: return 32'h1_03FF;
+        'h0120: return 32'h331F;
+        'h0124: return 32'hF_FFFF;
+        'h0128, 'h012C, 'h0130, 'h0134: return 32'hFFFF;
         default: ;
       endcase
       if (addr >= 'h0140 && addr < 'h0160) return 32'h1F;
@@ -283,9 +296,9 @@ module tb_regfile
     bit          scan_dirty_m;
     bit          committed_dirty_m;
     bit          armed_m;
-    logic [ 7:0] cause_m;
-    logic [ 7:0] predicted_cause_m;
-    logic [ 9:0] error_m;
+    logic [ 8:0] cause_m;
+    logic [ 8:0] predicted_cause_m;
+    logic [10:0] error_m;
     logic [31:0] cnt_m             [ COUNTERS];
     logic [15:0] tp_m              [NUM_RINGS];
     int          refill_end_m;
@@ -319,9 +332,32 @@ module tb_regfile
       return {{8{value[23]}}, value};
     endfunction
 
+    // Doppler rule, applied only to a line with LINE_MODE.DOPPLER set. The
+    // cell count needs D, so a reserved decimation code leaves it to MODE.
+    function bit doppler_refused();
+      logic [31:0] mode;
+      logic [31:0] config_word;
+      int          decimation;
+      int          cells;
+      int          members;
+      int          wall;
+      mode        = shadow_m['h104/4];
+      config_word = shadow_m['h120/4];
+      members     = config_word[4:0];
+      wall        = config_word[13:12];
+      if (!mode[8]) return 0;
+      if (!mode[0]) return 1;
+      if (mode[5:4] == 2'd0) return 1;
+      if (members < wall + 2 || members > 16) return 1;
+      if (mode[5:4] == 2'd3) return 0;
+      decimation = (mode[5:4] == 2'd1) ? 4 : 8;
+      cells      = shadow_m['h100/4] / decimation;
+      return cells > 512 || cells % (1 << config_word[9:8]) != 0;
+    endfunction
+
     // Commit checks of the specification, on the shadow copy of the model
-    function logic [7:0] model_causes();
-      logic [ 7:0] cause;
+    function logic [8:0] model_causes();
+      logic [ 8:0] cause;
       int          samples;
       int          mask;
       int          fired;
@@ -382,6 +418,7 @@ module tb_regfile
         if (sag < -4096 || sag > 4095 || !((rho == 0 && sag <= 0) || rho >= (1 << 20)))
           cause[6] = 1;
       end
+      cause[DOPPLER_CAUSE] = doppler_refused();
       return cause;
     endfunction
 
@@ -418,7 +455,7 @@ module tb_regfile
           return 0;
         end
         K_W1C: begin
-          error_m = error_m & ~bits[9:0];
+          error_m = error_m & ~bits[10:0];
           return 0;
         end
         default: begin
@@ -463,14 +500,15 @@ module tb_regfile
   // ===========================================================================
   // Expected active outputs
   // ===========================================================================
-  line_cfg_t                                         exp_line;
-  ring_cfg_t [NUM_RINGS-1:0]                         exp_ring;
-  zone_cfg_t [    ZONES-1:0]                         exp_zone;
-  code_cfg_t [    ZONES-1:0]                         exp_code;
-  pattern_t  [ PATTERNS-1:0]                         exp_pattern;
-  coef_t     [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] exp_fir;
-  logic      [NUM_RINGS-1:0][DESKEW_W-1:0]           exp_deskew;
-  scan_cfg_t                                         exp_scan_cfg;
+  line_cfg_t                                            exp_line;
+  ring_cfg_t    [NUM_RINGS-1:0]                         exp_ring;
+  zone_cfg_t    [    ZONES-1:0]                         exp_zone;
+  code_cfg_t    [    ZONES-1:0]                         exp_code;
+  pattern_t     [ PATTERNS-1:0]                         exp_pattern;
+  coef_t        [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] exp_fir;
+  logic         [NUM_RINGS-1:0][DESKEW_W-1:0]           exp_deskew;
+  scan_cfg_t                                            exp_scan_cfg;
+  doppler_cfg_t                                         exp_doppler;
 
   function automatic logic [15:0] ramp_increment(int length);
     return (length == 0) ? 16'd0 : 16'(32768 / length);
@@ -480,6 +518,7 @@ module tb_regfile
     line_cfg_t line;
     line.samples     = map['h100/4][12:0];
     line.mode        = mode_e'(map['h104/4][0]);
+    line.doppler     = map['h104/4][8];
     line.decim       = decim_e'(map['h104/4][5:4]);
     line.nco         = map['h108/4][15:0];
     line.zone_mask   = map['h10C/4][3:0];
@@ -494,6 +533,16 @@ module tb_regfile
     scan.count         = map['h11C/4][9:0];
     scan.bidirectional = map['h11C/4][16];
     return scan;
+  endfunction
+
+  function automatic doppler_cfg_t doppler_of(input logic [31:0] map[MAP_WORDS]);
+    doppler_cfg_t doppler;
+    doppler.ensemble = map['h120/4][4:0];
+    doppler.gate     = map['h120/4][9:8];
+    doppler.wall     = map['h120/4][13:12];
+    doppler.pri      = map['h124/4][19:0];
+    for (int j = 0; j < 4; j++) doppler.taps[j] = map[('h128+4*j)/4][15:0];
+    return doppler;
   endfunction
 
   // Zone fields that the commit port carries to the sequencer
@@ -511,6 +560,7 @@ module tb_regfile
   function automatic void refresh_expected();
     exp_line     = line_of(m.active_m);
     exp_scan_cfg = scan_cfg_of(m.active_m);
+    exp_doppler  = doppler_of(m.active_m);
     for (int r = 0; r < NUM_RINGS; r++) begin
       exp_deskew[r]          = m.active_m[('h140+4*r)/4][4:0];
       exp_ring[r].rho_sq     = m.active_m[('h200+16*r)/4][23:0];
@@ -629,6 +679,8 @@ module tb_regfile
       check(deskew === exp_deskew, $sformatf("deskew_o %h, expected %h", deskew, exp_deskew));
       check(scan_cfg === exp_scan_cfg, $sformatf(
             "scan_cfg_o %h, expected %h", scan_cfg, exp_scan_cfg));
+      check(doppler_cfg === exp_doppler, $sformatf(
+            "doppler_cfg_o %h, expected %h", doppler_cfg, exp_doppler));
       check(
           scan_enable === m.shadow_m['h08/4][0] && enc_cfg.index_preset === m.shadow_m['h08/4][1] &&
                 tp_enable === m.shadow_m['h08/4][2],
@@ -689,6 +741,7 @@ module tb_regfile
     ev_refused   = on;
     ev_illegal   = on;
     ev_focus     = on;
+    ev_pri_late  = on;
     ev_tp_error  = on ? '1 : '0;
     line_done    = on;
     line_dropped = on;
@@ -706,6 +759,7 @@ module tb_regfile
     m.error_m[ERR_REFUSED]     = 1;
     m.error_m[ERR_DROPPED]     = 1;
     m.error_m[ERR_FOCUS]       = 1;
+    m.error_m[PRI_LATE_BIT]    = 1;
   endfunction
 
   // Requests run one at a time in the driver process below, so that the
@@ -1018,7 +1072,7 @@ module tb_regfile
     check((m.predicted_cause_m != '0) == refused, $sformatf(
           "commit %s with causes %b, predicted causes %b",
           refused ? "refused" : "ready",
-          refused ? last_rdata[7:0] : 8'b0,
+          refused ? last_rdata[8:0] : 9'b0,
           m.predicted_cause_m
           ));
     if (refused) begin
@@ -1043,7 +1097,7 @@ module tb_regfile
     end
   endtask
 
-  task automatic commit_expect_refusal(logic [7:0] cause_bit, string what);
+  task automatic commit_expect_refusal(logic [8:0] cause_bit, string what);
     bit refused;
     int cycles;
     commit_and_wait(refused, cycles);
@@ -1078,6 +1132,7 @@ module tb_regfile
     read_all_mapped();
     check(irq === 1'b0, "irq_o high after reset");
     check(code_cfg === '0, "code_cfg_o not 0 after reset");
+    check(doppler_cfg === '0, "doppler_cfg_o not 0 after reset");
   endtask
 
   task automatic test_map_sweep();
@@ -1854,7 +1909,7 @@ module tb_regfile
   task automatic test_counters();
     int events;
     phase = "counters";
-    apb_write('h0018, 32'h3FF);
+    apb_write('h0018, ERROR_ALL);
     events = $urandom_range(40, 5);
     repeat (events) begin
       drive_events(1);
@@ -1948,7 +2003,7 @@ module tb_regfile
 
   task automatic test_reset_in_access();
     phase = "reset in an access";
-    apb_write('h0018, 32'h3FF);
+    apb_write('h0018, ERROR_ALL);
     apb_write('h0008, 32'h7);
     apb_write('h0014, 0);
     drive_events(1);
@@ -2000,7 +2055,8 @@ module tb_regfile
   typedef enum {
     EVENT_NONE,
     EVENT_ALL,
-    EVENT_TIMESTAMP
+    EVENT_TIMESTAMP,
+    EVENT_PRI_LATE
   } event_e;
 
   task automatic pin_access(input bit write, input int addr, input logic [31:0] data,
@@ -2016,6 +2072,7 @@ module tb_regfile
       if (edge_index == apply_edge) frame_end_pending = 1;
       if (event_kind == EVENT_ALL) drive_events(edge_index == event_edge);
       if (event_kind == EVENT_TIMESTAMP) timestamp = 32'(1000 + edge_index);
+      if (event_kind == EVENT_PRI_LATE) ev_pri_late = (edge_index == event_edge);
       if (edge_index == 0) begin
         psel    = 1'b1;
         penable = 1'b0;
@@ -2240,6 +2297,306 @@ module tb_regfile
     test_reset_values();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Doppler ensemble
+  // ---------------------------------------------------------------------------
+  localparam int DOPPLER_CONFIG = 'h120;
+  localparam int DOPPLER_PRI = 'h124;
+  localparam int DOPPLER_TAP = 'h128;
+  localparam int MODE_IQ_BY_4 = 'h011;
+  localparam int MODE_IQ_BY_8 = 'h021;
+  localparam int MODE_DOPPLER = 'h100;
+  localparam logic [8:0] CAUSE_DOPPLER_ONLY = 9'h100;
+
+  int doppler_changes;
+  int doppler_change_cycle;
+  doppler_cfg_t doppler_prev;
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && doppler_cfg !== doppler_prev) begin
+      doppler_changes++;
+      doppler_change_cycle = cycle;
+    end
+    doppler_prev = doppler_cfg;
+  end
+
+  function automatic logic [31:0] doppler_word(int members, int gate, int wall);
+    return (32'(members) & 32'h1F) | ((32'(gate) & 32'h3) << 8) | ((32'(wall) & 32'h3) << 12);
+  endfunction
+
+  // New PRI and taps, so that an applied set is seen to change the outputs
+  task automatic doppler_new_timing();
+    apb_write(DOPPLER_PRI, $urandom());
+    for (int j = 0; j < 4; j++) apb_write(DOPPLER_TAP + 4 * j, $urandom());
+  endtask
+
+  // One line setting, committed and expected to be refused with exactly
+  // causes, or applied when causes is 0
+  task automatic expect_doppler(int samples, int mode, int members, int gate, int wall,
+                                logic [8:0] causes, string what);
+    int           cycles;
+    int           changes;
+    bit           refused;
+    doppler_cfg_t active_before;
+    apb_write('h100, samples);
+    apb_write('h104, mode);
+    apb_write(DOPPLER_CONFIG, doppler_word(members, gate, wall));
+    doppler_new_timing();
+    active_before = doppler_cfg;
+    changes = doppler_changes;
+    if (causes != '0) begin
+      commit_expect_refusal(causes, what);
+      check(m.cause_m == causes, $sformatf("%s: causes %b, expected %b", what, m.cause_m, causes));
+      check(last_rdata[ERR_CONFIG] === 1'b1, $sformatf("%s: ERROR.CONFIG not set", what));
+      idle(4);
+      check(doppler_cfg === active_before && doppler_changes == changes, $sformatf(
+            "%s: doppler_cfg_o changed after a refused commit", what));
+      apb_write('h0014, ERROR_ALL);
+    end else begin
+      commit_and_wait(refused, cycles);
+      check(!refused, $sformatf("%s: refused with causes %b", what, m.cause_m));
+      idle($urandom_range(20));
+      check(doppler_changes == changes, $sformatf("%s: doppler_cfg_o changed before the apply", what
+            ));
+      apply_at_frame_end();
+      idle(2);
+      check(doppler_changes == changes + 1 && doppler_change_cycle == apply_cycle + 1, $sformatf(
+            "%s: doppler_cfg_o changed %0d times, last in cycle %0d, apply in %0d",
+            what,
+            doppler_changes - changes,
+            doppler_change_cycle,
+            apply_cycle
+            ));
+      check(
+          doppler_cfg.ensemble == 5'(members) && doppler_cfg.gate == 2'(gate) &&
+                doppler_cfg.wall == 2'(wall) && line_cfg.doppler == mode[8],
+          $sformatf("%s: active set %h not the committed one", what, doppler_cfg));
+    end
+  endtask
+
+  task automatic test_doppler_registers();
+    int          cycles;
+    int          addrs   [$];
+    bit          refused;
+    logic [31:0] data;
+    logic [31:0] mask;
+    phase = "doppler registers";
+    write_valid_config(0, 0);
+    apb_write('h10C, 1);
+    commit_and_apply(cycles);
+    apb_write('h0014, ERROR_ALL);
+    addrs = '{
+        'h104,
+        DOPPLER_CONFIG,
+        DOPPLER_PRI,
+        DOPPLER_TAP,
+        DOPPLER_TAP + 4,
+        DOPPLER_TAP + 8,
+        DOPPLER_TAP + 12
+    };
+
+    // Fields, unused bits and byte strobes
+    foreach (addrs[i]) begin
+      mask = m.mask_of(addrs[i]);
+      apb_write(addrs[i], '1);
+      apb_read(addrs[i]);
+      check(last_rdata === mask, $sformatf("%h written with ones reads %h", addrs[i], last_rdata));
+      apb_write(addrs[i], 0);
+      apb_read(addrs[i]);
+      check(last_rdata === 32'h0, $sformatf("%h written with 0 reads %h", addrs[i], last_rdata));
+      for (int b = 0; b < 4; b++) begin
+        data = $urandom();
+        apb_write(addrs[i], data, 4'(1 << b));
+        apb_read(addrs[i]);
+        check(last_rdata[8*b+:8] === (data[8*b+:8] & 8'(mask >> (8 * b))), $sformatf(
+              "%h byte %0d reads %h after %h", addrs[i], b, last_rdata, data));
+      end
+      apb_write(addrs[i], $urandom(), 4'($urandom()));
+      apb_read(addrs[i]);
+    end
+    apb_write('h104, MODE_DOPPLER, 4'b0010);
+    apb_read('h104);
+    check(last_rdata[8] === 1'b1, "LINE_MODE.DOPPLER not set through byte 1");
+
+    // Byte addresses inside the words, and the holes before DESKEW
+    foreach (addrs[i]) apb_read(addrs[i] | $urandom_range(3, 1));
+    apb_write('h138, $urandom());
+    check(last_err === 1'b1, "write to 0x138 without PSLVERR");
+    apb_read('h13C);
+    check(last_err === 1'b1, "read of 0x13C without PSLVERR");
+
+    // Locked while armed, whatever the fields hold
+    apb_write('h104, MODE_IQ_BY_8);
+    apb_write('h100, 1024);
+    commit_and_wait(refused, cycles);
+    check(!refused, "set for the Doppler lock refused");
+    foreach (addrs[i]) begin
+      apb_write(addrs[i], $urandom(), 4'($urandom_range(15, 1)));
+      check(last_err === 1'b1, $sformatf("write to %h while armed without PSLVERR", addrs[i]));
+    end
+    apb_read('h0014);
+    check(last_rdata[ERR_LOCKED] === 1'b1, "ERROR.LOCKED not set by a locked Doppler write");
+    apply_at_frame_end();
+    foreach (addrs[i]) apb_read(addrs[i]);
+    apb_write('h0014, ERROR_ALL);
+  endtask
+
+  task automatic test_doppler_causes();
+    int cycles;
+    phase = "doppler check";
+    write_valid_config(0, 0);
+    apb_write('h10C, 1);
+    commit_and_apply(cycles);
+    apb_write('h0014, ERROR_ALL);
+
+    // A legal ensemble, then the cell count at its limit
+    expect_doppler(4096, MODE_DOPPLER | MODE_IQ_BY_8, 4, 0, 1, '0, "C = 512 by 8");
+    expect_doppler(4096, MODE_DOPPLER | MODE_IQ_BY_4, 4, 0, 1, CAUSE_DOPPLER_ONLY, "C = 1024 by 4");
+    expect_doppler(2048, MODE_DOPPLER | MODE_IQ_BY_4, 4, 0, 1, '0, "C = 512 by 4");
+    expect_doppler(2064, MODE_DOPPLER | MODE_IQ_BY_4, 4, 0, 1, CAUSE_DOPPLER_ONLY, "C = 516 by 4");
+    expect_doppler(64, MODE_DOPPLER | MODE_IQ_BY_8, 2, 0, 0, '0, "C = 8, M = 2, K = 0");
+
+    // C against G
+    expect_doppler(4096, MODE_DOPPLER | MODE_IQ_BY_8, 4, 3, 1, '0, "C = 512, G = 8");
+    expect_doppler(2064, MODE_DOPPLER | MODE_IQ_BY_8, 4, 1, 1, '0, "C = 258, G = 2");
+    expect_doppler(2064, MODE_DOPPLER | MODE_IQ_BY_8, 4, 2, 1, CAUSE_DOPPLER_ONLY,
+                   "C = 258, G = 4");
+    expect_doppler(2064, MODE_DOPPLER | MODE_IQ_BY_8, 4, 3, 1, CAUSE_DOPPLER_ONLY,
+                   "C = 258, G = 8");
+    expect_doppler(4064, MODE_DOPPLER | MODE_IQ_BY_8, 4, 2, 1, '0, "C = 508, G = 4");
+    expect_doppler(4064, MODE_DOPPLER | MODE_IQ_BY_8, 4, 3, 1, CAUSE_DOPPLER_ONLY,
+                   "C = 508, G = 8");
+    expect_doppler(1056, MODE_DOPPLER | MODE_IQ_BY_4, 4, 3, 1, '0, "C = 264 by 4, G = 8");
+    expect_doppler(1040, MODE_DOPPLER | MODE_IQ_BY_4, 4, 3, 1, CAUSE_DOPPLER_ONLY,
+                   "C = 260 by 4, G = 8");
+
+    // Ensemble against the wall filter
+    for (int wall = 0; wall < 4; wall++) begin
+      expect_doppler(1024, MODE_DOPPLER | MODE_IQ_BY_8, wall + 1, 0, wall, CAUSE_DOPPLER_ONLY,
+                     $sformatf("M = K + 1, K = %0d", wall));
+      expect_doppler(1024, MODE_DOPPLER | MODE_IQ_BY_8, wall + 2, 0, wall, '0, $sformatf(
+                     "M = K + 2, K = %0d", wall));
+    end
+    expect_doppler(1024, MODE_DOPPLER | MODE_IQ_BY_8, 0, 0, 0, CAUSE_DOPPLER_ONLY, "M = 0");
+    expect_doppler(1024, MODE_DOPPLER | MODE_IQ_BY_8, 16, 1, 3, '0, "M = 16, K = 3");
+    expect_doppler(1024, MODE_DOPPLER | MODE_IQ_BY_8, 17, 1, 3, CAUSE_DOPPLER_ONLY, "M = 17");
+    expect_doppler(1024, MODE_DOPPLER | MODE_IQ_BY_8, 31, 1, 0, CAUSE_DOPPLER_ONLY, "M = 31");
+
+    // Mode and decimation
+    expect_doppler(1024, MODE_DOPPLER | 'h020, 4, 0, 1, CAUSE_DOPPLER_ONLY, "RF mode");
+    expect_doppler(1024, MODE_DOPPLER | 'h000, 4, 0, 1, CAUSE_DOPPLER_ONLY, "RF mode, D = 2");
+    expect_doppler(1024, MODE_DOPPLER | 'h001, 4, 0, 1, CAUSE_DOPPLER_ONLY, "D = 2, C = 512");
+    expect_doppler(64, MODE_DOPPLER | 'h001, 4, 0, 1, CAUSE_DOPPLER_ONLY, "D = 2, C = 32");
+    expect_doppler(1024, MODE_DOPPLER | 'h031, 4, 0, 1, 9'h010, "decimation code 3");
+    expect_doppler(1024, MODE_DOPPLER | 'h031, 1, 0, 1, 9'h110, "decimation code 3, M = 1");
+
+    // Without the flag the Doppler fields are not checked, and they are applied all the same
+    expect_doppler(4096, 'h020, 0, 3, 3, '0, "DOPPLER clear, RF, M = 0");
+    expect_doppler(4096, 'h001, 17, 2, 3, '0, "DOPPLER clear, D = 2, M = 17");
+    expect_doppler(4096, MODE_IQ_BY_4, 31, 3, 2, '0, "DOPPLER clear, C = 1024, M = 31");
+    expect_doppler(2064, MODE_IQ_BY_8, 1, 3, 3, '0, "DOPPLER clear, C = 258, G = 8");
+
+    // Beside other causes
+    apb_write('h10C, 0);
+    expect_doppler(4096, MODE_DOPPLER | MODE_IQ_BY_4, 4, 0, 1, CAUSE_DOPPLER_ONLY | 9'h001,
+                   "empty mask and C = 1024");
+    apb_write('h10C, 1);
+    expect_doppler(4112, MODE_DOPPLER | MODE_IQ_BY_8, 1, 0, 0, CAUSE_DOPPLER_ONLY | 9'h008,
+                   "N = 4112 and M = 1");
+    expect_doppler(4096, MODE_DOPPLER | MODE_IQ_BY_8, 8, 0, 3, '0, "legal ensemble again");
+    apb_read('h001C);
+  endtask
+
+  // Random line and ensemble settings, judged by the model
+  task automatic test_doppler_random();
+    int cycles;
+    int refusals;
+    int applies;
+    bit refused;
+    phase = "random doppler check";
+    write_valid_config(0, 0);
+    apb_write('h10C, 1);
+    refusals = 0;
+    applies  = 0;
+    for (int round = 0; round < 60; round++) begin
+      apb_write('h100, ($urandom_range(7) == 0) ? $urandom_range(4200) : 16 * $urandom_range(256, 4
+                ));
+      apb_write('h104, $urandom() & 32'h131 | (($urandom_range(3) != 0) ? MODE_DOPPLER : 0));
+      apb_write(DOPPLER_CONFIG, ($urandom_range(3) == 0) ? $urandom() : doppler_word(
+                $urandom_range(17, 1), $urandom_range(3), $urandom_range(3)));
+      doppler_new_timing();
+      commit_and_wait(refused, cycles);
+      check(cycles <= CHECK_LIMIT + POLL_SLACK, $sformatf("Doppler check took %0d cycles", cycles));
+      if (refused) begin
+        refusals++;
+        apb_read('h001C);
+        apb_write('h0014, ERROR_ALL);
+      end else begin
+        applies++;
+        apply_at_frame_end();
+      end
+    end
+    check(refusals > 0 && applies > 0, $sformatf(
+          "random Doppler sets: %0d refused, %0d applied", refusals, applies));
+    apb_write('h100, 1024);
+    apb_write('h104, 0);
+    commit_and_apply(cycles);
+  endtask
+
+  // ERROR.PRI_LATE from its one-cycle event
+  task automatic test_pri_late();
+    int waits;
+    int setup_cycle;
+    bit err;
+    logic [31:0] rdata;
+    phase = "PRI late";
+    apb_write('h0014, ERROR_ALL);
+    apb_write('h0018, 0);
+    apb_read('h0014);
+    check(last_rdata === 32'h0, $sformatf("ERROR %h before the event", last_rdata));
+
+    // Sticky, and an interrupt only when enabled
+    apb_write('h0018, 1 << PRI_LATE_BIT);
+    ev_pri_late = 1'b1;
+    @(negedge clk);
+    ev_pri_late = 1'b0;
+    m.error_m[PRI_LATE_BIT] = 1;
+    check(irq === 1'b1, "irq_o low with PRI_LATE set and enabled");
+    idle($urandom_range(50, 5));
+    apb_read('h0014);
+    check(last_rdata === 32'(1 << PRI_LATE_BIT), $sformatf(
+          "ERROR %h after one PRI-late event", last_rdata));
+    apb_write('h0014, ERROR_ALL & ~(1 << PRI_LATE_BIT));
+    apb_read('h0014);
+    check(last_rdata[PRI_LATE_BIT] === 1'b1 && irq === 1'b1, "PRI_LATE cleared by other W1C bits");
+    apb_write('h0018, ERROR_ALL & ~(1 << PRI_LATE_BIT));
+    idle(1);
+    check(irq === 1'b0, "irq_o high with PRI_LATE set but not enabled");
+    apb_write('h0018, ERROR_ALL);
+    idle(1);
+    check(irq === 1'b1, "irq_o low with PRI_LATE set and every bit enabled");
+    apb_write('h0014, 1 << PRI_LATE_BIT);
+    apb_read('h0014);
+    idle(1);
+    check(last_rdata[PRI_LATE_BIT] === 1'b0 && irq === 1'b0, "PRI_LATE not cleared by its W1C");
+
+    // An event in the last access cycle of the clear leaves the bit set, an
+    // earlier one is cleared
+    for (int event_edge = -1; event_edge <= 2; event_edge++) begin
+      pin_access(1'b1, 'h0014, 1 << PRI_LATE_BIT, NO_APPLY, EVENT_PRI_LATE, event_edge, setup_cycle,
+                 waits, rdata, err);
+      check(!err, "W1C of PRI_LATE with PSLVERR");
+      m.error_m[PRI_LATE_BIT] = (event_edge == 2);
+      apb_read('h0014);
+      check(last_rdata[PRI_LATE_BIT] === (event_edge == 2), $sformatf(
+            "PRI-late event at edge %0d of its W1C: ERROR %h", event_edge, last_rdata));
+      apb_write('h0014, ERROR_ALL);
+    end
+    apb_write('h0018, 0);
+    apb_write('h0014, ERROR_ALL);
+  endtask
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -2295,6 +2652,10 @@ module tb_regfile
     test_code_causes();
     test_invert();
     test_code_random();
+    test_doppler_registers();
+    test_doppler_causes();
+    test_doppler_random();
+    test_pri_late();
     test_in_flight();
     test_back_to_back();
     test_freeze();
