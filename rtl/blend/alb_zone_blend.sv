@@ -63,6 +63,8 @@ module alb_zone_blend
   // ---------------------------------------------------------------------------
   logic                  first_q;
   logic                  last_q;
+  logic [  MEMBER_W-1:0] member_q;
+  logic                  last_member_q;
   logic [   DEPTH_W-1:0] prev_end_q;
   logic [    WORD_W-1:0] out_words_q;
   logic [    RAMP_W-1:0] start_q;
@@ -79,6 +81,8 @@ module alb_zone_blend
     if (!rst_ni) begin
       first_q       <= 1'b0;
       last_q        <= 1'b0;
+      member_q      <= '0;
+      last_member_q <= 1'b0;
       prev_end_q    <= '0;
       out_words_q   <= '0;
       start_q       <= '0;
@@ -89,6 +93,8 @@ module alb_zone_blend
     end else if (fire_i.valid) begin
       first_q       <= fire_i.first;
       last_q        <= fire_i.last;
+      member_q      <= fire_i.member;
+      last_member_q <= fire_i.last_member;
       prev_end_q    <= fire_i.prev_end;
       out_words_q   <= fire_i.out_words;
       start_q       <= zone_cfg_i[fire_i.zone].start_depth;
@@ -147,15 +153,17 @@ module alb_zone_blend
   end
 
   always_ff @(posedge clk_i) begin
-    s1_tag_q         <= beam_tag_i;
-    s1_write_q       <= !last_q;
-    s1_emit_q        <= last_q;
-    s1_range_q       <= beam_range_i;
-    s1_sat_q         <= beam_sat_i;
-    s1_uses_buffer_q <= uses_buffer;
-    s1_before_q      <= before_ramp;
-    s1_past_q        <= past_ramp;
-    s1_ramp_pos_q    <= ramp_pos;
+    s1_tag_q             <= beam_tag_i;
+    s1_tag_q.member      <= member_q;
+    s1_tag_q.last_member <= last_member_q;
+    s1_write_q           <= !last_q;
+    s1_emit_q            <= last_q;
+    s1_range_q           <= beam_range_i;
+    s1_sat_q             <= beam_sat_i;
+    s1_uses_buffer_q     <= uses_buffer;
+    s1_before_q          <= before_ramp;
+    s1_past_q            <= past_ramp;
+    s1_ramp_pos_q        <= ramp_pos;
     for (int lane = 0; lane < SPC; lane++) begin
       s1_scaled_q[lane] <= {beam_data_i[lane], BLEND_FRAC'(0)};
     end
@@ -393,7 +401,7 @@ module alb_zone_blend
       line_tag_o.valid <= s4_valid_q && s4_emit_q;
       firing_done_o    <= s4_valid_q && s4_tag_q.last;
       wr_en_q          <= s4_valid_q && s4_write_q;
-      if (fire_i.valid && fire_i.first) begin
+      if (fire_i.valid && fire_i.line_first) begin
         range_q <= 1'b0;
         sat_q   <= 1'b0;
       end else if (s4_valid_q) begin
@@ -449,8 +457,11 @@ module alb_zone_blend
   `ALB_ASSERT(out_words_nonzero_a, fire_i.valid |-> fire_i.out_words != '0)
   `ALB_ASSERT(first_in_first_zone_a, fire_i.valid && fire_i.first |-> fire_i.first_zone)
   `ALB_ASSERT(shot_b_after_shot_a_a, fire_i.valid && fire_i.shot == SHOT_B |-> !fire_i.first)
-  `ALB_ASSERT(shot_b_second_a,
-              fire_i.valid && fire_i.shot == SHOT_B |-> fire_i.coded != fire_i.invert)
+  `ALB_ASSERT(line_first_member_a,
+              fire_i.valid |-> fire_i.line_first == (fire_i.first && fire_i.member == '0))
+  `ALB_ASSERT(
+      shot_b_second_a,
+      fire_i.valid && fire_i.shot == SHOT_B |-> (fire_i.coded && fire_i.paired) || fire_i.invert)
   `ALB_ASSERT(invert_only_shot_b_a, fire_i.valid && fire_i.invert |-> fire_i.shot == SHOT_B)
   `ALB_ASSERT(shot_b_reads_span_a,
               fire_i.valid && fire_i.shot == SHOT_B |-> fire_i.prev_end == fire_i.end_sample)
@@ -503,5 +514,7 @@ module alb_zone_blend
   `ALB_COVER(cov_invert_later_zone, fire_i.valid && fire_i.invert && !fire_i.first_zone)
   `ALB_COVER(cov_shot_b_past_ramp, s1_valid_q && shot_b_q && !full_weight_q && |s1_past_q)
   `ALB_COVER(cov_line_saturation, s4_valid_q && s4_emit_q && |line_clipped)
+  `ALB_COVER(cov_flags_kept_by_member,
+             fire_i.valid && fire_i.first && !fire_i.line_first && (range_q || sat_q))
 
 endmodule

@@ -17,8 +17,8 @@ module alb_adc_ingest
     /* verilator lint_on SYNCASYNCNET */
     input  logic      [NUM_RINGS-1:0][     SPC-1:0][ADC_W-1:0] adc_data_i,
     input  logic      [NUM_RINGS-1:0][     SPC-1:0]            adc_ovr_i,
-    // Only the strobe, zone, first and coded flags and beam words of a firing
-    // are used
+    // Only the strobe, zone, line_first and coded flags and beam words of a
+    // firing are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                                              fire_i,
     input  line_cfg_t                                          line_cfg_i,
@@ -293,7 +293,7 @@ module alb_adc_ingest
       overrange_q <= '0;
     end else begin
       acq_tag_q <= sel_tag_q;
-      if (fire_i.valid && fire_i.first) begin
+      if (fire_i.valid && fire_i.line_first) begin
         overrange_q <= '0;
       end else begin
         overrange_q <= overrange_q | word_ovr;
@@ -379,5 +379,7 @@ module alb_adc_ingest
   `ALB_COVER(cov_test_pattern_mismatch, |tp_error_q)
   `ALB_COVER(cov_coded_blank_beyond_pattern,
              fire_i.valid && fire_i.coded && fire_length > CODE_SPAN_W'(PATTERN_LEN_MAX))
+  `ALB_COVER(cov_overrange_kept_by_member,
+             fire_i.valid && fire_i.first && !fire_i.line_first && |overrange_q)
 
 endmodule

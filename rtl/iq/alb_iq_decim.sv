@@ -11,25 +11,27 @@ module alb_iq_decim
     parameter  int SPC   = 4,
     localparam int SLOTS = SPC / 2
 ) (
-    input  logic                                      clk_i,
+    input  logic                                       clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a sync use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                      rst_ni,
+    input  logic                                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  decim_e                                    decim_i,
-    input  logic        [DEPTH_W-1:0]                 samples_i,
+    input  decim_e                                     decim_i,
+    input  logic        [ DEPTH_W-1:0]                 samples_i,
     // The word index is not needed after the mixer
     /* verilator lint_off UNUSEDSIGNAL */
-    input  word_tag_t                                 tag_i,
+    input  word_tag_t                                  tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [    SPC-1:0][    BEAM_W-1:0] i_i,
-    input  logic signed [    SPC-1:0][    BEAM_W-1:0] q_i,
-    output logic        [  SLOTS-1:0]                 pair_valid_o,
-    output logic        [  SLOTS-1:0]                 pair_first_o,
-    output logic        [  SLOTS-1:0]                 pair_last_o,
-    output logic signed [  SLOTS-1:0][IQ_ROUND_W-1:0] i_sum_o,
-    output logic signed [  SLOTS-1:0][IQ_ROUND_W-1:0] q_sum_o,
-    output logic                                      busy_o
+    input  logic signed [     SPC-1:0][    BEAM_W-1:0] i_i,
+    input  logic signed [     SPC-1:0][    BEAM_W-1:0] q_i,
+    output logic        [   SLOTS-1:0]                 pair_valid_o,
+    output logic        [   SLOTS-1:0]                 pair_first_o,
+    output logic        [   SLOTS-1:0]                 pair_last_o,
+    output logic        [MEMBER_W-1:0]                 pair_member_o,
+    output logic                                       pair_last_member_o,
+    output logic signed [   SLOTS-1:0][IQ_ROUND_W-1:0] i_sum_o,
+    output logic signed [   SLOTS-1:0][IQ_ROUND_W-1:0] q_sum_o,
+    output logic                                       busy_o
 );
 
   // verilog_format: off
@@ -151,6 +153,39 @@ module alb_iq_decim
   assign busy_o       = (flush_left_q != '0) || window_valid_q || (valid_q != '0);
 
   // ===========================================================================
+  // Member of the pairs
+  // ===========================================================================
+  // Flush words keep the member of the last word, and every pair of a window
+  // belongs to the member of its newest word
+  logic [  MEMBER_W-1:0]               window_member_q;
+  logic                                window_last_member_q;
+  logic [FIR_STAGES-1:0][MEMBER_W-1:0] member_q;
+  logic [FIR_STAGES-1:0]               last_member_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_member_q      <= '0;
+      window_last_member_q <= 1'b0;
+    end else if (tag_i.valid) begin
+      window_member_q      <= tag_i.member;
+      window_last_member_q <= tag_i.last_member;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_q      <= '0;
+      last_member_q <= '0;
+    end else begin
+      member_q      <= {member_q[FIR_STAGES-2:0], window_member_q};
+      last_member_q <= {last_member_q[FIR_STAGES-2:0], window_last_member_q};
+    end
+  end
+
+  assign pair_member_o      = member_q[FIR_STAGES-1];
+  assign pair_last_member_o = last_member_q[FIR_STAGES-1];
+
+  // ===========================================================================
   // Filters
   // ===========================================================================
   alb_iq_fir #(
@@ -196,6 +231,9 @@ module alb_iq_decim
   `ALB_ASSERT_INIT(flush_fits_a, iq_flush_words(8, SPC) < (1 << IQ_FLUSH_W))
 
   `ALB_ASSERT(no_word_during_flush_a, tag_i.valid |-> flush_left_q == '0)
+  `ALB_ASSERT(member_steady_a, tag_i.valid && !tag_i.first |-> tag_i.member == window_member_q)
+  `ALB_ASSERT(last_member_steady_a,
+              tag_i.valid && !tag_i.first |-> tag_i.last_member == window_last_member_q)
   `ALB_ASSERT(factor_legal_a, tag_i.valid |-> decim_i != DECIM_RSVD)
   `ALB_ASSERT(one_first_pair_a, $onehot0(pair_first_o))
   `ALB_ASSERT(one_last_pair_a, $onehot0(pair_last_o))

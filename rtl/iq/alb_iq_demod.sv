@@ -108,16 +108,18 @@ module alb_iq_demod
   // ===========================================================================
   // Mixer and decimator
   // ===========================================================================
-  word_tag_t                               iq_tag;
-  word_tag_t                               mix_tag;
-  logic signed [  SPC-1:0][    BEAM_W-1:0] mix_i;
-  logic signed [  SPC-1:0][    BEAM_W-1:0] mix_q;
-  logic        [SLOTS-1:0]                 pair_valid;
-  logic        [SLOTS-1:0]                 pair_first;
-  logic        [SLOTS-1:0]                 pair_last;
-  logic signed [SLOTS-1:0][IQ_ROUND_W-1:0] i_sum;
-  logic signed [SLOTS-1:0][IQ_ROUND_W-1:0] q_sum;
-  logic                                    decim_busy;
+  word_tag_t                                  iq_tag;
+  word_tag_t                                  mix_tag;
+  logic signed [     SPC-1:0][    BEAM_W-1:0] mix_i;
+  logic signed [     SPC-1:0][    BEAM_W-1:0] mix_q;
+  logic        [   SLOTS-1:0]                 pair_valid;
+  logic        [   SLOTS-1:0]                 pair_first;
+  logic        [   SLOTS-1:0]                 pair_last;
+  logic        [MEMBER_W-1:0]                 pair_member;
+  logic                                       pair_last_member;
+  logic signed [   SLOTS-1:0][IQ_ROUND_W-1:0] i_sum;
+  logic signed [   SLOTS-1:0][IQ_ROUND_W-1:0] q_sum;
+  logic                                       decim_busy;
 
   always_comb begin
     iq_tag       = line_tag_i;
@@ -140,19 +142,21 @@ module alb_iq_demod
   alb_iq_decim #(
       .SPC(SPC)
   ) u_decim (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .decim_i     (decim_q),
-      .samples_i   (samples_q),
-      .tag_i       (mix_tag),
-      .i_i         (mix_i),
-      .q_i         (mix_q),
-      .pair_valid_o(pair_valid),
-      .pair_first_o(pair_first),
-      .pair_last_o (pair_last),
-      .i_sum_o     (i_sum),
-      .q_sum_o     (q_sum),
-      .busy_o      (decim_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .decim_i           (decim_q),
+      .samples_i         (samples_q),
+      .tag_i             (mix_tag),
+      .i_i               (mix_i),
+      .q_i               (mix_q),
+      .pair_valid_o      (pair_valid),
+      .pair_first_o      (pair_first),
+      .pair_last_o       (pair_last),
+      .pair_member_o     (pair_member),
+      .pair_last_member_o(pair_last_member),
+      .i_sum_o           (i_sum),
+      .q_sum_o           (q_sum),
+      .busy_o            (decim_busy)
   );
 
   // ===========================================================================
@@ -205,9 +209,13 @@ module alb_iq_demod
   logic                                  iq_clip_q;
   logic        [ WORD_W-1:0]             iq_word_index;
   logic                                  iq_clip_line;
+  logic                                  sat_restart;
 
+  // Only the first word of member 0 clears the clip history, because the
+  // saturation flag of a Doppler line covers every member
   assign iq_word_index = iq_first ? '0 : iq_out_tag_q.word + WORD_W'(1);
-  assign iq_clip_line  = iq_clip || (iq_clip_q && !iq_first);
+  assign sat_restart   = iq_first && pair_member == '0;
+  assign iq_clip_line  = iq_clip || (iq_clip_q && !sat_restart);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,9 +229,11 @@ module alb_iq_demod
       iq_out_tag_q.last  <= iq_last;
       iq_out_count_q     <= iq_count;
       if (iq_count != '0) begin
-        iq_out_tag_q.word <= iq_word_index;
-        iq_out_sat_q      <= line_sat_q || iq_clip_line;
-        iq_clip_q         <= iq_clip_line;
+        iq_out_tag_q.word        <= iq_word_index;
+        iq_out_tag_q.member      <= pair_member;
+        iq_out_tag_q.last_member <= pair_last_member;
+        iq_out_sat_q             <= line_sat_q || iq_clip_line;
+        iq_clip_q                <= iq_clip_line;
       end
     end
   end
@@ -306,5 +316,6 @@ module alb_iq_demod
   `ALB_COVER(cov_decim_2, iq_out_tag_q.valid && iq_out_tag_q.last && decim_q == DECIM_2)
   `ALB_COVER(cov_decim_4, iq_out_tag_q.valid && iq_out_tag_q.last && decim_q == DECIM_4)
   `ALB_COVER(cov_decim_8, iq_out_tag_q.valid && iq_out_tag_q.last && decim_q == DECIM_8)
+  `ALB_COVER(cov_sat_kept_by_member, iq_count != '0 && iq_first && pair_member != '0 && iq_clip_q)
 
 endmodule

@@ -23,7 +23,7 @@ module alb_iq_mixer
 );
 
   // verilog_format: off
-  localparam int STAGES      = 5;
+  localparam int STAGES      = 6;
   localparam int TABLE_W     = 10;
   localparam int QUADRANT_W  = 8;
   localparam int ADDR_W      = QUADRANT_W + 1;
@@ -31,6 +31,10 @@ module alb_iq_mixer
   localparam int MAGNITUDE_W = SINE_W - 1;
   localparam int SIGNED_W    = BEAM_W + 1;
   localparam int PRODUCT_W   = SIGNED_W + SINE_W;
+  localparam int LOW_W       = 8;
+  localparam int HIGH_W      = MAGNITUDE_W - LOW_W;
+  localparam int LOW_PROD_W  = SIGNED_W + LOW_W + 1;
+  localparam int HIGH_PROD_W = SIGNED_W + HIGH_W + 1;
   localparam int MIX_SHIFT   = 15;
   localparam int SPC_SHIFT   = $clog2(SPC);
   localparam int QUARTER     = alb_iq_table_pkg::QUARTER;
@@ -41,6 +45,8 @@ module alb_iq_mixer
   typedef logic signed [SIGNED_W-1:0] signed_t;
   typedef logic signed [SINE_W-1:0] sine_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [LOW_PROD_W-1:0] low_product_t;
+  typedef logic signed [HIGH_PROD_W-1:0] high_product_t;
 
   // ===========================================================================
   // Phase of each lane
@@ -160,6 +166,33 @@ module alb_iq_mixer
   end
 
   // ===========================================================================
+  // Partial products
+  // ===========================================================================
+  // Each magnitude is multiplied in a low and a high part, which the next
+  // stage sums, because the whole multiply misses timing at the slow corner
+  low_product_t  [SPC-1:0] i_low_q;
+  low_product_t  [SPC-1:0] q_low_q;
+  high_product_t [SPC-1:0] i_high_q;
+  high_product_t [SPC-1:0] q_high_q;
+
+  function automatic low_product_t low_product(signed_t x, logic [LOW_W-1:0] part);
+    return low_product_t'(x) * low_product_t'({1'b0, part});
+  endfunction
+
+  function automatic high_product_t high_product(signed_t x, logic [HIGH_W-1:0] part);
+    return high_product_t'(x) * high_product_t'({1'b0, part});
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < SPC; lane++) begin
+      i_low_q[lane]  <= low_product(x_cos_q[lane], cos_q[lane][LOW_W-1:0]);
+      q_low_q[lane]  <= low_product(x_sin_q[lane], sin_q[lane][LOW_W-1:0]);
+      i_high_q[lane] <= high_product(x_cos_q[lane], cos_q[lane][MAGNITUDE_W-1:LOW_W]);
+      q_high_q[lane] <= high_product(x_sin_q[lane], sin_q[lane][MAGNITUDE_W-1:LOW_W]);
+    end
+  end
+
+  // ===========================================================================
   // Products and rounding
   // ===========================================================================
   product_t [SPC-1:0] i_product_q;
@@ -167,8 +200,8 @@ module alb_iq_mixer
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < SPC; lane++) begin
-      i_product_q[lane] <= product_t'(x_cos_q[lane]) * product_t'({1'b0, cos_q[lane]});
-      q_product_q[lane] <= product_t'(x_sin_q[lane]) * product_t'({1'b0, sin_q[lane]});
+      i_product_q[lane] <= (product_t'(i_high_q[lane]) <<< LOW_W) + product_t'(i_low_q[lane]);
+      q_product_q[lane] <= (product_t'(q_high_q[lane]) <<< LOW_W) + product_t'(q_low_q[lane]);
     end
   end
 
@@ -195,6 +228,7 @@ module alb_iq_mixer
   // ===========================================================================
   `ALB_ASSERT_INIT(spc_power_of_two_a, (1 << SPC_SHIFT) == SPC)
   `ALB_ASSERT_INIT(quarter_table_a, (1 << QUADRANT_W) == QUARTER)
+  `ALB_ASSERT_INIT(split_fits_a, HIGH_W > 0 && HIGH_PROD_W + LOW_W <= PRODUCT_W)
 
   logic [WORD_W-1:0] next_word_q;
 

@@ -15,7 +15,7 @@ package alb_iq_pkg;
   localparam int IQ_SHIFT      = 15;
   localparam int IQ_ROUND_W    = IQ_SUM_W - IQ_SHIFT;
   localparam int IQ_FLUSH_W    = 5;
-  localparam int IQ_LATENCY    = 12;                     // line word to the pairs it completes
+  localparam int IQ_LATENCY    = 13;                     // line word to the pairs it completes
   // verilog_format: on
 
   function automatic int iq_factor(alb_pkg::decim_e decim);

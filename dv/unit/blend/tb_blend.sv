@@ -18,6 +18,7 @@ module tb_blend
   localparam int RANDOM_LINES = 24;
   localparam int RANDOM_PAIR_LINES = 24;
   localparam int RANDOM_INVERT_LINES = 24;
+  localparam int RANDOM_ENSEMBLES = 6;
   localparam longint BEAM_HIGH = (1 << (BEAM_W - 1)) - 1;
   localparam longint BEAM_LOW = -(1 << (BEAM_W - 1));
   localparam longint BUFFER_HIGH = (longint'(1) << (BLEND_W - 1)) - 1;
@@ -120,6 +121,7 @@ module tb_blend
     int zone[ZONES];
     int start[ZONES];
     int blend[ZONES];
+    bit coded[ZONES];
     bit paired[ZONES];
     bit inverted[ZONES];
   } line_t;
@@ -129,6 +131,8 @@ module tb_blend
     int     word;
     bit     first;
     bit     last;
+    int     member;
+    bit     last_member;
     longint data[SPC];
     bit     range;
     bit     sat;
@@ -150,6 +154,9 @@ module tb_blend
   int      inverted_full_samples = 0;
   int      inverted_clipped_words = 0;
   int      inverted_beside_pair = 0;
+  int      coded_single_firings = 0;
+  int      carried_flag_firings = 0;
+  int      flag_member = -1;
   longint  shot_a_x                   [LINE_MAX];
   values_e values = VALUES_RANDOM;
   string   line_text;
@@ -208,6 +215,15 @@ module tb_blend
           end
         end
         check(line_tag_o.valid, $sformatf("line word %0d missing", e.word));
+        check(int'(line_tag_o.member) == e.member && line_tag_o.last_member == e.last_member,
+              $sformatf(
+              "member of word %0d: expected %0d last %0d, seen %0d last %0d",
+              e.word,
+              e.member,
+              e.last_member,
+              line_tag_o.member,
+              line_tag_o.last_member
+              ));
         check(
             line_tag_o.word == WORD_W'(e.word) && line_tag_o.first == e.first &&
               line_tag_o.last == e.last,
@@ -347,8 +363,10 @@ module tb_blend
 
   // A shot B reads its own span and adds its sample with the weight of its
   // shot A, which is full scale in the first zone. Shot B of an inverted zone
-  // is uncoded and takes the same path as shot B of a pair.
-  task automatic run_firing(line_t line, int j, shot_e shot, ref bit range_acc, ref bit sat_acc);
+  // is uncoded and takes the same path as shot B of a pair. Every member of a
+  // Doppler line fires the whole sequence and starts the blend afresh.
+  task automatic run_firing(line_t line, int j, shot_e shot, int member, int members,
+                            ref bit range_acc, ref bit sat_acc);
     bit     second = (shot == SHOT_B);
     int     end_sample = firing_end(line, j);
     int     prev_end = second ? end_sample : (j == 0) ? 0 : firing_end(line, j - 1);
@@ -356,6 +374,7 @@ module tb_blend
     bit     first = (j == 0) && !second;
     bit     last = (j == line.count - 1) && (second || !fires_twice(line, j));
     bit     invert = second && line.inverted[j];
+    bit     flag_inputs = (flag_member < 0) || (member == flag_member);
 
     longint next_buffer                                                             [LINE_MAX];
 
@@ -367,16 +386,24 @@ module tb_blend
     firing_words = words;
     fire_i.valid = 1'b1;
     fire_i.zone = ZONE_W'(line.zone[j]);
+    fire_i.line_first = first && member == 0;
     fire_i.first = first;
     fire_i.last = last;
+    fire_i.member = MEMBER_W'(member);
+    fire_i.last_member = (member == members - 1);
     fire_i.end_sample = DEPTH_W'(end_sample);
     fire_i.prev_end = DEPTH_W'(prev_end);
     fire_i.out_words = WORD_W'(words);
     fire_i.shot = shot;
-    fire_i.coded = line.paired[j];
+    fire_i.coded = line.coded[j];
+    fire_i.paired = line.paired[j];
     fire_i.invert = invert;
     fire_i.first_zone = (j == 0);
-    fire_i.beam_words = WORD_W'(words + (line.paired[j] ? COMP_LOOKAHEAD / SPC : 0));
+    fire_i.beam_words = WORD_W'(words + (line.coded[j] ? COMP_LOOKAHEAD / SPC : 0));
+    if (line.coded[j] && !line.paired[j]) coded_single_firings++;
+    if (flag_member >= 0 && member > flag_member && (range_acc || sat_acc)) begin
+      carried_flag_firings++;
+    end
     @(negedge clk_i);
     fire_i = '0;
 
@@ -394,8 +421,8 @@ module tb_blend
       beam_tag_i.first = (w == 0);
       beam_tag_i.last = (w == words - 1);
       beam_tag_i.word = WORD_W'(w);
-      beam_range_i = (rnd() % 40) == 0;
-      beam_sat_i = (rnd() % 40) == 0;
+      beam_range_i = flag_inputs && ((rnd() % 40) == 0 || (flag_member >= 0 && first && w == 0));
+      beam_sat_i = flag_inputs && ((rnd() % 40) == 0 || (flag_member >= 0 && first && w == 1));
       for (int lane = 0; lane < SPC; lane++) begin
         int     k = SPC * w + lane;
         longint x = beam_value();
@@ -436,12 +463,14 @@ module tb_blend
       if (last && word_sat) clipped_words++;
       if (last && word_sat && invert) inverted_clipped_words++;
       if (last) begin
-        e.due   = cycle + BLEND_LATENCY;
-        e.word  = w;
-        e.first = (w == 0);
-        e.last  = (w == words - 1);
-        e.range = range_acc;
-        e.sat   = sat_acc;
+        e.due         = cycle + BLEND_LATENCY;
+        e.word        = w;
+        e.first       = (w == 0);
+        e.last        = (w == words - 1);
+        e.member      = member;
+        e.last_member = (member == members - 1);
+        e.range       = range_acc;
+        e.sat         = sat_acc;
         expected_words.push_back(e);
       end
       if (w == words - 1) expected_done.push_back(cycle + BLEND_LATENCY);
@@ -458,33 +487,41 @@ module tb_blend
     repeat (rnd_range(1, 10)) @(negedge clk_i);
   endtask
 
-  task automatic run_line(line_t line);
+  // The line flags clear only at the first firing of member 0
+  task automatic run_line(line_t line, int members = 1);
     bit range_acc = 1'b0;
     bit sat_acc = 1'b0;
-    line_text =
-        $sformatf("build %s, N %0d", (BUILD == BUILD_LARGE) ? "LARGE" : "SMALL", line.samples);
+    line_text = $sformatf(
+        "build %s, N %0d, %0d members",
+        (BUILD == BUILD_LARGE) ? "LARGE" : "SMALL",
+        line.samples,
+        members
+    );
     for (int j = 0; j < line.count; j++) begin
       line_text = {
         line_text,
         $sformatf(
-            ", zone %0d S %0d B %0d%s",
+            ", zone %0d S %0d B %0d%s%s%s",
             line.zone[j],
             line.start[j],
             line.blend[j],
+            line.coded[j] ? " coded" : "",
             line.paired[j] ? " paired" : "",
             line.inverted[j] ? " inverted" : ""
         )
       };
     end
     load_zones(line);
-    for (int j = 0; j < line.count; j++) begin
-      bit pair_beside = 1'b0;
-      for (int i = 0; i < line.count; i++) begin
-        if (line.paired[i] && (i == j - 1 || i == j + 1)) pair_beside = 1'b1;
+    for (int member = 0; member < members; member++) begin
+      for (int j = 0; j < line.count; j++) begin
+        bit pair_beside = 1'b0;
+        for (int i = 0; i < line.count; i++) begin
+          if (line.paired[i] && (i == j - 1 || i == j + 1)) pair_beside = 1'b1;
+        end
+        if (line.inverted[j] && pair_beside) inverted_beside_pair++;
+        run_firing(line, j, SHOT_A, member, members, range_acc, sat_acc);
+        if (fires_twice(line, j)) run_firing(line, j, SHOT_B, member, members, range_acc, sat_acc);
       end
-      if (line.inverted[j] && pair_beside) inverted_beside_pair++;
-      run_firing(line, j, SHOT_A, range_acc, sat_acc);
-      if (fires_twice(line, j)) run_firing(line, j, SHOT_B, range_acc, sat_acc);
     end
     wait (expected_words.size() == 0);
   endtask
@@ -495,6 +532,7 @@ module tb_blend
     int    wanted = rnd_range(1, ZONES);
     int    zones[$];
     for (int j = 0; j < ZONES; j++) begin
+      line.coded[j]    = 1'b0;
       line.paired[j]   = 1'b0;
       line.inverted[j] = 1'b0;
     end
@@ -547,24 +585,40 @@ module tb_blend
     line.start[3] = s3;
     line.blend[3] = b3;
     for (int j = 0; j < ZONES; j++) begin
+      line.coded[j]    = 1'b0;
       line.paired[j]   = 1'b0;
       line.inverted[j] = 1'b0;
     end
     return line;
   endfunction
 
-  // Bit j of the mask pairs the j-th zone fired
+  // Bit j of the mask codes and pairs the j-th zone fired
   function automatic line_t paired(line_t line, int mask);
-    for (int j = 0; j < ZONES; j++) line.paired[j] = mask[j];
+    for (int j = 0; j < ZONES; j++) begin
+      line.paired[j] = mask[j];
+      line.coded[j]  = mask[j];
+    end
+    return line;
+  endfunction
+
+  // Bit j of the mask codes the j-th zone fired without a pair, which fires
+  // it once. Paired and inverted zones keep their flags.
+  function automatic line_t coded(line_t line, int mask);
+    for (int j = 0; j < ZONES; j++) begin
+      if (mask[j] && !line.inverted[j]) line.coded[j] = 1'b1;
+    end
     return line;
   endfunction
 
   // Bit j of the mask inverts the j-th zone fired, which the commit allows
-  // only for an uncoded zone, so it clears the pair of that zone
+  // only for an uncoded zone, so it clears the code and pair of that zone
   function automatic line_t inverted(line_t line, int mask);
     for (int j = 0; j < ZONES; j++) begin
       line.inverted[j] = mask[j];
-      if (mask[j]) line.paired[j] = 1'b0;
+      if (mask[j]) begin
+        line.coded[j]  = 1'b0;
+        line.paired[j] = 1'b0;
+      end
     end
     return line;
   endfunction
@@ -583,7 +637,7 @@ module tb_blend
     case (rnd() % 4)
       0: return paired(line, 4'b1111);
       1: return paired(line, 4'b0001);
-      default: return paired(line, int'(rnd() % 16));
+      default: return coded(paired(line, int'(rnd() % 16)), int'(rnd() % 16));
     endcase
   endfunction
 
@@ -699,8 +753,28 @@ module tb_blend
       values = VALUES_RANDOM;
     end
 
+    // Doppler lines. Flags raised in one member stay set in the later
+    // members and clear at the next line's first firing.
+    flag_member = 0;
+    run_line(make_line(1024, 1, 0, 0, 0, 0, 0, 0), 4);
+    run_line(make_line(800, 2, 1, 0, 0, 2, 300, 40), 3);
+    flag_member = 1;
+    run_line(make_line(800, 4, 0, 3, 0, 1, 99, 37, 2, 137, 100, 3, 237, 600), 3);
+    flag_member = -1;
+    run_line(make_line(LINE_MIN, 1, 3, 0, 0, 0, 0, 0), MEMBERS_MAX);
+    run_line(inverted(coded(paired(shallow_zones, 4'b0001), 4'b0110), 4'b1000), 3);
+    for (int n = 0; n < RANDOM_ENSEMBLES; n++) begin
+      flag_member = (n % 2 == 0) ? -1 : 0;
+      run_line((n % 3 == 0) ? random_invert_line() : random_pair_line(), rnd_range(2, 4));
+    end
+    flag_member = -1;
+    check(carried_flag_firings > 0, "no flag was carried into a later member");
+    check(coded_single_firings > 0, "no coded firing without a pair");
+
     $display("tb_blend: inverted shot B in the first zone %0d, beside a pair %0d",
              inverted_first_zone, inverted_beside_pair);
+    $display("tb_blend: coded firings without a pair %0d, firings with carried flags %0d",
+             coded_single_firings, carried_flag_firings);
     $display("tb_blend: inverted samples at full weight %0d, on a ramp %0d, clipped words %0d",
              inverted_full_samples, inverted_ramp_samples, inverted_clipped_words);
     check(

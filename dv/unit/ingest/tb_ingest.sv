@@ -18,6 +18,8 @@ module tb_ingest;
   localparam int MAX_CYCLES = 120000;
   localparam int TP_LATENCY = 2;
   localparam int RESET_FIRING = FIRINGS - 3;
+  localparam int ENSEMBLE_FIRST = 5;  // firings of a four-member Doppler line
+  localparam int ENSEMBLE_MEMBERS = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -102,7 +104,10 @@ module tb_ingest;
   typedef struct {
     int fire_cycle;
     int zone;
+    bit line_first;
     bit first;
+    int member;
+    bit last_member;
     int out_words;
     bit coded;
     int chips;
@@ -135,6 +140,8 @@ module tb_ingest;
   int                      overrange_lines = 0;
   int                      coded_firings = 0;
   int                      coded_long_blank = 0;
+  int                      masks_carried = 0;
+  int                      member = 0;
 
   // The message is only formatted for a failing check
   `define CHECK(cond, message) \
@@ -187,9 +194,28 @@ module tb_ingest;
   // Stimulus choice
   // ---------------------------------------------------------------------------
   task automatic new_firing(int fire_cycle);
+    int ensemble_index;
     plan.fire_cycle = fire_cycle;
-    plan.zone       = rand_range(0, ZONES - 1);
-    plan.first      = (firings_done == 0) || (rand_range(0, 2) == 0);
+    plan.zone = rand_range(0, ZONES - 1);
+
+    // Member and line starts, with one Doppler line whose overrange is in
+    // member 0 only
+    ensemble_index = firings_done - ENSEMBLE_FIRST;
+    if (ensemble_index >= 0 && ensemble_index < ENSEMBLE_MEMBERS) begin
+      plan.line_first = (ensemble_index == 0);
+      plan.first      = 1'b1;
+    end else begin
+      plan.line_first = (firings_done == 0) || (rand_range(0, 2) == 0);
+      plan.first      = plan.line_first || (rand_range(0, 2) == 0);
+    end
+    if (plan.line_first) begin
+      member = 0;
+    end else if (plan.first && member < MEMBERS_MAX - 1) begin
+      member++;
+    end
+    plan.member = member;
+    plan.last_member = (ensemble_index == ENSEMBLE_MEMBERS - 1) ||
+        (ensemble_index >= ENSEMBLE_MEMBERS && rand_range(0, 1) == 0);
 
     case ((firings_done == 2) ? 0 : rand_range(
         0, 5
@@ -275,8 +301,29 @@ module tb_ingest;
     plan.length = int'(pattern[zone_cfg[plan.zone].pattern].length);
     line_cfg.blank_guard = GUARD_W'(plan.guard);
 
-    // Overrange flags in and around the acquisition of a few rings
+    // Overrange flags in and around the acquisition of a few rings, none in
+    // the later members of the Doppler line and at least one acquired in its
+    // member 0
+    if (ensemble_index == 0) begin
+      int open_ring [$];
+      int open_index[$];
+      int pick;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int index = -PRE_ROLL; index < SPC * plan.beam_words + 256; index++) begin
+          if (!blanked(plan.tx_delay[r], index)) begin
+            open_ring.push_back(r);
+            open_index.push_back(index);
+          end
+        end
+      end
+      if (open_ring.size() != 0) begin
+        pick = rand_range(0, open_ring.size() - 1);
+        ovr_plan[open_ring[pick]][sample_time(plan.deskew[open_ring[pick]], open_index[pick])] =
+            1'b1;
+      end
+    end
     for (int r = 0; r < NUM_RINGS; r++) begin
+      if (ensemble_index > 0 && ensemble_index < ENSEMBLE_MEMBERS) break;
       if (rand_range(0, 3) == 0) begin
         int flags = rand_range(1, 3);
         for (int f = 0; f < flags; f++) begin
@@ -313,14 +360,17 @@ module tb_ingest;
     tp_enable = tp_level[c];
 
     if (plan_active && c == plan.fire_cycle) begin
-      fire.valid      = 1'b1;
-      fire.zone       = ZONE_W'(plan.zone);
-      fire.first      = plan.first;
-      fire.last       = 1'b0;
-      fire.out_words  = WORD_W'(plan.out_words);
-      fire.coded      = plan.coded;
-      fire.beam_words = WORD_W'(plan.beam_words);
-      fire.end_sample = DEPTH_W'(plan.out_words * SPC);
+      fire.valid       = 1'b1;
+      fire.zone        = ZONE_W'(plan.zone);
+      fire.line_first  = plan.line_first;
+      fire.first       = plan.first;
+      fire.member      = MEMBER_W'(plan.member);
+      fire.last_member = plan.last_member;
+      fire.last        = 1'b0;
+      fire.out_words   = WORD_W'(plan.out_words);
+      fire.coded       = plan.coded;
+      fire.beam_words  = WORD_W'(plan.beam_words);
+      fire.end_sample  = DEPTH_W'(plan.out_words * SPC);
     end
 
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -348,13 +398,14 @@ module tb_ingest;
   // Per-cycle checks
   // ---------------------------------------------------------------------------
   task automatic check_cycle(int c);
+    bit member_start;
     bit in_window;
     int a;
 
     // Overrange mask
-    if (plan_active && c == plan.fire_cycle + 1 && plan.first) begin
-      mask_model = '0;
-    end
+    member_start = plan_active && c == plan.fire_cycle + 1 && plan.first;
+    if (member_start && !plan.line_first && |mask_model) masks_carried++;
+    if (member_start && plan.line_first) mask_model = '0;
 
     in_window = plan_active && c >= plan.start && c < plan.start + plan.total;
     a         = c - plan.start;
@@ -525,10 +576,14 @@ module tb_ingest;
             seed, coded_firings, coded_long_blank))
     `CHECK(resets_done == 1,
            ("build %0d seed %0d: the reset during a firing did not run", BUILD, seed))
+    `CHECK(masks_carried >= ENSEMBLE_MEMBERS - 1,
+           ("build %0d seed %0d: an overrange mask was carried into %0d later members", BUILD,
+            seed, masks_carried))
     $display(
         "tb_ingest: %0d firings (%0d coded), %0d words, %0d blanked samples (%0d past 64 by a code), %0d with overrange, %0d ramp words, %0d with errors",
         firings_done, coded_firings, acquired_words, blanked_samples, coded_long_blank,
         overrange_lines, tp_checked_words, tp_error_words);
+    $display("tb_ingest: overrange mask carried into %0d later members", masks_carried);
     $display("tb_ingest: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

@@ -15,11 +15,13 @@ module tb_iq
   localparam int  SPC          = spc_of(BUILD);
   localparam int  MAX_CYCLES   = 3_000_000;
   localparam int  RANDOM_LINES = 60;
+  localparam int  RANDOM_ENSEMBLES = 12;
   localparam int  SAMPLE_MAX   = (1 << (BEAM_W - 1)) - 1;
   localparam int  SAMPLE_MIN   = -(1 << (BEAM_W - 1));
   localparam int  TABLE_SIZE   = 1024;
   localparam int  TABLE_PEAK   = 32767;
-  localparam int  IQ_LATENCY   = 12;   // line word to the pairs its window completes
+  localparam int  IQ_LATENCY   = 13;   // line word to the pairs its window completes
+  localparam int  RF_LATENCY   = 2;    // line word to the same word at the output
   localparam int  SPARE_CYCLES = 200;  // wait past the bound before a line is given up
   localparam real PI           = 3.14159265358979323846;
   // verilog_format: on
@@ -44,6 +46,8 @@ module tb_iq
     int    bound;
     bit    range;
     bit    sat;
+    int    member;
+    bit    last_member;
   } line_t;
 
   typedef struct {
@@ -198,7 +202,11 @@ module tb_iq
   string    line_text = "before the first line";
   line_t    lines                               [$];
   int       expected_words                      [$];
+  int       pair_cycles                         [$];
   rf_word_t rf_words                            [$];
+  int       ensembles = 0;
+  int       tight_starts = 0;
+  int       carried_sat_members = 0;
 
   task automatic check(bit ok, string what);
     if (ok) begin
@@ -253,12 +261,12 @@ module tb_iq
       end
       word = rf_words.pop_front();
       check(out_count_o == 3'(SPC), $sformatf("RF count %0d", out_count_o));
-      check(out_tag_o == word.tag && cycle - word.in_cycle == IQ_RF_LATENCY, $sformatf(
+      check(out_tag_o == word.tag && cycle - word.in_cycle == RF_LATENCY, $sformatf(
             "RF tag %p after %0d cycles, expected %p after %0d",
             out_tag_o,
             cycle - word.in_cycle,
             word.tag,
-            IQ_RF_LATENCY
+            RF_LATENCY
             ));
       check(out_range_o == word.range && out_sat_o == word.sat, $sformatf(
             "RF flags %0d %0d, expected %0d %0d", out_range_o, out_sat_o, word.range, word.sat));
@@ -267,6 +275,19 @@ module tb_iq
             "IQ count %0d", out_count_o));
       check(int'(out_tag_o.word) == line.out_cycles, $sformatf(
             "IQ output word index %0d, expected %0d", out_tag_o.word, line.out_cycles));
+      check(int'(out_tag_o.member) == line.member && out_tag_o.last_member == line.last_member,
+            $sformatf(
+            "IQ member %0d last member %0d, expected %0d %0d",
+            out_tag_o.member,
+            out_tag_o.last_member,
+            line.member,
+            line.last_member
+            ));
+      for (int pair = 0; pair < int'(out_count_o) / 2; pair++) begin
+        int due = (pair_cycles.size() != 0) ? pair_cycles.pop_front() : -1;
+        check(cycle == due, $sformatf(
+              "pair %0d at cycle %0d, due at %0d", line.emitted / 2 + pair, cycle, due));
+      end
       line.out_cycles++;
     end
 
@@ -319,6 +340,7 @@ module tb_iq
   task automatic clear_expectations();
     lines.delete();
     expected_words.delete();
+    pair_cycles.delete();
     rf_words.delete();
   endtask
 
@@ -366,6 +388,17 @@ module tb_iq
     end
   endfunction
 
+  // Pair m leaves IQ_LATENCY cycles after the word that holds sample
+  // m D + 4 D - 1, counted from a first word in the current cycle. Words past
+  // the line are the zero words that follow it without a gap.
+  function automatic int pair_due(int first_cycle, int factor, int m);
+    return first_cycle + (m * factor + 4 * factor - 1) / SPC + IQ_LATENCY;
+  endfunction
+
+  function automatic void expect_pair_cycles(int factor, int samples);
+    for (int m = 0; m < samples / factor; m++) pair_cycles.push_back(pair_due(cycle, factor, m));
+  endfunction
+
   // One line as the blender presents it, then a wait for its last output word
   task automatic run_line(mode_e mode, decim_e decim, int nco, int samples, data_e kind,
                           int gap = 0, int reset_word = -1);
@@ -404,9 +437,11 @@ module tb_iq
     line.out_cycles = 0;
     line.range = range_onset < words;
     line.sat = sat_onset < words;
+    line.member = 0;
+    line.last_member = 1'b1;
     if (mode == MODE_RF) begin
       line.total = samples;
-      line.bound = IQ_RF_LATENCY;
+      line.bound = RF_LATENCY;
       foreach (x[k]) expected_words.push_back(x[k]);
       rf_lines++;
     end else begin
@@ -436,6 +471,7 @@ module tb_iq
       line_tag_i.valid = 1'b1;
       line_tag_i.first = (w == 0);
       line_tag_i.last = (w == words - 1);
+      line_tag_i.last_member = 1'b1;
       line_tag_i.word = WORD_W'(w);
       line_range_i = w >= range_onset;
       line_sat_i = w >= sat_onset;
@@ -448,7 +484,10 @@ module tb_iq
         word.sat = line_sat_i;
         rf_words.push_back(word);
       end
-      if (w == 0) lines.push_back(line);
+      if (w == 0) begin
+        lines.push_back(line);
+        if (mode == MODE_IQ) expect_pair_cycles(factor, samples);
+      end
       if (w == words - 1) lines[lines.size()-1].last_in_cycle = cycle;
       @(negedge clk_i);
     end
@@ -466,6 +505,115 @@ module tb_iq
           ));
       clear_expectations();
     end
+  endtask
+
+  // A Doppler ensemble, each member a line of its own to the demodulator.
+  // Member m + 1 starts in the cycle in which member m's last pair is due,
+  // or up to three cycles later. Only the first member starts the saturation
+  // flag afresh. With clip_member at -1 the data are drawn at random,
+  // otherwise only that member clips.
+  task automatic run_ensemble(decim_e decim, int nco, int samples, int members, int clip_member,
+                              bit flag_inputs);
+    line_cfg_t cfg;
+    int        factor = 2 << decim;
+    int        words = samples / SPC;
+    int        range_onset = members * words;
+    int        sat_onset = members * words;
+    int        next_start = -1;
+    int        last_due = 0;
+    int        done_before = lines_done;
+    int        waited = 0;
+    int        bound = IQ_LATENCY + (3 * factor - 1) / SPC + 1;
+    bit        clip_seen = 1'b0;
+
+    cfg = '0;
+    cfg.samples = DEPTH_W'(samples);
+    cfg.mode = MODE_IQ;
+    cfg.doppler = 1'b1;
+    cfg.decim = decim;
+    cfg.nco = NCO_W'(nco);
+    line_cfg_i = cfg;
+
+    if (flag_inputs && rnd() % 2 == 0) range_onset = rnd_range(0, members * words - 1);
+    if (flag_inputs && rnd() % 2 == 0) sat_onset = rnd_range(0, members * words - 1);
+
+    for (int m = 0; m < members; m++) begin
+      line_t line;
+      int    x                                [];
+      bit    clipped;
+      data_e kind;
+      int    member_end = (m + 1) * words - 1;
+
+      x = new[samples];
+      if (clip_member < 0) begin
+        kind = data_e'(rnd() % 6);
+      end else begin
+        kind = (m == clip_member) ? DATA_WORST_CASE : DATA_SMALL;
+      end
+      make_samples(kind, factor, nco, x);
+      clipped = model_iq(x, nco, factor, expected_words);
+      if (clip_seen && !clipped && member_end < sat_onset) carried_sat_members++;
+      clip_seen = clip_seen || clipped;
+      if (clipped) iq_clip_lines++;
+
+      line.mode = MODE_IQ;
+      line.factor = factor;
+      line.samples = samples;
+      line.total = 2 * samples / factor;
+      line.emitted = 0;
+      line.out_cycles = 0;
+      line.bound = bound;
+      line.range = member_end >= range_onset;
+      line.sat = clip_seen || member_end >= sat_onset;
+      line.member = m;
+      line.last_member = (m == members - 1);
+      line_text = $sformatf(
+          "ensemble %0d member %0d of %0d, IQ by %0d, N %0d, NCO %0d, data %s",
+          ensembles,
+          m,
+          members,
+          factor,
+          samples,
+          nco,
+          kind.name()
+      );
+
+      while (next_start >= 0 && cycle < next_start) @(negedge clk_i);
+      if (next_start >= 0 && cycle == last_due) tight_starts++;
+
+      for (int w = 0; w < words; w++) begin
+        line_tag_i.valid = 1'b1;
+        line_tag_i.first = (w == 0);
+        line_tag_i.last = (w == words - 1);
+        line_tag_i.member = MEMBER_W'(m);
+        line_tag_i.last_member = (m == members - 1);
+        line_tag_i.word = WORD_W'(w);
+        line_range_i = m * words + w >= range_onset;
+        line_sat_i = m * words + w >= sat_onset;
+        for (int lane = 0; lane < SPC; lane++) line_data_i[lane] = BEAM_W'(x[SPC*w+lane]);
+        if (w == 0) begin
+          lines.push_back(line);
+          expect_pair_cycles(factor, samples);
+          last_due = pair_due(cycle, factor, samples / factor - 1);
+        end
+        if (w == words - 1) lines[lines.size()-1].last_in_cycle = cycle;
+        @(negedge clk_i);
+      end
+      idle_inputs();
+      line_data_i = {SPC{BEAM_W'(rnd())}};
+      next_start  = last_due + ((rnd() % 4 == 0) ? rnd_range(1, 3) : 0);
+    end
+
+    while (lines_done < done_before + members && waited < bound + SPARE_CYCLES) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (lines_done < done_before + members) begin
+      check(1'b0, $sformatf(
+            "ensemble incomplete, %0d of %0d members", lines_done - done_before, members));
+      clear_expectations();
+    end
+    ensembles++;
   endtask
 
   function automatic int random_samples();
@@ -558,6 +706,22 @@ module tb_iq
     run_line(MODE_IQ, DECIM_8, random_nco(), 1024, DATA_RANDOM, 0, 100 / SPC);
     run_line(MODE_IQ, DECIM_8, random_nco(), 1024, DATA_RANDOM);
 
+    // Doppler ensembles, with saturation carried from one member to the
+    // next and cleared by the first member of the next ensemble
+    run_ensemble(DECIM_4, random_nco(), 1024, 4, 0, 1'b0);
+    run_ensemble(DECIM_8, random_nco(), LINE_MAX, 4, 2, 1'b0);
+    run_ensemble(DECIM_8, 0, LINE_MIN, MEMBERS_MAX, 1, 1'b0);
+    run_line(MODE_IQ, DECIM_4, random_nco(), LINE_MIN, DATA_SMALL);
+    run_ensemble(DECIM_4, random_nco(), 2 * DOP_CELLS, 2, -1, 1'b1);
+    for (int n = 0; n < RANDOM_ENSEMBLES; n++) begin
+      int samples;
+      int clip_member;
+      clip_member = (rnd() % 2 == 0) ? -1 : rnd_range(0, 1);
+      decim = (rnd() % 2 == 0) ? DECIM_4 : DECIM_8;
+      samples = (decim == DECIM_4) ? LINE_MIN * rnd_range(1, 32) : random_samples();
+      run_ensemble(decim, random_nco(), samples, rnd_range(2, MEMBERS_MAX), clip_member, 1'b1);
+    end
+
     // Random lines back to back with mixed modes and factors
     for (int n = 0; n < RANDOM_LINES; n++) begin
       mode  = (rnd() % 3 == 0) ? MODE_RF : MODE_IQ;
@@ -579,7 +743,15 @@ module tb_iq
         lines_of_factor[4],
         lines_of_factor[8]
         ));
+    check(ensembles > 0 && tight_starts > 0 && carried_sat_members > 0, $sformatf(
+          "coverage: %0d ensembles, %0d tight member starts, %0d members with carried saturation",
+          ensembles,
+          tight_starts,
+          carried_sat_members
+          ));
     $display("tb_iq: %0d lines, %0d RF, %0d IQ lines clipped", lines_done, rf_lines, iq_clip_lines);
+    $display("tb_iq: %0d ensembles, %0d tight member starts, %0d members with carried saturation",
+             ensembles, tight_starts, carried_sat_members);
     $display("tb_iq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
