@@ -15,5 +15,6 @@ ${ALB_ROOT}/rtl/common/alb_ram_2p.sv
 -F ${ALB_ROOT}/rtl/comp/comp.f
 -F ${ALB_ROOT}/rtl/blend/blend.f
 -F ${ALB_ROOT}/rtl/iq/iq.f
+-F ${ALB_ROOT}/rtl/doppler/doppler.f
 -F ${ALB_ROOT}/rtl/packer/packer.f
 ${ALB_ROOT}/rtl/alb_top.sv

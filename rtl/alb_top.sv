@@ -47,6 +47,7 @@ module alb_top
   // Active configuration
   // ---------------------------------------------------------------------------
   line_cfg_t                                line_cfg;
+  doppler_cfg_t                             doppler_cfg;
   ring_cfg_t [NUM_RINGS-1:0]                ring_cfg;
   zone_cfg_t [ZONES-1:0]                    zone_cfg;
   code_cfg_t [ZONES-1:0]                    code_cfg;
@@ -84,6 +85,7 @@ module alb_top
   logic                                     line_done;
   logic                                     line_dropped;
   line_flags_t                              line_flags;
+  logic                                     pri_late;
 
   // ---------------------------------------------------------------------------
   // Receive datapath
@@ -130,6 +132,12 @@ module alb_top
   logic                                     out_range;
   logic                                     out_sat;
 
+  word_tag_t                                dop_tag;
+  logic signed [SPC-1:0][BEAM_W-1:0]        dop_data;
+  logic [2:0]                               dop_count;
+  logic                                     dop_range;
+  logic                                     dop_sat;
+
   // ---------------------------------------------------------------------------
   // Events and status
   // ---------------------------------------------------------------------------
@@ -137,6 +145,7 @@ module alb_top
   logic                                     ev_refused;
   logic                                     ev_illegal;
   logic                                     ev_focus;
+  logic                                     ev_pri_late;
   logic [NUM_RINGS-1:0]                     ev_tp_error;
   logic signed [POS_W-1:0]                  enc_position;
   logic signed [POS_W-1:0]                  index_position;
@@ -167,6 +176,7 @@ module alb_top
       .pslverr_o       (pslverr_o),
       .irq_o           (irq_o),
       .line_cfg_o      (line_cfg),
+      .doppler_cfg_o   (doppler_cfg),
       .ring_cfg_o      (ring_cfg),
       .zone_cfg_o      (zone_cfg),
       .code_cfg_o      (code_cfg),
@@ -193,6 +203,7 @@ module alb_top
       .ev_refused_i    (ev_refused),
       .ev_illegal_i    (ev_illegal),
       .ev_focus_i      (ev_focus),
+      .ev_pri_late_i   (ev_pri_late),
       .ev_tp_error_i   (ev_tp_error),
       .line_done_i     (line_done),
       .line_dropped_i  (line_dropped),
@@ -219,6 +230,7 @@ module alb_top
       .enc_b_i         (enc_b_i),
       .enc_index_i     (enc_index_i),
       .line_cfg_i      (line_cfg),
+      .doppler_cfg_i   (doppler_cfg),
       .zone_cfg_i      (zone_cfg),
       .code_cfg_i      (code_cfg),
       .scan_cfg_i      (scan_cfg),
@@ -244,6 +256,8 @@ module alb_top
       .ev_fired_o      (ev_fired),
       .ev_refused_o    (ev_refused),
       .ev_illegal_o    (ev_illegal),
+      .ev_pri_late_o   (ev_pri_late),
+      .pri_late_o      (pri_late),
       .enc_position_o  (enc_position),
       .index_position_o(index_position),
       .line_number_o   (line_number),
@@ -438,6 +452,29 @@ module alb_top
   );
 
   // ---------------------------------------------------------------------------
+  // Doppler processor
+  // ---------------------------------------------------------------------------
+  alb_doppler #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_doppler (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .line_cfg_i   (line_cfg),
+      .doppler_cfg_i(doppler_cfg),
+      .in_tag_i     (out_tag),
+      .in_data_i    (out_data),
+      .in_count_i   (out_count),
+      .in_range_i   (out_range),
+      .in_sat_i     (out_sat),
+      .out_tag_o    (dop_tag),
+      .out_data_o   (dop_data),
+      .out_count_o  (dop_count),
+      .out_range_o  (dop_range),
+      .out_sat_o    (dop_sat)
+  );
+
+  // ---------------------------------------------------------------------------
   // Line packer and output stream
   // ---------------------------------------------------------------------------
   alb_line_packer #(
@@ -448,12 +485,13 @@ module alb_top
       .rst_ni          (rst_ni),
       .fire_i          (fire),
       .meta_i          (line_meta),
-      .in_tag_i        (out_tag),
-      .in_data_i       (out_data),
-      .in_count_i      (out_count),
-      .in_range_i      (out_range),
-      .in_sat_i        (out_sat),
+      .in_tag_i        (dop_tag),
+      .in_data_i       (dop_data),
+      .in_count_i      (dop_count),
+      .in_range_i      (dop_range),
+      .in_sat_i        (dop_sat),
       .line_overrange_i(line_overrange),
+      .pri_late_i      (pri_late),
       .m_axis_tdata_o  (m_axis_tdata_o),
       .m_axis_tvalid_o (m_axis_tvalid_o),
       .m_axis_tready_i (m_axis_tready_i),
@@ -471,7 +509,8 @@ module alb_top
   `ALB_ASSERT_INIT(beam_depth_fits_a, BEAM_MAX < (1 << DEPTH_W))
   `ALB_ASSERT_INIT(beam_word_fits_a, (BEAM_MAX / SPC) + acq_extra_words(SPC) < (1 << WORD_W))
   `ALB_ASSERT(swap_between_lines_a, commit_apply |-> !line_in_flight)
-  `ALB_ASSERT(first_fire_idle_a, fire.valid && fire.first |-> !line_in_flight)
+  `ALB_ASSERT(first_fire_idle_a, fire.valid && fire.line_first |-> !line_in_flight)
+  `ALB_ASSERT(member_fire_in_line_a, fire.valid && !fire.line_first |-> line_in_flight)
   `ALB_ASSERT(axis_hold_a, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
               m_axis_tdata_o) && $stable(m_axis_tlast_o))
 

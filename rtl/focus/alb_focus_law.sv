@@ -379,8 +379,9 @@ module alb_focus_law
   // rings, are used here.
   logic unused_cfg;
 
-  assign unused_cfg = ^{fire_i.zone, fire_i.first, fire_i.last, fire_i.shot, fire_i.coded,
-                        fire_i.invert, fire_i.first_zone, fire_i.end_sample, fire_i.prev_end, fire_i.out_words,
+  assign unused_cfg = ^{fire_i.zone, fire_i.line_first, fire_i.first, fire_i.last, fire_i.member,
+                        fire_i.last_member, fire_i.shot, fire_i.coded, fire_i.paired, fire_i.invert,
+                        fire_i.first_zone, fire_i.end_sample, fire_i.prev_end, fire_i.out_words,
                         ring_cfg_i};
 
   // ---------------------------------------------------------------------------
