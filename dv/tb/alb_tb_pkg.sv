@@ -23,7 +23,7 @@ package alb_tb_pkg;
   localparam int NCO_SHIFT = NCO_W - $clog2(NCO_STEPS);
   localparam int MIX_SHIFT = 15;
   localparam int IQ_SHIFT = 15;
-  localparam int IQ_PAIR_LATENCY = 12;
+  localparam int IQ_PAIR_LATENCY = 13;
 
   // chip value of a reserved code 10, only ever written through the raw path
   localparam int CHIP_RESERVED = 2;
@@ -125,6 +125,19 @@ package alb_tb_pkg;
     return (rho_sq == 0 && sag_value <= 0) || (rho_sq >= RHO_SQ_MIN);
   endfunction
 
+  // Doppler rounding, rnd(v, 0) = v
+  function automatic longint dop_round(longint value, int shift);
+    if (shift <= 0) return value;
+    return (value + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
+  // smallest exponent that brings R0 below 2^17, carry of the rounding included
+  function automatic int dop_exponent(longint r0);
+    int shift = 0;
+    while (dop_round(r0, shift) >= (longint'(1) << (PAYLOAD_W - 1))) shift++;
+    return shift;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Register set
   // ---------------------------------------------------------------------------
@@ -162,6 +175,12 @@ package alb_tb_pkg;
     int     code_a        [       ZONES] [      CHIPS_MAX];
     int     code_b        [       ZONES] [      CHIPS_MAX];
     int     chip_filter   [       ZONES] [      CHIP_TAPS];
+    bit     doppler;
+    int     ensemble;
+    int     gate;
+    int     wall;
+    int     pri;
+    int     wall_tap      [   WALL_TAPS];
 
     function new();
       reset();
@@ -209,6 +228,12 @@ package alb_tb_pkg;
       end
       foreach (coef[b, p, t]) coef[b][p][t] = 0;
       foreach (scan[i]) scan[i] = 0;
+      doppler  = 0;
+      ensemble = 0;
+      gate     = 0;
+      wall     = 0;
+      pri      = 0;
+      foreach (wall_tap[j]) wall_tap[j] = 0;
     endfunction
 
     function tb_config copy();
@@ -246,6 +271,12 @@ package alb_tb_pkg;
       twin.code_a        = code_a;
       twin.code_b        = code_b;
       twin.chip_filter   = chip_filter;
+      twin.doppler       = doppler;
+      twin.ensemble      = ensemble;
+      twin.gate          = gate;
+      twin.wall          = wall;
+      twin.pri           = pri;
+      twin.wall_tap      = wall_tap;
       return twin;
     endfunction
 
@@ -253,9 +284,95 @@ package alb_tb_pkg;
       return 2 << decim;
     endfunction
 
+    // members fired by one line
+    function int members();
+      return doppler ? ensemble : 1;
+    endfunction
+
+    function int cells();
+      return samples / factor();
+    endfunction
+
+    function int gate_cells();
+      return 1 << gate;
+    endfunction
+
+    function int output_cells();
+      return cells() / gate_cells();
+    endfunction
+
     // payload words of a line record
     function int words();
+      if (doppler) return DOP_WORDS * output_cells();
       return (mode == MODE_IQ) ? 2 * samples / factor() : samples;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Line mode and Doppler registers
+    // ---------------------------------------------------------------------------
+    function logic [31:0] line_mode_word();
+      return (32'(mode & 1) << alb_reg_pkg::MODE_BIT) | (32'(decim & 3) << alb_reg_pkg::DECIM_LSB) |
+          (32'(doppler) << alb_reg_pkg::DOPPLER_BIT);
+    endfunction
+
+    function logic [31:0] doppler_config_word();
+      return (32'(ensemble & 'h1F) << alb_reg_pkg::DOPPLER_ENSEMBLE) |
+          (32'(gate & 3) << alb_reg_pkg::DOPPLER_GATE) | (32'(wall & 3) << alb_reg_pkg::DOPPLER_WALL);
+    endfunction
+
+    function logic [31:0] register_value(logic [15:0] address);
+      case (address)
+        alb_reg_pkg::REG_LINE_MODE:      return line_mode_word();
+        alb_reg_pkg::REG_DOPPLER_CONFIG: return doppler_config_word();
+        alb_reg_pkg::REG_DOPPLER_PRI:    return 32'(pri & ((1 << PRI_W) - 1));
+        default: begin
+          for (int j = 0; j < WALL_TAPS; j++)
+            if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
+              return 32'(wall_tap[j] & 16'hFFFF);
+          return 0;
+        end
+      endcase
+    endfunction
+
+    // shadow fields after a raw write, 1 when the address is one of these registers
+    function bit register_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF);
+      logic [31:0] value = register_value(address);
+      bit known = address == alb_reg_pkg::REG_LINE_MODE ||
+          address == alb_reg_pkg::REG_DOPPLER_CONFIG || address == alb_reg_pkg::REG_DOPPLER_PRI;
+      for (int j = 0; j < WALL_TAPS; j++)
+        if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j)) known = 1;
+      if (!known) return 0;
+      for (int b = 0; b < 4; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
+      case (address)
+        alb_reg_pkg::REG_LINE_MODE: begin
+          mode    = int'(value[alb_reg_pkg::MODE_BIT]);
+          decim   = int'(value[alb_reg_pkg::DECIM_LSB+:2]);
+          doppler = value[alb_reg_pkg::DOPPLER_BIT];
+        end
+        alb_reg_pkg::REG_DOPPLER_CONFIG: begin
+          ensemble = int'(value[alb_reg_pkg::DOPPLER_ENSEMBLE+:ENSEMBLE_W]);
+          gate     = int'(value[alb_reg_pkg::DOPPLER_GATE+:GATE_W]);
+          wall     = int'(value[alb_reg_pkg::DOPPLER_WALL+:WALL_W]);
+        end
+        alb_reg_pkg::REG_DOPPLER_PRI: pri = int'(value[PRI_W-1:0]);
+        default: begin
+          for (int j = 0; j < WALL_TAPS; j++)
+            if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
+              wall_tap[j] = int'(sign_extend(longint'(value[WALL_COEF_W-1:0]), WALL_COEF_W));
+        end
+      endcase
+      return 1;
+    endfunction
+
+    // the decimation of code 3 is undefined, so only the MODE cause judges it
+    function bit doppler_legal();
+      if (!doppler) return 1;
+      if (mode != MODE_IQ) return 0;
+      if (ensemble > MEMBERS_MAX || ensemble < wall + 2) return 0;
+      if (decim == DECIM_RSVD) return 1;
+      if (decim == DECIM_2) return 0;
+      if (cells() > DOP_CELLS || cells() % gate_cells() != 0) return 0;
+      return 1;
     endfunction
 
     function int record_beats();
@@ -337,6 +454,7 @@ package alb_tb_pkg;
       else for (int i = 1; i < scan_count; i++) if (scan[i] <= scan[i-1]) result |= 1 << 5;
       for (int r = 0; r < rings; r++) if (!geometry_legal(rho_sq[r], sag[r])) result |= 1 << 6;
       for (int z = 0; z < ZONES; z++) if (zone_mask[z] && !code_legal(z)) result |= 1 << 7;
+      if (!doppler_legal()) result |= 1 << 8;
       return result;
     endfunction
   endclass
@@ -392,6 +510,8 @@ package alb_tb_pkg;
     bit     inverted;
     bit     code_b;
     bit     first_zone;
+    int     member;
+    bit     member_first;
     longint t0_cycle;
     longint last_word_cycle;
   endclass
@@ -408,6 +528,14 @@ package alb_tb_pkg;
     tb_firing firings      [$];
     longint   done_cycle;
     longint   admit_cycle;
+
+    // Doppler members, fire strobe cycles
+    longint   member_start [$];
+    longint   member_due   [$];
+    longint   member_ready [$];
+    bit       pri_late;
+    int       late_member;
+    longint   late_cycle;
 
     function longint t0_cycle();
       return firings[0].t0_cycle;
@@ -429,6 +557,18 @@ package alb_tb_pkg;
     bit            flag_sat;
     int            flag_over;
     bit            flag_comp_sat;
+    bit            flag_pri_late;
+
+    // last Doppler line: IQ pairs of each member, per-cell and gated sums
+    longint        member_iq  [] [];
+    longint        cell_r0    [];
+    longint        cell_re    [];
+    longint        cell_im    [];
+    longint        out_r0     [];
+    longint        out_re     [];
+    longint        out_im     [];
+    int            out_exp    [];
+    bit            dop_overflow;
 
     // NCO tables from their definition, not from the generated package
     int            cos_tab    [NCO_STEPS];
@@ -494,51 +634,112 @@ package alb_tb_pkg;
       tb_config cfg = line.cfg;
       int zones[$];
       longint t0 = first_t0;
-      int zone_end = 0;
+      longint first_start = first_t0 - FIRE_TO_T0;
       line.firings.delete();
+      line.member_start.delete();
+      line.member_due.delete();
+      line.member_ready.delete();
+      line.pri_late    = 0;
+      line.late_member = -1;
+      line.late_cycle  = -1;
       for (int z = 0; z < ZONES; z++) if (cfg.zone_mask[z]) zones.push_back(z);
-      for (int j = 0; j < zones.size(); j++) begin
-        int z = zones[j];
-        int end_sample;
-        if (j == zones.size() - 1) end_sample = cfg.samples;
-        else begin
-          int next = zones[j+1];
-          end_sample = cfg.start_depth[next] + cfg.blend_len[next];
-          if (end_sample > cfg.samples) end_sample = cfg.samples;
-        end
 
-        // shot A, then shot B of a pair or an inverted zone
-        for (int shot = 0; shot < (cfg.fires_twice(z) ? 2 : 1); shot++) begin
-          tb_firing firing = new();
-          firing.zone       = z;
-          firing.end_sample = end_sample;
-          firing.prev_end   = (j == 0) ? 0 : zone_end;
-          firing.out_words  = (end_sample + spc - 1) / spc;
-          firing.coded      = cfg.coded[z];
-          firing.shot_b     = shot == 1;
-          firing.inverted   = firing.shot_b && cfg.inverted[z];
-          firing.code_b     = firing.shot_b && cfg.fires_pair(z);
-          firing.first_zone = j == 0;
-          firing.beam_words = firing.out_words + (firing.coded ? comp_extra_words(spc) : 0);
-          firing.t0_cycle   = t0;
-          firing.last_word_cycle = t0 + cfg.rx_origin[z] / spc + output_latency(firing) +
-              firing.out_words - 1;
-          line.firings.push_back(firing);
-          t0 = firing.last_word_cycle + cfg.dead_time + 1 + FIRE_TO_T0;
+      for (int m = 0; m < cfg.members(); m++) begin
+        int zone_end = 0;
+
+        // member m is due m T after member 0 and never starts before it is ready
+        if (m > 0) begin
+          longint ready = t0 - FIRE_TO_T0;
+          longint due = first_start + longint'(m) * cfg.pri;
+          line.member_ready.push_back(ready);
+          line.member_due.push_back(due);
+          if (ready > due) begin
+            if (!line.pri_late) begin
+              line.late_member = m;
+              line.late_cycle  = ready;
+            end
+            line.pri_late = 1;
+          end else t0 = due + FIRE_TO_T0;
+        end else begin
+          line.member_ready.push_back(first_start);
+          line.member_due.push_back(first_start);
         end
-        zone_end = end_sample;
+        line.member_start.push_back(t0 - FIRE_TO_T0);
+
+        for (int j = 0; j < zones.size(); j++) begin
+          int z = zones[j];
+          int end_sample;
+          if (j == zones.size() - 1) end_sample = cfg.samples;
+          else begin
+            int next = zones[j+1];
+            end_sample = cfg.start_depth[next] + cfg.blend_len[next];
+            if (end_sample > cfg.samples) end_sample = cfg.samples;
+          end
+
+          // shot A, then shot B of a pair or an inverted zone
+          for (int shot = 0; shot < (cfg.fires_twice(z) ? 2 : 1); shot++) begin
+            tb_firing firing = new();
+            firing.zone         = z;
+            firing.end_sample   = end_sample;
+            firing.prev_end     = (j == 0) ? 0 : zone_end;
+            firing.out_words    = (end_sample + spc - 1) / spc;
+            firing.coded        = cfg.coded[z];
+            firing.shot_b       = shot == 1;
+            firing.inverted     = firing.shot_b && cfg.inverted[z];
+            firing.code_b       = firing.shot_b && cfg.fires_pair(z);
+            firing.first_zone   = j == 0;
+            firing.member       = m;
+            firing.member_first = j == 0 && shot == 0;
+            firing.beam_words   = firing.out_words + (firing.coded ? comp_extra_words(spc) : 0);
+            firing.t0_cycle     = t0;
+            firing.last_word_cycle = t0 + cfg.rx_origin[z] / spc + output_latency(firing) +
+                firing.out_words - 1;
+            line.firings.push_back(firing);
+            t0 = firing.last_word_cycle + cfg.dead_time + 1 + FIRE_TO_T0;
+          end
+          zone_end = end_sample;
+        end
       end
       line.done_cycle = line.firings[$].last_word_cycle + DONE_AFTER;
-      line.admit_cycle = line.firings[$].t0_cycle + cfg.rx_origin[line.firings[$].zone] / spc +
-          output_latency(line.firings[$]) + IQ_RF_LATENCY;
+      line.admit_cycle = first_word_cycle(line) + IQ_RF_LATENCY;
 
       // the first pair waits for sample 4 D - 1, the last for 3 D - 1 samples of zeros
-      if (cfg.mode == MODE_IQ) begin
+      if (cfg.mode == MODE_IQ && !cfg.doppler) begin
         int factor = cfg.factor();
         line.done_cycle = line.firings[$].last_word_cycle + IQ_PAIR_LATENCY +
             (3 * factor - 1) / spc + 1 + LINE_DONE_LATENCY;
         line.admit_cycle += IQ_PAIR_LATENCY - IQ_RF_LATENCY + (4 * factor - 1) / spc;
       end
+
+      // an output cell leaves after the last pair of its gate in the last member
+      if (cfg.doppler) begin
+        int cells = cfg.cells();
+        int gate = cfg.gate_cells();
+        line.admit_cycle = pair_cycle(line, gate - 1) + DOPPLER_LATENCY;
+        line.done_cycle = pair_cycle(line, cells - 1) + DOPPLER_LATENCY + DOP_WORDS / spc - 1 +
+            LINE_DONE_LATENCY;
+      end
+    endfunction
+
+    // line word 0 of the last firing at the blender output
+    function longint first_word_cycle(tb_line line);
+      tb_firing last = line.firings[$];
+      return last.t0_cycle + line.cfg.rx_origin[last.zone] / spc + output_latency(last);
+    endfunction
+
+    // IQ pair m of the last member at the Doppler processor (at the packer otherwise)
+    function longint pair_cycle(tb_line line, int pair);
+      int factor = line.cfg.factor();
+      return first_word_cycle(line) + (pair * factor + 4 * factor - 1) / spc + IQ_PAIR_LATENCY;
+    endfunction
+
+    // cycles from one member's first fire strobe to the next member's when it is not late
+    function longint member_duration(tb_config cfg);
+      tb_line line = new();
+      line.cfg = cfg.copy();
+      line.cfg.doppler = 0;
+      schedule(line, FIRE_TO_T0);
+      return line.firings[$].last_word_cycle + cfg.dead_time + 1;
     endfunction
 
     // blender output of word 0, counted from C_T0 + floor(rx_origin / SPC)
@@ -654,20 +855,33 @@ package alb_tb_pkg;
       end
     endfunction
 
-    // line samples after every firing, with the trailer flags
-    function void line_samples(tb_line line, ref longint out[], input bit keep_acq);
-      tb_config cfg = line.cfg;
-      longint buffer[];
-      buffer = new[cfg.samples];
-      foreach (buffer[k]) buffer[k] = 0;
+    function void clear_flags();
       flag_range    = 0;
       flag_sat      = 0;
       flag_over     = 0;
       flag_comp_sat = 0;
+      flag_pri_late = 0;
+    endfunction
+
+    // line samples after every firing, with the trailer flags, of member 0 for a Doppler line
+    function void line_samples(tb_line line, ref longint out[], input bit keep_acq);
+      clear_flags();
+      member_samples(line, 0, out, keep_acq);
+    endfunction
+
+    // line samples of one member, its flags added to those of the line
+    function void member_samples(tb_line line, int member, ref longint out[], input bit keep_acq);
+      tb_config cfg = line.cfg;
+      longint buffer[];
+      int last = -1;
+      buffer = new[cfg.samples];
+      foreach (buffer[k]) buffer[k] = 0;
+      foreach (line.firings[j]) if (line.firings[j].member == member) last = j;
       foreach (line.firings[j]) begin
         tb_firing firing = line.firings[j];
         longint beam[];
-        beamform(line, firing, beam, keep_acq && j == line.firings.size() - 1);
+        if (firing.member != member) continue;
+        beamform(line, firing, beam, keep_acq && j == last);
         if (firing.coded) begin
           longint compressed[];
           compress(cfg, firing, beam, compressed);
@@ -682,7 +896,7 @@ package alb_tb_pkg;
                 k, cfg.start_depth[firing.zone], cfg.blend_len[firing.zone]
             );
             buffer[k] = buffer[k] + ((value * weight + (1 << 14)) >>> 15);
-          end else if (j == 0 || k >= firing.prev_end) buffer[k] = value;
+          end else if (firing.member_first || k >= firing.prev_end) buffer[k] = value;
           else begin
             longint weight = ramp_weight(
                 k, cfg.start_depth[firing.zone], cfg.blend_len[firing.zone]
@@ -700,10 +914,98 @@ package alb_tb_pkg;
       beam_out = out;
     endfunction
 
+    // ---------------------------------------------------------------------------
+    // Doppler ensemble
+    // ---------------------------------------------------------------------------
+    // every member demodulated on its own, then the autocorrelation words
+    function void doppler_line(tb_line line, ref longint words[], input bit keep_acq);
+      int members = line.cfg.members();
+      clear_flags();
+      member_iq = new[members];
+      for (int m = 0; m < members; m++) begin
+        longint samples[], pairs[];
+        member_samples(line, m, samples, keep_acq && m == members - 1);
+        demodulate(line.cfg, samples, pairs);
+        member_iq[m] = pairs;
+      end
+      doppler_words(line.cfg, member_iq, words);
+      flag_pri_late = line.pri_late;
+    endfunction
+
+    // payload words from the IQ pairs of each member, I and Q interleaved as in an IQ record
+    function void doppler_words(tb_config cfg, longint pairs[][], ref longint words[]);
+      int members = cfg.members();
+      int wall = cfg.wall;
+      int cells = cfg.cells();
+      int gate = cfg.gate_cells();
+      int outputs = cells / gate;
+      dop_overflow = 0;
+      cell_r0 = new[cells];
+      cell_re = new[cells];
+      cell_im = new[cells];
+      for (int c = 0; c < cells; c++) begin
+        longint y_i[], y_q[];
+        y_i = new[members];
+        y_q = new[members];
+        cell_r0[c] = 0;
+        cell_re[c] = 0;
+        cell_im[c] = 0;
+
+        // wall filter, members K to M - 1
+        for (int m = wall; m < members; m++) begin
+          longint acc_i = 0;
+          longint acc_q = 0;
+          for (int j = 0; j <= wall; j++) begin
+            acc_i += longint'(cfg.wall_tap[j]) * pairs[m-j][2*c];
+            acc_q += longint'(cfg.wall_tap[j]) * pairs[m-j][2*c+1];
+          end
+          y_i[m] = (acc_i + (longint'(1) << (WALL_SHIFT - 1))) >>> WALL_SHIFT;
+          y_q[m] = (acc_q + (longint'(1) << (WALL_SHIFT - 1))) >>> WALL_SHIFT;
+          if (is_sat(y_i[m], WALL_Y_W) || is_sat(y_q[m], WALL_Y_W)) dop_overflow = 1;
+        end
+
+        // lag 0 and lag 1
+        for (int m = wall; m < members; m++) begin
+          cell_r0[c] += y_i[m] * y_i[m] + y_q[m] * y_q[m];
+          if (m > wall) begin
+            cell_re[c] += y_i[m] * y_i[m-1] + y_q[m] * y_q[m-1];
+            cell_im[c] += y_q[m] * y_i[m-1] - y_i[m] * y_q[m-1];
+          end
+        end
+      end
+
+      // range gate and block floating point
+      out_r0  = new[outputs];
+      out_re  = new[outputs];
+      out_im  = new[outputs];
+      out_exp = new[outputs];
+      words   = new[DOP_WORDS * outputs];
+      for (int q = 0; q < outputs; q++) begin
+        int e;
+        out_r0[q] = 0;
+        out_re[q] = 0;
+        out_im[q] = 0;
+        for (int c = q * gate; c < (q + 1) * gate; c++) begin
+          out_r0[q] += cell_r0[c];
+          out_re[q] += cell_re[c];
+          out_im[q] += cell_im[c];
+        end
+        e = dop_exponent(out_r0[q]);
+        out_exp[q] = e;
+        words[DOP_WORDS*q]   = e;
+        words[DOP_WORDS*q+1] = dop_round(out_r0[q], e);
+        words[DOP_WORDS*q+2] = dop_round(out_re[q], e);
+        words[DOP_WORDS*q+3] = dop_round(out_im[q], e);
+        for (int i = 0; i < DOP_WORDS; i++)
+          if (is_sat(words[DOP_WORDS*q+i], PAYLOAD_W)) dop_overflow = 1;
+      end
+    endfunction
+
     function logic [AXIS_W-1:0] header0(tb_line line);
       logic [AXIS_W-1:0] beat = '0;
       beat[3:0]   = line.dropped ? REC_DROP : REC_LINE;
       beat[4]     = line.cfg.mode[0];
+      beat[5]     = line.cfg.doppler;
       beat[11:8]  = line.cfg.zone_mask[3:0];
       beat[12]    = line.reverse;
       beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.words());
@@ -727,10 +1029,13 @@ package alb_tb_pkg;
       beats.push_back(header0(line));
       beats.push_back(header1(line));
       if (line.dropped) return;
-      line_samples(line, out, keep_acq);
-      if (line.cfg.mode == MODE_IQ) begin
-        longint samples[] = out;
-        demodulate(line.cfg, samples, out);
+      if (line.cfg.doppler) doppler_line(line, out, keep_acq);
+      else begin
+        line_samples(line, out, keep_acq);
+        if (line.cfg.mode == MODE_IQ) begin
+          longint samples[] = out;
+          demodulate(line.cfg, samples, out);
+        end
       end
       begin
         int payload_beats = (PAYLOAD_W * line.cfg.words() + AXIS_W - 1) / AXIS_W;
@@ -748,6 +1053,7 @@ package alb_tb_pkg;
       trailer[7:0]   = 8'(flag_over);
       trailer[8]     = flag_range;
       trailer[9]     = flag_sat;
+      trailer[10]    = flag_pri_late;
       trailer[19:16] = 4'(line.cfg.coded_mask());
       trailer[23:20] = 4'(line.cfg.paired_mask());
       trailer[27:24] = 4'(line.cfg.inverted_mask());

@@ -314,7 +314,9 @@ module tb_apb_driver
                          input int dead_time = 0, input int blank_guard = 0, input int mode = 0,
                          input int decim = 0, input int nco = 0);
     write(REG_LINE_SAMPLES, 32'(samples));
-    write(REG_LINE_MODE, 32'((mode & 1) | ((decim & 3) << DECIM_LSB)));
+    // the Doppler bit is kept as the shadow holds it
+    write(REG_LINE_MODE, 32'((mode & 1) | ((decim & 3) << DECIM_LSB) |
+                             (int'(shadow.doppler) << DOPPLER_BIT)));
     write(REG_LINE_NCO, 32'(nco));
     write(REG_LINE_ZONE_MASK, 32'(zone_mask));
     write(REG_LINE_MIN_PERIOD, 32'(min_period));

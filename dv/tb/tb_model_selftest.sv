@@ -682,6 +682,535 @@ module tb_model_selftest
   endtask
 
   // ---------------------------------------------------------------------------
+  // Doppler ensemble
+  // ---------------------------------------------------------------------------
+  localparam int BASE_LATENCY = (SPC == 4) ? 101 : 172;
+  localparam int CODED_EXTRA = (SPC == 4) ? 80 : 144;
+  localparam int WORD0_LATENCY = (SPC == 4) ? 97 : 168;
+
+  // rounding by division, kept apart from the model's shifts
+  function automatic longint divide_round(longint value, int shift);
+    longint scale, sum, quotient;
+    if (shift == 0) return value;
+    scale    = longint'(1) << shift;
+    sum      = value + scale / 2;
+    quotient = sum / scale;
+    if (sum % scale != 0 && sum < 0) quotient -= 1;
+    return quotient;
+  endfunction
+
+  function automatic int exponent_of(longint r0);
+    for (int s = 0; s < 62; s++) if (divide_round(r0, s) < 131072) return s;
+    return -1;
+  endfunction
+
+  // wall filter, lag products as y_m conj(y_m-1), gate and exponent
+  function automatic void doppler_reference(input longint pairs[][], input int members,
+                                            input int wall, input int taps[WALL_TAPS],
+                                            input int cells, input int gate,
+                                            output longint words[], output longint r0_cell[]);
+    words   = new[4 * cells / gate];
+    r0_cell = new[cells];
+    for (int q = 0; q < cells / gate; q++) begin
+      longint r0 = 0;
+      longint re = 0;
+      longint im = 0;
+      int e;
+      for (int c = q * gate; c < q * gate + gate; c++) begin
+        longint last_i = 0;
+        longint last_q = 0;
+        r0_cell[c] = 0;
+        for (int m = wall; m < members; m++) begin
+          longint sum_i = 0;
+          longint sum_q = 0;
+          longint y_i, y_q;
+          for (int j = 0; j <= wall; j++) begin
+            sum_i += longint'(taps[j]) * pairs[m-j][2*c];
+            sum_q += longint'(taps[j]) * pairs[m-j][2*c+1];
+          end
+          y_i = divide_round(sum_i, 14);
+          y_q = divide_round(sum_q, 14);
+          r0_cell[c] += y_i * y_i + y_q * y_q;
+          if (m > wall) begin
+            re += y_i * last_i + y_q * last_q;
+            im += y_q * last_i - y_i * last_q;
+          end
+          last_i = y_i;
+          last_q = y_q;
+        end
+        r0 += r0_cell[c];
+      end
+      e = exponent_of(r0);
+      words[4*q]   = e;
+      words[4*q+1] = divide_round(r0, e);
+      words[4*q+2] = divide_round(re, e);
+      words[4*q+3] = divide_round(im, e);
+    end
+  endfunction
+
+  function automatic tb_config doppler_config(int members, int wall, int gate, int decim,
+                                              int samples);
+    tb_config cfg = centre_config(samples);
+    cfg.mode     = MODE_IQ;
+    cfg.decim    = decim;
+    cfg.doppler  = 1;
+    cfg.ensemble = members;
+    cfg.wall     = wall;
+    cfg.gate     = gate;
+    return cfg;
+  endfunction
+
+  // the same pairs in every member
+  function automatic void still_pairs(int members, int cells, output longint pairs[][]);
+    longint first[];
+    first = new[2 * cells];
+    foreach (first[i]) first[i] = longint'($urandom_range(262143)) - 131072;
+    pairs = new[members];
+    foreach (pairs[m]) pairs[m] = first;
+  endfunction
+
+  function automatic void random_pairs(int members, int cells, int range,
+                                       output longint pairs[][]);
+    pairs = new[members];
+    foreach (pairs[m]) begin
+      pairs[m] = new[2 * cells];
+      for (int i = 0; i < 2 * cells; i++) pairs[m][i] = longint'($urandom_range(2 * range)) - range;
+    end
+  endfunction
+
+  task automatic expect_words(longint seen[], longint expected[], string what);
+    int wrong = 0;
+    if (seen.size() != expected.size()) begin
+      check(0, $sformatf("%s: %0d words, expected %0d", what, seen.size(), expected.size()));
+      return;
+    end
+    foreach (seen[i]) begin
+      if (seen[i] != expected[i]) begin
+        wrong++;
+        if (wrong <= 3)
+          check(0, $sformatf("%s: word %0d = %0d, expected %0d", what, i, seen[i], expected[i]));
+      end
+    end
+    check(wrong == 0, $sformatf("%s: %0d words differ", what, wrong));
+  endtask
+
+  task automatic doppler_arithmetic();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_config cfg;
+    longint pairs[][];
+    longint words[], expected[], r0_cell[];
+    int taps[WALL_TAPS];
+
+    // rounding and exponent by hand
+    expect_value(dop_round(5, 0), 5, "rnd(5, 0)");
+    expect_value(dop_round(-5, 0), -5, "rnd(-5, 0)");
+    expect_value(dop_round(5, 1), 3, "rnd(5, 1)");
+    expect_value(dop_round(-5, 1), -2, "rnd(-5, 1)");
+    expect_value(dop_round(-6, 2), -1, "rnd(-6, 2)");
+    expect_value(dop_round(-7, 2), -2, "rnd(-7, 2)");
+    expect_value(dop_exponent(0), 0, "e(0)");
+    expect_value(dop_exponent(131071), 0, "e(2^17 - 1)");
+    expect_value(dop_exponent(131072), 1, "e(2^17)");
+    expect_value(dop_exponent(262142), 1, "e(2^18 - 2)");
+    expect_value(dop_exponent(262143), 2, "e(2^18 - 1)");
+    for (int n = 1; n <= 34; n++) begin
+      longint r0 = (longint'(1) << (17 + n)) - 1;
+      expect_value(dop_exponent(r0), n + 1, $sformatf("e(2^%0d - 1)", 17 + n));
+      expect_value(dop_round(r0, n + 1), 65536, $sformatf("rnd(2^%0d - 1, e)", 17 + n));
+      expect_value(dop_exponent(r0 - (longint'(1) << (n - 1))), n, $sformatf(
+                   "e(2^%0d - 1 - 2^%0d)", 17 + n, n - 1));
+    end
+    for (int i = 0; i < 2000; i++) begin
+      longint r0 = {$urandom, $urandom} >> $urandom_range(63, 12);
+      expect_value(dop_exponent(r0), exponent_of(r0), $sformatf("e(%0d)", r0));
+    end
+
+    // a still target through zero-sum walls leaves nothing
+    cfg = doppler_config(8, 1, 0, DECIM_4, 64);
+    cfg.wall_tap = '{16384, -16384, 0, 0};
+    still_pairs(8, cfg.cells(), pairs);
+    model.doppler_words(cfg, pairs, words);
+    expect_value(words.size(), 4 * 16, "words of 16 cells");
+    foreach (words[i]) expect_value(words[i], 0, $sformatf("still [1, -1] word %0d", i));
+    cfg = doppler_config(5, 2, 1, DECIM_4, 64);
+    cfg.wall_tap = '{16384, -32768, 16384, 0};
+    still_pairs(5, cfg.cells(), pairs);
+    model.doppler_words(cfg, pairs, words);
+    foreach (words[i]) expect_value(words[i], 0, $sformatf("still [1, -2, 1] word %0d", i));
+    cfg = doppler_config(16, 3, 3, DECIM_8, 128);
+    cfg.wall_tap = '{16384, -16384, -16384, 16384};
+    still_pairs(16, cfg.cells(), pairs);
+    model.doppler_words(cfg, pairs, words);
+    foreach (model.out_r0[q]) expect_value(model.out_r0[q], 0, $sformatf("still K = 3 R0 %0d", q));
+
+    // K = 0 and one member repeated: R1 = R0 (M - 1) / M and real
+    for (int members = 2; members <= 16; members += 7) begin
+      cfg = doppler_config(members, 0, 2, DECIM_4, 64);
+      cfg.wall_tap = '{16384, 0, 0, 0};
+      still_pairs(members, cfg.cells(), pairs);
+      model.doppler_words(cfg, pairs, words);
+      foreach (model.out_r0[q]) begin
+        longint power = 0;
+        for (int c = 4 * q; c < 4 * q + 4; c++)
+          power += pairs[0][2*c] * pairs[0][2*c] + pairs[0][2*c+1] * pairs[0][2*c+1];
+        expect_value(model.out_r0[q], members * power, $sformatf("M %0d R0 %0d", members, q));
+        expect_value(model.out_re[q], (members - 1) * power, $sformatf(
+                     "M %0d Re R1 %0d", members, q));
+        expect_value(model.out_im[q], 0, $sformatf("M %0d Im R1 %0d", members, q));
+      end
+    end
+
+    // carry of the exponent through the processor, R0 = |x0|^2 + |x1|^2 = 2^(17 + n) - 1
+    for (int n = 0; n <= 18; n++) begin
+      longint target = (longint'(1) << (17 + n)) - 1;
+      longint parts[4];
+      bit found = 0;
+      for (longint a = isqrt(target); a >= 0 && !found; a--) begin
+        longint rest_a = target - a * a;
+        if (a > 131071) continue;
+        for (longint b = isqrt(rest_a); b >= 0 && !found && rest_a - b * b <= 3 * b * b; b--) begin
+          longint rest_b = rest_a - b * b;
+          for (longint c = isqrt(rest_b); c >= 0 && !found && rest_b - c * c <= c * c; c--) begin
+            longint d = isqrt(rest_b - c * c);
+            if (d * d == rest_b - c * c) begin
+              parts = '{a, -b, c, d};
+              found = 1;
+            end
+          end
+        end
+      end
+      check(found, $sformatf("four squares of 2^%0d - 1", 17 + n));
+      cfg = doppler_config(2, 0, 0, DECIM_4, 64);
+      cfg.wall_tap = '{16384, 0, 0, 0};
+      random_pairs(2, cfg.cells(), 3, pairs);
+      pairs[0][0] = parts[0];
+      pairs[0][1] = parts[1];
+      pairs[1][0] = parts[2];
+      pairs[1][1] = parts[3];
+      model.doppler_words(cfg, pairs, words);
+      expect_value(model.out_r0[0], target, $sformatf("R0 of the carry case n = %0d", n));
+      expect_value(words[0], (n == 0) ? 0 : n + 1, $sformatf("e of the carry case n = %0d", n));
+      expect_value(words[1], (n == 0) ? 131071 : 65536, $sformatf(
+                   "R0 word of the carry case n = %0d", n));
+      expect_value(words[2], divide_round(parts[2] * parts[0] + parts[3] * parts[1], words[0]),
+                   $sformatf("Re R1 word of the carry case n = %0d", n));
+      expect_value(words[3], divide_round(parts[3] * parts[0] - parts[2] * parts[1], words[0]),
+                   $sformatf("Im R1 word of the carry case n = %0d", n));
+    end
+
+    // random ensembles against the reference, gate sums and abs(R1) <= R0
+    for (int trial = 0; trial < 300; trial++) begin
+      int wall = $urandom_range(3);
+      int members = $urandom_range(16, wall + 2);
+      int gate = $urandom_range(3);
+      int decim = $urandom_range(DECIM_8, DECIM_4);
+      int range = (trial % 3 == 0) ? 131072 : $urandom_range(4000, 1);
+      string what = $sformatf("trial %0d (M %0d K %0d G %0d)", trial, members, wall, 1 << gate);
+      cfg = doppler_config(members, wall, gate, decim, 128 + 64 * $urandom_range(2));
+      foreach (taps[j]) taps[j] = (j <= wall) ? int'($urandom_range(65535)) - 32768 : 0;
+      if (trial % 4 == 1) taps[wall] = -taps[0];
+      foreach (taps[j]) cfg.wall_tap[j] = taps[j];
+      random_pairs(members, cfg.cells(), range, pairs);
+      if (range == 131072)
+        foreach (pairs[m, i]) if (pairs[m][i] > 131071) pairs[m][i] = 131071;
+      model.doppler_words(cfg, pairs, words);
+      doppler_reference(pairs, members, wall, taps, cfg.cells(), 1 << gate, expected, r0_cell);
+      expect_words(words, expected, what);
+      check(!model.dop_overflow, {what, ": word or y out of range"});
+      foreach (r0_cell[c])
+        expect_value(model.cell_r0[c], r0_cell[c], $sformatf("%s R0 of cell %0d", what, c));
+      foreach (model.out_r0[q]) begin
+        real magnitude = $sqrt(real'(model.out_re[q]) * real'(model.out_re[q]) +
+                               real'(model.out_im[q]) * real'(model.out_im[q]));
+        longint gate_sum = 0;
+        for (int c = q << gate; c < (q + 1) << gate; c++) gate_sum += r0_cell[c];
+        expect_value(model.out_r0[q], gate_sum, $sformatf("%s gate sum %0d", what, q));
+        check(magnitude <= real'(model.out_r0[q]) * (1.0 + 1e-12), $sformatf(
+              "%s: abs(R1) %0.1f above R0 %0d in cell %0d", what, magnitude, model.out_r0[q], q));
+        check(words[4*q+2] <= words[4*q+1] && -words[4*q+2] <= words[4*q+1] &&
+                words[4*q+3] <= words[4*q+1] && -words[4*q+3] <= words[4*q+1], $sformatf(
+              "%s: R1 words above R0 word in cell %0d", what, q));
+      end
+    end
+
+    // largest sums: full-scale pairs alternating against alternating taps
+    cfg = doppler_config(16, 3, 3, DECIM_4, 64);
+    taps = '{-32768, 32767, -32768, 32767};
+    cfg.wall_tap = taps;
+    pairs = new[16];
+    foreach (pairs[m]) begin
+      pairs[m] = new[2 * cfg.cells()];
+      for (int i = 0; i < 2 * cfg.cells(); i++) pairs[m][i] = (m % 2 == 0) ? 131071 : -131072;
+    end
+    model.doppler_words(cfg, pairs, words);
+    doppler_reference(pairs, 16, 3, taps, cfg.cells(), 8, expected, r0_cell);
+    expect_words(words, expected, "full scale");
+    check(!model.dop_overflow, "full scale: word or y out of range");
+    check(model.out_r0[0] > (longint'(1) << 47), $sformatf("full-scale R0 %0d", model.out_r0[0]));
+    expect_value(model.out_re[0], -model.out_r0[0] * 12 / 13, "full-scale Re R1");
+  endtask
+
+  // single-zone centre line, PRI in cycles
+  task automatic doppler_times();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    longint duration, start;
+
+    line.cfg = doppler_config(5, 1, 0, DECIM_4, 256);
+    line.cfg.rx_origin[0] = 37;
+    line.cfg.dead_time = 9;
+    duration = 256 / SPC + 37 / SPC + BASE_LATENCY + 9;
+    expect_value(model.member_duration(line.cfg), duration, "member duration of one firing");
+
+    // PRI equal to the duration, then longer: members on the grid
+    for (int extra = 0; extra <= 500; extra += 500) begin
+      line.cfg.pri = int'(duration) + extra;
+      model.schedule(line, 200);
+      start = 200 - FIRE_TO_T0;
+      check(!line.pri_late && line.late_member == -1, $sformatf("late with PRI %0d", line.cfg.pri));
+      expect_value(line.firings.size(), 5, "firings of five members");
+      foreach (line.firings[j]) begin
+        expect_value(line.firings[j].member, j, $sformatf("member of firing %0d", j));
+        check(line.firings[j].member_first, $sformatf("firing %0d opens its member", j));
+        expect_value(line.firings[j].t0_cycle, start + j * line.cfg.pri + FIRE_TO_T0, $sformatf(
+                     "T0 of member %0d, PRI %0d", j, line.cfg.pri));
+        expect_value(line.member_start[j], start + j * line.cfg.pri, $sformatf(
+                     "start of member %0d", j));
+      end
+    end
+
+    // one cycle short: every member after the first waits for its predecessor
+    line.cfg.pri = int'(duration) - 1;
+    model.schedule(line, 200);
+    check(line.pri_late, "late with PRI one short");
+    expect_value(line.late_member, 1, "first late member");
+    expect_value(line.late_cycle, start + duration, "start of the first late member");
+    foreach (line.firings[j]) begin
+      expect_value(line.firings[j].t0_cycle, start + j * duration + FIRE_TO_T0, $sformatf(
+                   "T0 of late member %0d", j));
+      expect_value(line.member_due[j], start + j * (duration - 1), $sformatf(
+                   "due cycle of member %0d", j));
+    end
+
+    // PRI 0 runs the members back to back
+    line.cfg.pri = 0;
+    model.schedule(line, 200);
+    check(line.pri_late, "late with PRI 0");
+    expect_value(line.member_start[4], start + 4 * duration, "start of member 4 with PRI 0");
+
+    // a line without the flag ignores the ensemble fields
+    line.cfg.doppler = 0;
+    model.schedule(line, 200);
+    expect_value(line.firings.size(), 1, "firings of a plain line with M set");
+    check(!line.pri_late, "plain line is never late");
+
+    // two zones and a coded pair in each member
+    line.cfg = doppler_config(3, 0, 0, DECIM_8, 512);
+    line.cfg.zone_mask = 4'b0110;
+    line.cfg.start_depth[2] = 200;
+    line.cfg.blend_len[2] = 40;
+    line.cfg.rx_origin[1] = 11;
+    line.cfg.rx_origin[2] = 402;
+    line.cfg.coded[2] = 1;
+    line.cfg.paired[2] = 1;
+    line.cfg.chips[2] = 2;
+    line.cfg.chip_len[2] = 3;
+    line.cfg.code_a[2][0:1] = '{1, 1};
+    line.cfg.code_b[2][0:1] = '{1, -1};
+    line.cfg.dead_time = 3;
+    duration = (240 / SPC + 11 / SPC + BASE_LATENCY + 3) +
+        2 * (512 / SPC + 402 / SPC + BASE_LATENCY + 3 + CODED_EXTRA);
+    expect_value(model.member_duration(line.cfg), duration, "member duration of a zone and a pair");
+    line.cfg.pri = int'(duration);
+    model.schedule(line, 300);
+    check(!line.pri_late, "zone and pair members on time");
+    expect_value(line.firings.size(), 9, "firings of three members of three");
+    for (int m = 0; m < 3; m++) begin
+      tb_firing first = line.firings[3*m];
+      expect_value(first.t0_cycle, 300 + m * duration, $sformatf("T0 of member %0d", m));
+      check(first.member_first && !line.firings[3*m+1].member_first &&
+              line.firings[3*m+2].shot_b && line.firings[3*m+2].member == m, $sformatf(
+            "firing order of member %0d", m));
+      expect_value(line.firings[3*m+1].prev_end, 240, $sformatf("E of zone 1, member %0d", m));
+    end
+    line.cfg.pri = int'(duration) - 1;
+    model.schedule(line, 300);
+    check(line.pri_late, "zone and pair members late by one");
+    expect_value(line.firings[6].t0_cycle, 300 + 2 * duration, "T0 of late member 2");
+
+    // first payload word after the last pair of gate 0, line done after the last cell
+    line.cfg = doppler_config(4, 1, 3, DECIM_8, 256);
+    line.cfg.rx_origin[0] = 20;
+    line.cfg.pri = 4000;
+    model.schedule(line, 100);
+    begin
+      longint word0 = 100 + 3 * 4000 + 20 / SPC + WORD0_LATENCY;
+      expect_value(line.admit_cycle, word0 + (7 * 8 + 31) / SPC + 13 + 24, "Doppler admission, G 8");
+      expect_value(line.done_cycle, word0 + (31 * 8 + 31) / SPC + 13 + 24 + (4 / SPC - 1) +
+                   LINE_DONE_LATENCY, "Doppler line done");
+      line.cfg.gate = 0;
+      model.schedule(line, 100);
+      expect_value(line.admit_cycle, word0 + 31 / SPC + 13 + 24, "Doppler admission, G 1");
+      line.cfg.doppler = 0;
+      model.schedule(line, 100);
+      word0 = 100 + 20 / SPC + WORD0_LATENCY;
+      expect_value(line.admit_cycle, word0 + 31 / SPC + 13, "IQ admission by 8");
+    end
+  endtask
+
+  // records of a still target in a history that repeats every PRI
+  task automatic doppler_records();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    logic [AXIS_W-1:0] beats[$];
+    longint words[];
+    longint out[];
+    int pri;
+    int power_cells = 0;
+
+    line.cfg = doppler_config(4, 1, 1, DECIM_4, 64);
+    line.cfg.wall_tap = '{16384, -16384, 0, 0};
+    line.cfg.nco = 16'h2A00;
+    line.cfg.rx_origin[0] = 6;
+    line.cfg.dead_time = 2;
+    pri = 3 * int'(model.member_duration(line.cfg));
+    line.cfg.pri = pri;
+    line.number = 9;
+    for (longint c = 0; c < 6000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++) begin
+          longint phase = (SPC * c + lane) % (SPC * pri);
+          history.put(c, r, lane, int'((phase * 37 + (phase * phase) % 101) % 1500) - 750, 0);
+        end
+    model.schedule(line, 100);
+    model.expected_record(line, beats);
+    expect_value(beats.size(), 2 + (18 * 32 + 63) / 64 + 1, "beats of 8 output cells");
+    expect_value(beats[0][3:0], REC_LINE, "record type");
+    expect_value(beats[0][5:4], 2'b11, "IQ and Doppler bits");
+    expect_value(beats[0][31:16], 32, "payload word count 4 C / G");
+    payload_words(beats, 32, words);
+    foreach (words[i]) expect_value(words[i], 0, $sformatf("still record word %0d", i));
+    expect_value(beats[$][10], 0, "PRI-late bit of a line on time");
+    expect_value(beats[$][63:32], 9, "trailer line number");
+    foreach (model.member_iq[m])
+      check(model.member_iq[m] == model.member_iq[0], $sformatf("IQ of member %0d", m));
+
+    // two zones and an inverted pair in every member still cancel
+    line.cfg.zone_mask = 4'b0011;
+    line.cfg.start_depth[1] = 24;
+    line.cfg.blend_len[1] = 16;
+    line.cfg.inverted[1] = 1;
+    line.cfg.coef[1][0][3] = 8192;
+    line.cfg.pri = pri;
+    check(model.member_duration(line.cfg) <= pri, "three firings fit the PRI");
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 12, "firings of four members of three");
+    model.expected_record(line, beats);
+    payload_words(beats, 32, words);
+    foreach (words[i]) expect_value(words[i], 0, $sformatf("still two-zone word %0d", i));
+    check(!line.pri_late, "two-zone members on time");
+    for (int m = 1; m < 4; m++)
+      check(model.member_iq[m] == model.member_iq[0], $sformatf("two-zone IQ of member %0d", m));
+    line.cfg.zone_mask = 4'b0001;
+    model.schedule(line, 100);
+
+    // K = 0 keeps the target, R1 real and three quarters of R0
+    line.cfg.wall = 0;
+    line.cfg.wall_tap = '{16384, 0, 0, 0};
+    model.expected_record(line, beats);
+    payload_words(beats, 32, words);
+    for (int q = 0; q < 8; q++) begin
+      longint r0 = model.out_r0[q];
+      if (r0 > 0) power_cells++;
+      check(r0 % 4 == 0 && model.out_re[q] == 3 * r0 / 4 && model.out_im[q] == 0, $sformatf(
+            "K = 0 cell %0d: R0 %0d, R1 %0d %0d", q, r0, model.out_re[q], model.out_im[q]));
+      expect_value(words[4*q], exponent_of(r0), $sformatf("K = 0 exponent %0d", q));
+      expect_value(words[4*q+1], divide_round(r0, int'(words[4*q])), $sformatf("K = 0 R0 word %0d", q));
+      expect_value(words[4*q+2], divide_round(3 * r0 / 4, int'(words[4*q])), $sformatf(
+                   "K = 0 Re R1 word %0d", q));
+    end
+    check(power_cells == 8, $sformatf("%0d of 8 cells carry the target", power_cells));
+
+    // overrange in member 1 alone reaches the trailer
+    history.put(line.firings[1].t0_cycle + (6 + 40) / SPC, 3, 0, 0, 1);
+    model.line_samples(line, out, 0);
+    expect_value(model.flag_over, 0, "overrange of member 0");
+    model.expected_record(line, beats);
+    expect_value(beats[$][7:0], 8'h08, "overrange of member 1 in the trailer");
+
+    // a late ensemble sets bit 10
+    line.cfg.pri = int'(model.member_duration(line.cfg)) - 1;
+    model.schedule(line, 100);
+    model.expected_record(line, beats);
+    expect_value(beats[$][10], 1, "PRI-late bit");
+    line.dropped = 1;
+    model.expected_record(line, beats);
+    expect_value(beats.size(), 2, "beats of a Doppler drop record");
+    expect_value(beats[0][5:0], 6'h32, "drop type with the IQ and Doppler bits");
+    expect_value(beats[0][31:16], 0, "word count of a drop record");
+  endtask
+
+  // commit check and register words
+  task automatic doppler_registers();
+    tb_config cfg = doppler_config(8, 2, 2, DECIM_8, 4096);
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of C = 512, G 4, M 8, K 2");
+    cfg.mode = MODE_RF;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 8, "causes of an RF Doppler line");
+    cfg.mode = MODE_IQ;
+    cfg.decim = DECIM_2;
+    cfg.samples = 512;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 8, "causes of D = 2");
+    cfg.decim = DECIM_4;
+    cfg.samples = 2064;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 8, "causes of C = 516");
+    cfg.samples = 2048;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of C = 512 by 4");
+    cfg.samples = 80;
+    cfg.decim = DECIM_8;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 8, "causes of C = 10, G 4");
+    cfg.gate = 1;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of C = 10, G 2");
+    cfg.ensemble = 3;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 8, "causes of M = K + 1");
+    cfg.ensemble = 4;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of M = K + 2");
+    cfg.ensemble = 17;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 8, "causes of M = 17");
+    cfg.ensemble = 16;
+    cfg.wall = 3;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of M = 16, K = 3");
+    cfg.ensemble = 0;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 8, "causes of M = 0");
+    cfg.doppler = 0;
+    cfg.mode = MODE_RF;
+    expect_value(cfg.causes(NUM_RINGS), 0, "Doppler fields ignored without the flag");
+
+    // register words, unused bits dropped, strobes respected
+    check(cfg.register_write(alb_reg_pkg::REG_LINE_MODE, 32'hFFFF_FF21), "LINE_MODE is known");
+    check(cfg.doppler && cfg.mode == MODE_IQ && cfg.decim == DECIM_8, "LINE_MODE fields");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h121, "LINE_MODE read");
+    void'(cfg.register_write(alb_reg_pkg::REG_DOPPLER_CONFIG, 32'hFFFF_FFFF));
+    expect_value(cfg.register_value(alb_reg_pkg::REG_DOPPLER_CONFIG), 32'h331F,
+                 "DOPPLER_CONFIG read");
+    check(cfg.ensemble == 31 && cfg.gate == 3 && cfg.wall == 3, "DOPPLER_CONFIG fields");
+    void'(cfg.register_write(alb_reg_pkg::REG_DOPPLER_CONFIG, 32'h0000_1108, 4'b0010));
+    check(cfg.ensemble == 31 && cfg.gate == 1 && cfg.wall == 1, "DOPPLER_CONFIG byte 1");
+    void'(cfg.register_write(alb_reg_pkg::REG_DOPPLER_PRI, 32'hFFFF_FFFF));
+    expect_value(cfg.pri, 20'hFFFFF, "DOPPLER_PRI");
+    void'(cfg.register_write(alb_reg_pkg::REG_DOPPLER_TAP + 12, 32'h1234_8000));
+    expect_value(cfg.wall_tap[3], -32768, "DOPPLER_TAP[3]");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_DOPPLER_TAP + 12), 32'h8000,
+                 "DOPPLER_TAP[3] read");
+    check(!cfg.register_write(alb_reg_pkg::REG_LINE_NCO, 0), "LINE_NCO is not a Doppler register");
+    cfg.reset();
+    check(!cfg.doppler && cfg.ensemble == 0 && cfg.pri == 0 && cfg.wall_tap[0] == 0,
+          "Doppler reset values");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scan sequencer
   // ---------------------------------------------------------------------------
   task automatic scan_firing();
@@ -725,6 +1254,7 @@ module tb_model_selftest
   endtask
 
   initial begin
+    seed_process(0);
     arithmetic();
     single_zone();
     two_zones();
@@ -732,6 +1262,10 @@ module tb_model_selftest
     coded_transmit();
     inverted_zone();
     iq_mode();
+    doppler_arithmetic();
+    doppler_times();
+    doppler_records();
+    doppler_registers();
     scan_firing();
     #1;
     transmit_echoes();

@@ -286,6 +286,8 @@ module tb_comp #(
           entry.tag.valid = 1'b1;
           entry.tag.first = (w == 0);
           entry.tag.last  = (w == model_words - 1);
+          entry.tag.member      = '0;
+          entry.tag.last_member = 1'b0;
           entry.tag.word  = WORD_W'(w);
           entry.data      = model_out[w];
           entry.range     = seen_range;
@@ -481,6 +483,8 @@ module tb_comp #(
         beam_tag.valid = 1'b1;
         beam_tag.first = (v == 0);
         beam_tag.last  = (v == beam_words - 1);
+        beam_tag.member      = '0;
+        beam_tag.last_member = 1'b0;
         beam_tag.word  = WORD_W'(v);
         for (int l = 0; l < SPC; l++) begin
           beam_data[l] = BEAM_W'(beam_x[SPC*v+l]);

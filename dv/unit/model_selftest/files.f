@@ -1,0 +1,1 @@
+-f ${ALB_ROOT}/dv/tb/model_selftest.f
