@@ -133,18 +133,52 @@ module tb_cover
     cp_invert_drop: coverpoint invert_dropped {bins inverted_drop = {1};}
   endgroup
 
-  cg_line        line_cover;
-  cg_record      record_cover;
-  cg_code        code_cover;
-  cg_coded_line  coded_line_cover;
-  cg_invert_line invert_line_cover;
+  // one sample for every checked record of a Doppler line
+  int ensemble_size;
+  int wall_order;
+  int gate_size;
+  int doppler_factor;
+  bit member_late;
+  bit doppler_dropped;
+
+  covergroup cg_doppler_line;
+    cp_members: coverpoint ensemble_size {
+      bins two = {2};
+      bins three_to_eight = {[3 : 8]};
+      bins nine_to_fifteen = {[9 : 15]};
+      bins sixteen = {16};
+    }
+    cp_wall: coverpoint wall_order {
+      bins none = {0};
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+    }
+    cp_gate: coverpoint gate_size {
+      bins one = {1};
+      bins two = {2};
+      bins four = {4};
+      bins eight = {8};
+    }
+    cp_decim: coverpoint doppler_factor {bins four = {4}; bins eight = {8};}
+    cp_late: coverpoint member_late {bins late_member = {1};}
+    cp_drop: coverpoint doppler_dropped {bins doppler_drop = {1};}
+  endgroup
+
+  cg_line         line_cover;
+  cg_record       record_cover;
+  cg_code         code_cover;
+  cg_coded_line   coded_line_cover;
+  cg_invert_line  invert_line_cover;
+  cg_doppler_line doppler_line_cover;
 
   initial begin
-    line_cover        = new();
-    record_cover      = new();
-    code_cover        = new();
-    coded_line_cover  = new();
-    invert_line_cover = new();
+    line_cover         = new();
+    record_cover       = new();
+    code_cover         = new();
+    coded_line_cover   = new();
+    invert_line_cover  = new();
+    doppler_line_cover = new();
   end
 
   // ---------------------------------------------------------------------------
@@ -157,6 +191,7 @@ module tb_cover
     int first = -1;
     int last = -1;
     invert_record(line);
+    doppler_record(line);
     if (cfg.coded_mask() == 0) return;
     for (int z = 0; z < ZONES; z++) begin
       if (!cfg.zone_mask[z]) continue;
@@ -203,6 +238,20 @@ module tb_cover
     eight_firings  = !line.dropped && line.firings.size() == 8;
     invert_dropped = line.dropped && cfg.inverted_mask() != 0;
     invert_line_cover.sample();
+  endfunction
+
+  // The shape comes from the model's copy of the active set, because a record
+  // shows neither M, K nor D, and a drop record no trailer.
+  function automatic void doppler_record(tb_line line);
+    tb_config cfg = line.cfg;
+    if (!cfg.doppler) return;
+    ensemble_size   = cfg.ensemble;
+    wall_order      = cfg.wall;
+    gate_size       = 1 << cfg.gate;
+    doppler_factor  = 2 << cfg.decim;
+    member_late     = line.pri_late;
+    doppler_dropped = line.dropped;
+    doppler_line_cover.sample();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -270,13 +319,15 @@ module tb_cover
   longint              longest_low;
   int                  line_records;
   int                  drop_records;
+  int                  doppler_records;
   int                  unsampled;
 
   initial begin
-    in_record    = 0;
-    line_records = 0;
-    drop_records = 0;
-    unsampled    = 0;
+    in_record       = 0;
+    line_records    = 0;
+    drop_records    = 0;
+    doppler_records = 0;
+    unsampled       = 0;
   end
 
   // A record cut by a reset is discarded, as a consumer must do
@@ -341,6 +392,12 @@ module tb_cover
     end
     line_records++;
 
+    // A Doppler record's word count is no IQ count, so cg_doppler_line covers it
+    if (header[5]) begin
+      doppler_records++;
+      return;
+    end
+
     // RF words are samples, IQ words are N >> decimation code
     if (header[4] == MODE_RF) begin
       format  = FORMAT_RF;
@@ -377,8 +434,9 @@ module tb_cover
   endfunction
 
   final begin
-    $display("tb_cover: %0d line records, %0d drop records, %0d IQ records not sampled",
-             line_records, drop_records, unsampled);
+    $display(
+        "tb_cover: %0d line records (%0d Doppler), %0d drop records, %0d IQ records not sampled",
+        line_records, doppler_records, drop_records, unsampled);
   end
 
 endmodule

@@ -277,6 +277,17 @@ module tb_top
   real                 shot_motion;
   bit                  echo_transmit;
 
+  // Motion from the T0 of the line's first firing, in output samples and ring
+  // radii per cycle. A scatterer echoes up to member scatter_last_member, or
+  // in every member when that entry is -1 or missing.
+  real                 scatter_axial     [$];
+  real                 scatter_drift     [$];
+  int                  scatter_last_member[$];
+
+  // firings of later members waiting for their echoes
+  tb_line              echo_lines        [$];
+  int                  echo_firings      [$];
+
   bit                  test_started;
   bit                  test_finished;
 
@@ -359,49 +370,111 @@ module tb_top
     end
   end
 
+  // Member 0 is placed when the line fires. The echoes of a later member are
+  // placed shortly before it starts, because the front end sums every echo it
+  // holds on every sample and an ensemble would hold them all at once.
+  localparam int ECHO_LEAD = 16;
+
   function automatic void place_echoes(tb_line line);
-    if (echo_transmit) begin
-      place_transmit_echoes(line);
-      return;
-    end
     foreach (line.firings[j]) begin
-      tb_firing firing = line.firings[j];
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        real rho = $sqrt(real'(line.cfg.rho_sq[r]) / 256.0);
-        real sag_value = real'(line.cfg.sag[r]) / 16.0;
-        foreach (scatter_depth[i]) begin
-          u_front_end.add_echo(r, firing.t0_cycle, line.cfg.rx_origin[firing.zone],
-                               u_front_end.arrival(scatter_depth[i], rho, sag_value),
-                               scatter_amp[i]);
-        end
+      if (line.firings[j].member == 0) place_firing_echoes(line, j);
+      else begin
+        echo_lines.push_back(line);
+        echo_firings.push_back(j);
       end
     end
   endfunction
 
-  // Simplified: each ring hears only its own transmit, taken as focused on the
-  // axis at the scatterer's depth, so a scatterer on the axis arrives exactly
-  // as in the fixed-pulse mode. Off the axis both legs run from points of the
-  // annulus to the scatterer. The harmonic squares the received echo rather
-  // than the field at the scatterer, which is exact only on the axis.
-  function automatic void place_transmit_echoes(tb_line line);
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      echo_lines.delete();
+      echo_firings.delete();
+    end
+    while (echo_lines.size() > 0 &&
+           echo_lines[0].firings[echo_firings[0]].t0_cycle <= cycle + ECHO_LEAD) begin
+      place_firing_echoes(echo_lines[0], echo_firings[0]);
+      void'(echo_lines.pop_front());
+      void'(echo_firings.pop_front());
+    end
+  end
+
+  function automatic bit scatter_heard(int i, tb_firing firing);
+    return i >= scatter_last_member.size() || scatter_last_member[i] < 0 ||
+        firing.member <= scatter_last_member[i];
+  endfunction
+
+  // A still scatterer keeps its depth exactly, because 0.0 times the time is 0.0.
+  function automatic real scatter_depth_at(int i, real elapsed);
+    real speed = (i < scatter_axial.size()) ? scatter_axial[i] : 0.0;
+    return scatter_depth[i] + speed * elapsed;
+  endfunction
+
+  function automatic real scatter_lateral_at(int i, real elapsed);
+    real lateral = (i < scatter_lateral.size()) ? scatter_lateral[i] : 0.0;
+    real speed = (i < scatter_drift.size()) ? scatter_drift[i] : 0.0;
+    return lateral + speed * elapsed;
+  endfunction
+
+  function automatic void place_firing_echoes(tb_line line, int index);
+    tb_firing firing = line.firings[index];
+    real elapsed = real'(firing.t0_cycle - line.firings[0].t0_cycle);
+    if (echo_transmit) begin
+      place_transmit_echoes(line, index, elapsed);
+      return;
+    end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      real rho = $sqrt(real'(line.cfg.rho_sq[r]) / 256.0);
+      real sag_value = real'(line.cfg.sag[r]) / 16.0;
+      foreach (scatter_depth[i]) begin
+        if (!scatter_heard(i, firing)) continue;
+        u_front_end.add_echo(r, firing.t0_cycle, line.cfg.rx_origin[firing.zone],
+                             u_front_end.arrival(scatter_depth_at(i, elapsed), rho, sag_value),
+                             scatter_amp[i]);
+      end
+    end
+  endfunction
+
+  // With u_front_end.two_way every ring hears the transmit of every ring, each
+  // leg along its own path and each transmit at its own delay, so the arrival
+  // is counted from T0 and not from the receive origin. Otherwise each ring
+  // hears only its own transmit, taken as focused on the axis at the
+  // scatterer's depth, and the harmonic squares the received echo, which is
+  // exact only on the axis.
+  function automatic void place_transmit_echoes(tb_line line, int index, real elapsed);
     tb_config cfg = line.cfg;
-    foreach (line.firings[j]) begin
-      tb_firing firing = line.firings[j];
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        real rho = $sqrt(real'(cfg.rho_sq[r]) / 256.0);
-        real sag_value = real'(cfg.sag[r]) / 16.0;
-        int transmit[];
-        transmitted(line, j, r, transmit);
-        foreach (scatter_depth[i]) begin
-          real harmonic = (i < scatter_harm.size()) ? scatter_harm[i] : 0.0;
-          real lateral = (i < scatter_lateral.size()) ? scatter_lateral[i] : 0.0;
-          real spread[$];
-          u_front_end.path_spread(scatter_depth[i], lateral + real'(j) * shot_motion, rho,
-                                  sag_value, spread);
-          u_front_end.add_transmit_echo(r, firing.t0_cycle, cfg.rx_origin[firing.zone],
-                                        u_front_end.arrival(scatter_depth[i], rho, sag_value),
-                                        spread, transmit, scatter_amp[i], harmonic);
-        end
+    tb_firing firing = line.firings[index];
+    int transmit[MAX_RINGS][];
+    for (int r = 0; r < NUM_RINGS; r++) transmitted(line, index, r, transmit[r]);
+
+    if (u_front_end.two_way) begin
+      foreach (scatter_depth[i]) begin
+        real harmonic = (i < scatter_harm.size()) ? scatter_harm[i] : 0.0;
+        if (!scatter_heard(i, firing)) continue;
+        u_front_end.two_way_begin(scatter_depth_at(i, elapsed),
+                               scatter_lateral_at(i, elapsed) + real'(index) * shot_motion);
+        for (int r = 0; r < NUM_RINGS; r++)
+          u_front_end.two_way_ring(r, $sqrt(real'(cfg.rho_sq[r]) / 256.0),
+                                   real'(cfg.sag[r]) / 16.0,
+                                   SPC * firing.t0_cycle + cfg.tx_delay[firing.zone][r],
+                                   transmit[r]);
+        u_front_end.two_way_end(scatter_amp[i], harmonic);
+      end
+      return;
+    end
+
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      real rho = $sqrt(real'(cfg.rho_sq[r]) / 256.0);
+      real sag_value = real'(cfg.sag[r]) / 16.0;
+      foreach (scatter_depth[i]) begin
+        real harmonic = (i < scatter_harm.size()) ? scatter_harm[i] : 0.0;
+        real depth = scatter_depth_at(i, elapsed);
+        real spread[$];
+        if (!scatter_heard(i, firing)) continue;
+        u_front_end.path_spread(depth, scatter_lateral_at(i, elapsed) + real'(index) * shot_motion,
+                                rho, sag_value, spread);
+        u_front_end.add_transmit_echo(r, firing.t0_cycle, cfg.rx_origin[firing.zone],
+                                      u_front_end.arrival(depth, rho, sag_value), spread,
+                                      transmit[r], scatter_amp[i], harmonic);
       end
     end
   endfunction
@@ -521,6 +594,7 @@ module tb_top
     check(mismatches == 0, $sformatf("line %0d: %0d beats differ", line.number, mismatches));
     if (mismatches > 0 && (line.cfg.coded_mask() != 0 || line.cfg.inverted_mask() != 0))
       $display("%s", code_summary(line));
+    if (mismatches > 0 && line.cfg.doppler) $display("%s", doppler_summary(line));
   endtask
 
   // code set and firings of a line, printed with a mismatch
@@ -559,6 +633,35 @@ module tb_top
     return text;
   endfunction
 
+  // ensemble and member starts, printed with a mismatch
+  function automatic string doppler_summary(tb_line line);
+    tb_config cfg = line.cfg;
+    string text = $sformatf(
+        "  line %0d: Doppler M %0d K %0d G %0d D %0d N %0d PRI %0d taps %0d %0d %0d %0d, late %0b",
+        line.number,
+        cfg.ensemble,
+        cfg.wall,
+        cfg.gate_cells(),
+        cfg.factor(),
+        cfg.samples,
+        cfg.pri,
+        cfg.wall_tap[0],
+        cfg.wall_tap[1],
+        cfg.wall_tap[2],
+        cfg.wall_tap[3],
+        line.pri_late
+    );
+    foreach (line.member_start[m])
+      text = {text, $sformatf(
+              "\n  member %0d: start %0d, due %0d, ready %0d",
+              m,
+              line.member_start[m],
+              line.member_due[m],
+              line.member_ready[m]
+              )};
+    return text;
+  endfunction
+
   function automatic string describe_beat(tb_line line, int b, logic [AXIS_W-1:0] seen[$],
                                           logic [AXIS_W-1:0] expected[$]);
     int first;
@@ -567,6 +670,14 @@ module tb_top
     first = ((b - RECORD_HDR) * AXIS_W) / PAYLOAD_W;
     payload_words(seen, first + 1, seen_words);
     payload_words(expected, first + 1, expected_words);
+    if (line.cfg.doppler)
+      return $sformatf(
+          " (cell %0d word %0d: %0d, expected %0d)",
+          first / DOP_WORDS,
+          first % DOP_WORDS,
+          seen_words[first],
+          expected_words[first]
+      );
     return $sformatf(
         " (sample %0d: %0d, expected %0d)", first, seen_words[first], expected_words[first]
     );
@@ -779,6 +890,25 @@ module tb_top
     u_apb.bf_scan(entries, bidirectional);
   endtask
 
+  // LINE_MODE keeps the shadow's mode and decimation, so call this after bf_line
+  task automatic set_doppler(int ensemble, int gate, int wall, int pri, int taps[WALL_TAPS],
+                             bit enable = 1);
+    tb_config shadow = u_apb.shadow;
+    shadow.doppler  = enable;
+    shadow.ensemble = ensemble & 'h1F;
+    shadow.gate     = gate & 3;
+    shadow.wall     = wall & 3;
+    shadow.pri      = pri & ((1 << PRI_W) - 1);
+    foreach (taps[j]) shadow.wall_tap[j] = int'(sign_extend(taps[j], WALL_COEF_W));
+    u_apb.write(REG_LINE_MODE, shadow.line_mode_word());
+    u_apb.write(REG_DOPPLER_CONFIG, shadow.doppler_config_word());
+    u_apb.write(REG_DOPPLER_PRI, shadow.register_value(REG_DOPPLER_PRI));
+    for (int j = 0; j < WALL_TAPS; j++) begin
+      logic [APB_ADDR_W-1:0] address = REG_DOPPLER_TAP + 16'(4 * j);
+      u_apb.write(address, shadow.register_value(address));
+    end
+  endtask
+
   // commit with scanning disabled, applied once STATUS.BUSY clears
   task automatic commit_now();
     longint armed_cycle;
@@ -899,6 +1029,9 @@ module tb_top
     scatter_amp.delete();
     scatter_harm.delete();
     scatter_lateral.delete();
+    scatter_axial.delete();
+    scatter_drift.delete();
+    scatter_last_member.delete();
   endtask
 
   task automatic add_scatterer(real depth, real amplitude, real harmonic = 0.0, real lateral = 0.0);
@@ -911,6 +1044,29 @@ module tb_top
     scatter_amp.push_back(amplitude);
     scatter_harm.push_back(harmonic);
     scatter_lateral.push_back(lateral);
+  endtask
+
+  // scatterer with motion, speeds per cycle
+  task automatic add_mover(real depth, real amplitude, real axial_speed, real lateral = 0.0,
+                           real lateral_speed = 0.0, int last_member = -1);
+    int count = scatter_depth.size();
+    while (scatter_harm.size() > count) void'(scatter_harm.pop_back());
+    while (scatter_lateral.size() > count) void'(scatter_lateral.pop_back());
+    while (scatter_axial.size() > count) void'(scatter_axial.pop_back());
+    while (scatter_drift.size() > count) void'(scatter_drift.pop_back());
+    while (scatter_last_member.size() > count) void'(scatter_last_member.pop_back());
+    while (scatter_harm.size() < count) scatter_harm.push_back(0.0);
+    while (scatter_lateral.size() < count) scatter_lateral.push_back(0.0);
+    while (scatter_axial.size() < count) scatter_axial.push_back(0.0);
+    while (scatter_drift.size() < count) scatter_drift.push_back(0.0);
+    while (scatter_last_member.size() < count) scatter_last_member.push_back(-1);
+    scatter_depth.push_back(depth);
+    scatter_amp.push_back(amplitude);
+    scatter_harm.push_back(0.0);
+    scatter_lateral.push_back(lateral);
+    scatter_axial.push_back(axial_speed);
+    scatter_drift.push_back(lateral_speed);
+    scatter_last_member.push_back(last_member);
   endtask
 
   task automatic source_random();
@@ -977,6 +1133,7 @@ module tb_top
   // ---------------------------------------------------------------------------
   `include "tb_tests.svh"
   `include "tb_tests_coded.svh"
+  `include "tb_tests_doppler.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -998,7 +1155,7 @@ module tb_top
     u_pulser.model = model;
 
     apply_reset(5);
-    if (known_test(test_name)) begin
+    if (known_test(test_name) || known_doppler_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
