@@ -20,7 +20,7 @@ TESTS           ?=
 SEED            ?= 1
 SEEDS           ?= 11 23 37
 SEED_TESTS      ?= rf_single_zone multi_zone stall_traffic long_stall_drop iq_lines coded_random invert_random \
-                   encoder_errors dither_commit
+                   encoder_errors dither_commit doppler_random
 SEED_SIM        ?= sim
 JOBS            ?= $(shell nproc)
 
@@ -52,6 +52,8 @@ DUT_tb_apod    := alb_apod_sum
 DUT_tb_blend   := alb_zone_blend alb_iq_demod
 DUT_tb_comp    := alb_pulse_comp
 DUT_tb_delay   := alb_delay_mem
+DUT_tb_doppler := alb_doppler alb_doppler_state alb_doppler_wall alb_doppler_acc alb_doppler_norm \
+                  alb_doppler_out alb_ram_2p
 DUT_tb_fir     := alb_fir_bank
 DUT_tb_focus   := alb_focus_law
 DUT_tb_ingest  := alb_adc_ingest
@@ -61,7 +63,11 @@ DUT_tb_ram     := alb_ram_1p alb_ram_2p
 DUT_tb_regfile := alb_regfile
 DUT_tb_scan    := alb_scan_seq
 DUT_tb_tx      := alb_tx_gen
-DUT_MODULES    := $(sort $(foreach v,$(filter DUT_tb_%,$(.VARIABLES)),$($(v))))
+
+# The model self-test runs no design, so no instance starts at random
+DUT_tb_model_selftest := none
+
+DUT_MODULES := $(filter-out none,$(sort $(foreach v,$(filter DUT_tb_%,$(.VARIABLES)),$($(v)))))
 
 build_param = $(if $(filter small,$(1)),1,0)
 slang_param = alb_pkg::BUILD_$(if $(filter small,$(1)),SMALL,LARGE)
@@ -232,6 +238,7 @@ latency:
 	  ( $(call RUN_FIGURE,latency_coded,$$build,) ) || { echo "latency coded $$build: failed"; status=1; }; \
 	  grep -h "^tb_top latency_coded" $(FIGURE_DIR)/latency_coded/$$build/run.log; \
 	  $(LATENCY_INVERT_RUN) \
+	  $(LATENCY_DOPPLER_RUN) \
 	done; \
 	exit $$status
 
@@ -245,6 +252,7 @@ line-rate:
 	  ( $(call RUN_FIGURE,line_rate_coded,$$build,) ) || { echo "line-rate coded $$build: failed"; status=1; }; \
 	  grep -h "^tb_top line_rate_coded" $(FIGURE_DIR)/line_rate_coded/$$build/run.log; \
 	  $(LINE_RATE_INVERT_RUN) \
+	  $(LINE_RATE_DOPPLER_RUN) \
 	done; \
 	exit $$status
 
@@ -271,7 +279,7 @@ delay-accuracy:
 	done; \
 	exit $$status
 
-figures: delay-accuracy accuracy latency line-rate sidelobes harmonic
+figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler
 
 # =============================================================================
 # Mutants
@@ -345,3 +353,4 @@ include $(ALB_ROOT)/dv/coverage/coverage.mk
 include $(ALB_ROOT)/tools/pnr.mk
 include $(ALB_ROOT)/tools/gls.mk
 include $(ALB_ROOT)/dv/model/figures_invert.mk
+include $(ALB_ROOT)/dv/model/figures_doppler.mk

@@ -14,7 +14,7 @@ import math
 import re
 import sys
 
-NUMBER = r"(-?\d+(?:\.\d+)?)"
+NUMBER = r"(-?\d+(?:\.\d+)?(?:e[+-]\d+)?)"
 
 
 def accuracy(title, build, run, per_line):
@@ -112,8 +112,55 @@ def figures(run, build):
         return {"fixed": [
             (rf"^sidelobes {build} \w+ (line|pair) \d+x\d+ \(span \d+\) depth +{NUMBER}: design "
              rf"{point}; float model {point}; unstretched code {point}$", 12),
-            (rf"^sidelobes {build}: 12 points measured on 4 lines, .* 0 failed, pass$", 1),
+            (rf"^sidelobes {build}: 12 points measured on 12 lines, .* 0 failed, pass$", 1),
             (rf"^tb_top sidelobes {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "doppler":
+        prefix = rf"^doppler {build}:"
+        return {"fixed": [
+            (rf"{prefix} beam width W {NUMBER} samples at depth {NUMBER}", 1),
+            (rf"{prefix} aperture mean cosine {NUMBER} at depth {NUMBER}", 1),
+            (rf"{prefix} sweep K [01] true ([+-]\d+\.\d+) v_a \(([+-]\d+\.\d+) samples a PRI\): "
+             rf"estimate ([+-]\d+\.\d+) v_a, float model ([+-]\d+\.\d+) v_a, error "
+             rf"([+-]\d+\.\d+) v_a, ([+-]\d+\.\d+) v_a against the aperture's share", 28),
+            (rf"{prefix} sweep K [01]: worst error {NUMBER} v_a, {NUMBER} v_a against the "
+             r"aperture's share, over (\d+) velocities inside the aliasing limit$", 2),
+            (rf"{prefix} clutter K [123] still: R0 0 in every output cell, .*, rejection complete$",
+             3),
+            (rf"{prefix} clutter K [123] motion W/(\d+) a PRI \({NUMBER} samples\): rejection "
+             rf"{NUMBER} dB, float model {NUMBER} dB", 12),
+            (rf"{prefix} clutter K 1 motion W/17 .*section 4\.17 expects about -20 dB at W/17, "
+             r"(below|above)$", 1),
+            (rf"{prefix} clutter K [123]: (rejection reaches -20 dB at a motion of W/{NUMBER} a "
+             r"PRI|rejection of -20 dB not crossed)", 3),
+            (rf"{prefix} sweep lines against the float model \((\d+) lines\): R0 error worst "
+             rf"{NUMBER} and R1 error worst {NUMBER} of the unfiltered RMS R0, arg R1 error worst "
+             rf"{NUMBER} rad", 1),
+            (rf"{prefix} clutter lines against the float model \((\d+) lines\): R0 error worst "
+             rf"{NUMBER} and R1 error worst {NUMBER} of the unfiltered RMS R0$", 1),
+            (rf"{prefix} (\d+) figures from (\d+) lines, .* 0 failed, pass$", 1),
+            (rf"^tb_top doppler {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "latency_doppler":
+        return {"fixed": [
+            (rf"^tb_top latency_doppler {build}: (\d+) configurations, (\d+) Doppler lines, "
+             rf"transmit forward (\d+) lines (\d+)\.\.(\d+) cycles, reverse (\d+) lines "
+             rf"(\d+)\.\.(\d+) cycles$", 1),
+            (rf"^tb_top latency_doppler {build}: (\d+) firings against the timing counts, "
+             rf"(-?\d+)\.\.(-?\d+) cycles off, member spacing m T on (\d+) members, "
+             rf"(-?\d+)\.\.(-?\d+) cycles off$", 1),
+            (rf"^tb_top latency_doppler {build}: first record beat .*, (\d+) lines "
+             rf"(-?\d+)\.\.(-?\d+) cycles, RF first beat after the first payload word (\d+) "
+             rf"lines (-?\d+)\.\.(-?\d+) cycles, Doppler latency (-?\d+) \(specified 24\), "
+             rf"(\d+) records behind a busy stream not timed$", 1),
+            (rf"^tb_top latency_doppler {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "line_rate_doppler":
+        return {"fixed": [
+            (rf"^tb_top line_rate_doppler {build}: Doppler line M 8 N 4096 D 8 G 1 K 1, .*, T "
+             rf"(\d+) cycles .*, (\d+) crossings at 32 kHz, (\d+) fired, (\d+) refused, (\d+) "
+             rf"dropped, line in flight (\d+) cycles, best rate {NUMBER} kHz$", 1),
+            (rf"^tb_top line_rate_doppler {build}: (\d+) passed, 0 failed$", 1),
         ]}
     raise ValueError(f"unknown run {run}")
 

@@ -90,8 +90,9 @@ class Line:
         if field(capture, "inverted", self.name) != self.inverted or capture["coded"]:
             raise MeasureError(f"{self.name}: inverted {capture['inverted']} coded "
                                f"{capture['coded']}, plan inverted {self.inverted}")
-        if field(capture, "echo_transmit", self.name) != 1:
-            raise MeasureError(f"{self.name}: echoes not made from the transmitted pulses")
+        if field(capture, "echo_transmit", self.name) != 1 or \
+                field(capture, "two_way", self.name) != 1:
+            raise MeasureError(f"{self.name}: echoes not made from the pulses that every ring sent")
         scatterers = (field(capture, "scatterers", self.name),
                       field(capture, "laterals", self.name),
                       field(capture, "harmonics", self.name))

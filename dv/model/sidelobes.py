@@ -157,8 +157,8 @@ def measure(directory):
             for key in ("paired", "chips", "chip_len"):
                 if field(capture, key, name) != field(line, key, PLAN_NAME):
                     raise MeasureError(f"{key} {capture[key]}, plan {line[key]}")
-            if field(capture, "echo_transmit", name) != 1:
-                raise MeasureError("echoes not made from the transmitted chips")
+            if field(capture, "echo_transmit", name) != 1 or field(capture, "two_way", name) != 1:
+                raise MeasureError("echoes not made from the chips that every ring sent")
             samples = field(capture, "samples", name)
             out = integers(field(capture, "out", name), (samples,), BEAM_MIN, BEAM_MAX,
                            f"{name} out")

@@ -179,13 +179,23 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
   if (scatter_depth.size() > 0) begin
     $fwrite(file, "  \"pulse_freq\": %0.6f,\n  \"pulse_width\": %0.6f,\n", u_front_end.pulse_freq,
             u_front_end.pulse_width);
-    $fwrite(file, "  \"echo_transmit\": %0d,\n  \"shot_motion\": %0.6f,\n", echo_transmit,
-            shot_motion);
+    $fwrite(file, "  \"echo_transmit\": %0d,\n  \"two_way\": %0d,\n", echo_transmit,
+            u_front_end.two_way);
+    $fwrite(file, "  \"shot_motion\": %0.6f,\n", shot_motion);
     $fwrite(file, "  \"scatterers\": [%s],\n", figure_join_real(scatter_depth));
     $fwrite(file, "  \"amplitudes\": [%s],\n", figure_join_real(scatter_amp));
     $fwrite(file, "  \"harmonics\": [%s],\n", figure_join_real(scatter_harm));
     $fwrite(file, "  \"laterals\": [%s],\n", figure_join_real(scatter_lateral));
+    $fwrite(file, "  \"axial_speeds\": [%s],\n", figure_join_exp(scatter_axial));
+    $fwrite(file, "  \"lateral_speeds\": [%s],\n", figure_join_exp(scatter_drift));
   end
+  $fwrite(file, "  \"mode\": %0d,\n  \"decim\": %0d,\n  \"nco\": %0d,\n", cfg.mode, cfg.decim,
+          cfg.nco);
+  if (cfg.doppler)
+    $fwrite(file,
+            "  \"doppler\": {\"ensemble\": %0d, \"gate\": %0d, \"wall\": %0d, \"pri\": %0d, \"taps\": [%0d, %0d, %0d, %0d]},\n",
+            cfg.ensemble, cfg.gate, cfg.wall, cfg.pri, cfg.wall_tap[0], cfg.wall_tap[1],
+            cfg.wall_tap[2], cfg.wall_tap[3]);
   $fwrite(file, "  \"rho_sq\": [%s],\n  \"sag\": [%s],\n", join_ring(cfg.rho_sq), join_ring(cfg.sag
           ));
   $fwrite(file, "  \"join\": [%s],\n  \"ramp\": [%s],\n", join_ring_int(cfg.join_depth, 0),
@@ -213,7 +223,8 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
   $fwrite(file, "  \"beam_samples\": %0d,\n  \"shots\": [\n", count);
   foreach (line.firings[s]) begin
     tb_firing firing = line.firings[s];
-    $fwrite(file, "    {\"t0_cycle\": %0d, \"acq\": [\n", firing.t0_cycle);
+    $fwrite(file, "    {\"t0_cycle\": %0d, \"member\": %0d, \"acq\": [\n", firing.t0_cycle,
+            firing.member);
     for (int r = 0; r < NUM_RINGS; r++) begin
       int blank_end = cfg.tx_delay[z][r] + cfg.blank_guard +
           (cfg.coded[z] ? cfg.chips[z] * cfg.chip_len[z] : played);
@@ -229,8 +240,7 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
     $fwrite(file, "    ]}%s\n", (s < line.firings.size() - 1) ? "," : "");
   end
   $fwrite(file, "  ],\n  \"out\": [");
-  for (int i = 0; i < cfg.samples; i++)
-    $fwrite(file, "%0d%s", words[i], (i < cfg.samples - 1) ? ", " : "");
+  foreach (words[i]) $fwrite(file, "%0d%s", words[i], (i < words.size() - 1) ? ", " : "");
   $fwrite(file, "]\n}\n");
   $fclose(file);
 endtask
@@ -246,6 +256,13 @@ function automatic string figure_join_real(real values[$]);
   string text = "";
   foreach (values[i])
   text = {text, $sformatf("%0.6f%s", values[i], (i < values.size() - 1) ? ", " : "")};
+  return text;
+endfunction
+
+function automatic string figure_join_exp(real values[$]);
+  string text = "";
+  foreach (values[i])
+  text = {text, $sformatf("%0.12e%s", values[i], (i < values.size() - 1) ? ", " : "")};
   return text;
 endfunction
 
@@ -845,6 +862,33 @@ task automatic figure_single_pulse(int index);
   u_apb.bf_pattern(index, 1, code);
 endtask
 
+// Ring 0 sits on the axis and the others are flat up to 250 samples off it,
+// so the outer rings see the widest angles the registers allow.
+task automatic figure_wide_rings();
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    real rho = (r == 0) ? 0.0 : 64.0 + 186.0 * real'(r - 1) / real'(NUM_RINGS - 2);
+    u_apb.bf_ring(r, (r == 0) ? 0 : longint'(rho * rho * 256.0 + 0.5), 0, 0, 0);
+    u_apb.bf_deskew(r, 0);
+    u_front_end.latency[r] = 0;
+  end
+endtask
+
+// Transmit delays that focus every ring on the axis at `depth`, with the
+// acoustic origin at the receive origin. The delays are whole samples, so
+// each ring's pulse reaches the focus up to half a sample off.
+task automatic figure_focus(int zone, int pattern, real depth, int rx_origin);
+  int delays[MAX_RINGS];
+  foreach (delays[r]) begin
+    real rho = $sqrt(real'(u_apb.shadow.rho_sq[r]) / 256.0);
+    real axial = depth / 2.0 - real'(u_apb.shadow.sag[r]) / 16.0;
+    delays[r] = (r < NUM_RINGS) ?
+        int'($floor(real'(rx_origin) + depth / 2.0 - $sqrt(rho * rho + axial * axial) + 0.5)) : 0;
+    check(delays[r] >= 0 && delays[r] < (1 << TX_DELAY_W), $sformatf(
+          "focus at %0.2f: ring %0d delay %0d outside the register", depth, r, delays[r]));
+  end
+  u_apb.bf_zone(zone, delays, pattern, 0, 0, rx_origin);
+endtask
+
 // echo of one chip as the zone's pattern sends it, at offset t in samples
 function automatic real figure_chip_echo(int pattern, int chip_len, real offset);
   real value = 0.0;
@@ -857,89 +901,92 @@ endfunction
 task automatic test_sidelobes();
   int coef[PHASES][TAPS];
   int chip_lengths[] = '{4, CHIP_LEN_MAX};
-  real depths[$] = '{1000.3125, 2000.5, 3000.75};
+  real depths[] = '{1000.3125, 2000.5, 3000.75};
   real amplitude = 500.0;
-  int samples = LINE_MAX;
-  int delays[MAX_RINGS];
+  int rx_origin = 64;
   int plan;
   int entries = 0;
   int status;
 
-  // Ring 0 sits on the axis, the others are flat and reach 250 samples off
-  // it, so the outer rings see the widest angles the registers allow.
   sinc_bank(coef, 0.97);
   for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
   load_patterns();
   figure_single_pulse(1);
-  for (int r = 0; r < NUM_RINGS; r++) begin
-    real rho = (r == 0) ? 0.0 : 64.0 + 186.0 * real'(r - 1) / real'(NUM_RINGS - 2);
-    u_apb.bf_ring(r, (r == 0) ? 0 : longint'(rho * rho * 256.0 + 0.5), 0, 0, 0);
-    u_apb.bf_deskew(r, 0);
-    u_front_end.latency[r] = 0;
-    delays[r] = 0;
-  end
-  u_apb.bf_zone(0, delays, 1, 0, 0, 64);
-  u_apb.bf_line(samples, 1, 0, 0, 0);
+  figure_wide_rings();
   scan_table(8, 4, 16, 0);
   u_front_end.random_data = 0;
   u_front_end.noise = 0.0;
   u_front_end.tone_amplitude = 0.0;
 
-  // the echoes follow the chips each shot sends
+  // the echoes follow the chips each shot sends, from every ring
   echo_transmit = 1;
-  clear_scatterers();
-  foreach (depths[i]) add_scatterer(depths[i], amplitude);
+  u_front_end.two_way = 1;
 
   plan = $fopen({capture_dir, "/sidelobes_plan.json"}, "w");
   check(plan != 0, $sformatf("cannot open %s/sidelobes_plan.json", capture_dir));
   if (plan == 0) return;
   $fwrite(plan, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
           NUM_RINGS, SPC);
-  $fwrite(plan, "  \"samples\": %0d,\n  \"seed\": %0d,\n  \"lines\": [", samples, seed);
+  $fwrite(plan, "  \"seed\": %0d,\n  \"lines\": [", seed);
 
+  // one line per code, chip length and depth, with the transmit focused there
   for (int kind = 0; kind < 2; kind++) begin
     foreach (chip_lengths[c]) begin
-      figure_code code = new();
-      tb_line line;
-      longint words[];
-      real peak;
-      string file_name = $sformatf("sidelobes_%s_%0d.json", build_name, entries);
-      if (kind == 0) figure_barker(code);
-      else figure_golay(code, 16);
-      code.chip_len = chip_lengths[c];
+      foreach (depths[d]) begin
+        figure_code code = new();
+        tb_line line;
+        longint words[];
+        real peak;
+        int samples = LINE_STEP * int'($ceil((depths[d] + 768.0) / real'(LINE_STEP)));
+        string file_name = $sformatf("sidelobes_%s_%0d.json", build_name, entries);
+        if (samples > LINE_MAX) samples = LINE_MAX;
+        if (kind == 0) figure_barker(code);
+        else figure_golay(code, 16);
+        code.chip_len = chip_lengths[c];
 
-      // filter matched to the echo of one chip as sent
-      foreach (code.filter[t])
-      code.filter[t] =
-          int'($floor(32767.0 * figure_chip_echo(1, code.chip_len, real'(CHIP_CENTRE - t)) + 0.5));
+        // filter matched to the echo of one chip as sent
+        foreach (code.filter[t])
+        code.filter[t] = int'($floor(
+            32767.0 * figure_chip_echo(1, code.chip_len, real'(CHIP_CENTRE - t)) + 0.5
+        ));
 
-      // expected peak of the compressed line, about 40% of full scale
-      peak = 0.0;
-      for (int t = 0; t < CHIP_TAPS; t++)
-      peak += real'(code.filter[t]) * figure_chip_echo(
-          1, code.chip_len, real'(t - CHIP_CENTRE)
-      ) / 32768.0;
-      peak *= real'(NUM_RINGS) * amplitude * 16.0 * 0.97 / 2.0 * real'(code.abs_sum());
-      if (code.paired) peak *= 2.0;
-      code.shift = 0;
-      while (peak / real'(longint'(1) << code.shift) > 0.4 * real'(FIGURE_FULL_SCALE)) code.shift++;
-      figure_load(0, code);
-      commit_now();
-      figure_coded_line($sformatf("%s chip length %0d", code.name, code.chip_len), code, line,
-                        words);
-      if (line == null) continue;
-      figure_capture({capture_dir, "/", file_name}, line, words, -1.0);
-      $fwrite(plan, "%s\n    {\"file\": \"%s\", \"name\": \"%s\", \"paired\": %0d,",
-              (entries > 0) ? "," : "", file_name, code.name, code.paired);
-      $fwrite(plan, " \"chips\": %0d, \"chip_len\": %0d, \"shift\": %0d, \"scatterers\": [%s]}",
-              code.chips, code.chip_len, code.shift, figure_join_real(depths));
-      entries++;
+        // expected peak of the compressed line, about 40% of full scale
+        peak = 0.0;
+        for (int t = 0; t < CHIP_TAPS; t++)
+        peak += real'(code.filter[t]) * figure_chip_echo(
+            1, code.chip_len, real'(t - CHIP_CENTRE)
+        ) / 32768.0;
+        peak *= real'(NUM_RINGS) * amplitude * 16.0 * 0.97 / 2.0 * real'(code.abs_sum());
+        if (code.paired) peak *= 2.0;
+        code.shift = 0;
+        while (peak / real'(longint'(1) << code.shift) > 0.4 * real'(FIGURE_FULL_SCALE))
+          code.shift++;
+        figure_load(0, code);
+        figure_focus(0, 1, depths[d], rx_origin);
+        u_apb.bf_line(samples, 1, 0, 0, 0);
+        commit_now();
+        clear_scatterers();
+        add_scatterer(depths[d], amplitude);
+        figure_coded_line($sformatf(
+                          "%s chip length %0d depth %0.1f", code.name, code.chip_len, depths[d]),
+                          code, line, words);
+        if (line == null) continue;
+        figure_capture({capture_dir, "/", file_name}, line, words, -1.0);
+        $fwrite(plan, "%s\n    {\"file\": \"%s\", \"name\": \"%s\", \"paired\": %0d,",
+                (entries > 0) ? "," : "", file_name, code.name, code.paired);
+        $fwrite(plan, " \"chips\": %0d, \"chip_len\": %0d, \"shift\": %0d, \"samples\": %0d,",
+                code.chips, code.chip_len, code.shift, samples);
+        $fwrite(plan, " \"scatterers\": [%0.6f]}", depths[d]);
+        entries++;
+      end
     end
   end
   $fwrite(plan, "\n  ]\n}\n");
   $fclose(plan);
+  clear_scatterers();
   echo_transmit = 0;
-  check(entries == 4, $sformatf("%0d sidelobe lines captured, expected 4", entries));
+  u_front_end.two_way = 0;
+  check(entries == 12, $sformatf("%0d sidelobe lines captured, expected 12", entries));
 
   status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/sidelobes.py\" \"%s\"", capture_dir));
   check(status == 0, $sformatf("sidelobe figures exit status %0d on %s", status, capture_dir));
@@ -1458,27 +1505,20 @@ task automatic test_harmonic();
   real harmonic = 60.0;
   real fractions[] = '{1.0 / 17.0, 1.0 / 8.0, 1.0 / 4.0};
   real width = 0.0;
-  int delays[MAX_RINGS];
   int status;
   int file;
 
-  // Ring 0 sits on the axis and the others are flat up to 250 samples off
-  // it, as in the sidelobe figures.
+  // wide rings, as in the sidelobe figures, with the transmit focused on the target
   figure_harmonic_bank(coef);
   for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
   load_patterns();
   figure_single_pulse(1);
-  for (int r = 0; r < NUM_RINGS; r++) begin
-    real rho = (r == 0) ? 0.0 : 64.0 + 186.0 * real'(r - 1) / real'(NUM_RINGS - 2);
-    u_apb.bf_ring(r, (r == 0) ? 0 : longint'(rho * rho * 256.0 + 0.5), 0, 0, 0);
-    u_apb.bf_deskew(r, 0);
-    u_front_end.latency[r] = 0;
-    delays[r] = 0;
-  end
-  u_apb.bf_zone(0, delays, 1, 0, 0, 64);
+  figure_wide_rings();
+  figure_focus(0, 1, depth, 64);
   u_apb.bf_line(samples, 1, 0, 0, 0);
   scan_table(8, 4, 16, 0);
   figure_harmonic_source();
+  u_front_end.two_way = 1;
   figure_harmonic_entries.delete();
 
   // still target, one shot and both shots, then the lateral profile of one shot
@@ -1517,10 +1557,502 @@ task automatic test_harmonic();
   figure_harmonic_plan(depth, amplitude, samples);
   clear_scatterers();
   echo_transmit = 0;
+  u_front_end.two_way = 0;
 
   status =
       $system($sformatf("python3 \"$ALB_ROOT/dv/model/harmonic.py\" report \"%s\"", capture_dir));
   check(status == 0, $sformatf("harmonic figures exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
+// Doppler figures
+// ---------------------------------------------------------------------------
+localparam real FIGURE_DOPPLER_FREQ = 0.15;
+localparam real FIGURE_DOPPLER_WIDTH = 4.0;
+localparam int FIGURE_DOPPLER_MEMBERS = 8;
+
+// axial velocities in units of the aliasing limit c PRF / (4 f0)
+localparam real FIGURE_DOPPLER_SWEEP[14] = '{
+    -1.5, -1.2, -0.9, -0.7, -0.5, -0.3, -0.1, 0.1, 0.3, 0.5, 0.7, 0.9, 1.2, 1.5
+};
+
+// lateral probe motion a PRI, in receive beam widths
+localparam real FIGURE_DOPPLER_MOTION[4] = '{1.0 / 64.0, 1.0 / 17.0, 1.0 / 8.0, 1.0 / 4.0};
+localparam int FIGURE_CLUTTER_COUNT = 12;
+localparam int FIGURE_WALL_ONE = 1 << WALL_SHIFT;
+
+string figure_doppler_entries[$];
+
+// binomial high-pass [1, -1], [1, -2, 1] / 2, [1, -3, 3, -1] / 4 in Q2.14, [1] for K = 0
+function automatic void figure_wall_taps(input int wall, output int taps[WALL_TAPS]);
+  int scale = (wall <= 1) ? FIGURE_WALL_ONE : FIGURE_WALL_ONE >> (wall - 1);
+  int choose = 1;
+  foreach (taps[j]) taps[j] = 0;
+  for (int j = 0; j <= wall; j++) begin
+    taps[j] = ((j % 2) ? -choose : choose) * scale;
+    choose = choose * (wall - j) / (j + 1);
+  end
+endfunction
+
+// one line of the Doppler figures, captured and entered in the plan
+task automatic figure_doppler_line(string kind, string fields);
+  tb_line line;
+  longint words[];
+  string file_name = $sformatf("doppler_%s_%03d.json", build_name, figure_doppler_entries.size());
+  figure_line($sformatf("%s line (%s)", kind, fields), 0, 0, 0, u_apb.shadow.members(), line,
+              words);
+  if (line == null) return;
+  check(!line.pri_late && seen_trailer[0][10] == 1'b0, $sformatf(
+        "%s line (%s): a member started late with T %0d", kind, fields, line.cfg.pri));
+  figure_capture({capture_dir, "/", file_name}, line, words, -1.0);
+  figure_doppler_entries.push_back($sformatf(
+                                   "{\"file\": \"%s\", \"kind\": \"%s\", %s}",
+                                   file_name,
+                                   kind,
+                                   fields
+                                   ));
+endtask
+
+task automatic figure_doppler_plan(real depth, int samples);
+  int plan = $fopen({capture_dir, "/doppler_plan.json"}, "w");
+  check(plan != 0, $sformatf("cannot open %s/doppler_plan.json", capture_dir));
+  if (plan == 0) return;
+  $fwrite(plan, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
+          NUM_RINGS, SPC);
+  $fwrite(plan, "  \"samples\": %0d,\n  \"seed\": %0d,\n  \"depth\": %0.6f,\n", samples, seed,
+          depth);
+  $fwrite(plan, "  \"pulse_freq\": %0.6f,\n  \"lines\": [\n", FIGURE_DOPPLER_FREQ);
+  foreach (figure_doppler_entries[i])
+    $fwrite(plan, "    %s%s\n", figure_doppler_entries[i],
+            (i < figure_doppler_entries.size() - 1) ? "," : "");
+  $fwrite(plan, "  ]\n}\n");
+  $fclose(plan);
+endtask
+
+task automatic test_doppler_figures();
+  int coef[PHASES][TAPS];
+  int samples = 1024;
+  real depth = 800.3125;
+  real amplitude = 600.0;
+  int nco = int'($floor(FIGURE_DOPPLER_FREQ * 65536.0 + 0.5));
+  int sweep_walls[] = '{0, 1};
+  real clutter_depth[FIGURE_CLUTTER_COUNT];
+  real clutter_lateral[FIGURE_CLUTTER_COUNT];
+  real clutter_amp[FIGURE_CLUTTER_COUNT];
+  real width = 0.0;
+  int taps[WALL_TAPS];
+  int pri;
+  int status;
+  int file;
+
+  // wide rings focused on the target, and echoes of what every ring sent
+  sinc_bank(coef, 0.97);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  load_patterns();
+  figure_single_pulse(1);
+  figure_wide_rings();
+  figure_focus(0, 1, depth, 96);
+  scan_table(8, 4, 16, 0);
+  u_front_end.random_data = 0;
+  u_front_end.noise = 0.0;
+  u_front_end.tone_amplitude = 0.0;
+  u_front_end.pulse_freq = FIGURE_DOPPLER_FREQ;
+  u_front_end.pulse_width = FIGURE_DOPPLER_WIDTH;
+  echo_transmit = 1;
+  u_front_end.two_way = 1;
+  figure_doppler_entries.delete();
+
+  // beam width from the lateral profile of one RF firing
+  u_apb.bf_line(samples, 1, 0, 0, 0);
+  commit_now();
+  for (int x = 0; x <= 16; x++) begin
+    clear_scatterers();
+    add_scatterer(depth, amplitude, 0.0, 0.5 * real'(x));
+    figure_doppler_line("profile", $sformatf("\"lateral\": %0.6f", 0.5 * real'(x)));
+  end
+  figure_doppler_plan(depth, samples);
+  status = $system($sformatf(
+                   "python3 \"$ALB_ROOT/dv/model/doppler.py\" width \"%s\" > \"%s/beam_width.txt\"",
+                   capture_dir,
+                   capture_dir
+                   ));
+  check(status == 0, $sformatf("beam width exit status %0d on %s", status, capture_dir));
+  file = $fopen({capture_dir, "/beam_width.txt"}, "r");
+  if (file != 0) begin
+    void'($fscanf(file, "%f", width));
+    $fclose(file);
+  end
+  check(width > 0.0, $sformatf("no beam width read from %s/beam_width.txt", capture_dir));
+  if (width <= 0.0) return;
+
+  // ensembles of 8 members at D = 4, T a little above a member's duration
+  u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, DECIM_4, nco);
+  pri = int'(model.member_duration(u_apb.shadow)) + 16;
+
+  // one target on the axis, centred on the focus over the ensemble
+  foreach (sweep_walls[k]) begin
+    figure_wall_taps(sweep_walls[k], taps);
+    set_doppler(FIGURE_DOPPLER_MEMBERS, 0, sweep_walls[k], pri, taps);
+    commit_now();
+    foreach (FIGURE_DOPPLER_SWEEP[v]) begin
+      real shift = FIGURE_DOPPLER_SWEEP[v] / (2.0 * FIGURE_DOPPLER_FREQ);
+      clear_scatterers();
+      add_mover(depth - shift * real'(FIGURE_DOPPLER_MEMBERS - 1) / 2.0, amplitude,
+                shift / real'(pri));
+      figure_doppler_line("sweep", $sformatf(
+                          "\"wall\": %0d, \"velocity\": %0.6f, \"shift\": %0.6f",
+                          sweep_walls[k],
+                          FIGURE_DOPPLER_SWEEP[v],
+                          shift
+                          ));
+    end
+  end
+
+  // Still clutter spread across the beam, then the same clutter with the
+  // probe moving laterally during the ensemble
+  foreach (clutter_depth[i]) begin
+    clutter_depth[i] = 200.0 + real'($urandom_range(samples - 400)) +
+        real'($urandom_range(15)) / 16.0;
+    clutter_lateral[i] = width * (real'($urandom_range(2000)) / 1000.0 - 1.0);
+    clutter_amp[i] = real'(200 + $urandom_range(300));
+  end
+  for (int wall = 1; wall <= 3; wall++) begin
+    figure_wall_taps(wall, taps);
+    set_doppler(FIGURE_DOPPLER_MEMBERS, 1, wall, pri, taps);
+    commit_now();
+    for (int f = -1; f < 4; f++) begin
+      real motion = (f < 0) ? 0.0 : FIGURE_DOPPLER_MOTION[f] * width;
+      clear_scatterers();
+      foreach (clutter_depth[i])
+        add_mover(clutter_depth[i], clutter_amp[i], 0.0, clutter_lateral[i], motion / real'(pri));
+      figure_doppler_line("clutter", $sformatf(
+                          "\"wall\": %0d, \"motion\": %0.6f, \"fraction\": %0.6f",
+                          wall,
+                          motion,
+                          (f < 0) ? 0.0 : FIGURE_DOPPLER_MOTION[f]
+                          ));
+    end
+  end
+  figure_doppler_plan(depth, samples);
+  clear_scatterers();
+  echo_transmit = 0;
+  u_front_end.two_way = 0;
+
+  status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/doppler.py\" report \"%s\"",
+                             capture_dir));
+  check(status == 0, $sformatf("Doppler figures exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
+// Timing of Doppler lines
+// ---------------------------------------------------------------------------
+// Zones of a short line, plain, coded or inverted. Every ring plays 4
+// positive samples from T0 and a code spans at most 16 samples, so the
+// first active pulser word after a firing's start is its C_T0.
+task automatic figure_marker_zones(output int mask);
+  int code[PATTERN_LEN_MAX];
+  int delays[MAX_RINGS];
+  random_zones(64, $urandom_range(3, 1), mask);
+  foreach (code[i]) code[i] = (i < 4) ? PULSE_POS : PULSE_OFF;
+  u_apb.bf_pattern(1, 4, code);
+  foreach (delays[r]) delays[r] = 0;
+  for (int z = 0; z < ZONES; z++) begin
+    figure_code chips = new();
+    int kind = $urandom_range(2);
+    u_apb.bf_zone(z, delays, 1, u_apb.shadow.start_depth[z], u_apb.shadow.blend_len[z],
+                  u_apb.shadow.rx_origin[z]);
+    figure_random(chips, $urandom_range(1));
+    chips.chips = $urandom_range(4, 1);
+    chips.chip_len = $urandom_range(4, 1);
+    chips.shift = $urandom_range(15);
+    figure_filter(chips, 1);
+    u_apb.bf_code(z, kind == FIGURE_CODED, chips.paired, chips.chips, chips.chip_len, chips.shift,
+                  chips.code_a, chips.code_b, chips.filter, kind == FIGURE_INVERTED);
+  end
+endtask
+
+// A Doppler line of 64 samples with a random ensemble whose T is at least a
+// member's duration, or an RF line of the same zones. The ensemble is kept
+// short enough for the pin history that the model reads at the record.
+task automatic figure_doppler_timing_set(bit doppler);
+  int mask;
+  int taps[WALL_TAPS];
+  int decim = $urandom_range(DECIM_8, DECIM_4);
+  int cells = 64 / (2 << decim);
+  int gate = $urandom_range(3);
+  int pri, longest, ensemble, wall;
+  figure_marker_zones(mask);
+  while (cells % (1 << gate) != 0) gate--;
+  foreach (taps[j]) taps[j] = int'($urandom_range(2 * FIGURE_WALL_ONE)) - FIGURE_WALL_ONE;
+  if (doppler) begin
+    u_apb.bf_line(64, mask, 0, $urandom_range(8), $urandom_range(12), MODE_IQ, decim,
+                  $urandom_range(16'hFFFF));
+    pri = int'(model.member_duration(u_apb.shadow)) + $urandom_range(40);
+    longest = (HISTORY_DEPTH / 2) / pri;
+    if (longest > MEMBERS_MAX) longest = MEMBERS_MAX;
+    if (longest < 2) longest = 2;
+    ensemble = $urandom_range(longest, 2);
+    wall = $urandom_range((ensemble - 2 < 3) ? ensemble - 2 : 3);
+    set_doppler(ensemble, gate, wall, pri, taps);
+  end else begin
+    u_apb.bf_line(64, mask, 0, $urandom_range(8), $urandom_range(12));
+    set_doppler(2, 0, 0, 0, taps, 0);
+  end
+  commit_now();
+endtask
+
+task automatic test_latency_doppler(int lines);
+  int chunk_size = 25;
+  longint low[4], high[4];
+  int counted[4];
+  longint tx_low[2], tx_high[2];
+  int tx_counted[2];
+  int members = 0;
+  int firings = 0;
+  int busy_stream = 0;
+  int configs = 0;
+  int doppler_lines = 0;
+  bit stop;
+  void'($value$plusargs("lines=%d", lines));
+  watchdog_limit = 2_000_000 + 6000 * longint'(lines);
+  base_setup(64, 1, 16, 2, 1);
+  source_random();
+  u_sink.ready_percent = 70;
+  u_apb.idle_max = 3;
+  u_pulser.on_cycles.delete();
+  fired_log.delete();
+  figure_first_beat.delete();
+  figure_first_idle.delete();
+  figure_stream_watch = 1;
+
+  // every fourth set is an RF line, the reference of the stream timing
+  for (int done = 0; done < lines; done += chunk_size) begin
+    int chunk = (lines - done > chunk_size) ? chunk_size : lines - done;
+    stop = 0;
+    set_scan(0);
+    figure_doppler_timing_set(configs % 4 != 3);
+    configs++;
+    set_scan(1);
+    fork
+      apb_traffic(stop);
+      begin
+        run_lines(chunk, 20 + $urandom_range(10), 1, 4);
+        u_encoder.trim(64);
+        glitch_burst();
+        stop = 1;
+      end
+    join
+  end
+  wait_records();
+  figure_stream_watch = 0;
+
+  // groups: 0 firing T0 off the counts, 1 member spacing off m T,
+  // 2 first beat of a Doppler record, 3 first beat of an RF record
+  foreach (counted[g]) counted[g] = 0;
+  foreach (tx_counted[g]) tx_counted[g] = 0;
+  foreach (fired_log[i]) begin
+    tb_line line = fired_log[i];
+    tb_config cfg = line.cfg;
+    longint edge_cycle = line.decode_cycle - TX_TO_DECODE;
+    longint t0 = observed_t0(line);
+    longint member_zero = -1;
+    longint seen_t0[$];
+    longint value;
+    int group;
+    if (t0 < 0) begin
+      check(0, $sformatf("line %0d: no pulse after encoder edge %0d", line.number, edge_cycle));
+      break;
+    end
+    value = t0 - edge_cycle;
+    check(value == TX_LATENCY, $sformatf(
+          "line %0d (%s, %0d firings): encoder edge %0d to T0 %0d cycles, expected %0d",
+          line.number, line.reverse ? "reverse" : "forward", line.firings.size(), edge_cycle,
+          value, TX_LATENCY));
+    group = line.reverse;
+    if (tx_counted[group] == 0 || value < tx_low[group]) tx_low[group] = value;
+    if (tx_counted[group] == 0 || value > tx_high[group]) tx_high[group] = value;
+    tx_counted[group]++;
+    if (cfg.doppler) doppler_lines++;
+
+    // every firing from the pins, against the timing counts
+    foreach (line.firings[j]) begin
+      tb_firing firing = line.firings[j];
+      longint seen = figure_first_on(firing.t0_cycle - 32);
+      seen_t0.push_back(seen);
+      value = seen - firing.t0_cycle;
+      check(seen >= 0 && value == 0, $sformatf(
+            "line %0d firing %0d (member %0d): T0 at cycle %0d, %0d cycles off the counts",
+            line.number, j, firing.member, seen, value));
+      if (counted[0] == 0 || value < low[0]) low[0] = value;
+      if (counted[0] == 0 || value > high[0]) high[0] = value;
+      counted[0]++;
+      firings++;
+      if (!firing.member_first) continue;
+      if (firing.member == 0) member_zero = seen;
+      else begin
+        value = seen - member_zero - longint'(firing.member) * cfg.pri;
+        check(value == 0, $sformatf(
+              "line %0d: member %0d T0 %0d cycles after member 0, expected %0d T = %0d",
+              line.number, firing.member, seen - member_zero, firing.member,
+              longint'(firing.member) * cfg.pri));
+        if (counted[1] == 0 || value < low[1]) low[1] = value;
+        if (counted[1] == 0 || value > high[1]) high[1] = value;
+        counted[1]++;
+        members++;
+      end
+    end
+
+    // first beat after pair G - 1 of the last member, or after the first RF word
+    if (!figure_first_beat.exists(line.number)) begin
+      check(0, $sformatf("line %0d: no record seen on the stream", line.number));
+      continue;
+    end
+    if (!figure_first_idle[line.number]) begin
+      busy_stream++;
+      continue;
+    end
+    if (cfg.doppler) begin
+      value = figure_first_beat[line.number] - model.pair_cycle(line, cfg.gate_cells() - 1);
+      group = 2;
+    end else begin
+      value = figure_first_beat[line.number] - model.first_word_cycle(line) - IQ_RF_LATENCY;
+      group = 3;
+    end
+    if (counted[group] == 0 || value < low[group]) low[group] = value;
+    if (counted[group] == 0 || value > high[group]) high[group] = value;
+    counted[group]++;
+  end
+  check(tx_counted[0] > 0 && tx_counted[1] > 0, "lines missing in one direction");
+  check(counted[1] > 0, "no member after the first seen");
+  check(counted[2] > 0 && counted[3] > 0, "no timed Doppler or RF record");
+  for (int g = 2; g < 4; g++)
+    check(counted[g] == 0 || low[g] == high[g], $sformatf(
+          "first record beat of %s lines varies, %0d..%0d cycles", (g == 2) ? "Doppler" : "RF",
+          low[g], high[g]));
+  check(low[2] - low[3] == DOPPLER_LATENCY, $sformatf(
+        "Doppler records %0d cycles later than RF records from their first payload word, expected the Doppler latency %0d",
+        low[2] - low[3], DOPPLER_LATENCY));
+  $display(
+      "tb_top latency_doppler %s: %0d configurations, %0d Doppler lines, transmit forward %0d lines %0d..%0d cycles, reverse %0d lines %0d..%0d cycles",
+      build_name, configs, doppler_lines, tx_counted[0], tx_low[0], tx_high[0], tx_counted[1],
+      tx_low[1], tx_high[1]);
+  $display(
+      "tb_top latency_doppler %s: %0d firings against the timing counts, %0d..%0d cycles off, member spacing m T on %0d members, %0d..%0d cycles off",
+      build_name, firings, low[0], high[0], members, low[1], high[1]);
+  $display(
+      "tb_top latency_doppler %s: first record beat after the last IQ pair of output cell 0 at the Doppler processor, %0d lines %0d..%0d cycles, RF first beat after the first payload word %0d lines %0d..%0d cycles, Doppler latency %0d (specified %0d), %0d records behind a busy stream not timed",
+      build_name, counted[2], low[2], high[2], counted[3], low[3], high[3], low[2] - low[3],
+      DOPPLER_LATENCY, busy_stream);
+  u_sink.ready_percent = 100;
+  u_apb.idle_max = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Line rate of a Doppler line
+// ---------------------------------------------------------------------------
+task automatic test_line_rate_doppler();
+  int lines = 16;
+  int fired[2], dropped[2], overranged[2], refused[2];
+  int model_fired[2], model_refused[2];
+  longint busy = 0;
+  int zone;
+  int delays[MAX_RINGS];
+  int taps[WALL_TAPS];
+  int pri;
+  tb_line line;
+  longint words[];
+  void'($value$plusargs("lines=%d", lines));
+  base_setup(4096, 1);
+  pulse_marker();
+  for (int z = 0; z < ZONES; z++) if (u_apb.shadow.zone_mask[z]) zone = z;
+
+  // noise well below full scale, which no member saturates
+  clear_scatterers();
+  u_front_end.random_data = 0;
+  u_front_end.noise = 300.0;
+
+  // the best rate, with no receive origin and no dead time
+  for (int r = 0; r < MAX_RINGS; r++) delays[r] = u_apb.shadow.tx_delay[zone][r];
+  u_apb.bf_zone(zone, delays, 1, 0, 0, 0);
+  u_apb.bf_line(4096, 1 << zone, 0, 0, 0, MODE_IQ, DECIM_8, $urandom_range(16'hFFFF));
+  figure_wall_taps(1, taps);
+  pri = int'(model.member_duration(u_apb.shadow));
+  scan_table(8, 1, 400, 0);
+
+  // one cycle short of a member's duration, every member after the first is late
+  set_doppler(FIGURE_DOPPLER_MEMBERS, 0, 1, pri - 1, taps);
+  commit_now();
+  figure_line("Doppler line one cycle short", 0, 0, 0, FIGURE_DOPPLER_MEMBERS, line, words);
+  check(line != null && line.pri_late && seen_trailer[0][10] == 1'b1,
+        $sformatf("T %0d, one cycle short of a member: no member late", pri - 1));
+  set_doppler(FIGURE_DOPPLER_MEMBERS, 0, 1, pri, taps);
+  commit_now();
+  figure_line("Doppler line at the member's duration", 0, 0, 0, FIGURE_DOPPLER_MEMBERS, line,
+              words);
+  check(line != null && !line.pri_late && seen_trailer[0][10] == 1'b0,
+        $sformatf("T %0d, a member's duration: a member late", pri));
+  fired_log.delete();
+  u_sink.ready_percent = 60;
+
+  // forward from below the table, so that the scan arms going forward
+  u_encoder.move_to(0, 4);
+  u_encoder.move_to(7, 4);
+  set_scan(1);
+  u_encoder.hold(100);
+  u_apb.bf_status(fired[0], dropped[0], overranged[0], refused[0]);
+  model_fired[0]   = scan.count_fired;
+  model_refused[0] = scan.count_refused;
+
+  // one crossing every 2,000 cycles
+  for (int i = 0; i < lines; i++) begin
+    u_encoder.step(1);
+    u_encoder.hold(2000 - 1);
+  end
+  wait_records();
+  u_apb.bf_status(fired[1], dropped[1], overranged[1], refused[1]);
+  model_fired[1]   = scan.count_fired;
+  model_refused[1] = scan.count_refused;
+
+  // busy time of one line, the shortest period the block can follow
+  begin
+    logic [31:0] status;
+    longint rise = -1, fall = -1;
+    fork
+      begin
+        u_encoder.hold(50);
+        u_encoder.step(1);
+      end
+      begin
+        while (fall < 0) begin
+          u_apb.read(REG_STATUS, status);
+          if (status[STATUS_IN_FLIGHT] && rise < 0) rise = cycle;
+          if (!status[STATUS_IN_FLIGHT] && rise >= 0) fall = cycle;
+        end
+      end
+    join
+    wait_records();
+    busy = fall - rise;
+  end
+  check(fired_log.size() > 0 && fired_log[0].firings.size() == FIGURE_DOPPLER_MEMBERS,
+        "the Doppler line fires too few members");
+  foreach (fired_log[i])
+    check(!fired_log[i].pri_late, $sformatf("line %0d: a member started late", fired_log[i].number));
+  check(fired[1] - fired[0] == model_fired[1] - model_fired[0], $sformatf(
+        "%0d lines fired, the model fired %0d", fired[1] - fired[0], model_fired[1] - model_fired[0]
+        ));
+  check(refused[1] - refused[0] == model_refused[1] - model_refused[0], $sformatf(
+        "%0d crossings refused, the model refused %0d", refused[1] - refused[0],
+        model_refused[1] - model_refused[0]));
+  check(fired[1] - fired[0] + refused[1] - refused[0] == lines, $sformatf(
+        "%0d crossings, %0d fired and %0d refused", lines, fired[1] - fired[0],
+        refused[1] - refused[0]));
+  check(busy > 0, "no line in flight seen");
+  $display(
+      "tb_top line_rate_doppler %s: Doppler line M %0d N 4096 D 8 G 1 K 1, rx_origin 0, dead time 0, T %0d cycles (a member's duration, one cycle less is late), %0d crossings at 32 kHz, %0d fired, %0d refused, %0d dropped, line in flight %0d cycles, best rate %0.2f kHz",
+      build_name, FIGURE_DOPPLER_MEMBERS, pri, lines, fired[1] - fired[0], refused[1] - refused[0],
+      dropped[1] - dropped[0], busy, 64000.0 / real'(busy));
+  set_scan(0);
+  u_sink.ready_percent = 100;
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1534,6 +2066,9 @@ endtask
 `TB_TEST("latency_invert", test_latency_invert(10000))
 `TB_TEST("line_rate_invert", test_line_rate_invert())
 `TB_TEST("harmonic", test_harmonic())
+`TB_TEST("doppler", test_doppler_figures())
+`TB_TEST("latency_doppler", test_latency_doppler(1000))
+`TB_TEST("line_rate_doppler", test_line_rate_doppler())
 
 function automatic bit known_figure_test(string name);
   string names[] = '{
@@ -1544,7 +2079,10 @@ function automatic bit known_figure_test(string name);
       "accuracy_invert",
       "latency_invert",
       "line_rate_invert",
-      "harmonic"
+      "harmonic",
+      "doppler",
+      "latency_doppler",
+      "line_rate_doppler"
   };
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;

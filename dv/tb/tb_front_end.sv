@@ -47,6 +47,25 @@ module tb_front_end
   longint        wave_start       [        $];
   real           wave_value       [        $] [];
 
+  // With two_way set, every ring hears the transmit of every ring along the
+  // real geometry. Otherwise each ring hears only its own transmit, taken as
+  // focused on the axis at the scatterer's depth.
+  bit            two_way;
+
+  // scatterer and rings of the two-way echo being placed
+  real           echo_depth;
+  real           echo_lateral;
+  bit            ring_given       [MAX_RINGS];
+  real           ring_rho         [MAX_RINGS];
+  real           ring_sag         [MAX_RINGS];
+  longint        ring_start       [MAX_RINGS];
+  int            ring_transmit    [MAX_RINGS] [];
+
+  // transmit field at the scatterer, complex, on a grid of 1/16 sample
+  longint        field_first;
+  real           field_re         [         ];
+  real           field_im         [         ];
+
   // harmonic normalisation of the last sequence
   int            norm_transmit    [       ];
   real           norm_value;
@@ -80,6 +99,7 @@ module tb_front_end
     over_permille  = 0;
     pulse_freq     = 0.15;
     pulse_width    = 3.0;
+    two_way        = 0;
     clear_echoes();
   endfunction
 
@@ -262,6 +282,222 @@ module tb_front_end
           ) - centre);
     end
     foreach (leg[m]) foreach (leg[n]) spread.push_back(leg[m] + leg[n]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Two-way echoes of the real geometry
+  // ---------------------------------------------------------------------------
+  localparam int GRID = 16;
+
+  // One-way paths from points of a ring's annulus to the scatterer, in
+  // samples. Half the annulus is sampled, because the other half mirrors it,
+  // with enough azimuths for the phase swing at the highest frequency heard.
+  function automatic void ring_legs(real rho, real sag_value, real top_freq, ref real legs[$]);
+    real axial = echo_depth / 2.0 - sag_value;
+    real lateral = echo_lateral;
+    real centre = $sqrt(rho * rho + lateral * lateral + axial * axial);
+    real swing;
+    int points;
+    legs.delete();
+    if (lateral == 0.0 || rho == 0.0) begin
+      legs.push_back(centre);
+      return;
+    end
+    swing  = 4.0 * PI * top_freq * rho * ((lateral < 0.0) ? -lateral : lateral) / centre;
+    points = int'($ceil(swing)) + 8;
+    if (points > 64) points = 64;
+    for (int m = 0; m < points; m++) begin
+      real angle = PI * (real'(m) + 0.5) / real'(points);
+      legs.push_back($sqrt(rho * rho + lateral * lateral - 2.0 * rho * lateral * $cos(angle) +
+                           axial * axial));
+    end
+  endfunction
+
+  function automatic void two_way_begin(real depth, real lateral);
+    echo_depth   = depth;
+    echo_lateral = lateral;
+    foreach (ring_given[r]) ring_given[r] = 0;
+  endfunction
+
+  // ring geometry, and its transmit from absolute sample time `start` on
+  function automatic void two_way_ring(int ring, real rho, real sag_value, longint start,
+                                      int transmit[]);
+    ring_given[ring]    = 1;
+    ring_rho[ring]      = rho;
+    ring_sag[ring]      = sag_value;
+    ring_start[ring]    = start;
+    ring_transmit[ring] = transmit;
+  endfunction
+
+  function automatic bit same_transmit(int a, int b);
+    int first[] = ring_transmit[a];
+    int second[] = ring_transmit[b];
+    if (first.size() != second.size()) return 0;
+    foreach (first[i]) if (first[i] != second[i]) return 0;
+    return 1;
+  endfunction
+
+  // field value at absolute sample time t, cubic between grid points
+  function automatic void field_at(real t, output real re, output real im);
+    real    x = t * real'(GRID) - real'(field_first);
+    longint j = longint'($floor(x));
+    real    mu = x - real'(j);
+    real    w[4];
+    re = 0.0;
+    im = 0.0;
+    if (j < 1 || j + 2 >= field_re.size()) return;
+    w[0] = -mu * (mu - 1.0) * (mu - 2.0) / 6.0;
+    w[1] = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0;
+    w[2] = -(mu + 1.0) * mu * (mu - 2.0) / 2.0;
+    w[3] = (mu + 1.0) * mu * (mu - 1.0) / 6.0;
+    for (int q = 0; q < 4; q++) begin
+      re += w[q] * field_re[j-1+q];
+      im += w[q] * field_im[j-1+q];
+    end
+  endfunction
+
+  // Field p of every transmitting ring at the scatterer, each ring weighing
+  // the same, then its echo a Re(p) + b Re(p^2) / norm on every ring along
+  // each receive path. The harmonic therefore comes from the field at the
+  // scatterer and keeps its sign when the transmit is inverted. A scatterer at
+  // the transmit focus echoes one on-sample with peak a, as the fixed pulse does.
+  function automatic void two_way_end(real amplitude, real harmonic);
+    real    top_freq = (harmonic != 0.0) ? 2.0 * pulse_freq : pulse_freq;
+    real    legs      [MAX_RINGS] [$];
+    real    leg_low   [MAX_RINGS];
+    real    leg_high  [MAX_RINGS];
+    int     sources   [$];
+    bit     grouped   [MAX_RINGS];
+    int     group_seq [$];
+    longint group_low [$];
+    real    kernel_re [$] [];
+    real    kernel_im [$] [];
+    longint low, high;
+    real    norm = 0.0;
+    real    weight;
+
+    for (int r = 0; r < MAX_RINGS; r++) begin
+      int  transmit[] = ring_transmit[r];
+      real found[$];
+      grouped[r] = 0;
+      if (!ring_given[r]) continue;
+      foreach (transmit[i]) begin
+        if (transmit[i] != 0) begin
+          sources.push_back(r);
+          break;
+        end
+      end
+      ring_legs(ring_rho[r], ring_sag[r], top_freq, found);
+      legs[r]     = found;
+      leg_low[r]  = found[0];
+      leg_high[r] = found[0];
+      foreach (found[m]) begin
+        if (found[m] < leg_low[r]) leg_low[r] = found[m];
+        if (found[m] > leg_high[r]) leg_high[r] = found[m];
+      end
+    end
+    if (sources.size() == 0 || (amplitude == 0.0 && harmonic == 0.0)) return;
+    if (harmonic != 0.0) norm = harmonic_norm(ring_transmit[sources[0]]);
+    weight = 1.0 / real'(sources.size());
+
+    // kernel of each group of rings with the same sequence, for its sample 0
+    foreach (sources[a]) begin
+      int t = sources[a];
+      longint first = longint'($floor((real'(ring_start[t]) + leg_low[t] - PULSE_SPAN) * GRID));
+      longint last = longint'($ceil((real'(ring_start[t]) + leg_high[t] + PULSE_SPAN) * GRID));
+      real part_re[], part_im[];
+      real found[$];
+      if (grouped[t]) continue;
+      for (int b = a + 1; b < sources.size(); b++) begin
+        int u = sources[b];
+        if (grouped[u] || !same_transmit(t, u)) continue;
+        if (real'(ring_start[u]) + leg_low[u] - PULSE_SPAN < real'(first) / GRID)
+          first = longint'($floor((real'(ring_start[u]) + leg_low[u] - PULSE_SPAN) * GRID));
+        if (real'(ring_start[u]) + leg_high[u] + PULSE_SPAN > real'(last) / GRID)
+          last = longint'($ceil((real'(ring_start[u]) + leg_high[u] + PULSE_SPAN) * GRID));
+      end
+      part_re = new[last - first + 1];
+      part_im = new[last - first + 1];
+      foreach (part_re[g]) begin
+        part_re[g] = 0.0;
+        part_im[g] = 0.0;
+      end
+      for (int b = a; b < sources.size(); b++) begin
+        int u = sources[b];
+        if (grouped[u] || !same_transmit(t, u)) continue;
+        grouped[u] = 1;
+        found = legs[u];
+        foreach (found[m]) begin
+          real centre = real'(ring_start[u]) + found[m];
+          longint g_low = longint'($ceil((centre - PULSE_SPAN) * GRID));
+          longint g_high = longint'($floor((centre + PULSE_SPAN) * GRID));
+          for (longint g = g_low; g <= g_high; g++) begin
+            real re, im;
+            pulse_complex(real'(g) / GRID - centre, re, im);
+            part_re[g-first] += weight * re / real'(found.size());
+            part_im[g-first] += weight * im / real'(found.size());
+          end
+        end
+      end
+      group_seq.push_back(t);
+      group_low.push_back(first);
+      kernel_re.push_back(part_re);
+      kernel_im.push_back(part_im);
+    end
+
+    // each group's sequence played through its kernel
+    low  = group_low[0];
+    high = group_low[0];
+    foreach (group_seq[k]) begin
+      longint span = ring_transmit[group_seq[k]].size() - 1;
+      if (group_low[k] < low) low = group_low[k];
+      if (group_low[k] + kernel_re[k].size() + GRID * span > high)
+        high = group_low[k] + kernel_re[k].size() + GRID * span;
+    end
+    field_first = low;
+    field_re = new[high - low + 1];
+    field_im = new[high - low + 1];
+    foreach (field_re[g]) begin
+      field_re[g] = 0.0;
+      field_im[g] = 0.0;
+    end
+    foreach (group_seq[k]) begin
+      int  seq[] = ring_transmit[group_seq[k]];
+      real part_re[] = kernel_re[k];
+      real part_im[] = kernel_im[k];
+      foreach (seq[i]) begin
+        longint offset = group_low[k] + GRID * i - low;
+        if (seq[i] == 0) continue;
+        foreach (part_re[g]) begin
+          field_re[offset+g] += real'(seq[i]) * part_re[g];
+          field_im[offset+g] += real'(seq[i]) * part_im[g];
+        end
+      end
+    end
+
+    // the field along every receive path of each ring
+    for (int r = 0; r < MAX_RINGS; r++) begin
+      longint first_n, last_n;
+      real samples[];
+      real found[$] = legs[r];
+      if (!ring_given[r]) continue;
+      first_n = longint'($floor(real'(low) / GRID + leg_low[r] + real'(latency[r])));
+      last_n  = longint'($ceil(real'(high) / GRID + leg_high[r] + real'(latency[r])));
+      samples = new[last_n - first_n + 1];
+      foreach (samples[n]) begin
+        real value = 0.0;
+        foreach (found[m]) begin
+          real re, im;
+          field_at(real'(first_n + n - latency[r]) - found[m], re, im);
+          value += amplitude * re;
+          if (norm > 0.0) value += harmonic * (re * re - im * im) / norm;
+        end
+        samples[n] = value / real'(found.size());
+      end
+      wave_ring.push_back(r);
+      wave_start.push_back(first_n);
+      wave_value.push_back(samples);
+    end
   endfunction
 
   function automatic real signal_at(int ring, longint t);
