@@ -28,16 +28,19 @@ state. A bounded result holds for the stated number of cycles after reset.
    packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction unbounded      2 s
    packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14 cycles      20 s
    packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18 cycles      28 s
-   scan     alb_scan_seq      LARGE  full                          PDR         unbounded      50 s
-   scan     alb_scan_seq      SMALL  full                          PDR         unbounded      50 s
+   scan     alb_scan_seq      LARGE  all but the member properties PDR         unbounded      151 s
+   scan     alb_scan_seq      SMALL  all but the member properties PDR         unbounded      197 s
+   scan     alb_scan_seq      LARGE  member properties             k-induction unbounded      5 s
+   scan     alb_scan_seq      SMALL  member properties             k-induction unbounded      4 s
    commit   alb_regfile       LARGE  full, four registers used     PDR         unbounded      60 s
    commit   alb_regfile       SMALL  full, four registers used     PDR         unbounded      50 s
    ======== ================= ====== ============================= =========== ============== =======
 
 (1) The FIFO has no build parameter and no depth parameter, so it is proved at
-its real size. Times are wall-clock times of one task on an idle machine. With
-the machine loaded about three times over, the scan tasks took 155 s (LARGE)
-and 132 s (SMALL).
+its real size. Times are wall-clock times of one task on an idle machine,
+except the scan rows, which were measured with the machine loaded about four
+times over. The member properties of the scan proof are explained in
+section 4.
 
 The unbounded packer rows cover ``done_in_line`` and ``done_latency``, and the
 bounded rows cover every packer property of section 3.
@@ -79,12 +82,16 @@ read register, the output register or the hold register.
 3. Line packer
 ==============
 
-The harness plays the scan sequencer and the datapath. A first fire strobe is
-given only when no line is open, the line metadata is held from that strobe,
-and payload words follow from the next cycle with free gaps: SPC words each in
-RF mode, and 1 to SPC words each in IQ mode, up to 2N/D words. A first strobe
-is given only while ``credit_o`` is high, as the sequencer does. The
-properties are listed below.
+The harness plays the scan sequencer and the datapath. A line-first fire
+strobe is given only when no line is open, the line metadata is held from that
+strobe, and payload words follow from the next cycle with free gaps: SPC words
+each in RF mode, 1 to SPC words each in IQ mode up to 2N/D words, and SPC
+words each in a Doppler line up to 4C/G words. A Doppler line has D of 4 or 8,
+at most 512 cells and a whole number of gates, as the commit check demands. A
+line-first strobe is given only while ``credit_o`` is high, as the sequencer
+does. ``pri_late_i`` is free, except that it is low at the last word of a line
+without the Doppler flag and holds still from the last word to
+``line_done_o``. The properties are listed below.
 
 .. table:: Packer properties
 
@@ -97,10 +104,11 @@ properties are listed below.
    record_frame             bounded      the last-beat flag is set on the last beat of a record only, which
                                          is beat 2 of a drop record and beat 3 + ceil(18 W / 64) of a line
                                          record with W payload words
-   record_header            bounded      header type is line or drop, and the word count is W or 0
+   record_header            bounded      header type is line or drop, the mode bits 5:4 match the line,
+                                         and the word count is W or 0
    record_trailer           bounded      the trailer of a line record carries the coded, paired and
-                                         inverted masks of the line's metadata in bits 27:16, and bits
-                                         31:28 are zero
+                                         inverted masks of the line's metadata in bits 27:16, bits 31:28
+                                         are zero, and bit 10 is ``pri_late_i`` at the last word
    one_record               bounded      one record per line, written while the line is open
    record_at_done           bounded      at ``line_done_o`` the record is complete in the FIFO, and
                                          ``line_dropped_o`` matches its type
@@ -116,45 +124,52 @@ any number of later fire strobes in a line, so lines of paired zones, with up
 to eight firings, are inside the proof, and a cover shows a record of a line
 whose four zones are all paired. Every later strobe has a free invert flag, so
 inverted pairs, alone or mixed with coded pairs, are inside the proof too, and
-a cover shows the record of a line whose four zones are all inverted.
+a cover shows the record of a line whose four zones are all inverted. Later
+strobes also have a free member-first flag and open no line, so the member
+strobes of a Doppler ensemble are inside the proof. A cover shows the record
+of a Doppler line with two member strobes before its payload and the PRI-late
+bit set.
 
 4. Scan sequencer
 =================
 
 The harness drives free encoder steps (the encoder outputs are cut), free
-scan-table data and free ``credit_i``. The active set is free at reset, with a
-non-zero zone mask, and takes the committed set at the edge that ends the
-cycle of ``commit_apply_o``, as the register file does. The committed set on
-the commit port is free, has a non-zero zone mask and holds still while
-``commit_ready_i`` is high (assumption ``commit_frozen``). ``commit_ready_i``
-stays high until the apply and falls right after it (assumptions
-``ready_held`` and ``ready_dropped``). ``commit_done_i`` follows
-``commit_apply_o`` by one cycle, and ``commit_scan_i`` follows the offered
-``commit_swap_i``.
-``firing_done_i`` is given only while a firing is active, and ``line_done_i``
-only after the last firing of the line is done. The properties are listed
-below.
+scan-table data and free ``credit_i``. The active set, the Doppler settings
+included, is free at reset, with a non-zero zone mask, and takes the committed
+set at the edge that ends the cycle of ``commit_apply_o``, as the register
+file does. The committed set on the commit port is free, has a non-zero zone
+mask and holds still while ``commit_ready_i`` is high (assumption
+``commit_frozen``). ``commit_ready_i`` stays high until the apply and falls
+right after it (assumptions ``ready_held`` and ``ready_dropped``).
+``commit_done_i`` follows ``commit_apply_o`` by one cycle, and
+``commit_scan_i`` follows the offered ``commit_swap_i``. ``firing_done_i`` is
+given only while a firing is active, and ``line_done_i`` only after the last
+firing of the last member is done. The properties are listed below, with
+F\ :sub:`0` the line-first strobe and R\ :sub:`m` the cycle in which member m
+could start by the dead-time rule.
 
 .. table:: Sequencer properties
 
    ======================== ==================================================================
    Property                 Statement
    ======================== ==================================================================
-   first_fire_idle          no first fire strobe while a line is open
+   first_fire_idle          no line-first strobe while a line is open
    fire_per_done            no fire strobe while a firing is active, so at most one fire per
                             ``firing_done_i``
-   later_fire_in_line       a later strobe only inside a line and before its last firing
-   in_flight_flag           ``line_in_flight_o`` is high from the cycle after the first strobe
-                            through the cycle of ``line_done_i``
+   later_fire_in_line       a later strobe only inside a line and before the last firing of
+                            its last member
+   in_flight_flag           ``line_in_flight_o`` is high from the cycle after the line-first
+                            strobe through the cycle of ``line_done_i``
    apply_idle               ``commit_apply_o`` never while a line is open or in the cycle of a
-                            first strobe
+                            line-first strobe
    apply_ready              ``commit_apply_o`` only while ``commit_ready_i`` is high
    apply_once               ``commit_apply_o`` is one cycle long
    fire_idle                the walk fires only when its own line state is idle
    done_ends_line           ``line_done_i`` meets no active or remaining firing
-   first_shot_a             the first firing of a line is a shot A
-   shot_b_pairs             a shot B is never a first firing and follows the shot A of its zone
-   shots_per_line           a line has at most eight firings
+   first_shot_a             the first firing of a member is a shot A
+   shot_b_pairs             a shot B is never the first firing of a member and follows the
+                            shot A of its zone
+   shots_per_member         a member has at most eight firings
    shot_b_second            a shot B belongs to a zone of the second-shot set, (CODED and PAIR)
                             or INVERT
    shot_a_owes              a shot A of a zone of the second-shot set is never the last firing
@@ -163,12 +178,39 @@ below.
                             coded firing
    shot_b_invert            every shot B of an INVERT zone carries the invert flag, and no other
                             shot B does
+   member_first             a member-first strobe is the line-first strobe exactly when its
+                            member index is 0
+   member_line_first        the line-first strobe is a member-first strobe
+   member_order             a later member-first strobe comes after the firing done of the
+                            previous member's last firing, with the next member index
+   member_constant          the member index and the last-member flag hold over the firings of
+                            a member
+   member_last              the last-member flag is set on member M - 1 of a Doppler line and
+                            on member 0 of any other line
+   member_not_early         member m starts no earlier than F\ :sub:`0` + m PRI
+   member_after_ready       member m starts no earlier than R\ :sub:`m`
+   member_not_held          member m starts in the first cycle that is at or after both, so it
+                            starts at max(F\ :sub:`0` + m PRI, R\ :sub:`m`)
+   member_late              ``ev_pri_late_o`` is high exactly in the strobe of a member that
+                            starts after F\ :sub:`0` + m PRI
+   member_late_level        ``pri_late_o`` is low in the cycle of the line-first strobe, and
+                            after it holds the OR of ``ev_pri_late_o`` since that strobe
    ======================== ==================================================================
 
-The active set has no fired zone with both CODED and INVERT, because the commit
-check refuses such a set (assumption ``code_legal_m``, checked as an assertion
-in the sequencer's unit testbench). The proof shows the order of the shots,
-not that a shot B eventually comes.
+The active set has no fired zone with both CODED and INVERT, and a Doppler line
+has 2 to 16 members, because the commit check refuses other sets (assumptions
+``code_legal_m`` and ``doppler_legal_m``, checked as assertions in the
+sequencer's unit testbench). The proof shows the order of the shots, not that
+a shot B eventually comes. It holds for every PRI up to 2\ :sup:`20` - 1, and
+the cycle count of a line saturates at 2\ :sup:`24` - 1, above every due time.
+
+The member properties relate counts of up to 24 bits, which PDR did not
+close. They are proved by k-induction at depth 4 in the tasks
+``members_large`` and ``members_small``, which turn every other property into
+an assumption. Lemmas in the harness (``member_*_l``) tie the sequencer's line
+count, due time, dead-time count and member state to the property module and
+close the induction. The PDR tasks prove the other properties without the
+member properties, so the split is not circular.
 
 5. Register file commit
 =======================
@@ -253,5 +295,6 @@ bounded cover because the check takes hundreds of cycles, so the apply path
 rests on the unbounded proof and on the regfile testbench. The packer record
 properties are bounded, with N limited to 64, so a drop record (which needs a
 full FIFO) is not reached in the proof and is covered only in simulation. The
-trailer masks are checked by ``record_trailer``. The payload and the trailer's
-flag bits are checked by the unit testbench, not by a proof.
+trailer masks and the PRI-late bit are checked by ``record_trailer``. The
+payload and the trailer's overrange, delay-range and saturation bits are
+checked by the unit testbench, not by a proof.

@@ -10,50 +10,54 @@ module alb_scan_seq
     parameter int NUM_RINGS = 8,
     parameter int SPC       = 4
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          enc_a_i,
-    input  logic                          enc_b_i,
-    input  logic                          enc_index_i,
-    // The sequencer needs the zone depths only, the rest belongs to the datapath.
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           enc_a_i,
+    input  logic                           enc_b_i,
+    input  logic                           enc_index_i,
+    // The sequencer needs the zone depths and the ensemble timing only, the
+    // rest belongs to the datapath.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  line_cfg_t                     line_cfg_i,
-    input  zone_cfg_t   [      ZONES-1:0] zone_cfg_i,
-    input  code_cfg_t   [      ZONES-1:0] code_cfg_i,
+    input  line_cfg_t                      line_cfg_i,
+    input  zone_cfg_t    [      ZONES-1:0] zone_cfg_i,
+    input  code_cfg_t    [      ZONES-1:0] code_cfg_i,
+    input  doppler_cfg_t                   doppler_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  scan_cfg_t                     scan_cfg_i,
-    input  enc_cfg_t                      enc_cfg_i,
-    input  logic                          scan_enable_i,
-    input  logic                          enc_preset_i,
-    output logic                          scan_rd_en_o,
-    output logic        [SCAN_ADDR_W-1:0] scan_rd_addr_o,
-    input  logic signed [      POS_W-1:0] scan_rd_data_i,
-    input  logic                          commit_ready_i,
+    input  scan_cfg_t                      scan_cfg_i,
+    input  enc_cfg_t                       enc_cfg_i,
+    input  logic                           scan_enable_i,
+    input  logic                           enc_preset_i,
+    output logic                           scan_rd_en_o,
+    output logic         [SCAN_ADDR_W-1:0] scan_rd_addr_o,
+    input  logic signed  [      POS_W-1:0] scan_rd_data_i,
+    input  logic                           commit_ready_i,
     // The committed set is needed in the apply cycle only, and partly.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  line_cfg_t                     commit_line_i,
-    input  zone_cfg_t   [      ZONES-1:0] commit_zone_i,
+    input  line_cfg_t                      commit_line_i,
+    input  zone_cfg_t    [      ZONES-1:0] commit_zone_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  scan_cfg_t                     commit_scan_cfg_i,
-    input  logic                          commit_swap_i,
-    output logic                          commit_apply_o,
-    input  logic                          commit_done_i,
-    input  logic                          commit_scan_i,
-    input  logic                          credit_i,
-    input  logic                          firing_done_i,
-    input  logic                          line_done_i,
-    output fire_t                         fire_o,
-    output line_meta_t                    meta_o,
-    output logic                          ev_fired_o,
-    output logic                          ev_refused_o,
-    output logic                          ev_illegal_o,
-    output logic signed [      POS_W-1:0] enc_position_o,
-    output logic signed [      POS_W-1:0] index_position_o,
-    output logic        [           31:0] line_number_o,
-    output logic        [           31:0] timestamp_o,
-    output logic                          line_in_flight_o,
-    output logic                          scan_armed_o,
-    output logic                          reverse_o
+    input  scan_cfg_t                      commit_scan_cfg_i,
+    input  logic                           commit_swap_i,
+    output logic                           commit_apply_o,
+    input  logic                           commit_done_i,
+    input  logic                           commit_scan_i,
+    input  logic                           credit_i,
+    input  logic                           firing_done_i,
+    input  logic                           line_done_i,
+    output fire_t                          fire_o,
+    output line_meta_t                     meta_o,
+    output logic                           ev_fired_o,
+    output logic                           ev_refused_o,
+    output logic                           ev_illegal_o,
+    output logic                           pri_late_o,
+    output logic                           ev_pri_late_o,
+    output logic signed  [      POS_W-1:0] enc_position_o,
+    output logic signed  [      POS_W-1:0] index_position_o,
+    output logic         [           31:0] line_number_o,
+    output logic         [           31:0] timestamp_o,
+    output logic                           line_in_flight_o,
+    output logic                           scan_armed_o,
+    output logic                           reverse_o
 );
 
   localparam int SPC_SHIFT = $clog2(SPC);
@@ -63,7 +67,12 @@ module alb_scan_seq
   // filter output, decoder, direction, commit, crossing and descriptor
   localparam int STAGES = 6;
 
+  // cycles from the line start, enough for member 15 at the longest PRI
+  localparam int TIME_W = PRI_W + MEMBER_W;
+
   typedef logic [DEPTH_W-1:0] depth_t;
+  typedef logic [MEMBER_W-1:0] member_t;
+  typedef logic [TIME_W-1:0] time_t;
 
   logic                     step;
   logic                     step_up;
@@ -96,17 +105,36 @@ module alb_scan_seq
 
   logic        [ ZONES-1:0] remain_q;
   logic                     shot_b_q;
+  logic                     in_member;
   logic                     pending;
+  logic                     opening;
   logic        [ ZONES-1:0] zones;
   logic        [ZONE_W-1:0] zone;
   logic        [ ZONES-1:0] zone_bit;
   depth_t                   end_sample;
   logic        [WORD_W-1:0] out_words;
   depth_t                   prev_end_q;
+  logic                     free;
   logic                     later;
   logic        [DEAD_W-1:0] dead_q;
   logic                     waiting_q;
   logic                     firing_q;
+
+  member_t                  final_member;
+  member_t                  final_member_q;
+  member_t                  member_next;
+  logic                     more_members;
+  logic                     boundary;
+  logic                     holding_q;
+  logic                     due;
+  logic                     lapsed;
+  logic                     advance;
+  logic                     late;
+  time_t                    elapsed_q;
+  time_t                    elapsed_next;
+  time_t                    target_q;
+  logic                     pri_late_q;
+  logic                     ev_pri_late_q;
 
   fire_t                    fire_q;
   line_meta_t               meta_q;
@@ -231,13 +259,23 @@ module alb_scan_seq
   // Firing sequence
   // ---------------------------------------------------------------------------
   // A paired or inverted zone fires shot A from the zone mask and then shot B
-  // from shot_b_q, which repeats the zone, its end and its word counts.
-  assign pending = (remain_q != '0) || shot_b_q;
+  // from shot_b_q, which repeats the zone, its end and its word counts. A
+  // Doppler line runs the whole sequence once per member.
+  assign in_member = (remain_q != '0) || shot_b_q;
+  assign more_members = !fire_q.last_member;
+  assign pending = in_member || more_members;
 
-  assign later = firing_done_i ? pending && (line_cfg_i.dead_time == '0) :
-                 waiting_q && (dead_q == DEAD_W'(1));
+  // next firing by the dead-time rule, inside a member or at its end
+  assign free = firing_done_i ? pending && (line_cfg_i.dead_time == '0) :
+                waiting_q && (dead_q == DEAD_W'(1));
 
-  assign zones = start ? line_cfg_i.zone_mask : remain_q;
+  assign later = free && in_member;
+  assign boundary = free && !in_member;
+
+  // A member opens with the first fired zone, so the zone search does not wait
+  // for the due decision.
+  assign opening = start || !in_member;
+  assign zones = opening ? line_cfg_i.zone_mask : remain_q;
 
   always_comb begin
     zone = '0;
@@ -259,39 +297,105 @@ module alb_scan_seq
 
   assign out_words = WORD_W'((end_sample + DEPTH_W'(SPC - 1)) >> SPC_SHIFT);
 
+  // ---------------------------------------------------------------------------
+  // Ensemble timing
+  // ---------------------------------------------------------------------------
+  // elapsed_q counts the cycles since the line's first strobe and saturates
+  // at 2^24 - 1, above every due time. target_q holds m PRI of the next
+  // member m. A member decided in cycle t strobes in t + 1, so the decision
+  // compares the count of t + 1. Both registers move on the strobes, because
+  // no member is decided in the cycle of a strobe.
+  assign final_member = line_cfg_i.doppler ? MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0;
+  assign member_next = fire_q.member + 1'b1;
+
+  assign elapsed_next = (elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1;
+  assign due = elapsed_next >= target_q;
+  assign lapsed = elapsed_next > target_q;
+  assign advance = (boundary || holding_q) && due;
+  assign late = advance && lapsed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      remain_q   <= '0;
-      shot_b_q   <= 1'b0;
-      prev_end_q <= '0;
-      dead_q     <= '0;
-      waiting_q  <= 1'b0;
-      firing_q   <= 1'b0;
-      fire_q     <= '0;
+      final_member_q <= '0;
+      holding_q      <= 1'b0;
+      elapsed_q      <= '0;
+      target_q       <= '0;
+      pri_late_q     <= 1'b0;
+      ev_pri_late_q  <= 1'b0;
     end else begin
-      fire_q.valid <= start || later;
+      holding_q     <= (boundary || holding_q) && !due;
+      ev_pri_late_q <= late;
+      if (start) begin
+        final_member_q <= final_member;
+        pri_late_q     <= 1'b0;
+      end else if (late) begin
+        pri_late_q <= 1'b1;
+      end
+
+      if (fire_q.valid && fire_q.line_first) begin
+        elapsed_q <= TIME_W'(1);
+        target_q  <= TIME_W'(doppler_cfg_i.pri);
+      end else begin
+        if (in_flight_q) begin
+          elapsed_q <= elapsed_next;
+        end
+        if (fire_q.valid && fire_q.first) begin
+          target_q <= target_q + TIME_W'(doppler_cfg_i.pri);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remain_q           <= '0;
+      shot_b_q           <= 1'b0;
+      prev_end_q         <= '0;
+      dead_q             <= '0;
+      waiting_q          <= 1'b0;
+      firing_q           <= 1'b0;
+      fire_q             <= '0;
+
+      // no firing is owed after reset
+      fire_q.last        <= 1'b1;
+      fire_q.last_member <= 1'b1;
+    end else begin
+      fire_q.valid <= start || later || advance;
       if (later && shot_b_q) begin
-        fire_q.first    <= 1'b0;
-        fire_q.last     <= remain_q == '0;
-        fire_q.shot     <= SHOT_B;
-        fire_q.invert   <= inverted_set[fire_q.zone];
-        fire_q.prev_end <= fire_q.end_sample;
-        shot_b_q        <= 1'b0;
-      end else if (start || later) begin
+        fire_q.line_first <= 1'b0;
+        fire_q.first      <= 1'b0;
+        fire_q.last       <= remain_q == '0;
+        fire_q.shot       <= SHOT_B;
+        fire_q.invert     <= inverted_set[fire_q.zone];
+        fire_q.prev_end   <= fire_q.end_sample;
+        shot_b_q          <= 1'b0;
+      end else if (start || later || advance) begin
         fire_q.zone       <= zone;
-        fire_q.first      <= start;
+        fire_q.line_first <= start;
+        fire_q.first      <= opening;
         fire_q.last       <= ((zones & ~zone_bit) == '0) && !second_set[zone];
         fire_q.shot       <= SHOT_A;
         fire_q.coded      <= coded_set[zone];
+        fire_q.paired     <= paired_set[zone];
         fire_q.invert     <= 1'b0;
-        fire_q.first_zone <= start;
+        fire_q.first_zone <= opening;
         fire_q.end_sample <= end_sample;
-        fire_q.prev_end   <= start ? '0 : prev_end_q;
+        fire_q.prev_end   <= opening ? '0 : prev_end_q;
         fire_q.out_words  <= out_words;
         fire_q.beam_words <= coded_set[zone] ? out_words + WORD_W'(EXTRA_WORDS) : out_words;
         remain_q          <= zones & ~zone_bit;
         shot_b_q          <= second_set[zone];
         prev_end_q        <= end_sample;
+      end
+      if (start) begin
+        fire_q.member      <= '0;
+        fire_q.last_member <= final_member == '0;
+      end else if (advance) begin
+        fire_q.member      <= member_next;
+        fire_q.last_member <= member_next == final_member_q;
       end
 
       // dead time between firings
@@ -299,11 +403,15 @@ module alb_scan_seq
         firing_q  <= 1'b0;
         waiting_q <= pending && (line_cfg_i.dead_time != '0);
         dead_q    <= line_cfg_i.dead_time;
-      end else if (waiting_q) begin
-        dead_q    <= dead_q - 1'b1;
-        waiting_q <= dead_q != DEAD_W'(1);
+      end else begin
+        if (dead_q != '0) begin
+          dead_q <= dead_q - 1'b1;
+        end
+        if (waiting_q) begin
+          waiting_q <= dead_q != DEAD_W'(1);
+        end
       end
-      if (start || later) begin
+      if (start || later || advance) begin
         firing_q <= 1'b1;
       end
     end
@@ -332,7 +440,7 @@ module alb_scan_seq
             mode: line_cfg_i.mode,
             doppler: line_cfg_i.doppler,
             decim: line_cfg_i.decim,
-            gate: '0,
+            gate: line_cfg_i.doppler ? doppler_cfg_i.gate : '0,
             samples: line_cfg_i.samples,
             coded_mask: line_cfg_i.zone_mask & coded_set,
             paired_mask: line_cfg_i.zone_mask & paired_set,
@@ -340,7 +448,7 @@ module alb_scan_seq
         };
         line_number_q <= line_number_q + 1'b1;
       end
-      if (fire_q.valid && fire_q.first) begin
+      if (fire_q.valid && fire_q.line_first) begin
         in_flight_q <= 1'b1;
       end else if (line_done_i) begin
         in_flight_q <= 1'b0;
@@ -354,6 +462,8 @@ module alb_scan_seq
   assign line_number_o    = line_number_q;
   assign timestamp_o      = timestamp_q;
   assign line_in_flight_o = in_flight_q;
+  assign pri_late_o       = pri_late_q;
+  assign ev_pri_late_o    = ev_pri_late_q;
   assign commit_apply_o   = apply;
 
   // ---------------------------------------------------------------------------
@@ -361,11 +471,11 @@ module alb_scan_seq
   // ---------------------------------------------------------------------------
   `ALB_ASSERT_INIT(build_legal_a, build_ok(NUM_RINGS, SPC))
   `ALB_ASSERT_INIT(latency_a, FILTER_PAD + STAGES + FIRE_TO_T0 == TX_LATENCY)
-  `ALB_ASSERT(first_fire_idle_a, fire_q.valid && fire_q.first |-> !in_flight_q)
-  `ALB_ASSERT(later_fire_in_line_a, fire_q.valid && !fire_q.first |-> in_flight_q)
-  `ALB_ASSERT(start_idle_a, start |-> !firing_q && !waiting_q && !pending)
+  `ALB_ASSERT(first_fire_idle_a, fire_q.valid && fire_q.line_first |-> !in_flight_q)
+  `ALB_ASSERT(later_fire_in_line_a, fire_q.valid && !fire_q.line_first |-> in_flight_q)
+  `ALB_ASSERT(start_idle_a, start |-> !firing_q && !waiting_q && !pending && !holding_q)
   `ALB_ASSERT(done_per_fire_a, firing_done_i |-> firing_q)
-  `ALB_ASSERT(fire_after_done_a, later |-> !firing_q || firing_done_i)
+  `ALB_ASSERT(fire_after_done_a, later || advance |-> !firing_q || firing_done_i)
   `ALB_ASSERT(mask_set_a, start |-> line_cfg_i.zone_mask != '0)
   `ALB_ASSERT(end_in_line_a,
               fire_q.valid |-> fire_q.end_sample != '0 && fire_q.end_sample <= meta_q.samples)
@@ -374,12 +484,13 @@ module alb_scan_seq
       words_cover_end_a,
       fire_q.valid |-> int'(fire_q.out_words) * SPC >= int'(fire_q.end_sample) && int'(fire_q.out_words) * SPC < int'(fire_q.end_sample) + SPC)
   `ALB_ASSERT(first_prev_zero_a, fire_q.valid && fire_q.first |-> fire_q.prev_end == '0)
-  `ALB_ASSERT(ev_fired_first_a, ev_fired_q == (fire_q.valid && fire_q.first))
+  `ALB_ASSERT(ev_fired_first_a, ev_fired_q == (fire_q.valid && fire_q.line_first))
   `ALB_ASSERT(apply_idle_a, commit_apply_o |-> commit_ready_i && !in_flight_q)
   `ALB_ASSERT(done_ends_line_a, line_done_i |-> in_flight_q && !firing_q && !pending)
   `ALB_ASSERT(active_as_committed_a, apply |=> line_cfg_i == $past(commit_line_i)
                                      && scan_cfg_i == $past(commit_scan_cfg_i))
-  `ALB_ASSERT(no_line_at_apply_a, apply |-> !start && !later && !fire_q.valid && !in_flight_q)
+  `ALB_ASSERT(no_line_at_apply_a,
+              apply |-> !start && !later && !advance && !fire_q.valid && !in_flight_q)
 
   // shots
   `ALB_ASSERT(out_words_set_a, fire_q.valid |-> fire_q.out_words != '0)
@@ -392,29 +503,78 @@ module alb_scan_seq
               fire_q.valid && fire_q.invert |-> fire_q.shot == SHOT_B && !fire_q.coded)
   `ALB_ASSERT(first_is_shot_a_a,
               fire_q.valid && fire_q.first |-> fire_q.shot == SHOT_A && fire_q.first_zone)
+  `ALB_ASSERT(paired_flag_a, fire_q.valid |-> fire_q.paired == paired_set[fire_q.zone])
+
+  // members
+  `ALB_ASSERT(line_first_member_a,
+              fire_q.valid && fire_q.first |-> fire_q.line_first == (fire_q.member == '0))
+  `ALB_ASSERT(line_first_is_first_a, fire_q.valid && fire_q.line_first |-> fire_q.first)
+  `ALB_ASSERT(
+      last_member_a,
+      fire_q.valid |-> fire_q.last_member == (fire_q.member == (meta_q.doppler ? MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0)))
+  `ALB_ASSERT(hold_for_due_a, holding_q |-> more_members && !in_member && !firing_q && !waiting_q)
+  `ALB_ASSERT(no_member_owed_a, !in_flight_q && !fire_q.valid |-> fire_q.last_member)
 
 `ifndef SYNTHESIS
-  // firings of the line and the previous firing
-  int                 shots_q;
-  logic  [ZONE_W-1:0] before_zone_q;
-  shot_e              before_shot_q;
-  logic               before_last_q;
+  // firings of the member and the previous firing
+  int                   shots_q;
+  logic    [ZONE_W-1:0] before_zone_q;
+  shot_e                before_shot_q;
+  logic                 before_last_q;
+  member_t              before_member_q;
+  logic                 before_final_q;
+
+  // cycles since the line's first strobe and since the latest firing done
+  int                   since_line_q;
+  int                   since_done_q;
+  int                   member_due;
+  int                   dead_gap;
+  logic                 member_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shots_q       <= 0;
-      before_zone_q <= '0;
-      before_shot_q <= SHOT_A;
-      before_last_q <= 1'b0;
+      shots_q         <= 0;
+      before_zone_q   <= '0;
+      before_shot_q   <= SHOT_A;
+      before_last_q   <= 1'b0;
+      before_member_q <= '0;
+      before_final_q  <= 1'b0;
     end else if (fire_q.valid) begin
-      shots_q       <= fire_q.first ? 1 : shots_q + 1;
-      before_zone_q <= fire_q.zone;
-      before_shot_q <= fire_q.shot;
-      before_last_q <= fire_q.last;
+      shots_q         <= fire_q.first ? 1 : shots_q + 1;
+      before_zone_q   <= fire_q.zone;
+      before_shot_q   <= fire_q.shot;
+      before_last_q   <= fire_q.last;
+      before_member_q <= fire_q.member;
+      before_final_q  <= fire_q.last_member;
     end
   end
 
-  `ALB_ASSERT(shots_per_line_a, fire_q.valid && !fire_q.first |-> shots_q < MAX_SHOTS)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_line_q <= 0;
+      since_done_q <= 0;
+    end else begin
+      since_line_q <= (fire_q.valid && fire_q.line_first) ? 1 : since_line_q + 1;
+      since_done_q <= firing_done_i ? 1 : since_done_q + 1;
+    end
+  end
+
+  assign member_first = fire_q.valid && fire_q.first && !fire_q.line_first;
+  assign member_due   = int'(fire_q.member) * int'(doppler_cfg_i.pri);
+  assign dead_gap     = int'(line_cfg_i.dead_time) + 1;
+
+  `ALB_ASSERT(shots_per_member_a, fire_q.valid && !fire_q.first |-> shots_q < MAX_SHOTS)
+  `ALB_ASSERT(member_order_a, member_first |-> fire_q.member == before_member_q + 1'b1)
+  `ALB_ASSERT(member_after_last_a, member_first |-> before_last_q && !before_final_q)
+  `ALB_ASSERT(
+      member_constant_a,
+      fire_q.valid && !fire_q.first |-> fire_q.member == before_member_q && fire_q.last_member == before_final_q)
+  `ALB_ASSERT(member_not_early_a, member_first |-> since_line_q >= member_due)
+  `ALB_ASSERT(member_not_before_ready_a, member_first |-> since_done_q >= dead_gap)
+  `ALB_ASSERT(member_on_time_a,
+              member_first |-> since_line_q == member_due || since_done_q == dead_gap)
+  `ALB_ASSERT(late_when_lapsed_a, ev_pri_late_q == (member_first && since_line_q > member_due))
+  `ALB_ASSERT(firing_after_dead_a, fire_q.valid && !fire_q.first |-> since_done_q == dead_gap)
   `ALB_ASSERT(
       shot_b_follows_a_a,
       fire_q.valid && fire_q.shot == SHOT_B |-> !fire_q.first && before_shot_q == SHOT_A && before_zone_q == fire_q.zone && !before_last_q)
@@ -436,5 +596,19 @@ module alb_scan_seq
              fire_q.valid && fire_q.invert && fire_q.last && !fire_q.first_zone)
   `ALB_COVER(cov_coded_last_zone, fire_q.valid && fire_q.last && fire_q.coded)
   `ALB_COVER(cov_invert_with_pair, fire_q.valid && fire_q.invert && meta_q.paired_mask != '0)
+  `ALB_COVER(cov_member_late, ev_pri_late_q)
+  `ALB_COVER(cov_member_waits_due, advance && holding_q)
+  `ALB_COVER(cov_ensemble_2,
+             fire_q.valid && fire_q.first && fire_q.last_member && fire_q.member == MEMBER_W'(1))
+  `ALB_COVER(cov_ensemble_16,
+             fire_q.valid && fire_q.first && fire_q.last_member && fire_q.member == MEMBER_W'(15))
+  `ALB_COVER(cov_doppler_paired,
+             fire_q.valid && meta_q.doppler && fire_q.paired && fire_q.member != '0)
+  `ALB_COVER(cov_doppler_inverted,
+             fire_q.valid && meta_q.doppler && fire_q.invert && fire_q.member != '0)
+  `ALB_COVER(cov_doppler_coded,
+             fire_q.valid && meta_q.doppler && fire_q.coded && fire_q.member != '0)
+  `ALB_COVER(cov_doppler_zones,
+             fire_q.valid && meta_q.doppler && !fire_q.first_zone && fire_q.member != '0)
 
 endmodule

@@ -9,27 +9,29 @@ module tb_formal_scan
     localparam int     NUM_RINGS = rings_of(BUILD),
     localparam int     SPC       = spc_of(BUILD)
 ) (
-    input logic                    clk_i,
-    input logic                    enc_a,
-    input logic                    enc_b,
-    input logic                    enc_index,
-    input line_cfg_t               line_cfg_in,
-    input zone_cfg_t   [ZONES-1:0] zone_cfg_in,
-    input code_cfg_t   [ZONES-1:0] code_cfg_in,
-    input scan_cfg_t               scan_cfg_in,
-    input enc_cfg_t                enc_cfg,
-    input logic                    scan_enable,
-    input logic                    enc_preset,
-    input logic signed [POS_W-1:0] scan_rd_data,
-    input logic                    commit_ready,
-    input line_cfg_t               commit_line,
-    input zone_cfg_t   [ZONES-1:0] commit_zone,
-    input code_cfg_t   [ZONES-1:0] commit_code,
-    input scan_cfg_t               commit_scan_cfg,
-    input logic                    commit_swap,
-    input logic                    credit,
-    input logic                    firing_done,
-    input logic                    line_done
+    input logic                     clk_i,
+    input logic                     enc_a,
+    input logic                     enc_b,
+    input logic                     enc_index,
+    input line_cfg_t                line_cfg_in,
+    input zone_cfg_t    [ZONES-1:0] zone_cfg_in,
+    input code_cfg_t    [ZONES-1:0] code_cfg_in,
+    input doppler_cfg_t             doppler_cfg_in,
+    input scan_cfg_t                scan_cfg_in,
+    input enc_cfg_t                 enc_cfg,
+    input logic                     scan_enable,
+    input logic                     enc_preset,
+    input logic signed  [POS_W-1:0] scan_rd_data,
+    input logic                     commit_ready,
+    input line_cfg_t                commit_line,
+    input zone_cfg_t    [ZONES-1:0] commit_zone,
+    input code_cfg_t    [ZONES-1:0] commit_code,
+    input doppler_cfg_t             commit_doppler,
+    input scan_cfg_t                commit_scan_cfg,
+    input logic                     commit_swap,
+    input logic                     credit,
+    input logic                     firing_done,
+    input logic                     line_done
 );
 
   // ---------------------------------------------------------------------------
@@ -50,27 +52,31 @@ module tb_formal_scan
   // The active set is free at reset and takes the committed set at the edge
   // that ends the cycle of commit_apply_o, as the register file does. The
   // committed set holds still while commit_ready is high.
-  logic                  apply;
-  logic                  apply_q;
-  logic                  swap_q;
-  logic                  ready_q;
-  line_cfg_t             line_cfg;
-  line_cfg_t             line_cfg_q;
-  zone_cfg_t [ZONES-1:0] zone_cfg;
-  zone_cfg_t [ZONES-1:0] zone_cfg_q;
-  code_cfg_t [ZONES-1:0] code_cfg;
-  code_cfg_t [ZONES-1:0] code_cfg_q;
-  scan_cfg_t             scan_cfg;
-  scan_cfg_t             scan_cfg_q;
-  line_cfg_t             commit_line_q;
-  zone_cfg_t [ZONES-1:0] commit_zone_q;
-  code_cfg_t [ZONES-1:0] commit_code_q;
-  scan_cfg_t             commit_scan_cfg_q;
-  logic                  commit_swap_q;
+  logic                     apply;
+  logic                     apply_q;
+  logic                     swap_q;
+  logic                     ready_q;
+  line_cfg_t                line_cfg;
+  line_cfg_t                line_cfg_q;
+  zone_cfg_t    [ZONES-1:0] zone_cfg;
+  zone_cfg_t    [ZONES-1:0] zone_cfg_q;
+  code_cfg_t    [ZONES-1:0] code_cfg;
+  code_cfg_t    [ZONES-1:0] code_cfg_q;
+  doppler_cfg_t             doppler_cfg;
+  doppler_cfg_t             doppler_cfg_q;
+  scan_cfg_t                scan_cfg;
+  scan_cfg_t                scan_cfg_q;
+  line_cfg_t                commit_line_q;
+  zone_cfg_t    [ZONES-1:0] commit_zone_q;
+  code_cfg_t    [ZONES-1:0] commit_code_q;
+  doppler_cfg_t             commit_doppler_q;
+  scan_cfg_t                commit_scan_cfg_q;
+  logic                     commit_swap_q;
 
   assign line_cfg = started_q ? line_cfg_q : line_cfg_in;
   assign zone_cfg = started_q ? zone_cfg_q : zone_cfg_in;
   assign code_cfg = started_q ? code_cfg_q : code_cfg_in;
+  assign doppler_cfg = started_q ? doppler_cfg_q : doppler_cfg_in;
   assign scan_cfg = started_q ? scan_cfg_q : scan_cfg_in;
 
   always_comb begin
@@ -83,7 +89,8 @@ module tb_formal_scan
     if (rst_ni && ready_q && commit_ready) begin
       commit_frozen_m :
       assume (commit_line == commit_line_q && commit_zone == commit_zone_q &&
-              commit_code == commit_code_q && commit_scan_cfg == commit_scan_cfg_q &&
+              commit_code == commit_code_q && commit_doppler == commit_doppler_q &&
+              commit_scan_cfg == commit_scan_cfg_q &&
               commit_swap == commit_swap_q);
     end
   end
@@ -95,10 +102,12 @@ module tb_formal_scan
     line_cfg_q        <= apply ? commit_line : line_cfg;
     zone_cfg_q        <= apply ? commit_zone : zone_cfg;
     code_cfg_q        <= apply ? commit_code : code_cfg;
+    doppler_cfg_q     <= apply ? commit_doppler : doppler_cfg;
     scan_cfg_q        <= apply ? commit_scan_cfg : scan_cfg;
     commit_line_q     <= commit_line;
     commit_zone_q     <= commit_zone;
     commit_code_q     <= commit_code;
+    commit_doppler_q  <= commit_doppler;
     commit_scan_cfg_q <= commit_scan_cfg;
     commit_swap_q     <= commit_swap;
   end
@@ -114,6 +123,8 @@ module tb_formal_scan
   logic                          ev_fired;
   logic                          ev_refused;
   logic                          ev_illegal;
+  logic                          pri_late;
+  logic                          ev_pri_late;
   logic signed [      POS_W-1:0] enc_position;
   logic signed [      POS_W-1:0] index_position;
   logic        [           31:0] line_number;
@@ -133,6 +144,7 @@ module tb_formal_scan
       .line_cfg_i       (line_cfg),
       .zone_cfg_i       (zone_cfg),
       .code_cfg_i       (code_cfg),
+      .doppler_cfg_i    (doppler_cfg),
       .scan_cfg_i       (scan_cfg),
       .enc_cfg_i        (enc_cfg),
       .scan_enable_i    (scan_enable),
@@ -156,6 +168,8 @@ module tb_formal_scan
       .ev_fired_o       (ev_fired),
       .ev_refused_o     (ev_refused),
       .ev_illegal_o     (ev_illegal),
+      .pri_late_o       (pri_late),
+      .ev_pri_late_o    (ev_pri_late),
       .enc_position_o   (enc_position),
       .index_position_o (index_position),
       .line_number_o    (line_number),
@@ -170,12 +184,15 @@ module tb_formal_scan
       .rst_ni          (rst_ni),
       .line_cfg_i      (line_cfg),
       .code_cfg_i      (code_cfg),
+      .doppler_cfg_i   (doppler_cfg),
       .fire_o          (fire),
       .firing_done_i   (firing_done),
       .line_done_i     (line_done),
       .commit_ready_i  (commit_ready),
       .commit_apply_o  (apply),
-      .line_in_flight_o(in_flight)
+      .line_in_flight_o(in_flight),
+      .pri_late_o      (pri_late),
+      .ev_pri_late_o   (ev_pri_late)
   );
 
   // ---------------------------------------------------------------------------
@@ -186,6 +203,56 @@ module tb_formal_scan
   done_ends_line_f :
   assert property (@(posedge clk_i)
       !rst_ni || !line_done || (in_flight && !u_dut.firing_q && !u_dut.pending));
+
+  // ---------------------------------------------------------------------------
+  // Member lemmas
+  // ---------------------------------------------------------------------------
+  // They tie the ensemble state of the sequencer to the property module, so
+  // the member properties close by induction.
+  member_idle_l :
+  assert property (@(posedge clk_i) !rst_ni || in_flight || fire.valid ||
+      (!u_dut.pending && !u_dut.firing_q && !u_dut.waiting_q && !u_dut.holding_q &&
+       !u_props.firing_q && !u_props.owed_q));
+  member_busy_l :
+  assert property (@(posedge clk_i) !rst_ni || !(in_flight || fire.valid || u_dut.start) ||
+      u_dut.u_walk.busy_q);
+  member_firing_l :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (u_dut.firing_q == (u_props.firing_q || fire.valid) && (!u_props.firing_q || in_flight)));
+  member_clock_l :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.elapsed_q == u_props.clock_q);
+  member_due_l :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.target_q == u_props.due_q);
+  member_rest_l :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.dead_q == u_props.rest_q);
+  member_latest_l :
+  assert property (@(posedge clk_i) !rst_ni || fire.valid ||
+      (u_props.member_q == fire.member && u_props.final_q == fire.last_member &&
+       u_props.member_end_q == fire.last));
+  member_final_l :
+  assert property (@(posedge clk_i) !rst_ni || (fire.valid && fire.line_first) ||
+      u_dut.final_member_q == u_props.member_last_q);
+  member_last_l :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (fire.last_member == (fire.member == u_dut.final_member_q) &&
+       fire.member <= u_dut.final_member_q));
+  member_in_member_l :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.in_member == !fire.last);
+  member_owed_l :
+  assert property (@(posedge clk_i) !rst_ni || !u_props.owed_q || fire.valid ||
+      (!u_dut.firing_q && !u_dut.in_member && u_dut.more_members && in_flight));
+  member_waiting_l :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.waiting_q ||
+      (u_dut.dead_q != '0 && u_dut.pending && !u_dut.firing_q && !fire.valid && in_flight &&
+       (u_dut.in_member || u_props.owed_q)));
+  member_owed_wait_l :
+  assert property (@(posedge clk_i) !rst_ni || !u_props.owed_q || u_props.rest_q == '0 ||
+      u_dut.waiting_q);
+  member_hold_l :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.holding_q ||
+      (u_props.ready && !fire.valid && u_props.clock_q < u_props.due_q));
+  member_ready_l :
+  assert property (@(posedge clk_i) !rst_ni || !u_props.ready || fire.valid || u_dut.holding_q);
 
   // ---------------------------------------------------------------------------
   // Reachability
@@ -211,5 +278,10 @@ module tb_formal_scan
   cover property (@(posedge clk_i) rst_ni && fire.valid && fire.invert && coded_b_q);
   apply_after_line_c :
   cover property (@(posedge clk_i) rst_ni && apply && line_number != '0);
+  member_on_due_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && fire.first && fire.member == 4'd2 &&
+      !ev_pri_late && doppler_cfg.pri > 20'd3);
+  member_late_c :
+  cover property (@(posedge clk_i) rst_ni && ev_pri_late && fire.member == 4'd2);
 
 endmodule

@@ -7,27 +7,34 @@
 module tb_scan_props
   import alb_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input line_cfg_t             line_cfg_i,
-    input code_cfg_t [ZONES-1:0] code_cfg_i,
-    input fire_t                 fire_o,
-    input logic                  firing_done_i,
-    input logic                  line_done_i,
-    input logic                  commit_ready_i,
-    input logic                  commit_apply_o,
-    input logic                  line_in_flight_o
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input line_cfg_t                line_cfg_i,
+    input code_cfg_t    [ZONES-1:0] code_cfg_i,
+    input doppler_cfg_t             doppler_cfg_i,
+    input fire_t                    fire_o,
+    input logic                     firing_done_i,
+    input logic                     line_done_i,
+    input logic                     commit_ready_i,
+    input logic                     commit_apply_o,
+    input logic                     line_in_flight_o,
+    input logic                     pri_late_o,
+    input logic                     ev_pri_late_o
 );
+
+  localparam int TIME_W = PRI_W + MEMBER_W;
 
   logic             first_fire;
   logic             later_fire;
+  logic             member_fire;
   logic [ZONES-1:0] second_set;
   logic [ZONES-1:0] code_clash;
   logic             second_zone;
   logic             inverted_zone;
 
-  assign first_fire = fire_o.valid && fire_o.first;
-  assign later_fire = fire_o.valid && !fire_o.first;
+  assign first_fire  = fire_o.valid && fire_o.line_first;
+  assign later_fire  = fire_o.valid && !fire_o.line_first;
+  assign member_fire = fire_o.valid && fire_o.first && !fire_o.line_first;
 
   // Zones that fire a shot B, and fired zones that the commit check refuses
   always_comb begin
@@ -44,7 +51,8 @@ module tb_scan_props
   // Line and firing state
   // ---------------------------------------------------------------------------
   // A line is open from its first strobe through the cycle of line_done_i, and
-  // a firing is active from its strobe through the cycle of firing_done_i
+  // a firing is active from its strobe through the cycle of firing_done_i.
+  // last_fired_q marks the last firing of the last member.
   logic               line_open_q;
   logic               firing_q;
   logic               last_fired_q;
@@ -52,12 +60,12 @@ module tb_scan_props
   logic               apply_q;
   logic               ready_q;
 
-  // firings of the open line, and the zone and shot of the latest one, and
+  // firings of the open member, and the zone and shot of the latest one, and
   // whether that was a shot A whose shot B is still to come
   logic  [       3:0] shots_q;
   logic  [ZONE_W-1:0] shot_zone_q;
   shot_e              shot_q;
-  logic               owed_q;
+  logic               shot_owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,30 +78,104 @@ module tb_scan_props
       shots_q      <= '0;
       shot_zone_q  <= '0;
       shot_q       <= SHOT_A;
-      owed_q       <= 1'b0;
+      shot_owed_q  <= 1'b0;
     end else begin
       if (fire_o.valid) begin
         shots_q     <= fire_o.first ? 4'd1 : (shots_q == 4'hf) ? shots_q : shots_q + 1'b1;
         shot_zone_q <= fire_o.zone;
         shot_q      <= fire_o.shot;
-        owed_q      <= fire_o.shot == SHOT_A && second_zone;
+        shot_owed_q <= fire_o.shot == SHOT_A && second_zone;
       end
       apply_q <= commit_apply_o;
       ready_q <= commit_ready_i;
       if (first_fire) begin
         line_open_q  <= 1'b1;
-        last_fired_q <= fire_o.last;
+        last_fired_q <= fire_o.last && fire_o.last_member;
         last_done_q  <= 1'b0;
       end else if (line_done_i) begin
         line_open_q <= 1'b0;
       end else if (later_fire) begin
-        last_fired_q <= fire_o.last;
+        last_fired_q <= fire_o.last && fire_o.last_member;
       end
       if (fire_o.valid) begin
         firing_q <= 1'b1;
       end else if (firing_done_i) begin
         firing_q    <= 1'b0;
         last_done_q <= last_fired_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Members
+  // ---------------------------------------------------------------------------
+  // Member and last-member flag of the latest strobe, and whether the member
+  // ended with it. owed_q is set from the firing done that ends a member
+  // before the last one until the next strobe. rest_q counts the dead time
+  // down from that firing done, so the next firing may start once it is 0.
+  // member_last_q is the last member of the open line, as its first strobe
+  // found the configuration.
+  logic [MEMBER_W-1:0] member_q;
+  logic                final_q;
+  logic                member_end_q;
+  logic                owed_q;
+  logic [  DEAD_W-1:0] rest_q;
+  logic                late_q;
+  logic [MEMBER_W-1:0] member_last;
+  logic [MEMBER_W-1:0] member_last_q;
+  logic                ready;
+
+  // Cycles since the line's first strobe, saturating, and m PRI of the member
+  // m after the latest one
+  logic [  TIME_W-1:0] clock_q;
+  logic [  TIME_W-1:0] due_q;
+
+  assign member_last = line_cfg_i.doppler ? MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0;
+  assign ready       = owed_q && (rest_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_q      <= '0;
+      final_q       <= 1'b1;
+      member_end_q  <= 1'b1;
+      owed_q        <= 1'b0;
+      rest_q        <= '0;
+      late_q        <= 1'b0;
+      member_last_q <= '0;
+      clock_q       <= '0;
+      due_q         <= '0;
+    end else begin
+      if (fire_o.valid) begin
+        member_q     <= fire_o.member;
+        final_q      <= fire_o.last_member;
+        member_end_q <= fire_o.last;
+        owed_q       <= 1'b0;
+      end else if (firing_done_i) begin
+        owed_q <= member_end_q && !final_q;
+      end
+      if (firing_done_i) begin
+        rest_q <= line_cfg_i.dead_time;
+      end else if (rest_q != '0) begin
+        rest_q <= rest_q - 1'b1;
+      end
+      if (first_fire) begin
+        member_last_q <= member_last;
+      end
+      if (first_fire) begin
+        late_q <= 1'b0;
+      end else if (ev_pri_late_o) begin
+        late_q <= 1'b1;
+      end
+      if (first_fire) begin
+        clock_q <= TIME_W'(1);
+        due_q   <= TIME_W'(doppler_cfg_i.pri);
+      end else begin
+        if (line_open_q && (clock_q != '1)) begin
+          clock_q <= clock_q + 1'b1;
+        end
+        if (member_fire) begin
+          due_q <= due_q + TIME_W'(doppler_cfg_i.pri);
+        end
       end
     end
   end
@@ -117,13 +199,20 @@ module tb_scan_props
 `endif
 
   // The active set passes the commit check, so no fired zone is both coded
-  // and inverted
+  // and inverted, and a Doppler line has 2 to 16 members
+  logic doppler_legal;
+
+  assign doppler_legal = !line_cfg_i.doppler ||
+      (doppler_cfg_i.ensemble >= ENSEMBLE_W'(2) && doppler_cfg_i.ensemble <= ENSEMBLE_W'(MEMBERS_MAX));
+
 `ifdef FORMAL
   always_comb begin
     code_legal_m : assume (code_clash == '0);
+    doppler_legal_m : assume (doppler_legal);
   end
 `else
   `ALB_ASSERT(code_legal_m, code_clash == '0)
+  `ALB_ASSERT(doppler_legal_m, doppler_legal)
 `endif
 
   // ---------------------------------------------------------------------------
@@ -168,12 +257,13 @@ module tb_scan_props
   apply_once_f :
   assert property (@(posedge clk_i) !rst_ni || !commit_apply_o || !apply_q);
   first_shot_a_f :
-  assert property (@(posedge clk_i) !rst_ni || !first_fire || fire_o.shot == SHOT_A);
+  assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && fire_o.first) ||
+      fire_o.shot == SHOT_A);
   shot_b_pairs_f :
   assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && fire_o.shot == SHOT_B) ||
       (!fire_o.first && shot_q == SHOT_A && shot_zone_q == fire_o.zone));
-  shots_per_line_f :
-  assert property (@(posedge clk_i) !rst_ni || !later_fire || shots_q < 4'd8);
+  shots_per_member_f :
+  assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && !fire_o.first) || shots_q < 4'd8);
   shot_b_second_f :
   assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && fire_o.shot == SHOT_B) ||
       second_zone);
@@ -181,7 +271,7 @@ module tb_scan_props
   assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && fire_o.shot == SHOT_A &&
       second_zone) || !fire_o.last);
   shot_b_next_f :
-  assert property (@(posedge clk_i) !rst_ni || !(later_fire && owed_q) ||
+  assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && shot_owed_q) ||
       (fire_o.shot == SHOT_B && fire_o.zone == shot_zone_q));
   invert_shot_b_f :
   assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && fire_o.invert) ||
@@ -189,6 +279,31 @@ module tb_scan_props
   shot_b_invert_f :
   assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && fire_o.shot == SHOT_B) ||
       fire_o.invert == inverted_zone);
+  member_first_f :
+  assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && fire_o.first) ||
+      (fire_o.line_first == (fire_o.member == '0)));
+  member_line_first_f :
+  assert property (@(posedge clk_i) !rst_ni || !fire_o.valid || !fire_o.line_first || fire_o.first);
+  member_order_f :
+  assert property (@(posedge clk_i) !rst_ni || !member_fire ||
+      (owed_q && fire_o.member == member_q + 1'b1));
+  member_constant_f :
+  assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && !fire_o.first) ||
+      (!owed_q && fire_o.member == member_q && fire_o.last_member == final_q));
+  member_last_f :
+  assert property (@(posedge clk_i) !rst_ni || !fire_o.valid ||
+      (fire_o.last_member == (fire_o.member == (first_fire ? member_last : member_last_q))));
+  member_not_early_f :
+  assert property (@(posedge clk_i) !rst_ni || !member_fire || clock_q >= due_q);
+  member_after_ready_f :
+  assert property (@(posedge clk_i) !rst_ni || !member_fire || ready);
+  member_not_held_f :
+  assert property (@(posedge clk_i) !rst_ni || !(ready && clock_q >= due_q) || fire_o.valid);
+  member_late_f :
+  assert property (@(posedge clk_i) !rst_ni || (ev_pri_late_o == (member_fire && clock_q > due_q)));
+  member_late_level_f :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (pri_late_o == (!first_fire && (late_q || ev_pri_late_o))));
 `else
   `ALB_ASSERT(first_fire_idle_a, first_fire |-> !line_open_q)
   `ALB_ASSERT(fire_per_done_a, fire_o.valid |-> !firing_q)
@@ -197,20 +312,35 @@ module tb_scan_props
   `ALB_ASSERT(apply_idle_a, commit_apply_o |-> !line_open_q && !first_fire)
   `ALB_ASSERT(apply_ready_a, commit_apply_o |-> commit_ready_i)
   `ALB_ASSERT(apply_once_a, commit_apply_o |=> !commit_apply_o)
-  `ALB_ASSERT(first_shot_a_a, first_fire |-> fire_o.shot == SHOT_A)
+  `ALB_ASSERT(first_shot_a_a, fire_o.valid && fire_o.first |-> fire_o.shot == SHOT_A)
   `ALB_ASSERT(
       shot_b_pairs_a,
       fire_o.valid && fire_o.shot == SHOT_B |-> !fire_o.first && shot_q == SHOT_A && shot_zone_q == fire_o.zone)
-  `ALB_ASSERT(shots_per_line_a, later_fire |-> shots_q < 4'd8)
+  `ALB_ASSERT(shots_per_member_a, fire_o.valid && !fire_o.first |-> shots_q < 4'd8)
   `ALB_ASSERT(shot_b_second_a, fire_o.valid && fire_o.shot == SHOT_B |-> second_zone)
   `ALB_ASSERT(shot_a_owes_a, fire_o.valid && fire_o.shot == SHOT_A && second_zone |-> !fire_o.last)
   `ALB_ASSERT(shot_b_next_a,
-              later_fire && owed_q |-> fire_o.shot == SHOT_B && fire_o.zone == shot_zone_q)
+              fire_o.valid && shot_owed_q |-> fire_o.shot == SHOT_B && fire_o.zone == shot_zone_q)
   `ALB_ASSERT(
       invert_shot_b_a,
       fire_o.valid && fire_o.invert |-> fire_o.shot == SHOT_B && inverted_zone && !fire_o.coded)
   `ALB_ASSERT(shot_b_invert_a,
               fire_o.valid && fire_o.shot == SHOT_B |-> fire_o.invert == inverted_zone)
+  `ALB_ASSERT(member_first_a,
+              fire_o.valid && fire_o.first |-> fire_o.line_first == (fire_o.member == '0))
+  `ALB_ASSERT(member_line_first_a, fire_o.valid && fire_o.line_first |-> fire_o.first)
+  `ALB_ASSERT(member_order_a, member_fire |-> owed_q && fire_o.member == member_q + 1'b1)
+  `ALB_ASSERT(
+      member_constant_a,
+      fire_o.valid && !fire_o.first |-> !owed_q && fire_o.member == member_q && fire_o.last_member == final_q)
+  `ALB_ASSERT(
+      member_last_a,
+      fire_o.valid |-> fire_o.last_member == (fire_o.member == (first_fire ? member_last : member_last_q)))
+  `ALB_ASSERT(member_not_early_a, member_fire |-> clock_q >= due_q)
+  `ALB_ASSERT(member_after_ready_a, member_fire |-> ready)
+  `ALB_ASSERT(member_not_held_a, ready && clock_q >= due_q |-> fire_o.valid)
+  `ALB_ASSERT(member_late_a, ev_pri_late_o == (member_fire && clock_q > due_q))
+  `ALB_ASSERT(member_late_level_a, pri_late_o == (!first_fire && (late_q || ev_pri_late_o)))
 `endif
 
 endmodule

@@ -23,44 +23,47 @@ module tb_scan
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic                          clk = 1'b0;
-  logic                          rst_n = 1'b0;
-  logic                          enc_a = 1'b0;
-  logic                          enc_b = 1'b0;
-  logic                          enc_index = 1'b0;
-  line_cfg_t                     line_cfg;
-  zone_cfg_t   [      ZONES-1:0] zone_cfg;
-  code_cfg_t   [      ZONES-1:0] code_cfg;
-  scan_cfg_t                     scan_cfg;
-  enc_cfg_t                      enc_cfg = '0;
-  logic                          scan_enable = 1'b0;
-  logic                          enc_preset = 1'b0;
-  logic                          scan_rd_en;
-  logic        [SCAN_ADDR_W-1:0] scan_rd_addr;
-  logic signed [      POS_W-1:0] scan_rd_data = '0;
-  logic                          commit_ready = 1'b0;
-  logic                          commit_apply;
-  logic                          commit_done = 1'b0;
-  logic                          commit_scan = 1'b0;
-  line_cfg_t                     commit_line;
-  zone_cfg_t   [      ZONES-1:0] commit_zone;
-  scan_cfg_t                     commit_scan_cfg;
-  logic                          commit_swap;
-  logic                          credit = 1'b1;
-  logic                          firing_done = 1'b0;
-  logic                          line_done = 1'b0;
-  fire_t                         fire;
-  line_meta_t                    meta;
-  logic                          ev_fired;
-  logic                          ev_refused;
-  logic                          ev_illegal;
-  logic signed [      POS_W-1:0] enc_position;
-  logic signed [      POS_W-1:0] index_position;
-  logic        [           31:0] line_number;
-  logic        [           31:0] timestamp;
-  logic                          line_in_flight;
-  logic                          scan_armed;
-  logic                          reverse;
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic                           enc_a = 1'b0;
+  logic                           enc_b = 1'b0;
+  logic                           enc_index = 1'b0;
+  line_cfg_t                      line_cfg;
+  zone_cfg_t    [      ZONES-1:0] zone_cfg;
+  code_cfg_t    [      ZONES-1:0] code_cfg;
+  doppler_cfg_t                   doppler_cfg;
+  scan_cfg_t                      scan_cfg;
+  enc_cfg_t                       enc_cfg = '0;
+  logic                           scan_enable = 1'b0;
+  logic                           enc_preset = 1'b0;
+  logic                           scan_rd_en;
+  logic         [SCAN_ADDR_W-1:0] scan_rd_addr;
+  logic signed  [      POS_W-1:0] scan_rd_data = '0;
+  logic                           commit_ready = 1'b0;
+  logic                           commit_apply;
+  logic                           commit_done = 1'b0;
+  logic                           commit_scan = 1'b0;
+  line_cfg_t                      commit_line;
+  zone_cfg_t    [      ZONES-1:0] commit_zone;
+  scan_cfg_t                      commit_scan_cfg;
+  logic                           commit_swap;
+  logic                           credit = 1'b1;
+  logic                           firing_done = 1'b0;
+  logic                           line_done = 1'b0;
+  fire_t                          fire;
+  line_meta_t                     meta;
+  logic                           ev_fired;
+  logic                           ev_refused;
+  logic                           ev_illegal;
+  logic                           pri_late;
+  logic                           ev_pri_late;
+  logic signed  [      POS_W-1:0] enc_position;
+  logic signed  [      POS_W-1:0] index_position;
+  logic         [           31:0] line_number;
+  logic         [           31:0] timestamp;
+  logic                           line_in_flight;
+  logic                           scan_armed;
+  logic                           reverse;
 
   always #8 clk = ~clk;
 
@@ -76,6 +79,7 @@ module tb_scan
       .line_cfg_i       (line_cfg),
       .zone_cfg_i       (zone_cfg),
       .code_cfg_i       (code_cfg),
+      .doppler_cfg_i    (doppler_cfg),
       .scan_cfg_i       (scan_cfg),
       .enc_cfg_i        (enc_cfg),
       .scan_enable_i    (scan_enable),
@@ -99,6 +103,8 @@ module tb_scan
       .ev_fired_o       (ev_fired),
       .ev_refused_o     (ev_refused),
       .ev_illegal_o     (ev_illegal),
+      .pri_late_o       (pri_late),
+      .ev_pri_late_o    (ev_pri_late),
       .enc_position_o   (enc_position),
       .index_position_o (index_position),
       .line_number_o    (line_number),
@@ -115,6 +121,7 @@ module tb_scan
     line_cfg_t             line;
     zone_cfg_t [ZONES-1:0] zone;
     code_cfg_t [ZONES-1:0] code;
+    doppler_cfg_t          doppler;
     scan_cfg_t             scan;
     int                    positions[SCAN_ENTRIES];
   } cfg_set_t;
@@ -129,6 +136,7 @@ module tb_scan
   assign line_cfg        = active.line;
   assign zone_cfg        = active.zone;
   assign code_cfg        = active.code;
+  assign doppler_cfg     = active.doppler;
   assign scan_cfg        = active.scan;
 
   // The committed set is the shadow, which the cases change only while no
@@ -173,7 +181,10 @@ module tb_scan
     int         at;
     fire_t      fire;
     line_meta_t meta;
+    bit         late;
   } expect_t;
+
+  typedef fire_t fire_list_t[$];
 
   logic       [2:0] pins_at                             [        HIST];
   int               filter_at                           [        HIST];
@@ -200,6 +211,11 @@ module tb_scan
   expect_t          expected                            [           $];
   fire_t            plan                                [           $];
   int               plan_dead = 0;
+  int               plan_pri = 0;
+  int               line_start = 0;
+  int               line_base = 0;
+  bit               model_pri_late = 1'b0;
+  int               model_late = 0;
 
   int               seen_illegal = 0;
   int               seen_refused = 0;
@@ -210,6 +226,9 @@ module tb_scan
   line_meta_t       last_meta;
   fire_t            seen_fires                          [           $];
   int               seen_gaps                           [           $];
+  int               seen_members                        [           $];
+  int               seen_late = 0;
+  int               late_mark = 0;
   int               last_done = -1;
 
   // datapath stand-in
@@ -217,6 +236,8 @@ module tb_scan
   bit               done_last                           [           $];
   int               line_done_at = -1;
   int               line_done_delay = LINE_DONE_LATENCY;
+  int               slow_member = -1;
+  int               slow_extra = 0;
 
   function automatic int phase_of(bit a, bit b);
     logic [1:0] levels;
@@ -260,71 +281,118 @@ module tb_scan
     return model_cfg.code[zone].inverted;
   endfunction
 
-  // A coded pair and an inverted pair both fire a shot B
-  function automatic bit zone_twice(int zone);
-    return zone_paired(zone) || zone_inverted(zone);
-  endfunction
-
-  function automatic void plan_line(int crossing_cycle, int entry, bit reverse_crossing);
+  // Firings of one member of the line, zones in ascending order and each
+  // shot B right after its shot A
+  function automatic fire_list_t member_plan(cfg_set_t cfg);
+    fire_list_t firings;
     int zones[$];
     int samples;
     int end_sample;
     int prev_end;
     int words;
-    expect_t first;
-    samples = int'(model_cfg.line.samples);
+    samples = int'(cfg.line.samples);
     for (int z = 0; z < ZONES; z++) begin
-      if (model_cfg.line.zone_mask[z]) zones.push_back(z);
+      if (cfg.line.zone_mask[z]) zones.push_back(z);
     end
-    plan.delete();
     prev_end = 0;
     foreach (zones[j]) begin
       int shots;
+      bit coded;
+      bit paired;
+      bit inverted;
       if (j == zones.size() - 1) begin
         end_sample = samples;
       end else begin
-        end_sample = int'(model_cfg.zone[zones[j+1]].start_depth) +
-                     int'(model_cfg.zone[zones[j+1]].blend_len);
+        end_sample = int'(cfg.zone[zones[j+1]].start_depth) + int'(cfg.zone[zones[j+1]].blend_len);
         if (end_sample > samples) end_sample = samples;
       end
       words = (end_sample + SPC - 1) / SPC;
-      shots = zone_twice(zones[j]) ? 2 : 1;
+      coded = cfg.code[zones[j]].coded;
+      paired = coded && cfg.code[zones[j]].paired;
+      inverted = cfg.code[zones[j]].inverted;
+      shots = (paired || inverted) ? 2 : 1;
       for (int shot = 0; shot < shots; shot++) begin
         fire_t f;
-        f            = '0;
-        f.valid      = 1'b1;
-        f.zone       = ZONE_W'(zones[j]);
-        f.first      = (j == 0) && (shot == 0);
-        f.last       = (j == zones.size() - 1) && (shot == shots - 1);
-        f.shot       = (shot == 0) ? SHOT_A : SHOT_B;
-        f.coded      = zone_coded(zones[j]);
-        f.invert     = (shot == 1) && zone_inverted(zones[j]);
-        f.first_zone = (j == 0);
-        f.end_sample = DEPTH_W'(end_sample);
-        f.prev_end   = DEPTH_W'((shot == 0) ? prev_end : end_sample);
-        f.out_words  = WORD_W'(words);
-        f.beam_words = WORD_W'(f.coded ? words + 256 / SPC : words);
-        plan.push_back(f);
+        f             = '0;
+        f.valid       = 1'b1;
+        f.zone        = ZONE_W'(zones[j]);
+        f.line_first  = (j == 0) && (shot == 0);
+        f.first       = (j == 0) && (shot == 0);
+        f.last        = (j == zones.size() - 1) && (shot == shots - 1);
+        f.last_member = 1'b1;
+        f.shot        = (shot == 0) ? SHOT_A : SHOT_B;
+        f.coded       = coded;
+        f.paired      = paired;
+        f.invert      = (shot == 1) && inverted;
+        f.first_zone  = (j == 0);
+        f.end_sample  = DEPTH_W'(end_sample);
+        f.prev_end    = DEPTH_W'((shot == 0) ? prev_end : end_sample);
+        f.out_words   = WORD_W'(words);
+        f.beam_words  = WORD_W'(coded ? words + 256 / SPC : words);
+        firings.push_back(f);
       end
       prev_end = end_sample;
     end
+    return firings;
+  endfunction
+
+  // Members of a line, one for a line without the Doppler flag
+  function automatic int members_of(cfg_set_t cfg);
+    return cfg.line.doppler ? int'(cfg.doppler.ensemble) : 1;
+  endfunction
+
+  // Cycles from one member's first strobe to the next one's by the dead-time
+  // rule, with the firing lengths of the datapath stand-in
+  function automatic int member_duration(cfg_set_t cfg);
+    fire_list_t firings;
+    int cycles;
+    firings = member_plan(cfg);
+    cycles  = 0;
+    foreach (firings[k]) begin
+      cycles += FIRE_TO_T0 + int'(firings[k].beam_words) + DONE_EXTRA + int'(cfg.line.dead_time) + 1;
+    end
+    return cycles;
+  endfunction
+
+  function automatic void plan_line(int crossing_cycle, int entry, bit reverse_crossing);
+    fire_list_t firings;
+    int members;
+    expect_t first;
+    firings = member_plan(model_cfg);
+    members = members_of(model_cfg);
+    plan.delete();
+    for (int m = 0; m < members; m++) begin
+      foreach (firings[k]) begin
+        fire_t f;
+        f = firings[k];
+        f.line_first = f.first && (m == 0);
+        f.member = MEMBER_W'(m);
+        f.last_member = (m == members - 1);
+        plan.push_back(f);
+      end
+    end
     plan_dead = int'(model_cfg.line.dead_time);
+    plan_pri = int'(model_cfg.doppler.pri);
     first.at = crossing_cycle + FIRE_LATENCY - DECIDE;
     first.fire = plan.pop_front();
+    first.late = 1'b0;
     first.meta = '0;
-    first.meta.line_number = 32'(model_lines);
+    first.meta.line_number = 32'(model_lines - line_base);
     first.meta.position = POS_W'(model_cfg.positions[entry]);
     first.meta.reverse = reverse_crossing;
     first.meta.zone_mask = model_cfg.line.zone_mask;
     first.meta.timestamp = 32'(first.at - reset_cycle);
     first.meta.mode = model_cfg.line.mode;
+    first.meta.doppler = model_cfg.line.doppler;
     first.meta.decim = model_cfg.line.decim;
+    first.meta.gate = model_cfg.line.doppler ? model_cfg.doppler.gate : '0;
     first.meta.samples = model_cfg.line.samples;
     for (int z = 0; z < ZONES; z++) begin
       first.meta.coded_mask[z] = model_cfg.line.zone_mask[z] && zone_coded(z);
       first.meta.paired_mask[z] = model_cfg.line.zone_mask[z] && zone_paired(z);
       first.meta.inverted_mask[z] = model_cfg.line.zone_mask[z] && zone_inverted(z);
     end
+    line_start = first.at;
     expected.push_back(first);
     model_lines++;
   endfunction
@@ -447,12 +515,20 @@ module tb_scan
       end
     end
 
-    // later firings and line end
+    // Later firings and line end. A member starts at F_0 + m PRI, or when the
+    // dead time after the previous member ends if that is later.
     if (firing_done && plan.size() != 0) begin
       expect_t next;
+      int      due;
       next.at   = c + plan_dead + 1;
       next.fire = plan.pop_front();
       next.meta = '0;
+      next.late = 1'b0;
+      if (next.fire.first) begin
+        due = line_start + int'(next.fire.member) * plan_pri;
+        next.late = next.at > due;
+        if (due > next.at) next.at = due;
+      end
       expected.push_back(next);
     end
     if (line_done) model_busy = 1'b0;
@@ -469,12 +545,20 @@ module tb_scan
       want = expected.pop_front();
       check(fire == want.fire, $sformatf("fire expected %p seen %p", want.fire, fire));
       seen_fires.push_back(fire);
-      check(ev_fired == want.fire.first, "ev_fired must pulse with the first fire strobe");
-      if (want.fire.first) begin
+      check(ev_fired == want.fire.line_first, "ev_fired must pulse with the line's first strobe");
+      check(ev_pri_late == want.late, $sformatf(
+            "PRI-late event expected %0b seen %0b with member %0d",
+            want.late,
+            ev_pri_late,
+            want.fire.member
+            ));
+      if (want.late) model_late++;
+      if (want.fire.line_first) begin
         model_strobes++;
+        model_pri_late = 1'b0;
         check(meta == want.meta, $sformatf("meta expected %p seen %p", want.meta, meta));
-        check(line_number == 32'(model_strobes), $sformatf(
-              "line number expected %0d seen %0d", model_strobes, line_number));
+        check(line_number == 32'(model_strobes - line_base), $sformatf(
+              "line number expected %0d seen %0d", model_strobes - line_base, line_number));
         model_out_flight = 1'b1;
         last_meta = meta;
         if (probe_latency) begin
@@ -488,10 +572,14 @@ module tb_scan
                 ));
         end
       end
-    end else if (fire.valid || ev_fired) begin
-      check(1'b0, $sformatf("unexpected fire strobe %p", fire));
+      if (want.late) model_pri_late = 1'b1;
+    end else if (fire.valid || ev_fired || ev_pri_late) begin
+      check(1'b0, $sformatf("unexpected fire strobe %p, PRI-late event %0b", fire, ev_pri_late));
     end
-    if (line_in_flight != (model_out_flight && !(fire.valid && fire.first))) begin
+    if (pri_late != model_pri_late) begin
+      check(1'b0, $sformatf("PRI-late flag expected %0b seen %0b", model_pri_late, pri_late));
+    end
+    if (line_in_flight != (model_out_flight && !(fire.valid && fire.line_first))) begin
       check(1'b0, $sformatf("line_in_flight seen %0b", line_in_flight));
     end
     if (timestamp != 32'(c - reset_cycle)) begin
@@ -500,6 +588,7 @@ module tb_scan
     if (ev_illegal) seen_illegal++;
     if (ev_refused) seen_refused++;
     if (ev_fired) seen_fired++;
+    if (ev_pri_late) seen_late++;
     if (line_done) model_out_flight = 1'b0;
   endtask
 
@@ -519,11 +608,15 @@ module tb_scan
       if (ready_countdown == 0) commit_ready <= 1'b1;
     end
 
-    // datapath, with a coded firing as long as its beam words
+    // Datapath, with a coded firing as long as its beam words. The firings of
+    // slow_member take slow_extra cycles more.
     if (fire.valid) begin
       if (last_done >= 0 && !fire.first) seen_gaps.push_back(c - last_done);
-      done_at.push_back(c + FIRE_TO_T0 + int'(fire.beam_words) + DONE_EXTRA);
-      done_last.push_back(fire.last);
+      if (fire.first) seen_members.push_back(c);
+      done_at.push_back(
+          c + FIRE_TO_T0 + int'(fire.beam_words) + DONE_EXTRA +
+                        ((int'(fire.member) == slow_member) ? slow_extra : 0));
+      done_last.push_back(fire.last && fire.last_member);
     end
     firing_done <= 1'b0;
     if (done_at.size() != 0 && done_at[0] == c + 1) begin
@@ -533,6 +626,34 @@ module tb_scan
       if (done_last.pop_front()) line_done_at = c + 1 + line_done_delay;
     end
     line_done <= (line_done_at == c + 1);
+  endtask
+
+  // A reset ends the line in flight, and the encoder count restarts at 0 from
+  // the levels the pins hold, which the cases keep still around a reset
+  task automatic reset_state();
+    expected.delete();
+    plan.delete();
+    model_count      = 0;
+    model_extreme    = 0;
+    model_reverse    = 1'b0;
+    model_index_pos  = 0;
+    model_armed      = 1'b0;
+    model_busy       = 1'b0;
+    model_frame      = 1'b1;
+    model_out_flight = 1'b0;
+    model_apply_q    = 1'b0;
+    model_last_fire  = -100_000_000;
+    model_pri_late   = 1'b0;
+    model_strobes    = model_lines;
+    line_base        = model_lines;
+    done_at.delete();
+    done_last.delete();
+    line_done_at = -1;
+    last_done    = -1;
+    firing_done <= 1'b0;
+    line_done   <= 1'b0;
+    commit_done <= 1'b0;
+    commit_scan <= 1'b0;
   endtask
 
   always @(posedge clk) begin
@@ -545,6 +666,8 @@ module tb_scan
       check_outputs(c);
       model_cycle(c);
       stand_in(c);
+    end else begin
+      reset_state();
     end
     cycle = cycle + 1;
   end
@@ -700,6 +823,8 @@ module tb_scan
           "%s: refusals expected %0d seen %0d", where, model_refused, seen_refused));
     check(seen_fired == model_lines, $sformatf(
           "%s: lines expected %0d seen %0d", where, model_lines, seen_fired));
+    check(seen_late == model_late, $sformatf(
+          "%s: late members expected %0d seen %0d", where, model_late, seen_late));
   endtask
 
   // ===========================================================================
@@ -1248,6 +1373,8 @@ module tb_scan
     commit_disabled();
     seen_fires.delete();
     seen_gaps.delete();
+    seen_members.delete();
+    late_mark = seen_late;
     for (int i = 0; i < lines; i++) begin
       enc_goto(shadow.positions[i] + 1 - offset, 6);
       tick(DECIDE + 10);
@@ -1556,6 +1683,323 @@ module tb_scan
     checkpoint("inverted shots done");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Doppler ensembles
+  // ---------------------------------------------------------------------------
+  // An IQ line with D = 8 and a legal random wall filter, which the sequencer
+  // passes on without reading it
+  task automatic set_doppler(int members, int pri);
+    int wall_max;
+    wall_max                = (members - 2 < 3) ? members - 2 : 3;
+    shadow.line.mode        = MODE_IQ;
+    shadow.line.decim       = DECIM_8;
+    shadow.line.doppler     = 1'b1;
+    shadow.doppler.ensemble = ENSEMBLE_W'(members);
+    shadow.doppler.pri      = PRI_W'(pri);
+    shadow.doppler.gate     = GATE_W'($urandom_range(0, 3));
+    shadow.doppler.wall     = WALL_W'($urandom_range(0, wall_max));
+    for (int j = 0; j < WALL_TAPS; j++) shadow.doppler.taps[j] = WALL_COEF_W'($urandom);
+  endtask
+
+  // RF line with random Doppler fields, which must have no effect
+  task automatic clear_doppler();
+    logic [$bits(doppler_cfg_t)-1:0] bits;
+    for (int b = 0; b < $bits(doppler_cfg_t); b++) bits[b] = 1'($urandom);
+    shadow.line.mode    = MODE_RF;
+    shadow.line.decim   = DECIM_2;
+    shadow.line.doppler = 1'b0;
+    shadow.doppler      = doppler_cfg_t'(bits);
+  endtask
+
+  // The lines fired by fire_lines must each repeat the member plan M times.
+  // Member m starts at max(F_0 + m PRI, start of member m - 1 plus its
+  // duration), and a member that starts after F_0 + m PRI is late.
+  task automatic check_ensemble(string what, int lines);
+    fire_list_t firings;
+    int         members;
+    int         per_member;
+    int         duration;
+    int         pri;
+    int         want_late;
+    int         last_late;
+    firings    = member_plan(shadow);
+    members    = members_of(shadow);
+    per_member = firings.size();
+    duration   = member_duration(shadow);
+    pri        = int'(shadow.doppler.pri);
+    want_late  = 0;
+    last_late  = 0;
+    check(
+        seen_members.size() == lines * members && seen_fires.size() == lines * members * per_member,
+        $sformatf(
+        "%s: %0d members and %0d firings seen, expected %0d and %0d",
+        what,
+        seen_members.size(),
+        seen_fires.size(),
+        lines * members,
+        lines * members * per_member
+        ));
+    for (int l = 0; l < lines && seen_members.size() >= (l + 1) * members; l++) begin
+      int first;
+      int start;
+      first = seen_members[l*members];
+      start = first;
+      last_late = 0;
+      for (int m = 1; m < members; m++) begin
+        int ready;
+        int due;
+        ready = start + duration + ((m - 1 == slow_member) ? slow_extra * per_member : 0);
+        due   = first + m * pri;
+        if (ready > due) begin
+          want_late++;
+          last_late++;
+        end
+        start = (ready > due) ? ready : due;
+        check(seen_members[l*members+m] == start, $sformatf(
+              "%s: line %0d member %0d started %0d cycles after member 0, expected %0d",
+              what,
+              l,
+              m,
+              seen_members[l*members+m] - first,
+              start - first
+              ));
+      end
+    end
+    check(seen_late - late_mark == want_late, $sformatf(
+          "%s: %0d late members seen, expected %0d", what, seen_late - late_mark, want_late));
+    check(pri_late == (last_late != 0), $sformatf(
+          "%s: PRI-late flag %0b after the last line, expected %0b", what, pri_late, last_late != 0
+          ));
+    for (int k = 0; k < seen_fires.size() && k < lines * members * per_member; k++) begin
+      fire_t want;
+      int    m;
+      m                = (k / per_member) % members;
+      want             = firings[k%per_member];
+      want.member      = MEMBER_W'(m);
+      want.line_first  = want.first && (m == 0);
+      want.last_member = (m == members - 1);
+      check(seen_fires[k] == want, $sformatf(
+            "%s: firing %0d is %p, expected %p", what, k, seen_fires[k], want));
+    end
+  endtask
+
+  // A single uncoded zone at PRI above, equal to and one below the member
+  // duration, PRI 0, and M = 2
+  task automatic case_doppler_timing();
+    int duration;
+    int pris[4];
+    $display("tb_scan: Doppler member timing");
+    wait_idle();
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    shadow.line.dead_time = '0;
+    set_zones(4'b0001);
+    set_doppler(4, 0);
+    duration = member_duration(shadow);
+    pris = '{duration + 37, duration, duration - 1, 0};
+    foreach (pris[k]) begin
+      set_doppler(4, pris[k]);
+      fire_lines(2);
+      check_ensemble($sformatf("M = 4, PRI %0d, member duration %0d", pris[k], duration), 2);
+    end
+
+    shadow.line.samples   = DEPTH_W'(256);
+    shadow.line.dead_time = DEAD_W'(3);
+    set_zones(4'b0110);
+    set_doppler(2, 0);
+    duration = member_duration(shadow);
+    set_doppler(2, duration + 5);
+    fire_lines(2);
+    check_ensemble("M = 2, two zones", 2);
+    set_doppler(2, duration - 9);
+    fire_lines(1);
+    check_ensemble("M = 2, two zones, late", 1);
+
+    // one slow member makes the next two late, and the member after them is
+    // due at F_0 + 5 PRI again
+    shadow.line.samples   = DEPTH_W'(64);
+    shadow.line.dead_time = '0;
+    set_zones(4'b0001);
+    set_doppler(6, 0);
+    duration = member_duration(shadow);
+    set_doppler(6, duration + 20);
+    slow_member = 2;
+    slow_extra  = 50;
+    fire_lines(1);
+    check_ensemble("slow member 2", 1);
+    check(seen_members.size() == 6 && seen_members[5] - seen_members[0] == 5 * (duration + 20),
+          "member 5 must start at F_0 + 5 PRI after two late members");
+    slow_member = -1;
+    slow_extra  = 0;
+
+    clear_doppler();
+    commit_disabled();
+    checkpoint("Doppler timing");
+  endtask
+
+  // Members with coded, paired and inverted zones, M = 16
+  task automatic case_doppler_shots();
+    int duration;
+    $display("tb_scan: Doppler members with several zones and shots");
+    wait_idle();
+    for (int z = 0; z < ZONES; z++) set_code(z, 1'b0, 1'b0);
+
+    // inverted, paired, coded and plain zones, six firings a member
+    shadow.line.samples   = DEPTH_W'(512);
+    shadow.line.zone_mask = 4'b1111;
+    shadow.line.dead_time = DEAD_W'(3);
+    set_depth(1, 50, 10);
+    set_depth(2, 200, 20);
+    set_depth(3, 400, 16);
+    set_code(0, 1'b0, 1'b1, 1'b1);
+    set_code(1, 1'b1, 1'b1);
+    set_code(2, 1'b1, 1'b0);
+    set_code(3, 1'b0, 1'b0);
+    set_doppler(16, 0);
+    duration = member_duration(shadow);
+    set_doppler(16, duration + 11);
+    fire_lines(1);
+    check_ensemble("M = 16, four zones", 1);
+    set_doppler(3, duration - 50);
+    fire_lines(2);
+    check_ensemble("M = 3, four zones, late", 2);
+
+    // one paired zone after a plain one, PRI equal to the duration
+    shadow.line.samples   = DEPTH_W'(1024);
+    shadow.line.zone_mask = 4'b0101;
+    shadow.line.dead_time = '0;
+    set_depth(2, 300, 64);
+    set_code(0, 1'b0, 1'b0);
+    set_code(2, 1'b1, 1'b1);
+    set_doppler(5, 0);
+    duration = member_duration(shadow);
+    set_doppler(5, duration);
+    fire_lines(2);
+    check_ensemble("M = 5, paired zone 2", 2);
+
+    // one inverted zone alone, PRI 0
+    shadow.line.samples   = DEPTH_W'(128);
+    shadow.line.zone_mask = 4'b1000;
+    shadow.line.dead_time = DEAD_W'(1);
+    set_code(3, 1'b0, 1'b0, 1'b1);
+    set_doppler(7, 0);
+    fire_lines(1);
+    check_ensemble("M = 7, inverted zone 3, PRI 0", 1);
+
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+    clear_doppler();
+    commit_disabled();
+    checkpoint("Doppler shots");
+  endtask
+
+  // Crossings during an ensemble are refused, and a commit armed after the
+  // frame end waits for the ensemble's line done
+  task automatic case_doppler_refusals();
+    int offset;
+    int refused;
+    int applied;
+    int lines;
+    $display("tb_scan: crossings and a commit during an ensemble");
+    wait_idle();
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    offset = model_count - pin_position;
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.samples = DEPTH_W'(64);
+    shadow.line.dead_time = '0;
+    shadow.line.min_period = '0;
+    shadow.scan.bidirectional = 1'b0;
+    set_zones(4'b0001);
+    set_doppler(8, 0);
+    shadow.doppler.pri = PRI_W'(member_duration(shadow) + 300);
+    set_table(100, 3, 3, 6);
+    enc_goto(90 - offset, 6);
+    commit_disabled();
+
+    refused = model_refused;
+    applied = commits_applied;
+    lines   = model_lines;
+    enc_goto(shadow.positions[0] + 1 - offset, 6);
+    tick(DECIDE + 10);
+    enc_goto(shadow.positions[5] + 1 - offset, 12);
+    check(line_in_flight && model_lines == lines + 1 && model_refused - refused == 5, $sformatf(
+          "ensemble: in flight %0b, %0d lines and %0d refusals, expected 1 and 5",
+          line_in_flight,
+          model_lines - lines,
+          model_refused - refused
+          ));
+
+    set_zones(4'b0011);
+    clear_doppler();
+    request_commit(3);
+    tick(200);
+    check(line_in_flight && commit_ready && commits_applied == applied,
+          "a commit armed during the ensemble must wait for its line done");
+    wait_idle();
+    check(commits_applied == applied + 1, "the commit must apply after the ensemble's line done");
+    checkpoint("ensemble refusals");
+    set_zones(4'b0001);
+    enc_goto(60 - offset, 6);
+    commit_disabled();
+    checkpoint("ensemble refusals, back below the table");
+  endtask
+
+  // Reset in the fourth member of a late ensemble ends the line without a
+  // further strobe and clears the PRI-late flag
+  task automatic case_doppler_reset();
+    int offset;
+    int duration;
+    $display("tb_scan: reset in the middle of an ensemble");
+    wait_idle();
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    offset = model_count - pin_position;
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.samples = DEPTH_W'(128);
+    shadow.line.dead_time = DEAD_W'(2);
+    shadow.scan.bidirectional = 1'b0;
+    set_zones(4'b0011);
+    set_doppler(8, 0);
+    duration = member_duration(shadow);
+    set_doppler(8, duration - 5);
+    set_table(100, 30, 30, 2);
+    enc_goto(90 - offset, 6);
+    commit_disabled();
+    seen_members.delete();
+    enc_goto(shadow.positions[0] + 1 - offset, 6);
+    for (int i = 0; i < 20_000 && seen_members.size() < 4; i++) tick(1);
+    tick(30);
+    check(seen_members.size() == 4 && line_in_flight && pri_late,
+          "the ensemble must be late and in its fourth member before the reset");
+
+    scan_enable = 1'b0;
+    rst_n = 1'b0;
+    tick(3);
+    rst_n = 1'b1;
+    reset_cycle = cycle;
+    tick(3 * duration);
+    check(!line_in_flight && !pri_late && seen_members.size() == 4,
+          "reset must end the ensemble and clear the PRI-late flag");
+    scan_enable = 1'b1;
+    tick(30);
+    checkpoint("after the reset");
+
+    // the next ensemble after the reset is complete
+    set_doppler(3, duration + 1);
+    fire_lines(1);
+    check_ensemble("first ensemble after the reset", 1);
+    check(last_meta.line_number == 32'd0, "the first line after the reset must be line 0");
+    clear_doppler();
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+    commit_disabled();
+    checkpoint("reset in an ensemble");
+  endtask
+
   task automatic case_encoder();
     int earlier;
     $display("tb_scan: illegal transitions, index and presets");
@@ -1672,8 +2116,10 @@ module tb_scan
             coded = 1'($urandom);
             set_code(z, coded, 1'($urandom), 1'($urandom) && !(coded && shadow.line.zone_mask[z]));
           end
-          shadow.line.dead_time = DEAD_W'($urandom_range(0, 3));
+          shadow.line.dead_time  = DEAD_W'($urandom_range(0, 3));
           shadow.line.min_period = PERIOD_W'($urandom_range(0, 200));
+          if ($urandom_range(0, 2) == 0) set_doppler($urandom_range(2, 4), $urandom_range(0, 150));
+          else clear_doppler();
           shadow.scan.bidirectional = 1'($urandom);
           request_commit($urandom_range(1, 50));
         end
@@ -1687,6 +2133,7 @@ module tb_scan
     checkpoint("random");
     for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
     shadow.line.dead_time = '0;
+    clear_doppler();
   endtask
 
   task automatic case_table_end();
@@ -1786,6 +2233,9 @@ module tb_scan
     case_zones();
     case_shots();
     case_inverted();
+    case_doppler_timing();
+    case_doppler_shots();
+    case_doppler_refusals();
     case_reversal_variants();
     case_swap_next_step();
     case_adjacent_crossings();
@@ -1795,10 +2245,12 @@ module tb_scan
     case_fast();
     case_random(400);
     case_table_end();
+    case_doppler_reset();
     wait_idle();
 
-    $display("tb_scan: %0d lines, %0d refusals, %0d illegal transitions, %0d commits (%0d swaps)",
-             model_lines, model_refused, model_illegal, commits_applied, commits_swapped);
+    $display(
+        "tb_scan: %0d lines, %0d refusals, %0d illegal transitions, %0d commits (%0d swaps), %0d late members",
+        model_lines, model_refused, model_illegal, commits_applied, commits_swapped, model_late);
     $display("tb_scan: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
