@@ -461,16 +461,16 @@ as the two beams overlap. The time between the two shots' C\ :sub:`T0` is
 
 about 18 us for a 4,096-sample line in the large build. To keep the residual
 fundamental 20 dB below a still target, the lateral shift between the shots
-must stay below about 1/17 of the receive beam width W, so the sweep speed
+must stay below about 1/18 of the receive beam width W, so the sweep speed
 must satisfy
 
-   v < W / (17 T\ :sub:`AB`).
+   v < W / (18 T\ :sub:`AB`).
 
 For example, with W = 100 um and T\ :sub:`AB` = 18 us the sweep must stay
-below 0.33 m/s. The bound is set by a target half a beam width off the
-axis, where the two beams overlap least. ``make harmonic`` measures 20 dB of
-cancellation there at a shift of W / 16.6 in the large build and W / 8.3 in the
-small build, and on the axis at about W / 6. A plain inverted line of 4,096 samples is in flight for about
+below 0.31 m/s. The bound is set by a target half a beam width off the
+axis, where the two beams overlap least. With the two-way echo of every ring,
+``make harmonic`` measures 20 dB of cancellation there at a shift of W / 18.0
+in both builds, and on the axis at about W / 5.2. A plain inverted line of 4,096 samples is in flight for about
 2 T\ :sub:`AB` and runs at about 28 kHz at most in the large build.
 
 4.17 Doppler ensemble
@@ -585,17 +585,21 @@ the speed of sound, so
 
 and the velocity range without aliasing is plus or minus
 c PRF / (4 f\ :sub:`0`). At f\ :sub:`0` = 30 MHz and T = 64,000 cycles
-(1 kHz) it is 12.8 mm/s. The power is R0 2\ :sup:`2e`, and the
-normalised variance is 1 - abs(R1) / R0.
+(1 kHz) it is 12.8 mm/s. Both legs of an off-axis ring see only the share
+cos theta of the axial motion, so over a wide aperture the estimate reads low
+by the mean cosine of the ring angles (``make doppler`` measures about 6 %
+for rings up to 250 samples off axis). The power is the R0 word times
+2\ :sup:`e`, and the normalised variance is 1 - abs(R1) / R0.
 
 **Probe motion.** The swept probe moves during the ensemble, and the clutter
 of successive members then no longer matches, so it leaks through the wall
 filter. As for pulse inversion (section 4.16), the lateral shift between two
-members, v\ :sub:`sweep` T / 64 MHz, must stay below about 1/17 of the
-receive beam width W for the clutter of a two-tap filter to fall 20 dB below
-a still target, so firmware slows the sweep during Doppler frames.
-``make doppler`` reports the clutter rejection of each wall filter, still and
-with motion.
+members, v\ :sub:`sweep` T / 64 MHz, must stay small against the receive
+beam width W for the clutter to fall 20 dB below a still target. ``make
+doppler`` measures that bound at W / 22 (large build) and W / 27 (small
+build) for a two-tap filter, W / 7 for three taps and W / 5 for four taps, so
+firmware slows the sweep during Doppler frames. A still target is removed
+exactly by every zero-sum filter.
 
 **Limits.** A record of 2,048 payload words is 576 beats and fits the output
 FIFO. With N = 4,096, D = 8, M = 8 and T = 1,300 cycles a Doppler line takes

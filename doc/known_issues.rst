@@ -28,20 +28,16 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - A coded pair line runs below 32 kHz
      - The line-rate target of the requirements is measured on a single-firing line and is met in the large build. A coded line takes 256 / SPC more words per firing and a pair fires twice, so ``make line-rate`` measures a Golay-16 pair line of 4,096 samples in flight for 2,415 cycles (26.5 kHz) in the large build and 4,734 cycles (13.5 kHz) in the small build, and a Barker-13 line for 2,370 cycles (27.0 kHz) in the small build. Crossings that come earlier are refused and counted.
    * - Pair sidelobes do not cancel on wide apertures at shallow depth
-     - Compression after dynamic focus stretches the code on outer rings (section 4.15 of the interface specification). With a ring 250 samples off axis, ``make sidelobes`` measures the peak sidelobe of a Golay-16 pair of 16-sample chips at -13.6 dB at depth 1,000 and -28.2 dB at depth 3,000 in the large build, against -44.5 dB for the unstretched code. Firmware must narrow the aperture of a coded zone through the join depths.
+     - Compression after dynamic focus stretches the code on outer rings (section 4.15 of the interface specification). With a ring 250 samples off axis, ``make sidelobes`` measures the peak sidelobe of a Golay-16 pair of 16-sample chips at -13.6 dB at depth 1,000 and -28.3 dB at depth 3,000 in the large build, against -44.5 dB for the unstretched code. Firmware must narrow the aperture of a coded zone through the join depths.
    * - Mutant proof 27 rests on an assumption checked by simulation
      - The k-induction proof of mutant row 27 assumes that the scan count changes only in a table-change cycle or in the end-entry reload after it. Nine top-level runs check that assumption with a bounded check, not a proof.
    * - A plain inverted line runs below 32 kHz
      - An inverted pair fires twice, so ``make line-rate`` measures a plain inverted 4,096-sample line in flight for 2,256 cycles (28.4 kHz) in the large build and 4,446 cycles (14.4 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
    * - The large build's synthesis meets 64 MHz with a thin margin
      - ``make synth`` gives a worst setup slack of +0.02 ns in the large build, on the IQ mixer product, whose RTL did not change (+0.38 ns in release 1.1). Synthesis spends spare time on area, so another change anywhere in the block can move this path.
-   * - The echo model of the figures is simplified
-     - With the echo of what each shot sent, each ring hears only its own transmit, taken as focused on the axis at the scatterer's depth, and the harmonic term squares the received echo rather than the field at the scatterer, which is exact only on the axis. The beam width, cancellation and sidelobe figures of ``make harmonic`` and ``make sidelobes`` rest on it.
+   * - Two bit-true tests keep the simplified echo model
+     - The figure targets (``make harmonic``, ``make sidelobes``, ``make doppler``) use the two-way echo, in which every receive ring hears every ring's transmit along its own paths and the harmonic comes from the transmit field at the scatterer. The top-level tests ``coded_point_targets`` and ``invert_harmonic`` fire unfocused random transmit delays and check peak positions that rest on the older model, in which each ring hears only its own transmit, so they keep it. Their records are still checked bit for bit against the reference model.
    * - Harmonic accuracy is measured below full scale
      - The harmonic-band bank gains up to 2.3 at low frequencies, so inputs above about 877 LSB can saturate the FIR bank of an inverted zone. The inverted lines of ``make accuracy`` therefore peak at -19 to -26 dBFS, where the -66 dBFS target is met with a wide margin.
    * - Four of the nineteen lines changed for pulse inversion carry a mutant
      - The fixed operator list of the mutant script fits none of the other changed lines (the invert latch, the invert flag, the second-shot set, the commit term, the register bit and the trailer mask). They are covered by the unit tests and the scan and packer proofs, not by a planted fault.
-   * - The model self-test is not part of the test target
-     - ``dv/tb/tb_model_selftest.sv`` checks the reference model's rules, inverted shots among them, but only a run by hand starts it.
-   * - The blender checks the second-shot rule only in part
-     - The zone blender sees the coded and invert flags but not the pair flag, so its assertion on a shot B checks that exactly one of them is set, which is weaker than the sequencer's rule, (CODED and PAIR) or INVERT.
