@@ -223,10 +223,12 @@ module alb_pulse_comp
   // between the beam and the blender.
   always_comb begin
     if (coded_q) begin
-      comp_tag_o.valid = out_ctl.valid;
-      comp_tag_o.first = out_ctl.first;
-      comp_tag_o.last  = out_ctl.last;
-      comp_tag_o.word  = out_word_q;
+      comp_tag_o.valid       = out_ctl.valid;
+      comp_tag_o.first       = out_ctl.first;
+      comp_tag_o.last        = out_ctl.last;
+      comp_tag_o.member      = '0;
+      comp_tag_o.last_member = 1'b0;
+      comp_tag_o.word        = out_word_q;
       comp_data_o      = pad_data_q[PAD_STAGES-1];
       comp_range_o     = out_ctl.valid && out_ctl.range;
       comp_sat_o       = out_ctl.valid && out_sat;
