@@ -299,7 +299,7 @@ mutants:
 # Equivalence proofs behind the waivers, each on a copy with the row's fault
 mutant-proofs:
 	@rm -rf $(MUTANT_PROOFS)
-	@mkdir -p $(MUTANT_PROOFS)/11 $(MUTANT_PROOFS)/27
+	@mkdir -p $(MUTANT_PROOFS)/11 $(MUTANT_PROOFS)/27 $(MUTANT_PROOFS)/62 $(MUTANT_PROOFS)/64
 	@status=0; \
 	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 11 --out $(MUTANT_PROOFS)/11 && \
 	  sed 's#build/mutants_eqy/11/#$(MUTANT_PROOFS)/11/#' $(EQY_DIR)/11.eqy > $(MUTANT_PROOFS)/11/11.eqy && \
@@ -313,6 +313,18 @@ mutant-proofs:
 	    $(ALB_ROOT)/rtl/scan/alb_scan_walk.sv $(EQY_DIR)/27.sby $(EQY_DIR)/27_miter.sv $(MUTANT_PROOFS)/27 && \
 	  ( cd $(MUTANT_PROOFS)/27 && sby -f 27.sby ) > $(MUTANT_PROOFS)/27.log 2>&1 || status=1; \
 	echo "mutant 27: $$(grep -h 'DONE' $(MUTANT_PROOFS)/27.log | tr '\n' ' ')"; \
+	mkdir -p $(MUTANT_PROOFS)/62/planted $(MUTANT_PROOFS)/64; \
+	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 62 --out $(MUTANT_PROOFS)/62/planted && \
+	  cp $(ALB_ROOT)/rtl/include/alb_assert.svh $(ALB_ROOT)/rtl/pkg/alb_pkg.sv \
+	    $(addprefix $(ALB_ROOT)/rtl/iq/alb_iq_,table_pkg.sv pkg.sv mixer.sv fir.sv decim.sv demod.sv) \
+	    $(EQY_DIR)/62.sby $(EQY_DIR)/62_check.sv $(MUTANT_PROOFS)/62 && \
+	  ( cd $(MUTANT_PROOFS)/62 && sby -f 62.sby ) > $(MUTANT_PROOFS)/62.log 2>&1 || status=1; \
+	echo "mutant 62: $$(grep -h 'DONE' $(MUTANT_PROOFS)/62.log | tr '\n' ' ')"; \
+	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 64 --out $(MUTANT_PROOFS)/64 && \
+	  sed 's#build/mutants_eqy/64/#$(MUTANT_PROOFS)/64/#' $(EQY_DIR)/64.eqy > $(MUTANT_PROOFS)/64/64.eqy && \
+	  ( cd $(ALB_ROOT) && eqy -f -j 2 -d $(MUTANT_PROOFS)/64/work $(MUTANT_PROOFS)/64/64.eqy ) \
+	    > $(MUTANT_PROOFS)/64.log 2>&1 || status=1; \
+	echo "mutant 64: $$(grep -h 'DONE' $(MUTANT_PROOFS)/64.log | tail -n 1)"; \
 	exit $$status
 
 # =============================================================================

@@ -38,6 +38,18 @@ def read_waivers(path):
     return waivers
 
 
+def read_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for entry in read_list(path):
+        identifier, _, reason = entry.partition(":")
+        if not reason.strip():
+            raise SystemExit(f"mutants: known survivor {identifier.strip()} has no reason")
+        known[identifier.strip()] = reason.strip()
+    return known
+
+
 def copy_tree(root, target):
     if target.exists():
         shutil.rmtree(target)
@@ -100,6 +112,7 @@ def main():
     parser.add_argument("--table", type=Path, default=here / "mutants.tsv")
     parser.add_argument("--enabled", type=Path, default=here / "enabled_units.txt")
     parser.add_argument("--waived", type=Path, default=here / "waived.txt")
+    parser.add_argument("--known", type=Path, default=here / "known.txt")
     parser.add_argument("--out", type=Path)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--simulator", default="sim")
@@ -127,6 +140,7 @@ def main():
         return 0
     enabled = set(read_list(args.enabled))
     waivers = read_waivers(args.waived)
+    known = read_known(args.known)
     selected = [row for row in rows if Path(row["file"]).parts[1] in enabled]
     if not selected:
         print(f"mutants: no rows of enabled units in {args.table}")
@@ -144,6 +158,8 @@ def main():
         shown = status
         if status in ("survived", "time-out") and row["id"] in waivers:
             shown = "waived"
+        elif status == "survived" and row["id"] in known:
+            shown = "known"
         counts[shown] = counts.get(shown, 0) + 1
         print(f"{row['id']:>4}  {shown:<11} {row['test']} {row['build']}  "
               f"{row['file']}:{row['line']}")
@@ -155,7 +171,7 @@ def main():
     if args.update:
         write_table(args.table, rows)
 
-    order = ("killed", "survived", "waived", "time-out", "build-error", "gone")
+    order = ("killed", "survived", "waived", "known", "time-out", "build-error", "gone")
     print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name}" for name in order))
     if failing:
         print("mutants: FAIL on rows " + " ".join(failing)
