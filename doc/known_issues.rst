@@ -37,6 +37,16 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make synth`` gives a worst setup slack of +0.02 ns in the large build, on the IQ mixer product, whose RTL did not change (+0.38 ns in release 1.1). Synthesis spends spare time on area, so another change anywhere in the block can move this path.
    * - Two bit-true tests keep the simplified echo model
      - The figure targets (``make harmonic``, ``make sidelobes``, ``make doppler``) use the two-way echo, in which every receive ring hears every ring's transmit along its own paths and the harmonic comes from the transmit field at the scatterer. The top-level tests ``coded_point_targets`` and ``invert_harmonic`` fire unfocused random transmit delays and check peak positions that rest on the older model, in which each ring hears only its own transmit, so they keep it. Their records are still checked bit for bit against the reference model.
+   * - Two mutant survivors beyond the two waivers
+     - Of the 14 rows drawn on the lines of the Doppler revision, rows 62 and 64 survive and are proved equivalent (``make mutant-proofs``). Row 62 moves the decimator's member label one stage earlier, which no valid pair can see while members come at least 100 idle cycles apart, and row 64 widens an operand of a square that only the checker of abs(R1) <= R0 reads outside synthesis. The two waivers that the requirements allow are used by rows 11 and 27, so the two rows are listed as known survivors (``dv/mutants/known.txt``) and do not fail ``make mutants``.
+   * - The Doppler velocity estimate reads low over a wide aperture
+     - Both legs of an off-axis ring see only the share cos theta of the axial motion, so ``make doppler`` measures the estimate about 6 % low (mean cosine 0.934 in the large build and 0.939 in the small) with rings up to 250 samples off axis. The specification states the correction, and the host applies it.
+   * - A two-tap wall filter needs a slow sweep
+     - ``make doppler`` measures 20 dB of clutter rejection with a two-tap filter only while the probe moves less than W / 22 (large build) or W / 27 (small build) between members, and -17.5 dB at W / 17. Three and four taps reach 20 dB at W / 7 and W / 5. Firmware slows the sweep during Doppler frames.
+   * - Checked Doppler ensembles are limited in length
+     - The reference model keeps 32,768 cycles of ADC samples, so ``doppler_random`` keeps M times the member duration below 20,000 cycles, and longer ensembles are checked only by the directed tests that fit the history.
+   * - Crossings near the end of a Doppler line are not tested
+     - The specification gives no timing count for line done, of any line, so ``doppler_refused`` keeps its crossings at least 40 cycles away from the line done that the model infers, and the refusal of a crossing in the last cycles of an ensemble is not checked.
    * - Harmonic accuracy is measured below full scale
      - The harmonic-band bank gains up to 2.3 at low frequencies, so inputs above about 877 LSB can saturate the FIR bank of an inverted zone. The inverted lines of ``make accuracy`` therefore peak at -19 to -26 dBFS, where the -66 dBFS target is met with a wide margin.
    * - Four of the nineteen lines changed for pulse inversion carry a mutant

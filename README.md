@@ -4,10 +4,11 @@ Alaotra-BF is the digital transmit and receive beamformer of a 20 to 50 MHz
 annular-array skin-imaging probe. It fires lines at encoder positions, drives
 tri-level pulsers per ring, focuses the echoes dynamically at 1/16-sample
 resolution, compresses coded transmissions, sums inverted pulse pairs for tissue harmonic
-imaging, blends up to four transmit zones
+imaging, blends up to four transmit zones, fires Doppler ensembles with a
+slow-time wall filter and autocorrelation per depth cell,
 and streams each line as a record on a 64-bit AXI4-Stream. It is written in
 synthesizable SystemVerilog for one 64 MHz clock and the IHP SG13G2 130 nm kit.
-This revision is release 1.2 of the block, which the BUILD register reports.
+This revision is release 1.3 of the block, which the BUILD register reports.
 
 ## Block diagram
 
@@ -30,6 +31,10 @@ This revision is release 1.2 of the block, which the BUILD register reports.
                                                            (line buffer)
                                                                  │
                                  IQ demodulator (RF bypass) ◄────┘
+                                          │
+                                          ▼
+                                 Doppler processor (wall filter, R0 and R1
+                                 per cell, bypass for other lines)
                                           │
                                           ▼
                                  line packer, output FIFO ──► AXI4-Stream
@@ -59,6 +64,13 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
   shot B with every pulse inverted) summed in the line buffer, so the linear
   echo cancels and the second harmonic of the tissue adds. Zones without the
   flag keep the samples and timing of release 1.1.
+- Doppler ensembles: a line fires 2 to 16 members at a pulse repetition
+  interval of up to 2^20 cycles, and a Doppler processor runs a wall filter of
+  1 to 4 taps over each depth cell's IQ samples, sums the lag-0 and lag-1
+  autocorrelations exactly, gates 1 to 8 cells and sends R0 and R1 in block
+  floating point, four words per output cell. Lines without the flag keep the
+  samples and timing of release 1.2, apart from the IQ pair latency, which
+  grew by one cycle when the mixer product was split over two stages.
 - Per-ring deskew, transmit blanking and overrange collection.
 - Exact dynamic receive focus on every sample from a square-root recurrence
   with periodic exact anchors.
@@ -91,8 +103,13 @@ named with it. The targets are the requirements' figures.
 | Best line rate of a coded line and of a coded pair line, 4,096-sample lines, 60% random ready | reported | Barker-13 line 1,209 cycles in flight (52.9 kHz), Golay-16 pair line 2,415 cycles (26.5 kHz), 0 dropped | Barker-13 line 2,370 cycles (27.0 kHz), Golay-16 pair line 4,734 cycles (13.5 kHz), 0 dropped | `make line-rate` |
 | Best line rate of a plain inverted line, 4,096-sample lines, 60% random ready | reported | 2,256 cycles in flight (28.4 kHz), 0 dropped | 4,446 cycles (14.4 kHz), 0 dropped | `make line-rate` |
 | Harmonic-band FIR bank (least squares, Q1.15) against the ideal delay | reported, no figure in the requirements | worst -32.4 dB over 0.23 to 0.39 fs, -4.2 dB over 0.39 to 0.47 fs | same bank | `make harmonic` |
-| Fundamental cancellation of an inverted point target, still and with lateral motion between shots of W/17, W/8 and W/4 (W the receive beam width) | reported, no figure in the requirements | still -86.4 dB; on axis -38.0 / -25.1 / -14.1 dB; half a beam off axis -20.2 / -14.7 / -10.8 dB; harmonic peak -24.8 dBFS, 0.05 samples from the target | still -81.9 dB; on axis -35.7 / -23.1 / -12.7 dB; half a beam off axis -24.6 / -19.7 / -16.0 dB; harmonic peak -28.9 dBFS, 0.05 samples from the target | `make harmonic` |
-| Point-target peak sidelobe, Golay-16 pair with 4-sample chips at depths 1,000 / 2,000 / 3,000, real-geometry echoes, ring 250 samples off axis | reported, no figure in the requirements | -20.1 / -31.8 / -34.9 dB (unstretched code -44.5 dB), peak within 0.4 samples of the target | -20.5 / -32.2 / -35.0 dB, peak within 0.4 samples | `make sidelobes` |
+| Fundamental cancellation of an inverted point target, two-way echo of every ring, still and with lateral motion between shots of W/17, W/8 and W/4 (W the receive beam width) | reported, no figure in the requirements | W 7.63 samples; still -85.2 dB; on axis -40.3 / -27.1 / -15.7 dB; half a beam off axis -16.5 / -10.4 / -5.4 dB (-20 dB at W/18.0); harmonic peak -25.0 dBFS, 0.10 samples from the target | W 7.91 samples; still -80.6 dB; on axis -39.3 / -26.9 / -15.5 dB; half a beam off axis -16.7 / -10.7 / -5.8 dB (-20 dB at W/18.0); harmonic peak -29.2 dBFS, 0.08 samples from the target | `make harmonic` |
+| Point-target peak sidelobe, Golay-16 pair with 4-sample chips at depths 1,000 / 2,000 / 3,000, two-way echo of every ring, transmit focused at each depth | reported, no figure in the requirements | -20.1 / -31.8 / -34.9 dB (unstretched code -44.5 dB), peak within 0.32 samples of the target | -20.5 / -32.3 / -35.0 dB, peak within 0.32 samples | `make sidelobes` |
+| Doppler member timing and latency, 1,000 lines (750 Doppler, 40 configurations), random stalls and APB traffic | each documented count, zero variation | T0 26 cycles; 19,250 firings on their timing counts and 5,500 members at m T, 0 cycles off; Doppler latency 24 cycles on every line | 14,075 firings and 4,600 members, 0 cycles off; Doppler latency 24 cycles | `make latency` |
+| Best rate of a Doppler line, M = 8, N = 4,096, D = 8, at the shortest never-late PRI (one cycle less is late) | reported | T = 1,125 cycles, 9,045 cycles in flight (7.08 kHz) | T = 2,220 cycles, 17,814 cycles in flight (3.59 kHz) | `make line-rate` |
+| Doppler velocity error against the true axial velocity, M = 8, D = 4, sweep to 1.5 times the aliasing velocity v_a | reported, no figure in the requirements | 0.066 v_a (K = 0), 0.031 v_a (K = 1); 0.007 v_a for K = 0 after the aperture's mean-cosine correction | 0.063 v_a, 0.028 v_a; 0.008 v_a corrected | `make doppler` |
+| Clutter rejection of the wall filters, still and with lateral probe motion of W/64, W/17, W/8 and W/4 per PRI | reported, no figure in the requirements | still: R0 exactly 0 for K = 1, 2, 3; K = 1: -31.4 / -17.5 / -11.4 / -5.9 dB; K = 2: -43.0 / -33.9 / -21.8 / -11.7 dB; K = 3: -44.0 / -41.8 / -29.2 / -14.6 dB | still exactly 0; K = 1: -28.3 / -15.7 / -11.8 / -6.0 dB; K = 2: -42.1 / -31.9 / -21.8 / -12.2 dB; K = 3: -43.4 / -40.8 / -27.8 / -15.6 dB | `make doppler` |
+| R0 and R1 against the float model of the same wall filter and autocorrelation on float delay-and-sum IQ | reported, no figure in the requirements | within 4.0e-3 of the unfiltered R0, phase within 0.015 rad (1.2e-4 with the NCO table in the float model) | within 4.0e-3, phase within 0.013 rad | `make doppler` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 45 rows: 29 of release 1.0, 12 of release 1.1 and 4 on the lines changed for pulse inversion, 43 killed, 2 waived, both waivers proved equivalent | | `make mutants` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 810 of 819 line points (98.9%) and 631 of 633 branch points (99.7%) after 12 exclusions, 114 cover points and bins all hit in each build that has them (measured on release 1.1; the points added for inverted pairs are checked by the same target in CI, figures not read for this table) | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 988,229 cells, 17.23 mm2 with SRAM macros, worst setup slack +0.02 ns (IQ mixer product) | 454,246 cells, 9.83 mm2, worst setup slack +0.94 ns (IQ filter product) | `make synth` |
