@@ -44,6 +44,9 @@ module alb_zone_blend
   localparam int RAMP_PROD_W = RAMP_W + WEIGHT_W;
   localparam int DIFF_W = BLEND_W + 1;
   localparam int PROD_W = DIFF_W + SCALE_W;
+  localparam int SCALE_LOW_W = SCALE_W / 2;
+  localparam int SCALE_HIGH_W = SCALE_W - SCALE_LOW_W;
+  localparam int PART_W = DIFF_W + SCALE_HIGH_W;
   localparam int SUM_W = PROD_W + 1;
   localparam int OUT_SHIFT = WEIGHT_SHIFT + BLEND_FRAC;
   localparam int RAM_W = SPC * BLEND_W;
@@ -285,15 +288,22 @@ module alb_zone_blend
     s3_weight_q         <= s2_weight_q;
   end
 
-  logic signed [SPC-1:0][PROD_W-1:0] product;
+  // The weight is split into a signed high part and an unsigned low part, and
+  // the two partial products are added in stage 4, to keep the multiply of
+  // one stage short.
+  logic signed [SPC-1:0][PART_W-1:0] part_low;
+  logic signed [SPC-1:0][PART_W-1:0] part_high;
 
   for (genvar lane = 0; lane < SPC; lane++) begin : g_product
-    logic signed [ DIFF_W-1:0] factor;
-    logic signed [SCALE_W-1:0] scale;
+    logic signed [      DIFF_W-1:0] factor;
+    logic signed [SCALE_HIGH_W-1:0] scale_low;
+    logic signed [SCALE_HIGH_W-1:0] scale_high;
 
-    assign factor        = s3_difference_q[lane];
-    assign scale         = s3_weight_q[lane];
-    assign product[lane] = PROD_W'(factor) * PROD_W'(scale);
+    assign factor          = s3_difference_q[lane];
+    assign scale_low       = SCALE_HIGH_W'({1'b0, s3_weight_q[lane][SCALE_LOW_W-1:0]});
+    assign scale_high      = s3_weight_q[lane][SCALE_W-1:SCALE_LOW_W];
+    assign part_low[lane]  = PART_W'(factor) * PART_W'(scale_low);
+    assign part_high[lane] = PART_W'(factor) * PART_W'(scale_high);
   end
 
   // ---------------------------------------------------------------------------
@@ -305,7 +315,8 @@ module alb_zone_blend
   logic                               s4_emit_q;
   logic                               s4_range_q;
   logic                               s4_sat_q;
-  logic signed [SPC-1:0][ PROD_W-1:0] s4_product_q;
+  logic signed [SPC-1:0][ PART_W-1:0] s4_part_low_q;
+  logic signed [SPC-1:0][ PART_W-1:0] s4_part_high_q;
   logic signed [SPC-1:0][BLEND_W-1:0] s4_stored_q;
   logic signed [SPC-1:0][ DIFF_W-1:0] s4_stored_rounded_q;
 
@@ -323,7 +334,8 @@ module alb_zone_blend
     s4_emit_q           <= s3_emit_q;
     s4_range_q          <= s3_range_q;
     s4_sat_q            <= s3_sat_q;
-    s4_product_q        <= product;
+    s4_part_low_q       <= part_low;
+    s4_part_high_q      <= part_high;
     s4_stored_q         <= s3_stored_q;
     s4_stored_rounded_q <= s3_stored_rounded_q;
   end
@@ -338,6 +350,8 @@ module alb_zone_blend
   logic        [SPC-1:0]              line_clipped;
 
   for (genvar lane = 0; lane < SPC; lane++) begin : g_round
+    logic signed [PART_W-1:0] part_high_value;
+    logic signed [PART_W-1:0] part_low_value;
     logic signed [PROD_W-1:0] weighted;
     logic signed [BLEND_W-1:0] stored_value;
     logic signed [DIFF_W-1:0] stored_rounded_value;
@@ -350,7 +364,10 @@ module alb_zone_blend
 
     // The rounding half sits below the stored value, and b' + 2 with the
     // shift by two is folded into the second sum
-    assign weighted             = s4_product_q[lane];
+    assign part_high_value      = s4_part_high_q[lane];
+    assign part_low_value       = s4_part_low_q[lane];
+    assign weighted             = (PROD_W'(part_high_value) <<< SCALE_LOW_W) +
+                                  PROD_W'(part_low_value);
     assign stored_value         = s4_stored_q[lane];
     assign stored_rounded_value = s4_stored_rounded_q[lane];
     assign write_bias           = {stored_value, HALF_WEIGHT};
