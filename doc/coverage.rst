@@ -74,29 +74,33 @@ The runs of the measurement are listed below.
    ================================= ====== ====== ====== ======
    Testbench                         Build  Runs   Passed Failed
    ================================= ====== ====== ====== ======
-   Unit testbenches (12)             LARGE  12     12     0
-   Unit testbenches (12)             SMALL  12     12     0
-   Top-level tests (29)              LARGE  29     29     0
-   Top-level tests (29)              SMALL  29     29     0
+   Unit testbenches (15)             LARGE  15     15     0
+   Unit testbenches (15)             SMALL  15     15     0
+   Top-level tests (65)              LARGE  65     65     0
+   Top-level tests (65)              SMALL  65     65     0
    ================================= ====== ====== ====== ======
 
-Every run passed.
+Every run passed. The unit testbenches include ``tb_model_selftest``, which
+runs no RTL and adds no point.
 
 The two Verilator builds of the top-level testbench take most of the time.
 With ``JOBS=3`` they took 10 and 14 minutes at a load average near 8. While
 other builds kept the load average between 20 and 40 they took 19 to 35
-minutes, and one of them ran past the 3,000 s limit of ``COMPILE_TIMEOUT``, so
-the measurement was made with ``COMPILE_TIMEOUT=6000``. The limit of both targets is
-now 4,800 s, because on a loaded machine the larger testbench of release 1.2
-ran past 3,000 s again.
+minutes, and one of them ran past the 3,000 s limit of ``COMPILE_TIMEOUT``.
+The limit of both targets is therefore 4,800 s. In the CI run of this
+revision both builds took 30 minutes, at a load average between 20 and 32.
 
 4. Figures
 ==========
 
-The figures per unit folder and in total are listed below. Every figure was
-measured by ``make coverage`` with ``SEED=1`` in both builds, on release 1.1.
-Release 1.2 adds a few lines of logic for inverted pairs, and its figures were
-not read into these tables. The 90 % limit is checked on every CI run.
+The figures per unit folder and in total are listed below. They were
+measured on release 1.3 by ``make coverage`` with ``SEED=1`` in both builds,
+over the Verilator runs that ``make test`` left in a CI run on a clean clone
+(``COV_RUNS``). The CI run's own report still held the exclusion lines of
+release 1.2, four of which matched no point once the RTL had moved, and gave
+946 / 959 lines (98.6 %) and 723 / 727 branches (99.4 %). The target was run
+again over the same runs with the exclusions of section 5, which give the
+figures below. The 90 % limit is checked on every CI run.
 
 .. table:: Coverage
 
@@ -108,16 +112,17 @@ not read into these tables. The 90 % limit is checked on every CI run.
    common     12 / 12 (100.0 %)         20 / 20 (100.0 %)         ``coverage``
    comp       83 / 83 (100.0 %)         28 / 28 (100.0 %)         ``coverage``
    delay      67 / 67 (100.0 %)         35 / 35 (100.0 %)         ``coverage``
+   doppler    103 / 103 (100.0 %)       50 / 50 (100.0 %)         ``coverage``
    fir        38 / 38 (100.0 %)         12 / 12 (100.0 %)         ``coverage``
    focus      70 / 70 (100.0 %)         43 / 44 (97.7 %)          ``coverage``
    ingest     53 / 53 (100.0 %)         30 / 30 (100.0 %)         ``coverage``
-   iq         99 / 105 (94.3 %)         62 / 62 (100.0 %)         ``coverage``
-   packer     34 / 34 (100.0 %)         46 / 46 (100.0 %)         ``coverage``
-   regfile    169 / 169 (100.0 %)       172 / 172 (100.0 %)       ``coverage``
-   scan       62 / 62 (100.0 %)         108 / 108 (100.0 %)       ``coverage``
+   iq         108 / 114 (94.7 %)        66 / 66 (100.0 %)         ``coverage``
+   packer     34 / 34 (100.0 %)         48 / 48 (100.0 %)         ``coverage``
+   regfile    190 / 190 (100.0 %)       180 / 180 (100.0 %)       ``coverage``
+   scan       65 / 65 (100.0 %)         133 / 134 (99.3 %)        ``coverage``
    top        6 / 6 (100.0 %)           0 / 0                     ``coverage``
-   tx         31 / 34 (91.2 %)          39 / 40 (97.5 %)          ``coverage``
-   total      810 / 819 (98.9 %)        631 / 633 (99.7 %)        ``coverage``
+   tx         31 / 34 (91.2 %)          42 / 42 (100.0 %)         ``coverage``
+   total      946 / 955 (99.1 %)        723 / 725 (99.7 %)        ``coverage``
    ========== ========================= ========================= ================
 
 The figures of each build alone are listed below.
@@ -127,28 +132,31 @@ The figures of each build alone are listed below.
    ========== ========================= ========================= ================
    Build      Lines reached             Branches reached          Target
    ========== ========================= ========================= ================
-   LARGE      809 / 818 (98.9 %)        627 / 631 (99.4 %)        ``coverage``
-   SMALL      810 / 819 (98.9 %)        631 / 633 (99.7 %)        ``coverage``
+   LARGE      940 / 949 (99.1 %)        713 / 717 (99.4 %)        ``coverage``
+   SMALL      944 / 953 (99.1 %)        721 / 723 (99.7 %)        ``coverage``
    ========== ========================= ========================= ================
 
-Each build alone misses a few branch points that the other build reaches. The
-large build, for example, never takes the arms that answer for rings beyond
-its own count, because it has all eight.
+The large build alone misses two branch points that the small build
+reaches, the arms of ``alb_regfile_decode`` that answer for rings beyond its
+own count, because it has all eight. Each build also has points that the
+other has not, such as the output paths of ``alb_doppler_out`` for its own
+number of samples per clock.
 
 The unit ``top`` is ``rtl/alb_top.sv`` and ``common`` holds the RAM and
 synchronizer wrappers. The package files carry no point. The exclusions of
-section 5 remove 54 points. Six of the nine line points not reached are the case arms
-of the two functions of ``alb_iq_decim`` that give the slot and flush counts
-of each decimation factor, which are counted as not reached although
-``tb_iq`` runs every factor bit-exact. The cause has not been traced. In
-``alb_tx_gen`` the three case arms of the chip-sign function are counted as
-not reached although ``tb_tx`` checks positive, negative and zero chips on
-every sample, which looks like the same effect, and the clamp of a chip
-count above 16 is not reached, because the commit refuses such a count and
-the unit testbench drives legal counts only. The other branch point not
-reached is an ``else`` arm at line 100 of ``alb_focus_root``. The macro path of the RAM wrappers is
-reached only by the RAM unit testbench, which maps the arrays to the PDK's
-macro models.
+section 5 remove 54 points. Six of the nine line points not reached are the
+case arms of the two functions of ``alb_iq_decim`` that give the slot and flush
+counts of each decimation factor, which are counted as not reached although
+``tb_iq`` runs every factor bit-exact. The cause has not been traced. The
+other three are the case arms of the chip-sign function of ``alb_tx_gen``,
+counted as not reached although ``tb_tx`` checks positive, negative and zero
+chips on every sample, which looks like the same effect. Of the two branch
+points not reached, one is an ``else`` arm at line 100 of ``alb_focus_root``.
+The other is the hold at 2\ :sup:`24` - 1 of the cycle count that
+times the members of an ensemble (line 311 of ``alb_scan_seq``), which a
+line reaches only after 0.26 s in flight, far longer than any test runs. The macro path of the RAM
+wrappers is reached only by the RAM unit testbench, which maps the arrays to
+the PDK's macro models.
 
 5. Exclusions
 =============
@@ -168,15 +176,15 @@ The exclusions are listed below.
    ``rtl/common/alb_ram_1p.sv``          37-74    22      macro table and tiling search, evaluated only for localparams
    ``rtl/common/alb_ram_2p.sv``          38-66    13      macro table and tiling search, evaluated only for localparams
    ``rtl/iq/alb_iq_fir.sv``              47-62    8       tap map and factor decode, evaluated only for localparams
-   ``rtl/iq/alb_iq_mixer.sv``            132-138  2       quarter-wave table, evaluated only for a localparam
+   ``rtl/iq/alb_iq_mixer.sv``            138-144  2       quarter-wave table, evaluated only for a localparam
    ``rtl/delay/alb_delay_mem.sv``        364      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
    ``rtl/ingest/alb_adc_ingest.sv``      187      1       default of a three-state enum, the fourth encoding is never assigned
-   ``rtl/regfile/alb_regfile_commit.sv`` 305      1       default of a four-state enum in two bits
-   ``rtl/regfile/alb_regfile.sv``        401      1       ring field default, address bits 1:0 are always zero
-   ``rtl/regfile/alb_regfile_tables.sv`` 185      1       ring field default, address bits 1:0 are always zero
+   ``rtl/regfile/alb_regfile_commit.sv`` 347      1       default of a four-state enum in two bits
+   ``rtl/regfile/alb_regfile_decode.sv`` 321      1       ring field default, address bits 1:0 are always zero
+   ``rtl/regfile/alb_regfile_tables.sv`` 191      1       ring field default, address bits 1:0 are always zero
    ``rtl/apod/alb_apod_sum.sv``          217      1       upper saturation of the ring sum, unreachable
    ``rtl/apod/alb_apod_sum.sv``          219      1       lower saturation of the ring sum, unreachable
-   ``rtl/iq/alb_iq_demod.sv``            162-163  2       clipping arms of ``sat18``, not counted by Verilator
+   ``rtl/iq/alb_iq_demod.sv``            166-167  2       clipping arms of ``sat18``, not counted by Verilator
    ===================================== ======== ======= ==========================================================
 
 The saturation limits of ``alb_apod_sum`` stay in the RTL as part of the
@@ -185,15 +193,16 @@ eight rings sum to at most 8 (32767 x 32768), which rounds to 131068, and to at
 least 8 (-32768 x 32768), which rounds to -131072. Neither passes the 18-bit
 limits, and both arms are unreachable in either build from legal inputs. In
 the runs of section 3, which start from a random register state, ``tb_apod``
-nevertheless reaches both arms and ``tb_ingest`` reaches the excluded default
-of ``alb_adc_ingest``, and the report lists these exclusions as reached. The
-cause has not been traced.
+nevertheless reaches both arms, every top-level run reaches the lower arm two
+or four times, and ``tb_ingest`` reaches the excluded default of
+``alb_adc_ingest``. The report lists these exclusions as reached. The cause
+has not been traced.
 
 Verilator 5.052 does not count an ``if`` arm that holds only a ``return``
 inside a function. A reduced case with one such function, driven past both
 limits, shows the clipped values at the output and a count of 0 on both arms.
 The two arms of ``sat18`` in ``alb_iq_demod`` are therefore excluded. Their
-behavior is checked by ``tb_iq``, which clips 11 lines in each build and
+behavior is checked by ``tb_iq``, which clips 19 IQ lines in each build and
 compares every sample with its model.
 
 6. Cover points
@@ -248,11 +257,20 @@ The classes of the covergroup bins are listed below.
    ``cp_invert_reserved``   reserved code               an inverted zone whose pattern holds the reserved code
    ``cp_eight_firings``     eight                       a line of eight firings
    ``cp_invert_drop``       inverted drop               a line with an inverted zone dropped whole
+   ``cp_members``           2, 3 to 8, 9 to 15, 16      members M of a Doppler line
+   ``cp_wall``              none, one, two, three       wall filter order K of a Doppler line
+   ``cp_gate``              one, two, four, eight       cells G summed by the range gate
+   ``cp_decim``             four, eight                 decimation factor D of a Doppler line
+   ``cp_late``              late member                 a Doppler line with a late member
+   ``cp_drop``              Doppler drop                a Doppler line dropped whole
    ======================== =========================== ==========================================================
 
-The bins of coded and inverted lines are sampled by the top-level scoreboard
-with the line's code set, because a drop record carries no masks and no header
-field gives the chip counts or the number of firings.
+The bins of coded, inverted and Doppler lines are sampled by the top-level
+scoreboard with the line's settings, because a drop record carries no masks
+and no header field gives the chip counts, the number of firings or the
+ensemble. A Doppler record (header bit 5) is counted by the monitor but not
+sampled in ``cg_line``, because its word count is 4 C / G and gives no
+factor.
 
 6.2 Counting
 ------------
@@ -276,140 +294,206 @@ counts from the coverage data.
 6.3 Results
 -----------
 
-Every cover point is hit in each build that has it, and none is waived
-(``make coverage`` in ``.ci/run``). The counts below are those of the run of
-release 1.1. The points added for inverted pairs in release 1.2 are judged by
-the same target on every CI run, but their counts were not read into this
-table.
+Every cover point is hit in each build that has it, and none is waived. The
+counts below were read from the report of section 4, on release 1.3. They
+are summed over the runs of each build, and ``-`` marks a point that the
+build does not have.
 
 The cover properties are listed below with their counts.
 
 .. table:: Cover properties
 
-   ================================== ======== ======== ======
-   Point                              LARGE    SMALL    Status
-   ================================== ======== ======== ======
-   ``cov_reset_in_stalled_line``      2        2        hit
-   ``cov_ring_join_lane0``            1573     1898     hit
-   ``cov_ring_join_lane1``            2300     2221     hit
-   ``cov_ring_join_lane2``            1260     -        hit
-   ``cov_ring_join_lane3``            1663     -        hit
-   ``cov_full_weight_past_line``      754      1476     hit
-   ``cov_ramp_weight_past_line``      306      580      hit
-   ``cov_range_past_line``            249      246      hit
-   ``cov_crossfade_at_line_end``      3        3        hit
-   ``cov_zones_1``                    369      361      hit
-   ``cov_zones_2``                    120      128      hit
-   ``cov_zones_3``                    38       40       hit
-   ``cov_zones_4``                    56       43       hit
-   ``cov_shot_b``                     159      139      hit
-   ``cov_shot_b_first_zone``          80       75       hit
-   ``cov_shot_b_past_ramp``           7744     14033    hit
-   ``cov_line_saturation``            9146     13916    hit
-   ``cov_chips_one``                  9        49       hit
-   ``cov_chips_short``                111      96       hit
-   ``cov_chips_mid``                  67       51       hit
-   ``cov_chips_long``                 149      112      hit
-   ``cov_len_one``                    22       43       hit
-   ``cov_len_max``                    70       30       hit
-   ``cov_shot_b``                     123      118      hit
-   ``cov_corr_sat``                   417      426      hit
-   ``cov_word_cross_lane0``           86134    185187   hit
-   ``cov_word_cross_lane1``           86675    174985   hit
-   ``cov_word_cross_lane2``           94988    -        hit
-   ``cov_word_cross_lane3``           91757    -        hit
-   ``cov_index_step_mid_word``        107197   193467   hit
-   ``cov_clamp_high_past_line``       64       256      hit
-   ``cov_clamp_low_past_line``        128      256      hit
-   ``cov_word_past_line``             576      1152     hit
-   ``cov_anchor_past_line``           768      270      hit
-   ``cov_delay_past_line``            23       26       hit
-   ``cov_overrange_seen``             56       48       hit
-   ``cov_overrange_blanked``          23       16       hit
-   ``cov_test_pattern_mismatch``      558      631      hit
-   ``cov_coded_blank_beyond_pattern`` 115      111      hit
-   ``cov_decim_2``                    51       55       hit
-   ``cov_decim_4``                    58       58       hit
-   ``cov_decim_8``                    57       53       hit
-   ``cov_fifo_full``                  222      239      hit
-   ``cov_fifo_no_credit``             2205     3250     hit
-   ``cov_fifo_within_record``         49       41       hit
-   ``cov_admit_while_stalled``        82       67       hit
-   ``cov_drop_while_stalled``         24       22       hit
-   ``cov_locked_write``               720      739      hit
-   ``cov_commit_applied``             250      239      hit
-   ``cov_refused_empty_mask``         3        3        hit
-   ``cov_refused_zone_order``         5        5        hit
-   ``cov_refused_overlap``            2        2        hit
-   ``cov_refused_length``             8        8        hit
-   ``cov_refused_mode``               3        3        hit
-   ``cov_refused_scan``               4        4        hit
-   ``cov_refused_geometry``           6        6        hit
-   ``cov_refused_code``               58       65       hit
-   ``cov_dither_in_distance``         587      575      hit
-   ``cov_pair_first_zone``            62       58       hit
-   ``cov_pair_later_zone``            59       50       hit
-   ``cov_coded_last_zone``            112      110      hit
-   ``cov_refused_in_flight``          319      347      hit
-   ``cov_refused_period``             40       31       hit
-   ``cov_refused_credit``             49       47       hit
-   ``cov_frame_end_reversal``         475      469      hit
-   ``cov_frame_end_table``            206      203      hit
-   ``cov_chip_len_1``                 103      130      hit
-   ``cov_chip_len_16``                146      104      hit
-   ================================== ======== ======== ======
+   ================================== ====================== ====== ====== ======
+   Point                              Module                 LARGE  SMALL  Status
+   ================================== ====================== ====== ====== ======
+   ``cov_reset_in_stalled_line``      ``alb_top``            4      4      hit
+   ``cov_ring_join_lane0``            ``alb_apod_sum``       4999   5773   hit
+   ``cov_ring_join_lane1``            ``alb_apod_sum``       5848   5979   hit
+   ``cov_ring_join_lane2``            ``alb_apod_sum``       3761   -      hit
+   ``cov_ring_join_lane3``            ``alb_apod_sum``       5327   -      hit
+   ``cov_full_weight_past_line``      ``alb_apod_sum``       754    1476   hit
+   ``cov_ramp_weight_past_line``      ``alb_apod_sum``       306    580    hit
+   ``cov_range_past_line``            ``alb_apod_sum``       249    246    hit
+   ``cov_crossfade_at_line_end``      ``alb_zone_blend``     3      3      hit
+   ``cov_zones_1``                    ``alb_zone_blend``     1890   1943   hit
+   ``cov_zones_2``                    ``alb_zone_blend``     251    280    hit
+   ``cov_zones_3``                    ``alb_zone_blend``     163    88     hit
+   ``cov_zones_4``                    ``alb_zone_blend``     107    93     hit
+   ``cov_shot_b``                     ``alb_zone_blend``     609    532    hit
+   ``cov_shot_b_first_zone``          ``alb_zone_blend``     271    265    hit
+   ``cov_invert_shot_b``              ``alb_zone_blend``     319    253    hit
+   ``cov_invert_first_zone``          ``alb_zone_blend``     156    132    hit
+   ``cov_invert_later_zone``          ``alb_zone_blend``     163    121    hit
+   ``cov_shot_b_past_ramp``           ``alb_zone_blend``     18548  33322  hit
+   ``cov_line_saturation``            ``alb_zone_blend``     24021  38527  hit
+   ``cov_flags_kept_by_member``       ``alb_zone_blend``     280    303    hit
+   ``cov_chips_one``                  ``alb_pulse_comp``     10     61     hit
+   ``cov_chips_short``                ``alb_pulse_comp``     172    213    hit
+   ``cov_chips_mid``                  ``alb_pulse_comp``     246    196    hit
+   ``cov_chips_long``                 ``alb_pulse_comp``     179    138    hit
+   ``cov_len_one``                    ``alb_pulse_comp``     22     98     hit
+   ``cov_len_max``                    ``alb_pulse_comp``     86     41     hit
+   ``cov_shot_b``                     ``alb_pulse_comp``     224    226    hit
+   ``cov_shot_b_unpaired``            ``alb_pulse_comp``     13     19     hit
+   ``cov_invert_bypass``              ``alb_pulse_comp``     266    199    hit
+   ``cov_corr_sat``                   ``alb_pulse_comp``     415    477    hit
+   ``cov_word_cross_lane0``           ``alb_delay_mem``      267885 591513 hit
+   ``cov_word_cross_lane1``           ``alb_delay_mem``      283030 592081 hit
+   ``cov_word_cross_lane2``           ``alb_delay_mem``      298137 -      hit
+   ``cov_word_cross_lane3``           ``alb_delay_mem``      302049 -      hit
+   ``cov_index_step_mid_word``        ``alb_delay_mem``      344113 634965 hit
+   ``cov_clamp_high_past_line``       ``alb_delay_mem``      64     256    hit
+   ``cov_clamp_low_past_line``        ``alb_delay_mem``      128    256    hit
+   ``cov_wall_0``                     ``alb_doppler``        55     62     hit
+   ``cov_wall_1``                     ``alb_doppler``        118    111    hit
+   ``cov_wall_2``                     ``alb_doppler``        71     87     hit
+   ``cov_wall_3``                     ``alb_doppler``        49     33     hit
+   ``cov_gate_1``                     ``alb_doppler``        82     84     hit
+   ``cov_gate_2``                     ``alb_doppler``        144    102    hit
+   ``cov_gate_4``                     ``alb_doppler``        34     75     hit
+   ``cov_gate_8``                     ``alb_doppler``        33     32     hit
+   ``cov_ensemble_2``                 ``alb_doppler``        22     26     hit
+   ``cov_ensemble_16``                ``alb_doppler``        64     59     hit
+   ``cov_exp_zero``                   ``alb_doppler_norm``   8111   7424   hit
+   ``cov_exp_max``                    ``alb_doppler_norm``   1      1      hit
+   ``cov_round_carry``                ``alb_doppler_norm``   163    129    hit
+   ``cov_word_past_line``             ``alb_fir_bank``       576    1152   hit
+   ``cov_anchor_past_line``           ``alb_focus_law``      768    270    hit
+   ``cov_delay_past_line``            ``alb_focus_law``      23     26     hit
+   ``cov_overrange_seen``             ``alb_adc_ingest``     118    129    hit
+   ``cov_overrange_blanked``          ``alb_adc_ingest``     22     9      hit
+   ``cov_test_pattern_mismatch``      ``alb_adc_ingest``     805    544    hit
+   ``cov_coded_blank_beyond_pattern`` ``alb_adc_ingest``     267    185    hit
+   ``cov_overrange_kept_by_member``   ``alb_adc_ingest``     43     46     hit
+   ``cov_decim_2``                    ``alb_iq_demod``       86     90     hit
+   ``cov_decim_4``                    ``alb_iq_demod``       1105   1079   hit
+   ``cov_decim_8``                    ``alb_iq_demod``       713    738    hit
+   ``cov_sat_kept_by_member``         ``alb_iq_demod``       63     60     hit
+   ``cov_fifo_full``                  ``alb_line_packer``    222    237    hit
+   ``cov_fifo_no_credit``             ``alb_line_packer``    2205   3249   hit
+   ``cov_fifo_within_record``         ``alb_line_packer``    57     43     hit
+   ``cov_admit_while_stalled``        ``alb_line_packer``    103    95     hit
+   ``cov_drop_while_stalled``         ``alb_line_packer``    23     25     hit
+   ``cov_inverted_record``            ``alb_line_packer``    169    145    hit
+   ``cov_inverted_drop``              ``alb_line_packer``    8      4      hit
+   ``cov_doppler_record``             ``alb_line_packer``    224    226    hit
+   ``cov_doppler_drop``               ``alb_line_packer``    2      2      hit
+   ``cov_pri_late_trailer``           ``alb_line_packer``    15     20     hit
+   ``cov_locked_write``               ``alb_regfile``        703    726    hit
+   ``cov_commit_applied``             ``alb_regfile_commit`` 422    417    hit
+   ``cov_refused_empty_mask``         ``alb_regfile_commit`` 5      5      hit
+   ``cov_refused_zone_order``         ``alb_regfile_commit`` 6      6      hit
+   ``cov_refused_overlap``            ``alb_regfile_commit`` 2      2      hit
+   ``cov_refused_length``             ``alb_regfile_commit`` 16     17     hit
+   ``cov_refused_mode``               ``alb_regfile_commit`` 14     20     hit
+   ``cov_refused_scan``               ``alb_regfile_commit`` 4      4      hit
+   ``cov_refused_geometry``           ``alb_regfile_commit`` 6      6      hit
+   ``cov_refused_code``               ``alb_regfile_commit`` 83     80     hit
+   ``cov_refused_doppler``            ``alb_regfile_commit`` 76     67     hit
+   ``cov_refused_code_invert``        ``alb_regfile_commit`` 34     34     hit
+   ``cov_applied_invert_loose_chips`` ``alb_regfile_commit`` 42     48     hit
+   ``cov_dither_in_distance``         ``alb_scan_encoder``   743    718    hit
+   ``cov_invert_eighth_shot``         ``alb_scan_seq``       7      6      hit
+   ``cov_pair_first_zone``            ``alb_scan_seq``       255    244    hit
+   ``cov_pair_later_zone``            ``alb_scan_seq``       342    258    hit
+   ``cov_invert_first_zone``          ``alb_scan_seq``       172    143    hit
+   ``cov_invert_later_zone``          ``alb_scan_seq``       154    111    hit
+   ``cov_invert_last_zone``           ``alb_scan_seq``       104    57     hit
+   ``cov_coded_last_zone``            ``alb_scan_seq``       207    236    hit
+   ``cov_invert_with_pair``           ``alb_scan_seq``       117    72     hit
+   ``cov_member_late``                ``alb_scan_seq``       106    53     hit
+   ``cov_member_waits_due``           ``alb_scan_seq``       1051   1094   hit
+   ``cov_ensemble_2``                 ``alb_scan_seq``       24     23     hit
+   ``cov_ensemble_16``                ``alb_scan_seq``       28     28     hit
+   ``cov_doppler_paired``             ``alb_scan_seq``       198    162    hit
+   ``cov_doppler_inverted``           ``alb_scan_seq``       129    60     hit
+   ``cov_doppler_coded``              ``alb_scan_seq``       257    232    hit
+   ``cov_doppler_zones``              ``alb_scan_seq``       514    291    hit
+   ``cov_refused_in_flight``          ``alb_scan_walk``      499    504    hit
+   ``cov_refused_period``             ``alb_scan_walk``      38     29     hit
+   ``cov_refused_credit``             ``alb_scan_walk``      160    135    hit
+   ``cov_frame_end_reversal``         ``alb_scan_walk``      835    823    hit
+   ``cov_frame_end_table``            ``alb_scan_walk``      417    407    hit
+   ``cov_chip_len_1``                 ``alb_tx_gen``         128    205    hit
+   ``cov_chip_len_16``                ``alb_tx_gen``         203    161    hit
+   ``cov_invert_latched``             ``alb_tx_gen``         358    290    hit
+   ``cov_invert_cuts_pattern``        ``alb_tx_gen``         19     32     hit
+   ================================== ====================== ====== ====== ======
 
 The covergroup bins are listed below with their counts.
 
 .. table:: Covergroup bins hit
 
-   =============================================== ======== ======== ======
-   Point                                           LARGE    SMALL    Status
-   =============================================== ======== ======== ======
-   ``cg_line.cp_zones.four``                       36       32       hit
-   ``cg_line.cp_zones.one``                        327      332      hit
-   ``cg_line.cp_zones.three``                      25       25       hit
-   ``cg_line.cp_zones.two``                        96       100      hit
-   ``cg_line.cp_format.rf``                        403      392      hit
-   ``cg_line.cp_format.iq_decim_2``                28       32       hit
-   ``cg_line.cp_format.iq_decim_4``                24       37       hit
-   ``cg_line.cp_format.iq_decim_8``                29       28       hit
-   ``cg_line.cr_zones_format.four_x_iq_decim_2``   3        3        hit
-   ``cg_line.cr_zones_format.four_x_iq_decim_4``   3        3        hit
-   ``cg_line.cr_zones_format.four_x_iq_decim_8``   7        3        hit
-   ``cg_line.cr_zones_format.four_x_rf``           23       23       hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_2``    19       19       hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_4``    11       24       hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_8``    16       19       hit
-   ``cg_line.cr_zones_format.one_x_rf``            281      270      hit
-   ``cg_line.cr_zones_format.three_x_iq_decim_2``  3        3        hit
-   ``cg_line.cr_zones_format.three_x_iq_decim_4``  7        3        hit
-   ``cg_line.cr_zones_format.three_x_iq_decim_8``  3        3        hit
-   ``cg_line.cr_zones_format.three_x_rf``          12       16       hit
-   ``cg_line.cr_zones_format.two_x_iq_decim_2``    3        7        hit
-   ``cg_line.cr_zones_format.two_x_iq_decim_4``    3        7        hit
-   ``cg_line.cr_zones_format.two_x_iq_decim_8``    3        3        hit
-   ``cg_line.cr_zones_format.two_x_rf``            87       83       hit
-   ``cg_line.cp_length.short_line``                367      382      hit
-   ``cg_line.cp_length.mid_line``                  93       91       hit
-   ``cg_line.cp_length.full_line``                 24       16       hit
-   ``cg_record.cp_type.drop``                      11       11       hit
-   ``cg_record.cp_type.line``                      500      489      hit
-   ``cg_record.cp_direction.forward``              468      457      hit
-   ``cg_record.cp_direction.reverse``              43       43       hit
-   ``cg_record.cp_ready.always_ready``             349      346      hit
-   ``cg_record.cp_ready.random_high``              117      97       hit
-   ``cg_record.cp_ready.random_low``               29       46       hit
-   ``cg_record.cp_ready.long_stall``               16       11       hit
-   ``cg_code.cp_chips.one``                        5        18       hit
-   ``cg_code.cp_chips.two_to_seven``               62       57       hit
-   ``cg_code.cp_chips.eight_to_twelve``            33       23       hit
-   ``cg_code.cp_chips.thirteen_to_sixteen``        74       52       hit
-   ``cg_code.cp_chip_len.one``                     8        18       hit
-   ``cg_code.cp_chip_len.sixteen``                 31       16       hit
-   ``cg_code.cp_pair.first_zone``                  49       45       hit
-   ``cg_code.cp_pair.later_zone``                  45       37       hit
-   ``cg_coded_line.cp_pair_drop.shot_b_drop``      4        4        hit
-   ``cg_coded_line.cp_comp_sat.saturated``         7        3        hit
-   ``cg_coded_line.cp_coded_last.coded_last_zone`` 94       94       hit
-   =============================================== ======== ======== ======
+   =================================================== ===== ===== ======
+   Point                                               LARGE SMALL Status
+   =================================================== ===== ===== ======
+   ``cg_line.cp_zones.four``                           58    60    hit
+   ``cg_line.cp_zones.one``                            462   459   hit
+   ``cg_line.cp_zones.three``                          33    35    hit
+   ``cg_line.cp_zones.two``                            130   134   hit
+   ``cg_line.cp_format.rf``                            548   537   hit
+   ``cg_line.cp_format.iq_decim_2``                    66    70    hit
+   ``cg_line.cp_format.iq_decim_4``                    32    45    hit
+   ``cg_line.cp_format.iq_decim_8``                    37    36    hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_2``       5     5     hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_4``       5     5     hit
+   ``cg_line.cr_zones_format.four_x_iq_decim_8``       9     9     hit
+   ``cg_line.cr_zones_format.four_x_rf``               39    41    hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_2``        53    53    hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_4``        11    28    hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_8``        20    19    hit
+   ``cg_line.cr_zones_format.one_x_rf``                378   359   hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_2``      3     3     hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_4``      7     3     hit
+   ``cg_line.cr_zones_format.three_x_iq_decim_8``      3     3     hit
+   ``cg_line.cr_zones_format.three_x_rf``              20    26    hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_2``        5     9     hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_4``        9     9     hit
+   ``cg_line.cr_zones_format.two_x_iq_decim_8``        5     5     hit
+   ``cg_line.cr_zones_format.two_x_rf``                111   111   hit
+   ``cg_line.cp_length.short_line``                    417   433   hit
+   ``cg_line.cp_length.mid_line``                      242   239   hit
+   ``cg_line.cp_length.full_line``                     24    16    hit
+   ``cg_record.cp_type.drop``                          13    13    hit
+   ``cg_record.cp_type.line``                          902   891   hit
+   ``cg_record.cp_direction.forward``                  872   861   hit
+   ``cg_record.cp_direction.reverse``                  43    43    hit
+   ``cg_record.cp_ready.always_ready``                 695   686   hit
+   ``cg_record.cp_ready.random_high``                  141   127   hit
+   ``cg_record.cp_ready.random_low``                   53    73    hit
+   ``cg_record.cp_ready.long_stall``                   26    18    hit
+   ``cg_code.cp_chips.one``                            5     24    hit
+   ``cg_code.cp_chips.two_to_seven``                   80    93    hit
+   ``cg_code.cp_chips.eight_to_twelve``                60    50    hit
+   ``cg_code.cp_chips.thirteen_to_sixteen``            94    66    hit
+   ``cg_code.cp_chip_len.one``                         10    28    hit
+   ``cg_code.cp_chip_len.sixteen``                     35    22    hit
+   ``cg_code.cp_pair.first_zone``                      60    62    hit
+   ``cg_code.cp_pair.later_zone``                      69    67    hit
+   ``cg_coded_line.cp_pair_drop.shot_b_drop``          4     4     hit
+   ``cg_coded_line.cp_comp_sat.saturated``             7     3     hit
+   ``cg_coded_line.cp_coded_last.coded_last_zone``     129   135   hit
+   ``cg_invert_line.cp_invert_first.first_zone``       87    79    hit
+   ``cg_invert_line.cp_invert_later.later_zone``       21    29    hit
+   ``cg_invert_line.cp_invert_last.last_zone``         91    83    hit
+   ``cg_invert_line.cp_invert_by_pair.next_to_pair``   18    18    hit
+   ``cg_invert_line.cp_invert_reserved.reserved_code`` 62    60    hit
+   ``cg_invert_line.cp_eight_firings.eight``           55    56    hit
+   ``cg_invert_line.cp_invert_drop.inverted_drop``     1     1     hit
+   ``cg_doppler_line.cp_members.two``                  20    20    hit
+   ``cg_doppler_line.cp_members.three_to_eight``       137   139   hit
+   ``cg_doppler_line.cp_members.nine_to_fifteen``      20    18    hit
+   ``cg_doppler_line.cp_members.sixteen``              27    27    hit
+   ``cg_doppler_line.cp_wall.none``                    39    36    hit
+   ``cg_doppler_line.cp_wall.one``                     94    92    hit
+   ``cg_doppler_line.cp_wall.two``                     52    64    hit
+   ``cg_doppler_line.cp_wall.three``                   19    12    hit
+   ``cg_doppler_line.cp_gate.one``                     57    61    hit
+   ``cg_doppler_line.cp_gate.two``                     121   87    hit
+   ``cg_doppler_line.cp_gate.four``                    15    51    hit
+   ``cg_doppler_line.cp_gate.eight``                   11    5     hit
+   ``cg_doppler_line.cp_decim.eight``                  71    73    hit
+   ``cg_doppler_line.cp_decim.four``                   133   131   hit
+   ``cg_doppler_line.cp_late.late_member``             8     8     hit
+   ``cg_doppler_line.cp_drop.doppler_drop``            1     1     hit
+   =================================================== ===== ===== ======

@@ -39,13 +39,17 @@ count of the tests. Verilator builds each testbench once per build, with its
 coverage counters, in ``build/verilator``, and every Verilator run of ``make
 test`` writes its coverage data, which CI measures (``COV_RUNS``) instead of
 running the tests again. Verilator's lifetime optimizations are skipped, and
-files that hold coroutines are compiled without optimization. A clean CI run
-took 19 minutes (1,154 s, 314 tests passed) on the 8-core machine.
+files that hold coroutines are compiled without optimization. In a CI run of
+this revision on a clean clone, the longest lane took 37 minutes on the 8-core
+machine (``make test`` 2,136 s with 380 tests passed, then ``make coverage``
+72 s).
 
 2. Unit testbenches
 ===================
 
-The unit testbenches are listed below with what each checks.
+The unit testbenches are listed below with what each checks. The model
+self-test runs in ``make test`` as the unit entry ``unit/model_selftest``, in
+both builds and in both simulators, like the testbenches of the RTL units.
 
 .. list-table:: Unit testbenches
    :header-rows: 1
@@ -53,13 +57,13 @@ The unit testbenches are listed below with what each checks.
    * - Testbench
      - Checks
    * - ``tb_regfile``
-     - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset
+     - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset, the Doppler registers with their unused bits and byte strobes, every refusal of the Doppler check and its legal neighbour, the Doppler fields left unchecked without the flag, random line and ensemble settings against the model, and ``ERROR.PRI_LATE`` from its event with its interrupt and a clear in the event's cycle
    * - ``tb_scan``
-     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time
+     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, and a reset in its fourth member
    * - ``tb_tx``
      - every zone's pulser words against the pattern table for random delays, and coded firings with one to 16 chips of 1 to 16 samples, negative and zero chips, patterns shorter than the chip, code B for a shot B and codes cut short by the next firing
    * - ``tb_ingest``
-     - acquisition timing and alignment for random receive origins and deskews, blanking (over the code length for coded firings), the acquisition length of coded firings, overrange mask and the ramp test-pattern checker with injected errors
+     - acquisition timing and alignment for random receive origins and deskews, blanking (over the code length for coded firings), the acquisition length of coded firings, overrange mask and the ramp test-pattern checker with injected errors, the split line-first and member-first flags, and a Doppler line whose overrange falls in member 0 alone
    * - ``tb_delay``
      - read windows, tap offsets, phases and clamps for real focus laws and for laws with slopes 0 to 16, the index crossing a word boundary at every lane, over consecutive firings
    * - ``tb_focus``
@@ -71,13 +75,17 @@ The unit testbenches are listed below with what each checks.
    * - ``tb_comp``
      - the pulse compressor bit-exact against its own model for Barker and Golay codes and random codes, chip lengths, shifts and chip filters, saturation, the exact cycle of every output word, uncoded firings passed in the same cycle, and a reset in mid-firing
    * - ``tb_blend``
-     - one to four zones with random starts and blends, a crossfade at the last sample of the line, a buffer preloaded with an earlier line's data, pairs on the first and on later zones, lines of eight firings, saturation of the final rounding, firing-done timing, the RF path through the IQ unit
+     - one to four zones with random starts and blends, a crossfade at the last sample of the line, a buffer preloaded with an earlier line's data, pairs on the first and on later zones, lines of eight firings, saturation of the final rounding, firing-done timing, the RF path through the IQ unit, the member fields of every word, and Doppler lines whose range and saturation flags, raised in one member, stay set in the later members and clear at the next line's first firing
    * - ``tb_iq``
-     - NCO, mixer and decimating filters bit-exact for all three factors, random NCO values and line lengths, consecutive RF and IQ lines, output completion time
+     - NCO, mixer and decimating filters bit-exact for all three factors, random NCO values and line lengths, consecutive RF and IQ lines, output completion time, the IQ pair latency of 13 cycles, and Doppler ensembles whose members start back to back or up to three cycles apart, with saturation carried from member to member and cleared by the next ensemble
    * - ``tb_packer``
-     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled
+     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled, Doppler records of 4 C / G words for both factors and every gate, the largest record from 16 members of eight firings, the PRI-late trailer bit, and drops of Doppler lines
+   * - ``tb_doppler``
+     - the Doppler processor against a bit-true model of its own, written from the specification: random IQ pairs for every K and G with M = 2, 3 and 16, C from 8 to 512, still targets with zero-sum filters, exponents 0 to 24 and R0 in the rounding carry, cells with abs(R1) near R0, full-scale data and taps that take abs(y) to 2\ :sup:`20`, two lines in a row and a line after reset over a state memory left by earlier data, lines without the Doppler flag in bypass, random gaps and pairs timed at the shortest PRI, the exact latency and output rate, and a reset in each part of a line
    * - ``tb_ram``
      - the RAM wrappers mapped onto the kit's macro models against their behavioural form
+   * - ``tb_model_selftest``
+     - the reference model of the top-level testbench against hand-worked cases (arithmetic, single and multiple zones, coded and inverted firings, echoes of the transmitted waveform, IQ mode, and Doppler arithmetic, member times, records and register words), with no RTL
 
 3. Top-level tests
 ==================
@@ -158,14 +166,41 @@ requirements and the design review as below.
      - reset in the middle of shot B of an inverted line with the output stalled and an access in the first cycle after it, and a stall that drops an inverted line
    * - ``invert_random``
      - random lines mixing inverted, plain, coded and paired zones under stalls and APB traffic
+   * - ``doppler_still``
+     - still echoes on the first line after power-up, every word 0 with zero-sum filters of two to four taps, and M Re R1 within M of (M - 1) R0 with Im R1 = 0 without a wall filter
+   * - ``doppler_moving``
+     - targets turning 0.2 to 1.6 pi a member, past the aliasing limit, with one to four taps, and the phase of R1 summed over the record against the expected turn
+   * - ``doppler_shapes``
+     - nine ensemble shapes from N = 64 to 4,096, D = 4 and 8, M = 2 to 16 and G = 1 to 8, with abs(R1) <= R0 and the exponent rule checked on every output cell
+   * - ``doppler_zones``
+     - members of two, three and four zones mixing plain, coded, paired and inverted transmits with crossfades, over still and moving scatterers
+   * - ``doppler_pri``
+     - the start of every member on the pins with T equal to a member's duration, one cycle short, 0 and well above, for one zone and for plain, inverted and coded zones, with the PRI-late trailer bit, ``ERROR.PRI_LATE`` and its interrupt
+   * - ``doppler_flags``
+     - overrange and FIR saturation in member 0 alone or in every member, and delay range, with the trailer flags, the sticky ``ERROR`` bits and ``CNT_OVERRANGE``, which counts the line once
+   * - ``doppler_exponent``
+     - output cells with R0 at 2\ :sup:`17+e` - 1, inside and just below the rounding carry and just above 2\ :sup:`17+e`, from taps searched on a probe line, against sums computed in the test
+   * - ``doppler_stall_drop``
+     - a stalled stream that drops the eighth line of 1,024 words, then shorter records of a wider gate behind random stalls, with ``CNT_DROPPED``
+   * - ``doppler_reset``
+     - reset in a later member while the stream holds the record of the line before, an access in the first cycle after it, the Doppler registers and counters at their reset values, nothing of the cut line on the stream, then Doppler lines against the model
+   * - ``doppler_refused``
+     - crossings in every member of an ensemble refused and counted in ``CNT_REFUSED`` and ``ERROR.REFUSED``
+   * - ``doppler_commit``
+     - each refusal of the Doppler check beside its legal neighbour, the Doppler fields left unchecked without the flag, and a second cause beside the Doppler cause
+   * - ``doppler_bmode``
+     - frames of Doppler, RF and IQ lines switched by commits at frame ends, with the header bits read from the records
+   * - ``doppler_random``
+     - random ensembles of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds
 
 4. Measured targets
 ===================
 
 The requirements' targets are measured by the make targets below. Their
 figures are reported in the README. The simulator runs of ``make
-delay-accuracy``, ``make accuracy``, ``make latency``, ``make line-rate`` and
-``make mutants`` start from the random state of ``SEED``, as the tests do.
+delay-accuracy``, ``make accuracy``, ``make latency``, ``make line-rate``,
+``make doppler`` and ``make mutants`` start from the random state of
+``SEED``, as the tests do.
 
 .. list-table:: Measured targets
    :header-rows: 1
@@ -177,19 +212,84 @@ delay-accuracy``, ``make accuracy``, ``make latency``, ``make line-rate`` and
    * - ``make accuracy``
      - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets
    * - ``make latency``
-     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives
+     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives, then 1,000 lines of Doppler and RF sets in both directions under stalls and register traffic, with every firing against the timing counts, the spacing m T of the members and the Doppler latency of 24 cycles from the last IQ pair of output cell 0 to the first record beat
    * - ``make line-rate``
-     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, and the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line
+     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line, and the best rate of a Doppler line of eight members (N = 4,096, D = 8) at the shortest T at which no member is late
    * - ``make harmonic``
      - error of the harmonic-band FIR bank against the ideal delay across its band and above it, and the fundamental cancellation and harmonic peak of a point target, still and with lateral motion between the shots, on the axis and half a beam width off it. The requirements set no figure for them.
+   * - ``make doppler``
+     - velocity error of a target on the axis over a sweep to 1.5 times the aliasing limit with one and two taps, clutter rejection of each wall filter still and with lateral probe motion of W/64 to W/4 a member, and R0 and R1 of every captured line against the float model of the ensemble. The requirements set no figure for them.
    * - ``make sidelobes``
      - peak position, main-lobe width, peak and integrated sidelobe levels of a point target for a Barker-13 line and a Golay-16 pair line at a short and at the longest chip, with the echo of the chips actually sent and the real-geometry echo model, against the float model and the unstretched code. The requirements set no figure for them.
    * - ``make mutants``
-     - the 30 drawn one-line faults against the unit tests named in ``dv/mutants/mutants.tsv``
+     - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived rows
    * - ``make gls``
      - ``rf_single_zone`` on the synthesized netlist of each build, with the kit's cell and SRAM models, against the reference model
    * - ``make gls-reset``
      - every control output (``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``irq_o``, each ``tx_pulse_o`` bit) known in reset and in 500 cycles after it, netlist started from X
+
+Each row of the mutant table is a one-line fault that ``dv/mutants/run.py``
+plants in a copy of the RTL, and the unit test named in the row must fail on
+it. A failed check or assertion and the testbench's cycle watchdog are kills,
+and a build error or a wall-clock time-out is none. ``dv/mutants/draw.py``
+draws the lines, about half of them in control logic, and takes each fault
+from its fixed list of operators. A revision draws only on the lines it added
+or changed (``--since``), and rows already drawn follow their text when edits
+move it (``--relocate``). A row leaves the table only when it does not build
+or its text is gone. At most two survivors can be waived, each shown
+equivalent by a proof in ``dv/mutants/eqy/``.
+
+The rows are listed below by the revision that drew them.
+
+.. list-table:: Mutant rows
+   :header-rows: 1
+
+   * - Drawn for
+     - Rows
+     - Killed
+     - Waived
+     - Survived
+   * - release 1.0
+     - 28
+     - 26
+     - 2 (rows 11 and 27)
+     - 0
+   * - release 1.1 (pulse compression)
+     - 12
+     - 12
+     - 0
+     - 0
+   * - pulse inversion
+     - 4
+     - 4
+     - 0
+     - 0
+   * - Doppler ensembles (rows 51 to 65)
+     - 14
+     - 12
+     - 0
+     - 2 (rows 62 and 64)
+
+For the Doppler revision 14 rows were drawn on the lines changed since
+release 1.2, five of them in the Doppler processor. Row 60 gave a second
+driver to one element of ``cell_sum`` in ``alb_doppler_norm`` and did not
+build, so it left the table and row 65 was drawn in the Doppler processor in
+its place. Row 17 of release 1.0 left the table because the register file's
+address split was rewritten when its read decode moved to
+``alb_regfile_decode.sv``.
+
+Rows 62 and 64 survive and are proved equivalent, but both waivers are taken,
+so ``make mutants`` reports them as failures. Row 64 widens one operand of
+``r1_square`` in ``alb_doppler_norm``, which only the assertion
+``r1_within_r0_a`` reads and whose low bits do not change
+(``dv/mutants/eqy/64.eqy``). Row 62 takes the member of an IQ pair one
+decimator stage early. The demodulator reads the member only with a valid
+pair, and ``dv/mutants/eqy/62.sby`` proves by induction that the two stages
+agree on every valid pair while members reach the demodulator at least 100
+idle cycles apart. A member lasts at least 101 cycles beyond its line words.
+The stages part on a valid pair only when members are 6 idle cycles apart or
+fewer, which no legal ensemble reaches, so no test written from the
+specification can kill the row.
 
 5. Invariants
 =============
@@ -202,6 +302,13 @@ asserts (no commit applied while a line is in flight) and the sequencer tests
 check under dither and reversals. The delay error stays within its bound,
 which ``tb_focus`` checks on every sample and every top-level record checks
 through the exact model.
+
+A Doppler ensemble is one line in flight and yields one record. Its members
+fire in order, each at F\ :sub:`0` + m T or, when late, as soon as the
+dead-time rule allows. ``tb_scan`` and ``doppler_pri`` check this on the pins,
+and the sequencer proof covers member order and spacing for every input
+(Alaotra-BF Formal Verification, section 4). The packer proof covers the
+records of Doppler lines (same document, section 3).
 
 While ``rst_ni`` is low no port may accept or give a transfer. The top-level
 testbench asserts this in every test on both clock edges (``pready_o``,
@@ -288,7 +395,7 @@ The cover properties are listed below with the tests that hit them.
    * - ``cov_reset_in_stalled_line``
      - ``alb_top``
      - reset is asserted in the clock after one with a line in flight and ``m_axis_tready_i`` low
-     - ``reset_mid_line``
+     - ``reset_mid_line``, ``reset_shot_b``, ``reset_invert_shot_b``, ``doppler_reset``
    * - ``cov_commit_applied``
      - ``alb_regfile_commit``
      - a commit is applied
@@ -308,7 +415,7 @@ The cover properties are listed below with the tests that hit them.
    * - ``cov_refused_in_flight``, ``cov_refused_period``, ``cov_refused_credit``
      - ``alb_scan_walk``
      - a crossing is refused because a line is in flight, the minimum period has not passed, or the FIFO has no room for a drop record
-     - ``tb_scan`` (``fifo_refusal`` also for the credit)
+     - ``tb_scan`` (``doppler_refused`` and ``line_rate`` also for a line in flight, ``fifo_refusal`` for the credit)
    * - ``cov_frame_end_reversal``, ``cov_frame_end_table``
      - ``alb_scan_walk``
      - a frame ends at a reversal or at the last table entry
@@ -381,9 +488,51 @@ The cover properties are listed below with the tests that hit them.
      - ``alb_line_packer``
      - the record of a line with an inverted zone is written, or such a line is dropped
      - ``tb_packer``, ``invert_stall_drop``, ``invert_random``
+   * - ``cov_doppler_record``, ``cov_doppler_drop``, ``cov_pri_late_trailer``
+     - ``alb_line_packer``
+     - the record of a Doppler line is written, a Doppler line is dropped, or a record with the PRI-late bit is written
+     - ``tb_packer`` (all three), every Doppler test (record), ``doppler_stall_drop`` (drop), ``doppler_pri`` and ``doppler_random`` (PRI-late bit)
+   * - ``cov_refused_doppler``
+     - ``alb_regfile_commit``
+     - a commit is refused for its Doppler check
+     - ``tb_regfile``, ``doppler_commit``
+   * - ``cov_member_late``, ``cov_member_waits_due``
+     - ``alb_scan_seq``
+     - a member starts late, or a member ready to start waits until it is due
+     - ``tb_scan``, ``doppler_pri``, ``doppler_random`` (both), most Doppler tests (waiting)
+   * - ``cov_ensemble_2``, ``cov_ensemble_16``
+     - ``alb_scan_seq``
+     - the last member of an ensemble of 2 or of 16 members starts
+     - ``tb_scan``, ``doppler_shapes``, ``doppler_commit`` (both), ``doppler_random`` (2), ``doppler_exponent`` (16)
+   * - ``cov_doppler_paired``, ``cov_doppler_inverted``, ``cov_doppler_coded``, ``cov_doppler_zones``
+     - ``alb_scan_seq``
+     - a paired, an inverted, a coded or a later-zone firing of a member after the first starts
+     - ``tb_scan``, ``doppler_zones``, ``doppler_random`` (all four), ``doppler_pri`` (all but the paired firing)
+   * - ``cov_overrange_kept_by_member``
+     - ``alb_adc_ingest``
+     - a later member starts while the line's overrange mask is set
+     - ``tb_ingest``, ``doppler_flags``, ``doppler_shapes``
+   * - ``cov_flags_kept_by_member``
+     - ``alb_zone_blend``
+     - a later member starts while the line's range or saturation flag is set
+     - ``tb_blend``, ``doppler_flags`` and most Doppler tests
+   * - ``cov_sat_kept_by_member``
+     - ``alb_iq_demod``
+     - the first IQ pair of a later member leaves while the line's saturation flag is set
+     - ``tb_iq``
+   * - ``cov_wall_0`` to ``cov_wall_3``, ``cov_gate_1`` to ``cov_gate_8``, ``cov_ensemble_2``, ``cov_ensemble_16``
+     - ``alb_doppler``
+     - the last output of a Doppler line with that K, G or M leaves the processor
+     - ``tb_doppler`` (all), ``doppler_commit`` (all but ``cov_gate_8``), ``doppler_shapes`` (all but ``cov_wall_1``), and other Doppler tests
+   * - ``cov_exp_zero``, ``cov_exp_max``, ``cov_round_carry``
+     - ``alb_doppler_norm``
+     - an output cell leaves with exponent 0 or 31, or R0 rounds up to 2\ :sup:`17` and takes the next exponent
+     - ``tb_doppler`` (all three), ``doppler_exponent`` (0 and the carry), most Doppler tests (0)
 
-The covergroup ``cg_line`` is sampled on every line record and ``cg_record``
-on every record. Their bins are listed below with the tests that hit them.
+The covergroup ``cg_record`` is sampled on every record and ``cg_line`` on
+every line record except those of Doppler lines, whose word count gives no
+factor. The scoreboard samples ``cg_doppler_line`` on every Doppler line it
+checks, dropped or not. Their bins are listed below with the tests that hit them.
 
 .. list-table:: Covergroup bins
    :header-rows: 1
@@ -448,3 +597,21 @@ on every record. Their bins are listed below with the tests that hit them.
    * - ``cg_invert_line.cp_invert_drop``
      - an inverted line dropped whole
      - ``invert_stall_drop``
+   * - ``cg_doppler_line.cp_members``
+     - 2, 3 to 8, 9 to 15 and 16 members
+     - ``doppler_shapes`` and ``doppler_commit`` (2, 3 to 8 and 16), ``doppler_moving``, ``doppler_still`` and ``doppler_random`` (9 to 15)
+   * - ``cg_doppler_line.cp_wall``
+     - K = 0, 1, 2 and 3
+     - ``doppler_still``, ``doppler_moving``, ``doppler_commit``
+   * - ``cg_doppler_line.cp_gate``
+     - G = 1, 2, 4 and 8
+     - ``doppler_shapes`` (all), ``doppler_moving`` (1, 2 and 8), ``doppler_random`` (1, 2 and 4)
+   * - ``cg_doppler_line.cp_decim``
+     - D = 4 and 8
+     - ``doppler_shapes``, ``doppler_bmode``, ``doppler_random``
+   * - ``cg_doppler_line.cp_late``
+     - a line with a late member
+     - ``doppler_pri``, ``doppler_random``
+   * - ``cg_doppler_line.cp_drop``
+     - a Doppler line dropped whole
+     - ``doppler_stall_drop``
