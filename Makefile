@@ -338,6 +338,12 @@ synth:
 	  $(call SYNTH_RUN,$$build,$(BUILD_DIR)/synth/$$build) || status=1; \
 	  echo "synth $$build:"; \
 	  cat $(BUILD_DIR)/synth/$$build/area.rpt $(BUILD_DIR)/synth/$$build/slack.rpt 2>/dev/null; \
+	  slack=$$(awk '/^worst slack/ {print $$3}' $(BUILD_DIR)/synth/$$build/slack.rpt 2>/dev/null); \
+	  if [ -z "$$slack" ]; then \
+	    echo "synth $$build: FAIL, no worst slack in the report"; status=1; \
+	  elif awk -v slack="$$slack" 'BEGIN { exit !(slack < 0) }'; then \
+	    echo "synth $$build: FAIL, negative setup slack $$slack ns"; status=1; \
+	  fi; \
 	done; \
 	exit $$status
 
