@@ -5,10 +5,10 @@ Alaotra-BF Layout and Equivalence Sign-off
 1. Design
 =========
 
-Full-size synthesis of ``alb_top`` gives about 990,000 cells in the large
-build and 450,000 in the small build (``make synth``), far past the 40,000
+Full-size synthesis of ``alb_top`` gives about 1,020,000 cells in the large
+build and 490,000 in the small build (``make synth``), far past the 40,000
 cells above which the block is laid out at reduced sizes or unit by unit. It
-is therefore laid out unit by unit. Each of the twelve unit instances of
+is therefore laid out unit by unit. Each of the thirteen unit instances of
 ``alb_top`` is synthesized on its own with the parameters that ``alb_top``
 gives it for the build, placed and routed by the router under the stock
 OpenROAD-flow-scripts on IHP SG13G2, and its routed netlist is proved equal to
@@ -56,7 +56,10 @@ sign-off covers it. The SRAM supply pins ``VDD!``, ``VDDARRAY!`` and
 ``VSS!`` are Metal4 columns, which the macro grid joins by Metal5 stripes to
 the TopMetal1 stripes of the cell grid. The core grows with the unit's cell
 area, its SRAM macros and its pin count, and the macros are placed by the
-flow's macro placer.
+flow's macro placer. The macro names are read from the unit's netlist, and
+the LEF, Liberty and GDS views of each are taken from the kit. The Doppler
+processor holds ten two-port 512 x 32 macros of 685 x 220 um, which give it
+a core of 1,760 um in both builds.
 
 Hold is repaired once more after the clock tree without the flow's cap of
 one buffer for every five cells, because the delay memory's window shift
@@ -80,11 +83,12 @@ gives it in that build.
    alb_adc_ingest   large  8 x 4          whole
    alb_focus_law    large  8 x 4          whole
    alb_delay_mem    large  8 x 4          whole
-   alb_fir_bank     large  1 x 4          1 ring, 360,004 cells at 8 rings
+   alb_fir_bank     large  1 x 4          1 ring, 360,065 cells at 8 rings
    alb_apod_sum     large  8 x 4          whole
    alb_pulse_comp   large  8 x 4          whole
    alb_zone_blend   large  8 x 4          whole
    alb_iq_demod     large  8 x 4          whole
+   alb_doppler      large  8 x 4          whole
    alb_line_packer  large  8 x 4          whole
    alb_regfile      small  5 x 2          whole
    alb_scan_seq     small  5 x 2          whole
@@ -97,6 +101,7 @@ gives it in that build.
    alb_pulse_comp   small  5 x 2          whole
    alb_zone_blend   small  5 x 2          whole
    alb_iq_demod     small  5 x 2          whole
+   alb_doppler      small  5 x 2          whole
    alb_line_packer  small  5 x 2          whole
    ================ ====== ============== ================================================
 
@@ -124,48 +129,49 @@ equivalence checker in parentheses.
    Unit             Build  Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
                                     mm2    slow ns fast ns slow ns fast ns
    ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   alb_regfile      large  98,548   2.76   +2.72   +6.76   +0.23   +0.15   0    0    equal (0)
-   alb_scan_seq     large  4,119    0.10   +0.95   +2.32   +0.51   +0.19   0    0    equal (0)
-   alb_tx_gen       large  18,639   0.32   +6.55   +8.18   +0.29   +0.16   0    0    equal (0)
-   alb_adc_ingest   large  25,102   0.67   +5.77   +7.85   +0.37   +0.17   0    0    equal (0)
-   alb_focus_law    large  159,875  2.22   +6.54   +8.09   +0.52   +0.15   0    0    equal (0)
-   alb_delay_mem    large  11,006   1.84   +6.37   +8.03   +0.21   +0.08   0    0    equal (0)
-   alb_fir_bank     large  49,763   0.70   +5.91   +7.96   +0.41   +0.16   0    0    equal (0)
-   alb_apod_sum     large  60,070   0.83   +4.86   +7.50   +0.34   +0.15   0    0    equal (0)
-   alb_pulse_comp   large  141,216  2.26   +2.05   +2.76   +0.41   +0.11   0    0    equal (0)
-   alb_zone_blend   large  11,588   1.00   +6.27   +8.05   +0.37   +0.11   0    0    equal (0)
-   alb_iq_demod     large  66,442   1.03   +5.82   +7.84   +0.39   +0.14   0    0    equal (0)
-   alb_line_packer  large  3,387    1.64   +6.29   +8.05   +0.36   +0.11   0    0    equal (0)
-   alb_regfile      small  95,592   2.67   +2.70   +6.76   +0.14   +0.14   0    0    equal (0)
-   alb_scan_seq     small  4,091    0.10   +1.17   +2.41   +0.38   +0.18   0    0    equal (0)
-   alb_tx_gen       small  8,311    0.18   +6.81   +8.23   +0.25   +0.18   0    0    equal (0)
-   alb_adc_ingest   small  9,350    0.31   +5.40   +7.69   +0.34   +0.19   0    0    equal (0)
-   alb_focus_law    small  52,638   0.76   +6.86   +8.25   +0.36   +0.13   0    0    equal (0)
-   alb_delay_mem    small  4,926    0.68   +6.75   +8.20   +0.22   +0.09   0    0    equal (0)
-   alb_fir_bank     small  113,815  1.56   +4.49   +7.37   +0.43   +0.10   0    0    equal (0)
-   alb_apod_sum     small  19,031   0.28   +4.86   +7.49   +0.34   +0.18   0    0    equal (0)
-   alb_pulse_comp   small  74,298   1.41   +2.16   +2.82   +0.40   +0.15   0    0    equal (0)
-   alb_zone_blend   small  6,181    1.05   +5.94   +7.89   +0.34   +0.16   0    0    equal (0)
-   alb_iq_demod     small  57,775   0.91   +5.91   +7.91   +0.38   +0.15   0    0    equal (0)
-   alb_line_packer  small  2,926    1.64   +6.28   +8.03   +0.35   +0.12   0    0    equal (0)
+   alb_regfile      large  99,460   2.78   +2.68   +6.76   +0.31   +0.17   0    0    equal (0)
+   alb_scan_seq     large  4,616    0.11   +1.20   +2.43   +0.41   +0.17   0    0    equal (0)
+   alb_tx_gen       large  18,626   0.32   +6.68   +8.18   +0.39   +0.16   0    0    equal (0)
+   alb_adc_ingest   large  25,159   0.67   +5.62   +7.80   +0.31   +0.15   0    0    equal (0)
+   alb_focus_law    large  159,893  2.20   +6.54   +8.11   +0.36   +0.13   0    0    equal (0)
+   alb_delay_mem    large  11,014   1.86   +6.24   +7.98   +0.21   +0.08   0    0    equal (0)
+   alb_fir_bank     large  49,803   0.70   +5.99   +7.95   +0.39   +0.15   0    0    equal (0)
+   alb_apod_sum     large  60,374   0.84   +4.48   +7.33   +0.35   +0.14   0    0    equal (0)
+   alb_pulse_comp   large  141,865  2.26   +2.16   +2.80   +0.41   +0.15   0    0    equal (0)
+   alb_zone_blend   large  12,080   0.97   +5.79   +7.91   +0.42   +0.12   0    0    equal (0)
+   alb_iq_demod     large  67,440   1.07   +5.91   +7.89   +0.38   +0.14   0    0    equal (0)
+   alb_doppler      large  31,555   2.15   +2.00   +2.74   +0.35   +0.13   0    0    equal (0)
+   alb_line_packer  large  3,407    1.64   +5.26   +7.63   +0.35   +0.12   0    0    equal (0)
+   alb_regfile      small  96,519   2.70   +2.89   +6.83   +0.43   +0.09   0    0    equal (0)
+   alb_scan_seq     small  4,615    0.11   +1.04   +2.35   +0.39   +0.18   0    0    equal (0)
+   alb_tx_gen       small  8,262    0.18   +6.33   +8.05   +0.47   +0.16   0    0    equal (0)
+   alb_adc_ingest   small  9,377    0.31   +5.84   +7.88   +0.28   +0.19   0    0    equal (0)
+   alb_focus_law    small  52,731   0.75   +6.87   +8.24   +0.35   +0.14   0    0    equal (0)
+   alb_delay_mem    small  4,983    0.67   +6.46   +8.09   +0.14   +0.09   0    0    equal (0)
+   alb_fir_bank     small  113,726  1.56   +4.19   +7.22   +0.44   +0.13   0    0    equal (0)
+   alb_apod_sum     small  19,136   0.28   +4.82   +7.46   +0.28   +0.16   0    0    equal (0)
+   alb_pulse_comp   small  74,427   1.42   +2.20   +2.83   +0.28   +0.15   0    0    equal (0)
+   alb_zone_blend   small  6,505    1.03   +6.30   +8.03   +0.26   +0.13   0    0    equal (0)
+   alb_iq_demod     small  58,331   0.93   +5.88   +7.87   +0.38   +0.13   0    0    equal (0)
+   alb_doppler      small  31,493   2.15   +1.39   +2.48   +0.43   +0.12   0    0    equal (0)
+   alb_line_packer  small  2,926    1.63   +5.26   +7.67   +0.34   +0.07   0    0    equal (0)
    ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
 
-Every run ends with every net routed and no DRC violation of the router.
-Setup slack is large at both corners because the unit ports carry the
-block's external delays of 6 ns, which leave most of the period inside the
-unit, and the synthesis target of 12 ns.
+Every run ends with every net routed and no DRC violation of the router, and
+meets setup and hold at both corners. Setup slack is large at both corners
+because the unit ports carry the block's external delays of 6 ns, which leave
+most of the period inside the unit, and the synthesis target of 12 ns.
 
-Pulse inversion added a bit to the firing descriptor, the code set and the
-line metadata, and changed the logic of the register file, the scan
-sequencer, the transmit generator, the pulse compressor, the zone blender and
-the line packer. These six units, and the ADC ingest, the focus law and the
-FIR bank, whose ports take the firing descriptor or the code set, were laid
-out and proved again for this revision in both builds. The delay memory and
-the summation take none of the three types, and their RTL has not changed
-since release 1.1, so their results are kept from that release. The results
-of the IQ demodulator are kept from release 1.0 for the same reason. With one
-or two threads on a shared machine, synthesis and layout of one unit took
-from 1.2 to 17 minutes, and its equivalence check from 3 s to 7.5 minutes.
+The Doppler ensemble added fields to the firing descriptor, the line
+configuration and the word tag, which every unit takes or gives at its ports.
+It also changed the logic of the register file, the scan sequencer, the ADC
+ingest, the zone blender, the IQ demodulator and the line packer, and added
+the Doppler processor between the IQ demodulator and the line packer. Every
+unit of both builds was therefore laid out and proved again for this revision
+from its final RTL, and no result is kept from an earlier release. With one
+to three runs of two threads at a time on a shared machine, synthesis and
+layout of one unit took from 1.2 to 19 minutes, and its equivalence check
+from 4 s to 17 minutes (the large IQ demodulator).
 
 5. Equivalence Results
 ======================
@@ -176,73 +182,76 @@ the SRAM macros compared at their pins. Registers are free, not paired one to
 one, and the mode is ``replace``, in which every power-up of the netlist must
 act as one of the RTL. A run passes only on exit code 0.
 
-The reference of the register file holds x, because the ``unique case`` of the
-commit state machine leaves the next scan index and cause open for states that
-never occur. Its job therefore sets ``golden_x: dont_care``, under which an x
-may take any value, and both builds pass with it. The reference of the
-transmit generator holds x in the large build too. There the chip code of the
-third sample of a word is read from the three chips that the sample can reach,
-by an index of two bits whose fourth value never occurs, and that value is
-written as x. Its job sets ``dont_care`` as well, and the same routed netlist
-was also proved with ``golden_x: free`` in a job of its own, with exit code 0,
-so the x hides no difference. The transmit generator of the small build and
-the other ten units are proved with ``golden_x: free``.
-
-The IQ demodulator was first proved with ``dont_care`` too, because its
-decimator divided by the run-time factor, and a divide by zero reads as x. The
-slot and flush counts are now taken from a case on the factor, and the unit
-was laid out and proved again in both builds with ``free``.
+The reference of the register file holds x in both builds, because the
+commit logic leaves the next scan index and the refusal cause open for
+selects that never occur. Its job therefore sets ``golden_x: dont_care``,
+under which an x may take any value, and both builds pass with it. The
+reference of the transmit generator holds x in the large build too. There the
+chip code of the third sample of a word is read from the three chips that the
+sample can reach, by an index of two bits whose fourth value never occurs,
+and that value is written as x. Its job sets ``dont_care`` as well, and the
+same routed netlist was also proved with ``golden_x: free`` in a job of its
+own, with exit code 0, so the x hides no difference. Every other run is
+proved with ``golden_x: free``.
 
 6. Failing Paths
 ================
 
-No run fails a layout check. The smallest setup slack, +0.95 ns at the slow
-corner in the large scan sequencer and +1.17 ns in the small one, is on the
-combinational paths from ``scan_cfg_i`` and ``commit_scan_cfg_i`` to
-``scan_rd_addr_o``, which carry the 6 ns input and output delays at both
-ends. The smallest hold slack, +0.08 ns at the fast corner, is in the large
-delay memory, from ``out_offset_q[49]`` to the port ``win_offset_o[49]``. Of
-the runs of this revision, the small FIR bank has the smallest, +0.10 ns
-from ``g_ring[2].g_lane[1].u_lane.coef_q[39]`` to ``low_q[2][19]`` of the
-same lane.
+No check of this revision fails. The first full-size synthesis of the large
+build missed 64 MHz on the crossfade product of the zone blender, which was
+fixed in the RTL as described at the end of this section.
 
-The pulse compressor has +2.05 ns (large) and +2.16 ns (small) at the slow
-corner, on the uncoded bypass from ``beam_range_i`` and ``beam_data_i`` to
-``comp_range_o`` and ``comp_data_o``. The bypass has no register, so this
-path too carries both port delays.
+No unit layout fails a timing check. The smallest setup slack, +1.20 ns at
+the slow corner in the large scan sequencer and +1.04 ns in the small one, is
+on the combinational paths from ``commit_scan_cfg_i`` to ``scan_rd_addr_o``,
+which carry the 6 ns input and output delays at both ends. The Doppler
+processor follows with +2.00 ns (large, ``line_cfg_i[66]`` to
+``out_tag_o[19]``) and +1.39 ns (small, ``in_data_i[34]`` to
+``out_data_o[34]``), on the unregistered pass of lines without the Doppler
+flag, which carries both port delays too. The smallest hold slack is +0.07 ns
+at the fast corner in the small line packer, from ``u_out_fifo.wr_ptr_q[1]``
+to an SRAM macro of the output FIFO, and +0.08 ns in the large delay memory,
+from ``last_q[4][97]`` to an SRAM macro of ring 7.
 
 Full-size synthesis times ``alb_top`` at 64 MHz before any buffering or
 sizing, with ideal clocks. The figures of ``make synth`` are listed below.
 
 .. table:: Full-size synthesis
 
-   ====== ======== ====== ======== ============================================================
-   Build  Cells    Area   Setup    Worst path
-                   mm2    ns
-   ====== ======== ====== ======== ============================================================
-   large  988,229  17.23  +0.02    ``u_iq_demod.u_mixer.sin_q[16]`` to ``q_product_q[67]``
-   small  454,246  9.83   +0.94    ``u_iq_demod.u_decim.u_i_fir.pre_q[79]`` to ``product_q[170]``
-   ====== ======== ====== ======== ============================================================
+   ====== ========== ====== ======== ============================================================
+   Build  Cells      Area   Setup    Worst path
+                     mm2    ns
+   ====== ========== ====== ======== ============================================================
+   large  1,019,225  19.25  +0.45    ``u_zone_blend.s4_part_high_q`` to ``sat_q`` (blender rounding and saturation)
+   small  492,602    11.93  +1.33    ``u_iq_demod.u_decim.u_q_fir.level_2_q`` to ``level_4_q`` (IQ filter adder tree)
+   ====== ========== ====== ======== ============================================================
 
-Both builds meet with no negative setup slack, the large build by only
-0.02 ns, on the Q product of the IQ mixer. The RTL of the IQ demodulator did
-not change, and the crossfade product of the zone blender, the tightest path
-of release 1.1 at +0.38 ns, now has +0.78 ns. Synthesis spends spare time on
-area, so the worst path of the full-size netlist moves by some tenths of a
-nanosecond when any part of the block changes. Laid out as a unit, the IQ
-demodulator meets with +5.82 ns at the slow corner. The RTL changed after the
-first full-size run only in assertions and cover points, and a second run on
-the final RTL gave the same netlist in both builds. The worst path inside the
-pulse compressor has +1.64 ns (large, from ``filter_q[41]`` to
-``u_filter.high_q[3][2][24]``) and +1.75 ns (small, from ``filter_q[98]`` to
-``u_filter.low_q[0][6][25]``), and the worst path inside the transmit
-generator has +5.38 ns (large, from ``phase_q[30]`` to ``chip_q[38]``).
+The first run of this revision missed 64 MHz in the large build by 0.20 ns
+on the crossfade product of the zone blender (total negative slack
+-0.40 ns), one multiply of the 22-bit difference by the 17-bit weight in a
+single stage. The product is now taken as two partial products, of the
+signed high and the unsigned low half of the weight, in that stage, and
+their sum is folded into the rounding addition of the next stage, so the
+blender keeps its latency. The large build then meets with +0.45 ns on the
+blender's rounding and saturation stage, and the small build with +1.33 ns.
+The IQ mixer product, the worst path of release 1.2 at +0.02 ns, is no longer
+among the worst paths of either build, because its product also takes two
+stages now. The zone blender was laid out and proved again in both builds
+after the change (the table of section 4 gives those runs), and
+``make gls`` and ``make gls-reset`` were run again on the new netlists.
 
-The first layout of the large delay memory missed hold by 0.051 ns at the
-fast corner, from ``raw_index_q[222]`` to ``index_q[222]``, a register to
-register path through one AND gate, because hold repair stopped at the
-flow's buffer cap with 4,383 paths short of the margin. The second hold
-repair of section 2 removed it, and no RTL change was needed.
+The first runs of the pulse compressor on this revision inferred a latch on
+the ``member`` and ``last_member`` fields of ``comp_tag_o``, which the coded
+branch of its output block left unassigned. The equivalence checker counted
+the latch enable as a second clock and stopped with no answer (exit code 2)
+in both builds. The branch now drives both fields to zero, and the results
+above are those of the fixed RTL. The fix did not change the full-size
+netlist of either build.
+
+The first layout of the large delay memory, in release 1.2, missed hold by
+0.051 ns at the fast corner, because hold repair stopped at the flow's buffer
+cap with 4,383 paths short of the margin. The second hold repair of section
+2 removed it, and no RTL change was needed.
 
 7. Not Run
 ==========
@@ -254,11 +263,11 @@ The steps below were not run, for the reasons given.
    ========================================== =====================================================
    Step                                       Reason
    ========================================== =====================================================
-   Layout of ``alb_top`` whole                988,229 cells (large) and 454,246 (small) in
+   Layout of ``alb_top`` whole                1,019,225 cells (large) and 492,602 (small) in
                                               ``make synth``, far past the size of one run
    Paths between units                        each unit port carries the block's 6 ns external
                                               delays, not the delays of the neighbouring unit
-   FIR bank at 8 rings (large)                360,004 cells, laid out at one ring
+   FIR bank at 8 rings (large)                360,065 cells, laid out at one ring
    GDS merge, kit DRC and LVS                 the flow stops at its final report, and the
                                               router's DRC is the check of ``make pnr``
    Gate-level test and start from X           run by ``make gls`` and ``make gls-reset``
