@@ -33,8 +33,8 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - The k-induction proof of mutant row 27 assumes that the scan count changes only in a table-change cycle or in the end-entry reload after it. Nine top-level runs check that assumption with a bounded check, not a proof.
    * - A plain inverted line runs below 32 kHz
      - An inverted pair fires twice, so ``make line-rate`` measures a plain inverted 4,096-sample line in flight for 2,256 cycles (28.4 kHz) in the large build and 4,446 cycles (14.4 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
-   * - The large build's synthesis meets 64 MHz with a thin margin
-     - ``make synth`` gives a worst setup slack of +0.02 ns in the large build, on the IQ mixer product, whose RTL did not change (+0.38 ns in release 1.1). Synthesis spends spare time on area, so another change anywhere in the block can move this path.
+   * - The blender's split crossfade product carries no mutant row
+     - The crossfade product of the zone blender was split into two partial products after the rows of this revision were drawn, to meet 64 MHz in the large build. A later draw on the changed lines found no line that an operator of the fixed list fits, so the split is covered by the blender's unit test and the top-level tests, not by a planted fault.
    * - Two bit-true tests keep the simplified echo model
      - The figure targets (``make harmonic``, ``make sidelobes``, ``make doppler``) use the two-way echo, in which every receive ring hears every ring's transmit along its own paths and the harmonic comes from the transmit field at the scatterer. The top-level tests ``coded_point_targets`` and ``invert_harmonic`` fire unfocused random transmit delays and check peak positions that rest on the older model, in which each ring hears only its own transmit, so they keep it. Their records are still checked bit for bit against the reference model.
    * - Two mutant survivors beyond the two waivers

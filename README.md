@@ -110,26 +110,24 @@ named with it. The targets are the requirements' figures.
 | Doppler velocity error against the true axial velocity, M = 8, D = 4, sweep to 1.5 times the aliasing velocity v_a | reported, no figure in the requirements | 0.066 v_a (K = 0), 0.031 v_a (K = 1); 0.007 v_a for K = 0 after the aperture's mean-cosine correction | 0.063 v_a, 0.028 v_a; 0.008 v_a corrected | `make doppler` |
 | Clutter rejection of the wall filters, still and with lateral probe motion of W/64, W/17, W/8 and W/4 per PRI | reported, no figure in the requirements | still: R0 exactly 0 for K = 1, 2, 3; K = 1: -31.4 / -17.5 / -11.4 / -5.9 dB; K = 2: -43.0 / -33.9 / -21.8 / -11.7 dB; K = 3: -44.0 / -41.8 / -29.2 / -14.6 dB | still exactly 0; K = 1: -28.3 / -15.7 / -11.8 / -6.0 dB; K = 2: -42.1 / -31.9 / -21.8 / -12.2 dB; K = 3: -43.4 / -40.8 / -27.8 / -15.6 dB | `make doppler` |
 | R0 and R1 against the float model of the same wall filter and autocorrelation on float delay-and-sum IQ | reported, no figure in the requirements | within 4.0e-3 of the unfiltered R0, phase within 0.015 rad (1.2e-4 with the NCO table in the float model) | within 4.0e-3, phase within 0.013 rad | `make doppler` |
-| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 45 rows: 29 of release 1.0, 12 of release 1.1 and 4 on the lines changed for pulse inversion, 43 killed, 2 waived, both waivers proved equivalent | | `make mutants` |
+| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 58 rows: 28 of release 1.0, 12 of release 1.1, 4 for pulse inversion and 14 on the lines of the Doppler revision (5 in the Doppler processor); 54 killed, 2 waived and proved equivalent, 2 more survivors proved equivalent beyond the waivers (rows 62 and 64, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 810 of 819 line points (98.9%) and 631 of 633 branch points (99.7%) after 12 exclusions, 114 cover points and bins all hit in each build that has them (measured on release 1.1; the points added for inverted pairs are checked by the same target in CI, figures not read for this table) | | `make coverage` |
-| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 988,229 cells, 17.23 mm2 with SRAM macros, worst setup slack +0.02 ns (IQ mixer product) | 454,246 cells, 9.83 mm2, worst setup slack +0.94 ns (IQ filter product) | `make synth` |
-| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 units pass, worst setup +0.95 ns (sequencer), worst hold +0.08 ns (delay memory) | 12 of 12 units pass, worst setup +1.17 ns (sequencer), worst hold +0.09 ns (delay memory) | `make pnr` |
-| Routed netlist of each unit equal to its RTL | proved | 12 of 12 equal | 12 of 12 equal | `make equiv` |
+| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,019,225 cells, 19.25 mm2 with SRAM macros, worst setup slack +0.45 ns (blender rounding stage) | 492,602 cells, 11.93 mm2, worst setup slack +1.33 ns (IQ filter adder tree) | `make synth` |
+| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.20 ns (sequencer), worst hold +0.08 ns (delay memory) | 13 of 13 units pass, worst setup +1.04 ns (sequencer), worst hold +0.07 ns (line packer) | `make pnr` |
+| Routed netlist of each unit equal to its RTL | proved | 13 of 13 equal | 13 of 13 equal | `make equiv` |
 | Synthesized full-size netlist, top-level test `rf_single_zone` | pass | pass, 3,914 checks against the reference model | pass, 3,585 checks against the reference model | `make gls` |
-| Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after | pass, every output known in reset and 500 cycles after | `make gls-reset` |
+| Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after (35,535 checks) | pass (12,875 checks) | `make gls-reset` |
 
 The layout is made unit by unit, because the full-size netlists (about
-990,000 cells in the large build and 450,000 in the small) are far past the
+1,020,000 cells in the large build and 490,000 in the small) are far past the
 size of one run. Every unit of both builds is laid out whole from one flow
 configuration and one set of constraints, except the large build's FIR bank,
 which is laid out at one ring of eight (360,000 cells at eight rings). The
 runs, their sizes and what was not run are given in `doc/signoff.rst`. The
 open items, the small build's line rate among them, are listed in
-`doc/known_issues.rst`. For this revision nine units of each build were laid
-out and proved again, because their logic or their ports changed. The layouts
-of the delay memory and the summation are kept from release 1.1 and those of
-the IQ demodulator from release 1.0, because their RTL and ports did not
-change.
+`doc/known_issues.rst`. For this revision every unit of both builds, the new
+Doppler processor among them, was laid out and proved again, because the
+firing descriptor and the word tag that every unit takes gained fields.
 
 ## Layout
 
@@ -151,7 +149,7 @@ installs what they need. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
-`make accuracy`, `make latency`, `make line-rate`, `make sidelobes` and
-`make harmonic`, run outside CI. The
+`make accuracy`, `make latency`, `make line-rate`, `make sidelobes`,
+`make harmonic` and `make doppler`, run outside CI. The
 commands and versions of the team's simulator, synthesis, equivalence and
 layout tools are in `tools/README.rst`.
