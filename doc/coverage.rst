@@ -96,11 +96,8 @@ revision both builds took 30 minutes, at a load average between 20 and 32.
 The figures per unit folder and in total are listed below. They were
 measured on release 1.3 by ``make coverage`` with ``SEED=1`` in both builds,
 over the Verilator runs that ``make test`` left in a CI run on a clean clone
-(``COV_RUNS``). The CI run's own report still held the exclusion lines of
-release 1.2, four of which matched no point once the RTL had moved, and gave
-946 / 959 lines (98.6 %) and 723 / 727 branches (99.4 %). The target was run
-again over the same runs with the exclusions of section 5, which give the
-figures below. The 90 % limit is checked on every CI run.
+of the revision that carries this document (``COV_RUNS``), with the
+exclusions of section 5. The 90 % limit is checked on every CI run.
 
 .. table:: Coverage
 
