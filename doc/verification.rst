@@ -40,9 +40,9 @@ coverage counters, in ``build/verilator``, and every Verilator run of ``make
 test`` writes its coverage data, which CI measures (``COV_RUNS``) instead of
 running the tests again. Verilator's lifetime optimizations are skipped, and
 files that hold coroutines are compiled without optimization. In a CI run of
-this revision on a clean clone, the longest lane took 37 minutes on the 8-core
-machine (``make test`` 2,136 s with 380 tests passed, then ``make coverage``
-72 s).
+this revision on a clean clone, the whole run took 27 minutes on the 8-core
+machine, which other work shared, and the longest lane was ``make test``
+(1,517 s with 380 tests passed) followed by ``make coverage`` (66 s).
 
 2. Unit testbenches
 ===================

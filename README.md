@@ -111,7 +111,7 @@ named with it. The targets are the requirements' figures.
 | Clutter rejection of the wall filters, still and with lateral probe motion of W/64, W/17, W/8 and W/4 per PRI | reported, no figure in the requirements | still: R0 exactly 0 for K = 1, 2, 3; K = 1: -31.4 / -17.5 / -11.4 / -5.9 dB; K = 2: -43.0 / -33.9 / -21.8 / -11.7 dB; K = 3: -44.0 / -41.8 / -29.2 / -14.6 dB | still exactly 0; K = 1: -28.3 / -15.7 / -11.8 / -6.0 dB; K = 2: -42.1 / -31.9 / -21.8 / -12.2 dB; K = 3: -43.4 / -40.8 / -27.8 / -15.6 dB | `make doppler` |
 | R0 and R1 against the float model of the same wall filter and autocorrelation on float delay-and-sum IQ | reported, no figure in the requirements | within 4.0e-3 of the unfiltered R0, phase within 0.015 rad (1.2e-4 with the NCO table in the float model) | within 4.0e-3, phase within 0.013 rad | `make doppler` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 58 rows: 28 of release 1.0, 12 of release 1.1, 4 for pulse inversion and 14 on the lines of the Doppler revision (5 in the Doppler processor); 54 killed, 2 waived and proved equivalent, 2 more survivors proved equivalent beyond the waivers (rows 62 and 64, a known issue) | | `make mutants`, `make mutant-proofs` |
-| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 810 of 819 line points (98.9%) and 631 of 633 branch points (99.7%) after 12 exclusions, 114 cover points and bins all hit in each build that has them (measured on release 1.1; the points added for inverted pairs are checked by the same target in CI, figures not read for this table) | | `make coverage` |
+| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 946 of 955 line points (99.1%) and 723 of 725 branch points (99.7%) after 12 exclusions, 181 cover points and bins all hit in each build that has them (release 1.3) | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,019,225 cells, 19.25 mm2 with SRAM macros, worst setup slack +0.45 ns (blender rounding stage) | 492,602 cells, 11.93 mm2, worst setup slack +1.33 ns (IQ filter adder tree) | `make synth` |
 | Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.20 ns (sequencer), worst hold +0.08 ns (delay memory) | 13 of 13 units pass, worst setup +1.04 ns (sequencer), worst hold +0.07 ns (line packer) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 13 of 13 equal | 13 of 13 equal | `make equiv` |
@@ -143,8 +143,8 @@ firing descriptor and the word tag that every unit takes gained fields.
 ## Use
 
 `make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
-`make mutants` and `make coverage` are what CI runs through `.ci/run` (19
-minutes on a clean clone on an 8-core machine), which
+`make mutants` and `make coverage` are what CI runs through `.ci/run` (27
+minutes on a clean clone on an 8-core machine shared with other work), which
 installs what they need. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
