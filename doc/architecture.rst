@@ -223,8 +223,8 @@ the ingest computes the blanking window from the same configuration.
 ``alb_adc_ingest`` registers the ADC pins, keeps a history of each ring's
 samples, and from R on presents acquisition words (``acq_tag_o``,
 ``acq_data_o``) with blanking applied. ``line_overrange_o`` holds the
-overrange mask of the current line from its first fire strobe until the next
-first fire strobe. The ramp checker raises ``tp_error_o[r]`` for one cycle for
+overrange mask of the current line from its line-first fire strobe until the
+next one, so it gathers every member of a Doppler line. The ramp checker raises ``tp_error_o[r]`` for one cycle for
 each word of ring r with a mismatch. It is driven from the edge after the one that samples the word.
 
 5.5 Focus-law engine
@@ -301,8 +301,12 @@ pair. The line buffer
 holds 21-bit values, one guard bit above release 1.0, and the final rounding
 saturates and raises ``line_sat_o``. On the last firing it delivers the line words on ``line_tag_o`` and
 ``line_data_o``. ``line_range_o`` and ``line_sat_o`` are high with a line word
-if any word of any firing of the line so far had the flag, so the last word
-carries the line's flags. ``firing_done_o`` pulses with the last word of every
+if any word of any firing of the line so far had the flag, counted from the
+line-first strobe, so the last word carries the flags of every member.
+``line_tag_o`` carries the member index and last-member flag latched with the
+firing. The crossfade product is taken as two partial products of the halves
+of the weight, which the rounding stage adds, so no stage holds a whole
+22 by 17-bit multiply. ``firing_done_o`` pulses with the last word of every
 firing.
 
 5.11 IQ demodulator
@@ -313,7 +317,11 @@ mode it mixes, filters and decimates as section 4.10 of the interface
 specification gives and delivers I and Q in stream order. ``out_count_o`` gives
 the number of valid payload words in ``out_data_o``, which is SPC in RF mode
 and an even number up to SPC in IQ mode. A line must not start before the last
-output word of the line before it.
+output word of the line before it. The member fields of the word tag travel
+with the words through the decimation filter, and the saturation flag is
+cleared only at the first word of member 0. The mixer's products take two
+stages, partial products of the halves of the table value and then their
+sum.
 
 5.12 Line packer
 ----------------
