@@ -88,7 +88,12 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
 ## Measured results
 
 The figures below were measured on this revision, each by the make target
-named with it. The targets are the requirements' figures.
+named with it. The targets are the requirements' figures. The accuracy,
+latency, line-rate, harmonic, sidelobe and Doppler figures were measured
+before the last two RTL changes (the blender's split crossfade product and the
+compressor's output tag), which change no output bit, as the bit-true tests of
+the final RTL show. The mutant, coverage and sign-off figures are those of the
+final RTL.
 
 | Figure | Target | LARGE | SMALL | Make target |
 | --- | --- | --- | --- | --- |
