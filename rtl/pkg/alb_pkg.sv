@@ -90,7 +90,7 @@ package alb_pkg;
   localparam int GUARD_BITS = 3;
   localparam int BEAM_W     = 18;
   localparam int SUM_SHIFT  = 16;
-  localparam int BLEND_W    = 21;  // one guard bit for the sum of a pair
+  localparam int BLEND_W    = 23;  // sum of up to eight weighted STA firings
   localparam int BLEND_FRAC = 2;
 
   typedef logic signed [COEF_W-1:0] coef_t;
@@ -239,6 +239,14 @@ package alb_pkg;
   } doppler_cfg_t;
 
   // ---------------------------------------------------------------------------
+  // Synthetic transmit aperture
+  // ---------------------------------------------------------------------------
+  localparam int RING_W       = $clog2(MAX_RINGS);
+  localparam int STA_SHIFT_W  = 2;   // output shift h, 0 .. 3
+  localparam int STA_S_W      = 17;  // rounded one-way root s of a leg
+  localparam int STA_E_W      = 18;  // residual e = Q - s^2, signed
+
+  // ---------------------------------------------------------------------------
   // Stream and records
   // ---------------------------------------------------------------------------
   localparam int AXIS_W      = 64;
@@ -276,6 +284,9 @@ package alb_pkg;
     logic [PERIOD_W-1:0] min_period;
     logic [DEAD_W-1:0]   dead_time;
     logic [GUARD_W-1:0]  blank_guard;
+    logic                sta;
+    logic [MAX_RINGS-1:0] sta_mask;
+    logic [STA_SHIFT_W-1:0] sta_shift;
   } line_cfg_t;
 
   // ramp_inc is derived at commit, it is no register field
@@ -319,7 +330,8 @@ package alb_pkg;
   // Firing descriptor, line metadata and datapath word tag
   // ---------------------------------------------------------------------------
   // first and last bound the firings of one member (of the line when it is
-  // not a Doppler line), line_first marks the first firing of member 0
+  // not a Doppler line), line_first marks the first firing of member 0. An
+  // STA firing carries its transmitting ring and the line's output shift.
   typedef struct packed {
     logic                valid;
     logic [ZONE_W-1:0]   zone;
@@ -337,6 +349,9 @@ package alb_pkg;
     logic [DEPTH_W-1:0]  prev_end;
     logic [WORD_W-1:0]   out_words;
     logic [WORD_W-1:0]   beam_words;
+    logic                sta;
+    logic [RING_W-1:0]   tx_ring;
+    logic [STA_SHIFT_W-1:0] sta_shift;
   } fire_t;
 
   typedef struct packed {
@@ -353,6 +368,8 @@ package alb_pkg;
     logic [ZONES-1:0]        coded_mask;
     logic [ZONES-1:0]        paired_mask;
     logic [ZONES-1:0]        inverted_mask;
+    logic                    sta;
+    logic [MAX_RINGS-1:0]    sta_mask;
   } line_meta_t;
 
   // member and last_member are set from the blender on, zero before it

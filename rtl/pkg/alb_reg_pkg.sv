@@ -8,7 +8,7 @@ package alb_reg_pkg;
   localparam int APB_DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE      = 32'h414C_4246;
-  localparam int          BLOCK_VERSION = 'h13;
+  localparam int          BLOCK_VERSION = 'h14;
 
   // ---------------------------------------------------------------------------
   // Control, status and counters
@@ -50,6 +50,7 @@ package alb_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DOPPLER_CONFIG  = 16'h0120;
   localparam logic [APB_ADDR_W-1:0] REG_DOPPLER_PRI     = 16'h0124;
   localparam logic [APB_ADDR_W-1:0] REG_DOPPLER_TAP     = 16'h0128;  // + 4 j
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_STA        = 16'h0138;
   localparam logic [APB_ADDR_W-1:0] REG_DESKEW          = 16'h0140;  // + 4 r
 
   // ---------------------------------------------------------------------------
@@ -126,7 +127,8 @@ package alb_reg_pkg;
   localparam int CAUSE_GEOMETRY   = 6;
   localparam int CAUSE_CODE       = 7;
   localparam int CAUSE_DOPPLER    = 8;
-  localparam int CAUSE_BITS       = 9;
+  localparam int CAUSE_STA        = 9;
+  localparam int CAUSE_BITS       = 10;
 
   localparam int CLEAR_FIRED     = 0;
   localparam int CLEAR_REFUSED   = 1;
@@ -145,6 +147,10 @@ package alb_reg_pkg;
   localparam int MODE_BIT    = 0;
   localparam int DECIM_LSB   = 4;
   localparam int DOPPLER_BIT = 8;
+  localparam int STA_BIT     = 12;
+
+  localparam int STA_MASK  = 0;  // 7:0, one bit per ring of the build
+  localparam int STA_SHIFT = 8;  // 9:8 output shift h
 
   localparam int DOPPLER_ENSEMBLE = 0;   // 4:0 M
   localparam int DOPPLER_GATE     = 8;   // 9:8, G = 1 << GATE

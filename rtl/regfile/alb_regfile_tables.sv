@@ -79,7 +79,10 @@ module alb_regfile_tables
       zone_mask: ZONES'(ZONE_MASK_RESET),
       min_period: '0,
       dead_time: '0,
-      blank_guard: '0
+      blank_guard: '0,
+      sta: 1'b0,
+      sta_mask: '0,
+      sta_shift: '0
   };
 
   typedef logic [APB_ADDR_W-1:0] addr_t;

@@ -444,7 +444,9 @@ module alb_scan_seq
             samples: line_cfg_i.samples,
             coded_mask: line_cfg_i.zone_mask & coded_set,
             paired_mask: line_cfg_i.zone_mask & paired_set,
-            inverted_mask: line_cfg_i.zone_mask & inverted_set
+            inverted_mask: line_cfg_i.zone_mask & inverted_set,
+            sta: 1'b0,
+            sta_mask: '0
         };
         line_number_q <= line_number_q + 1'b1;
       end
