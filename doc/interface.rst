@@ -13,7 +13,9 @@ of every ring, focuses them with a delay recomputed for every output sample,
 weights and sums the rings and blends the result into the line. The finished
 line leaves on a 64-bit AXI4-Stream as a record. A Doppler line repeats its
 firings as an ensemble and carries autocorrelations per depth cell instead
-(section 4.17).
+(section 4.17). A synthetic transmit aperture line fires once from each ring
+of a transmit mask and focuses every firing with its two-way law
+(section 4.18).
 
 Two builds share one RTL and are selected by the top-level parameter
 ``BUILD``. No other build exists, and an elaboration check refuses any other
@@ -216,7 +218,8 @@ are in range when
 Out of range, the index is clamped to n' = max(min(n, k + 252), k - 221) with
 the phase unchanged, and the taps n' - 3 to n' + 4 are used. A clamp on a ring
 whose apodization weight (section 4.8) is non-zero for that sample sets the
-line's delay-range flag and ``ERROR.DELAY_RANGE``. Because n >= 0, indices
+line's delay-range flag and ``ERROR.DELAY_RANGE``, on an STA line only where
+the transmitting ring's weight is non-zero as well (section 4.18). Because n >= 0, indices
 below -8 are never read.
 
 4.7 Fractional-delay FIR
@@ -605,6 +608,127 @@ exactly by every zero-sum filter.
 FIFO. With N = 4,096, D = 8, M = 8 and T = 1,300 cycles a Doppler line takes
 about 10,400 cycles and runs at 6.2 kHz at most.
 
+4.18 Synthetic transmit aperture
+--------------------------------
+
+A line with ``LINE_MODE.STA`` set is a synthetic transmit aperture (STA) line.
+It fires once for every ring t set in the transmit mask ``LINE_STA.MASK``,
+each time from ring t alone, and receives every firing on every ring. Each
+firing is focused with the two-way law of its transmitting ring and of each
+receiving ring at every output sample, weighted by the transmitting ring's own
+apodization and summed in the line buffer. The line is therefore focused in
+transmit as well as in receive at every depth, with no zones and no
+crossfades, at the cost of one firing per transmitting ring. Lines without the
+flag are unchanged, and STA and zoned lines can alternate, switched by a
+commit at a frame boundary.
+
+**Zone and mask.** An STA line has exactly one zone z in ``LINE_ZONE_MASK``
+(section 7.3). Every firing uses that zone's ``PATTERN``, ``RX_ORIGIN`` and
+FIR bank z. The zone's ``TX_DELAY``, ``START`` and ``BLEND`` fields are not
+used, and the zone may not be coded, paired or inverted. The mask has one bit
+per ring of the build. Bits of rings the build does not have read as 0 and
+ignore writes, so a line has one to eight firings.
+
+**Firings.** The line fires ring t for every mask bit t in ascending order of
+t. The first firing starts when a crossing fires the line, and each later
+firing follows the next-firing rule of section 4.2. Every firing has E = N,
+O = N / SPC output words, and the timing counts of an uncoded firing
+(section 9). Let F be the number of mask bits.
+
+**Transmit.** The firing of ring t plays the zone's pattern on ring t alone,
+with no transmit delay. Pattern sample i (0 <= i < ``LENGTH``) is driven on
+ring t at absolute sample time SPC C\ :sub:`T0` + i, and every sample of every
+other ring is off. The cut rule of section 4.3 applies.
+
+**Blanking.** The pulse of ring t couples into every receiver, so every ring r
+blanks the samples with
+
+   0 <= ``rx_origin`` + a < ``LENGTH`` + ``LINE_BLANK_GUARD``,
+
+with ``LENGTH`` limited to 64 as in section 4.4. Overrange flags follow
+section 4.4.
+
+**Two-way law.** For ring r let R\ :sub:`r` be ``rho_sq`` and S\ :sub:`r`
+``sag`` (section 4.5), and for output sample k
+
+   Q\ :sub:`r`\ (k) = R\ :sub:`r` + (8 k - S\ :sub:`r`)\ :sup:`2`,   s\ :sub:`r` = round( sqrt( Q\ :sub:`r`\ (k) ) ),   e\ :sub:`r` = Q\ :sub:`r`\ (k) - s\ :sub:`r`\ :sup:`2`,
+
+with the square root taken exactly, so e\ :sub:`r` lies in -s\ :sub:`r` + 1 .. s\ :sub:`r`.
+For the firing of ring t the delay of receiving ring r, in units of 1/16
+sample, is
+
+   N\ :sub:`tr`\ (k) = s\ :sub:`t` + s\ :sub:`r` + c,
+
+where all values are taken at the same k and
+
+   c = +1 when e\ :sub:`r` > 0 and e\ :sub:`t` s\ :sub:`r` + s\ :sub:`t` (e\ :sub:`r` - s\ :sub:`r`) > 0,
+
+   c = -1 when e\ :sub:`r` < 0 and e\ :sub:`t` s\ :sub:`r` + s\ :sub:`t` (e\ :sub:`r` + s\ :sub:`r`) < 0,
+
+   c = 0 otherwise.
+
+The products and sums are exact. This rule is the law, bit for bit. It rounds
+the two-way delay once from e / (2 s), which gives sqrt(Q) - s to within
+1.3 x 10\ :sup:`-4` of a step for every legal geometry, so N\ :sub:`tr`\ (k)
+equals round( sqrt(Q\ :sub:`t`\ (k)) + sqrt(Q\ :sub:`r`\ (k)) ) on all but a
+few samples in 10\ :sup:`4` and is never more than one step off. The index
+n = N\ :sub:`tr` >> 4 and the phase p = N\ :sub:`tr` mod 16 are then used as
+in sections 4.6 and 4.7.
+
+**Window.** The window and clamp of section 4.6 apply unchanged. In the far
+field each leg of the law falls behind k by about its ring's sag, so the taps
+of a weighted sample stay inside the window only while
+
+   S\ :sub:`t` + S\ :sub:`r` <= 3,536
+
+for every transmitting ring t and every ring r whose ``join_depth`` is below
+N. A geometry outside this condition is accepted, and its samples are clamped
+and flagged. On an STA line a clamp of ring r sets the delay-range flag only
+where both a\ :sub:`r`\ (k) and a\ :sub:`t`\ (k) are non-zero, because the
+sample adds nothing otherwise.
+
+**Summation.** The beam sample of each firing is that of section 4.8, with the
+receive weights a\ :sub:`r`. Let x be the firing's beam sample at output
+sample k, v = 4 x and a\ :sub:`t`\ (k) = ramp(k; ``join_depth``\ :sub:`t`,
+``ramp_len``\ :sub:`t`) the transmit weight, from ring t's entry of the ring
+table. With
+
+   u = ( v a\ :sub:`t` + 2\ :sup:`14` ) >> 15,
+
+the first firing of the line stores b' = u and every later firing stores
+b' = b + u, with b the stored value. After the last firing the line sample is
+
+   out = sat18( (b' + 2\ :sup:`h+1`) >> (h + 2) ),
+
+where h is ``LINE_STA.SHIFT`` (0 to 3), the shifts are arithmetic and a
+saturation sets the line's saturation flag. A single-firing STA line gives the
+same result without storing. The buffer holds 23-bit values, which F firings
+of at most 2\ :sup:`19` each never overflow. A coherent echo that is full
+scale in every firing sums to F times its value, so firmware sets h near
+log2 F. With h = 3 no mask can saturate, and with h = 0 a full-scale echo in
+more than one firing saturates.
+
+**Records.** The record has the STA bit of header beat 0 set, and header beat
+1 bits 31:24 carry the transmit mask instead of the position's sign, in line
+and drop records alike (section 5.1). The zone mask field holds zone z. The
+line's overrange mask, delay-range flag and saturation flag are the OR over
+every firing. IQ mode and every decimation apply to the summed line as to any
+line.
+
+**Line time.** Each firing lasts O + floor(``rx_origin`` / SPC) + 101 +
+``LINE_DEAD_TIME`` cycles in the large build and O + floor(``rx_origin`` / SPC)
++ 172 + ``LINE_DEAD_TIME`` cycles in the small build, from its start to the
+start of the next (section 4.17 gives the same sum for a member). With
+N = 4,096 and every ring transmitting, a line takes about 9,000 cycles
+(7.1 kHz at most) in the large build and about 11,100 cycles (5.8 kHz) in the
+small build. The whole line is one line in flight (section 4.2), so crossings
+during it are refused and counted.
+
+**Probe motion.** The probe moves during the line, so each firing sees the
+target from a slightly different place. The lateral shift between the first
+and the last firing is v\ :sub:`sweep` (F - 1) T\ :sub:`F` / 64 MHz, where
+T\ :sub:`F` is the firing time above.
+
 5. Records
 ==========
 
@@ -627,12 +751,13 @@ The header and trailer fields are listed below. Unlisted bits are 0.
    0      3:0     record type, 1 line, 2 drop
    0      4       mode, 0 RF, 1 IQ
    0      5       Doppler line (section 4.17)
+   0      6       STA line (section 4.18)
    0      11:8    zone mask of the line
    0      12      direction of the crossing, 1 reverse
    0      31:16   payload word count (N in RF mode, 2 N / D in IQ mode, 4 C / G for a Doppler line)
    0      63:32   line number
    1      23:0    encoder position of the crossing (the scan entry value)
-   1      31:24   sign extension of the position
+   1      31:24   sign extension of the position, or the transmit mask of an STA line
    1      63:32   timestamp
    last   7:0     overrange ring mask, bit r for ring r
    last   8       delay-range flag
@@ -856,6 +981,7 @@ that fails.
    GEOMETRY     a ring of the build outside the legal geometry of section 4.5
    CODE         a fired zone with ``CODE.CODED`` has ``CHIPS`` or ``CHIP_LEN`` outside 1 .. 16, or chip code 10 among chips 0 .. n - 1 of ``CODE_A``, or of ``CODE_B`` when ``CODE.PAIR`` is set, or has ``CODE.INVERT`` set as well
    DOPPLER      ``LINE_MODE.DOPPLER`` is set and the mode is RF, or D = 2, or C = N / D > 512, or C is not a multiple of G, or M < K + 2, or M > 16 (with decimation code 3 the MODE cause applies and the rules on C are not checked)
+   STA          ``LINE_MODE.STA`` is set and ``LINE_STA.MASK`` is 0, or ``LINE_ZONE_MASK`` has other than one bit set, or a zone of the mask has ``CODE.CODED``, ``CODE.PAIR`` or ``CODE.INVERT`` set, or ``LINE_MODE.DOPPLER`` is set
    ============ ====================================================================================
 
 8. Registers
@@ -907,7 +1033,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    Offset     Name                Access Fields
    ========== =================== ====== ============================================================
    0x0000     ID                  RO     0x414C4246
-   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.3)
+   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.4)
    0x0008     CTRL                RW     0 SCAN_ENABLE, 1 INDEX_PRESET, 2 TP_ENABLE
    0x000C     CMD                 WO     0 COMMIT, 1 ENC_PRESET
    0x0010     STATUS              RO     0 BUSY, 1 ARMED, 2 REFILL, 3 IN_FLIGHT, 4 SCAN_ARMED, 5 REVERSE
@@ -916,7 +1042,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
                                          9 FOCUS, 10 PRI_LATE
    0x0018     IRQ_ENABLE          RW     10:0, one bit for each ERROR bit
    0x001C     CONFIG_CAUSE        RO     0 EMPTY_MASK, 1 ZONE_ORDER, 2 OVERLAP, 3 LENGTH, 4 MODE,
-                                         5 SCAN, 6 GEOMETRY, 7 CODE, 8 DOPPLER
+                                         5 SCAN, 6 GEOMETRY, 7 CODE, 8 DOPPLER, 9 STA
    0x0020     ENC_POSITION        RO     31:0 count, sign-extended
    0x0024     ENC_PRESET          RW     23:0
    0x0028     ENC_INDEX_POSITION  RO     31:0 count at the last index edge, sign-extended
@@ -932,7 +1058,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0054     CNT_CLEAR           WO     0 FIRED, 1 REFUSED, 2 DROPPED, 3 OVERRANGE, 4 ILLEGAL, 5 TP
    0x0060+4r  TP_ERRORS[r]        RO     15:0
    0x0100     LINE_SAMPLES        SH     12:0 N
-   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8), 8 DOPPLER
+   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8), 8 DOPPLER, 12 STA
    0x0108     LINE_NCO            SH     15:0
    0x010C     LINE_ZONE_MASK      SH     3:0
    0x0110     LINE_MIN_PERIOD     SH     19:0 cycles
@@ -942,6 +1068,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0120     DOPPLER_CONFIG      SH     4:0 ENSEMBLE (M), 9:8 GATE (G = 1 << GATE), 13:12 WALL (K)
    0x0124     DOPPLER_PRI         SH     19:0 T, cycles
    0x0128+4j  DOPPLER_TAP[j]      SH     15:0 h\ :sub:`j`, two's complement Q2.14, j = 0 .. 3
+   0x0138     LINE_STA            SH     7:0 MASK, bit t for ring t of the build, 9:8 SHIFT (h)
    0x0140+4r  DESKEW[r]           SH     4:0 samples
    0x0200+16r RING[r].RHO_SQ      SH     23:0
    +0x4       RING[r].SAG         SH     15:0, two's complement
@@ -1038,7 +1165,8 @@ C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 177 + w in the large build and
 C\ :sub:`T0` + floor(``rx_origin`` / SPC) + 312 + w in the small build. The
 delays and beam words of a coded firing keep the uncoded timing for all W
 beam words. The
-transmit latency is the same for forward and reverse crossings. Every member of
+transmit latency is the same for forward and reverse crossings. Every firing of an STA line has the counts of an uncoded firing, and its
+delays reach the delay memory at the delay lead above. Every member of
 a Doppler line keeps the counts of its firings, so C\ :sub:`T0` of member m is
 m T cycles after that of member 0 when no member is late (section 4.17). In
 the small build the four words of a Doppler output cell reach the line packer
