@@ -68,10 +68,21 @@ The scan sequencer starts every firing with a one-cycle strobe on ``fire_o``
    prev_end     E of the zone fired before, 0 for the first firing, E for a shot B
    out_words    O = ceil(E / SPC)
    beam_words   W, O + 256 / SPC for a coded firing and O otherwise
+   sta          the firing belongs to an STA line
+   tx_ring      transmitting ring t of an STA firing, 0 otherwise
+   sta_shift    output shift h of an STA line, 0 otherwise
    ============ ==================================================================
 
+An STA line fires one firing for each bit t of its transmit mask, in
+ascending order, all with the line's one zone. Each has zone z, E = N,
+O = W = N / SPC, shot A, coded, paired and invert clear, first_zone set,
+member 0 and last_member set. line_first and first mark the first firing and
+last the last, and prev_end is N on every firing after the first, as the rule
+above gives.
+
 The line metadata (``line_meta_t``) is valid with the strobe of the first
-firing and is held until the next first firing. A Doppler line fires the
+firing and is held until the next first firing. On an STA line it carries the
+sta flag and the transmit mask of the build's rings for the header. A Doppler line fires the
 firing sequence of the line once per member, and each member's first firing
 restarts the datapath as a line's first firing does. Only line_first clears
 the per-line flags of the ingest and the blender and opens the line in the
