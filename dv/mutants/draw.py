@@ -30,6 +30,14 @@ DECLARATION = re.compile(
 )
 STATEMENT = re.compile(r"^(assign|always\w*|if|else|end else|case|unique|for|return)\b|<=")
 ASSERTION = re.compile(r"`ALB_(ASSERT|COVER)|\b(assert|assume|cover)\b")
+# Conditional compilation that hides code from synthesis
+SYNTHESIS_OFF = re.compile(r"^`ifndef\s+SYNTHESIS\b")
+SYNTHESIS_ON = re.compile(r"^`ifdef\s+SYNTHESIS\b")
+CONDITIONAL_OPEN = re.compile(r"^`if(n?def)\b")
+CONDITIONAL_ELSE = re.compile(r"^`(else|elsif)\b")
+CONDITIONAL_CLOSE = re.compile(r"^`endif\b")
+CHECKER_OPEN = re.compile(r"^checker\b")
+CHECKER_CLOSE = re.compile(r"^endchecker\b")
 CONTROL = re.compile(
     r"\b(if|case|else)\b|==|!=|&&|\|\||"
     r"\b\w*(valid|ready|state|count|cnt|en|enable|last|first|done|busy|"
@@ -160,6 +168,41 @@ def added_lines(root, revision, relative):
     return numbers
 
 
+def synthesized(lines):
+    """Flags each line that synthesis sees: a line is out when it stands in an
+    `ifndef SYNTHESIS branch, the `else of an `ifdef SYNTHESIS, or a checker."""
+    seen = []
+    stack = []  # one entry per open conditional: is its current branch hidden
+    in_checker = False
+    for text in lines:
+        stripped = text.strip()
+        hidden = any(stack) or in_checker
+        if CONDITIONAL_OPEN.match(stripped):
+            if SYNTHESIS_OFF.match(stripped):
+                stack.append(True)
+            elif SYNTHESIS_ON.match(stripped):
+                stack.append(False)
+            else:
+                stack.append(None)
+            seen.append(False)
+            continue
+        if CONDITIONAL_ELSE.match(stripped) and stack:
+            top = stack.pop()
+            stack.append(None if top is None else not top)
+            seen.append(False)
+            continue
+        if CONDITIONAL_CLOSE.match(stripped) and stack:
+            stack.pop()
+            seen.append(False)
+            continue
+        if CHECKER_OPEN.match(stripped):
+            in_checker = True
+        seen.append(not hidden and not in_checker)
+        if CHECKER_CLOSE.match(stripped):
+            in_checker = False
+    return seen
+
+
 def candidates(root, units, since=None):
     control, data = [], []
     for unit in units:
@@ -172,8 +215,11 @@ def candidates(root, units, since=None):
                 changed = added_lines(root, since, source.relative_to(root).as_posix())
             in_block_comment = False
             assertion_depth = 0
+            seen = synthesized(lines)
             for number, text in enumerate(lines, start=1):
                 stripped = text.strip()
+                if not seen[number - 1]:
+                    continue
                 # Lines of a multi-line assertion are no logic
                 if assertion_depth > 0 or ASSERTION.search(stripped):
                     code = stripped.split("//")[0]
