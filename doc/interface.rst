@@ -1155,6 +1155,13 @@ edges of ``clk_i``.
                             line packer
    Next firing              last output word of a firing, to the start of the       ``LINE_DEAD_TIME`` + 1
                             next firing of the line
+   RF latency               line word w at the blender output, to word w at the     2
+                            line packer (RF line)
+   IQ tail                  last line word at the blender output, to the last IQ    14 + floor((3 D - 1) / SPC)
+                            pair at the line packer (at the Doppler processor for a
+                            Doppler line)
+   Line done                last payload word of a record at the line packer, to    4
+                            line done
    ======================== ======================================================= ===================
 
 Output word w of an uncoded firing therefore leaves the blender in cycle
@@ -1171,6 +1178,15 @@ a Doppler line keeps the counts of its firings, so C\ :sub:`T0` of member m is
 m T cycles after that of member 0 when no member is late (section 4.17). In
 the small build the four words of a Doppler output cell reach the line packer
 two at a time in two consecutive cycles, and in the large build in one.
+
+Let L be the cycle in which the last output word of a line's last firing
+leaves the blender. Line done then falls in cycle L + 6 for an RF line and in
+cycle L + 18 + floor((3 D - 1) / SPC) for an IQ line. For a Doppler line it
+falls in cycle P + 28 in the large build and P + 29 in the small build, where
+P is the cycle in which the last IQ pair of the last member reaches the Doppler
+processor. A line is in flight through the cycle of its line done
+(section 4.2), so a crossing whose step is decided in that cycle is refused,
+and one decided in the next cycle can fire.
 
 10. Reset values
 ================
