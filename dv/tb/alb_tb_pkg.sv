@@ -181,8 +181,15 @@ package alb_tb_pkg;
     int     wall;
     int     pri;
     int     wall_tap      [   WALL_TAPS];
+    bit     sta;
+    int     sta_mask;
+    int     sta_shift;
 
-    function new();
+    // rings of the build, which bound the transmit mask
+    int     build_rings;
+
+    function new(int rings = MAX_RINGS);
+      build_rings = rings;
       reset();
     endfunction
 
@@ -234,10 +241,13 @@ package alb_tb_pkg;
       wall     = 0;
       pri      = 0;
       foreach (wall_tap[j]) wall_tap[j] = 0;
+      sta       = 0;
+      sta_mask  = 0;
+      sta_shift = 0;
     endfunction
 
     function tb_config copy();
-      tb_config twin = new();
+      tb_config twin = new(build_rings);
       twin.samples       = samples;
       twin.mode          = mode;
       twin.decim         = decim;
@@ -277,6 +287,9 @@ package alb_tb_pkg;
       twin.wall          = wall;
       twin.pri           = pri;
       twin.wall_tap      = wall_tap;
+      twin.sta           = sta;
+      twin.sta_mask      = sta_mask;
+      twin.sta_shift     = sta_shift;
       return twin;
     endfunction
 
@@ -312,7 +325,16 @@ package alb_tb_pkg;
     // ---------------------------------------------------------------------------
     function logic [31:0] line_mode_word();
       return (32'(mode & 1) << alb_reg_pkg::MODE_BIT) | (32'(decim & 3) << alb_reg_pkg::DECIM_LSB) |
-          (32'(doppler) << alb_reg_pkg::DOPPLER_BIT);
+          (32'(doppler) << alb_reg_pkg::DOPPLER_BIT) | (32'(sta) << alb_reg_pkg::STA_BIT);
+    endfunction
+
+    function int ring_mask();
+      return (1 << build_rings) - 1;
+    endfunction
+
+    function logic [31:0] line_sta_word();
+      return (32'(sta_mask & ring_mask()) << alb_reg_pkg::STA_MASK) |
+          (32'(sta_shift & 3) << alb_reg_pkg::STA_SHIFT);
     endfunction
 
     function logic [31:0] doppler_config_word();
@@ -325,6 +347,7 @@ package alb_tb_pkg;
         alb_reg_pkg::REG_LINE_MODE:      return line_mode_word();
         alb_reg_pkg::REG_DOPPLER_CONFIG: return doppler_config_word();
         alb_reg_pkg::REG_DOPPLER_PRI:    return 32'(pri & ((1 << PRI_W) - 1));
+        alb_reg_pkg::REG_LINE_STA:       return line_sta_word();
         default: begin
           for (int j = 0; j < WALL_TAPS; j++)
             if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
@@ -338,7 +361,8 @@ package alb_tb_pkg;
     function bit register_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF);
       logic [31:0] value = register_value(address);
       bit known = address == alb_reg_pkg::REG_LINE_MODE ||
-          address == alb_reg_pkg::REG_DOPPLER_CONFIG || address == alb_reg_pkg::REG_DOPPLER_PRI;
+          address == alb_reg_pkg::REG_DOPPLER_CONFIG || address == alb_reg_pkg::REG_DOPPLER_PRI ||
+          address == alb_reg_pkg::REG_LINE_STA;
       for (int j = 0; j < WALL_TAPS; j++)
         if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j)) known = 1;
       if (!known) return 0;
@@ -348,6 +372,7 @@ package alb_tb_pkg;
           mode    = int'(value[alb_reg_pkg::MODE_BIT]);
           decim   = int'(value[alb_reg_pkg::DECIM_LSB+:2]);
           doppler = value[alb_reg_pkg::DOPPLER_BIT];
+          sta     = value[alb_reg_pkg::STA_BIT];
         end
         alb_reg_pkg::REG_DOPPLER_CONFIG: begin
           ensemble = int'(value[alb_reg_pkg::DOPPLER_ENSEMBLE+:ENSEMBLE_W]);
@@ -355,6 +380,10 @@ package alb_tb_pkg;
           wall     = int'(value[alb_reg_pkg::DOPPLER_WALL+:WALL_W]);
         end
         alb_reg_pkg::REG_DOPPLER_PRI: pri = int'(value[PRI_W-1:0]);
+        alb_reg_pkg::REG_LINE_STA: begin
+          sta_mask  = int'(value[alb_reg_pkg::STA_MASK+:MAX_RINGS]) & ring_mask();
+          sta_shift = int'(value[alb_reg_pkg::STA_SHIFT+:STA_SHIFT_W]);
+        end
         default: begin
           for (int j = 0; j < WALL_TAPS; j++)
             if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
@@ -372,6 +401,21 @@ package alb_tb_pkg;
       if (decim == DECIM_RSVD) return 1;
       if (decim == DECIM_2) return 0;
       if (cells() > DOP_CELLS || cells() % gate_cells() != 0) return 0;
+      return 1;
+    endfunction
+
+    // transmitting rings of an STA line, in firing order
+    function void sta_rings(ref int rings[$]);
+      rings.delete();
+      for (int t = 0; t < build_rings; t++) if (sta_mask[t]) rings.push_back(t);
+    endfunction
+
+    // exactly one zone, a transmit mask, no code, pair or inversion, no Doppler
+    function bit sta_legal();
+      if (!sta) return 1;
+      if ((sta_mask & ring_mask()) == 0 || $countones(zone_mask & 4'hF) != 1 || doppler) return 0;
+      for (int z = 0; z < ZONES; z++)
+        if (zone_mask[z] && (coded[z] || paired[z] || inverted[z])) return 0;
       return 1;
     endfunction
 
@@ -455,6 +499,7 @@ package alb_tb_pkg;
       for (int r = 0; r < rings; r++) if (!geometry_legal(rho_sq[r], sag[r])) result |= 1 << 6;
       for (int z = 0; z < ZONES; z++) if (zone_mask[z] && !code_legal(z)) result |= 1 << 7;
       if (!doppler_legal()) result |= 1 << 8;
+      if (!sta_legal()) result |= 1 << 9;
       return result;
     endfunction
   endclass
@@ -512,6 +557,8 @@ package alb_tb_pkg;
     bit     first_zone;
     int     member;
     bit     member_first;
+    bit     sta;
+    int     tx_ring;
     longint t0_cycle;
     longint last_word_cycle;
   endclass
@@ -633,6 +680,7 @@ package alb_tb_pkg;
     function void schedule(tb_line line, longint first_t0);
       tb_config cfg = line.cfg;
       int zones[$];
+      int transmitters[$];
       longint t0 = first_t0;
       longint first_start = first_t0 - FIRE_TO_T0;
       line.firings.delete();
@@ -643,6 +691,7 @@ package alb_tb_pkg;
       line.late_member = -1;
       line.late_cycle  = -1;
       for (int z = 0; z < ZONES; z++) if (cfg.zone_mask[z]) zones.push_back(z);
+      if (cfg.sta) cfg.sta_rings(transmitters);
 
       for (int m = 0; m < cfg.members(); m++) begin
         int zone_end = 0;
@@ -665,6 +714,25 @@ package alb_tb_pkg;
           line.member_due.push_back(first_start);
         end
         line.member_start.push_back(t0 - FIRE_TO_T0);
+
+        // one firing per transmitting ring, each over the whole line
+        if (cfg.sta) begin
+          foreach (transmitters[j]) begin
+            tb_firing firing = new();
+            firing.zone         = zones[0];
+            firing.end_sample   = cfg.samples;
+            firing.prev_end     = 0;
+            firing.out_words    = cfg.samples / spc;
+            firing.beam_words   = firing.out_words;
+            firing.first_zone   = 1;
+            firing.member       = m;
+            firing.member_first = j == 0;
+            firing.sta          = 1;
+            firing.tx_ring      = transmitters[j];
+            t0 = place_firing(line, firing, t0);
+          end
+          continue;
+        end
 
         for (int j = 0; j < zones.size(); j++) begin
           int z = zones[j];
@@ -691,11 +759,7 @@ package alb_tb_pkg;
             firing.member       = m;
             firing.member_first = j == 0 && shot == 0;
             firing.beam_words   = firing.out_words + (firing.coded ? comp_extra_words(spc) : 0);
-            firing.t0_cycle     = t0;
-            firing.last_word_cycle = t0 + cfg.rx_origin[z] / spc + output_latency(firing) +
-                firing.out_words - 1;
-            line.firings.push_back(firing);
-            t0 = firing.last_word_cycle + cfg.dead_time + 1 + FIRE_TO_T0;
+            t0 = place_firing(line, firing, t0);
           end
           zone_end = end_sample;
         end
@@ -719,6 +783,16 @@ package alb_tb_pkg;
         line.done_cycle = pair_cycle(line, cells - 1) + DOPPLER_LATENCY + DOP_WORDS / spc - 1 +
             LINE_DONE_LATENCY;
       end
+    endfunction
+
+    // times of a firing from its T0, and the T0 of the next one
+    function longint place_firing(tb_line line, tb_firing firing, longint t0);
+      tb_config cfg = line.cfg;
+      firing.t0_cycle = t0;
+      firing.last_word_cycle = t0 + cfg.rx_origin[firing.zone] / spc + output_latency(firing) +
+          firing.out_words - 1;
+      line.firings.push_back(firing);
+      return firing.last_word_cycle + cfg.dead_time + 1 + FIRE_TO_T0;
     endfunction
 
     // line word 0 of the last firing at the blender output
@@ -752,6 +826,11 @@ package alb_tb_pkg;
       return line.cfg.record_beats();
     endfunction
 
+    // an STA firing transmits from its own ring alone, with no delay
+    function int transmit_delay(tb_config cfg, tb_firing firing, int ring);
+      return firing.sta ? 0 : cfg.tx_delay[firing.zone][ring];
+    endfunction
+
     // acquired sample after blanking, and the overrange flag it contributes
     function void acquire(tb_line line, tb_firing firing, int ring, int index, output int value,
                           output bit flag);
@@ -759,7 +838,7 @@ package alb_tb_pkg;
       int z = firing.zone;
       longint relative = cfg.rx_origin[z] + index;
       longint t = spc * firing.t0_cycle + relative + cfg.deskew[ring];
-      int blank_low = cfg.tx_delay[z][ring];
+      int blank_low = transmit_delay(cfg, firing, ring);
       int blank_high = blank_low + cfg.played_length(cfg.pattern[z]) + cfg.blank_guard;
       if (firing.coded) blank_high = blank_low + cfg.code_span(z) + cfg.blank_guard;
       if (relative >= blank_low && relative < blank_high) begin
@@ -1006,6 +1085,7 @@ package alb_tb_pkg;
       beat[3:0]   = line.dropped ? REC_DROP : REC_LINE;
       beat[4]     = line.cfg.mode[0];
       beat[5]     = line.cfg.doppler;
+      beat[6]     = line.cfg.sta;
       beat[11:8]  = line.cfg.zone_mask[3:0];
       beat[12]    = line.reverse;
       beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.words());
@@ -1016,6 +1096,7 @@ package alb_tb_pkg;
     function logic [AXIS_W-1:0] header1(tb_line line);
       logic [AXIS_W-1:0] beat = '0;
       beat[31:0]  = 32'(sign_extend(line.position, POS_W));
+      if (line.cfg.sta) beat[31:24] = 8'(line.cfg.sta_mask & line.cfg.ring_mask());
       beat[63:32] = 32'(line.timestamp);
       return beat;
     endfunction
@@ -1066,9 +1147,10 @@ package alb_tb_pkg;
       tb_config cfg = line.cfg;
       int z = firing.zone;
       int p = cfg.pattern[z];
-      longint i = t - spc * firing.t0_cycle - cfg.tx_delay[z][ring];
+      longint i = t - spc * firing.t0_cycle - transmit_delay(cfg, firing, ring);
       int chip;
       int sample;
+      if (firing.sta && ring != firing.tx_ring) return PULSE_OFF;
       if (firing.coded) begin
         if (i < 0 || i >= cfg.code_span(z)) return PULSE_OFF;
         chip = firing.code_b ? cfg.code_b[z][int'(i/cfg.chip_len[z])] :

@@ -47,7 +47,7 @@ module tb_apb_driver
     idle_max   = 0;
     transfers  = 0;
     aborted    = 0;
-    shadow     = new();
+    shadow     = new(NUM_RINGS);
     scan_dirty = 0;
     idle();
   end
@@ -313,10 +313,12 @@ module tb_apb_driver
   task automatic bf_line(input int samples, input int zone_mask, input int min_period = 0,
                          input int dead_time = 0, input int blank_guard = 0, input int mode = 0,
                          input int decim = 0, input int nco = 0);
+    // the Doppler and STA bits are kept as the shadow holds them
+    logic [31:0] mode_word = shadow.line_mode_word();
+    mode_word[MODE_BIT]     = mode[0];
+    mode_word[DECIM_LSB+:2] = decim[1:0];
     write(REG_LINE_SAMPLES, 32'(samples));
-    // the Doppler bit is kept as the shadow holds it
-    write(REG_LINE_MODE, 32'((mode & 1) | ((decim & 3) << DECIM_LSB) |
-                             (int'(shadow.doppler) << DOPPLER_BIT)));
+    write(REG_LINE_MODE, mode_word);
     write(REG_LINE_NCO, 32'(nco));
     write(REG_LINE_ZONE_MASK, 32'(zone_mask));
     write(REG_LINE_MIN_PERIOD, 32'(min_period));

@@ -1190,8 +1190,9 @@ module tb_model_selftest
 
     // register words, unused bits dropped, strobes respected
     check(cfg.register_write(alb_reg_pkg::REG_LINE_MODE, 32'hFFFF_FF21), "LINE_MODE is known");
-    check(cfg.doppler && cfg.mode == MODE_IQ && cfg.decim == DECIM_8, "LINE_MODE fields");
-    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h121, "LINE_MODE read");
+    check(cfg.doppler && cfg.sta && cfg.mode == MODE_IQ && cfg.decim == DECIM_8,
+          "LINE_MODE fields");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h1121, "LINE_MODE read");
     void'(cfg.register_write(alb_reg_pkg::REG_DOPPLER_CONFIG, 32'hFFFF_FFFF));
     expect_value(cfg.register_value(alb_reg_pkg::REG_DOPPLER_CONFIG), 32'h331F,
                  "DOPPLER_CONFIG read");
@@ -1208,6 +1209,69 @@ module tb_model_selftest
     cfg.reset();
     check(!cfg.doppler && cfg.ensemble == 0 && cfg.pri == 0 && cfg.wall_tap[0] == 0,
           "Doppler reset values");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // STA registers and commit check
+  // ---------------------------------------------------------------------------
+  task automatic sta_registers();
+    tb_config cfg = new(NUM_RINGS);
+    int rings = (1 << NUM_RINGS) - 1;
+
+    // absent rings read 0 and ignore writes
+    check(cfg.register_write(alb_reg_pkg::REG_LINE_STA, 32'hFFFF_FFFF), "LINE_STA is known");
+    expect_value(cfg.sta_mask, rings, "LINE_STA.MASK");
+    expect_value(cfg.sta_shift, 3, "LINE_STA.SHIFT");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_STA), 32'h300 | rings, "LINE_STA read");
+    void'(cfg.register_write(alb_reg_pkg::REG_LINE_STA, 32'h0000_01A5, 4'b0010));
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_STA), 32'h100 | rings,
+                 "LINE_STA byte 1");
+    void'(cfg.register_write(alb_reg_pkg::REG_LINE_STA, 32'h0000_00E0, 4'b0001));
+    expect_value(cfg.sta_mask, 32'hE0 & rings, "LINE_STA.MASK of rings 5 to 7");
+    void'(cfg.register_write(alb_reg_pkg::REG_LINE_MODE, 32'h0000_1000));
+    check(cfg.sta && !cfg.doppler && cfg.mode == MODE_RF, "LINE_MODE.STA alone");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h1000, "LINE_MODE.STA read");
+
+    // each refusal beside its legal neighbour
+    cfg.reset();
+    cfg.sta       = 1;
+    cfg.sta_mask  = 1;
+    cfg.zone_mask = 4'b0100;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of an STA line of zone 2");
+    cfg.sta_mask = 0;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 9, "causes of an empty transmit mask");
+    cfg.sta_mask = 1 << (NUM_RINGS - 1);
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of the outermost ring alone");
+    cfg.zone_mask = 4'b0110;
+    cfg.start_depth[2] = 100;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 9, "causes of two zones");
+    cfg.zone_mask = 0;
+    expect_value(cfg.causes(NUM_RINGS), (1 << 0) | (1 << 9), "causes of no zone");
+    cfg.zone_mask = 4'b0100;
+    cfg.paired[2] = 1;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 9, "causes of PAIR without CODED");
+    cfg.paired[2] = 0;
+    cfg.inverted[2] = 1;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 9, "causes of an inverted zone");
+    cfg.inverted[2] = 0;
+    cfg.coded[2]    = 1;
+    cfg.chips[2]    = 4;
+    cfg.chip_len[2] = 4;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 9, "causes of a coded zone");
+    cfg.coded[1] = 1;
+    cfg.coded[2] = 0;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of a coded zone outside the mask");
+    cfg.doppler  = 1;
+    cfg.mode     = MODE_IQ;
+    cfg.decim    = DECIM_4;
+    cfg.ensemble = 4;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 9, "causes of a Doppler STA line");
+    cfg.sta = 0;
+    expect_value(cfg.causes(NUM_RINGS), 0, "STA fields ignored without the flag");
+    cfg.doppler  = 0;
+    cfg.sta_mask = 0;
+    cfg.coded[2] = 1;
+    expect_value(cfg.causes(NUM_RINGS), 0, "an empty mask without the flag");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1266,6 +1330,7 @@ module tb_model_selftest
     doppler_times();
     doppler_records();
     doppler_registers();
+    sta_registers();
     scan_firing();
     #1;
     transmit_echoes();

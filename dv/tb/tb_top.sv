@@ -455,7 +455,7 @@ module tb_top
         for (int r = 0; r < NUM_RINGS; r++)
           u_front_end.two_way_ring(r, $sqrt(real'(cfg.rho_sq[r]) / 256.0),
                                    real'(cfg.sag[r]) / 16.0,
-                                   SPC * firing.t0_cycle + cfg.tx_delay[firing.zone][r],
+                                   SPC * firing.t0_cycle + model.transmit_delay(cfg, firing, r),
                                    transmit[r]);
         u_front_end.two_way_end(scatter_amp[i], harmonic);
       end
@@ -486,7 +486,7 @@ module tb_top
     tb_firing firing = line.firings[index];
     int       z = firing.zone;
     int       count = firing.coded ? cfg.code_span(z) : cfg.played_length(cfg.pattern[z]);
-    longint   start = SPC * firing.t0_cycle + cfg.tx_delay[z][ring];
+    longint   start = SPC * firing.t0_cycle + model.transmit_delay(cfg, firing, ring);
     longint   cut = start + count;
     if (index + 1 < line.firings.size()) cut = SPC * line.firings[index+1].t0_cycle;
     transmit = new[count];
@@ -909,6 +909,34 @@ module tb_top
     end
   endtask
 
+  // LINE_MODE keeps the shadow's other fields, so call this after bf_line
+  task automatic set_sta(int mask, int shift, bit enable = 1);
+    tb_config shadow = u_apb.shadow;
+    shadow.sta       = enable;
+    shadow.sta_mask  = mask & shadow.ring_mask();
+    shadow.sta_shift = shift & 3;
+    u_apb.write(REG_LINE_MODE, shadow.line_mode_word());
+    u_apb.write(REG_LINE_STA, shadow.line_sta_word());
+  endtask
+
+  // Uncoded zone of an STA line, the only one in the zone mask. Its transmit
+  // delays, start and blend are random, because the line must ignore them.
+  task automatic sta_zone(int zone, int pattern, int rx_origin);
+    int delays[MAX_RINGS];
+    foreach (delays[r]) delays[r] = $urandom_range(160);
+    u_apb.bf_zone(zone, delays, pattern, $urandom_range(400), $urandom_range(400), rx_origin);
+    clear_code(zone);
+  endtask
+
+  // STA line of one zone with the shadow's rings, banks and patterns
+  task automatic sta_line(int samples, int zone, int pattern, int mask, int shift, int rx_origin,
+                          int dead_time = 0, int blank_guard = 0, int mode = 0, int decim = 0,
+                          int nco = 0);
+    sta_zone(zone, pattern, rx_origin);
+    u_apb.bf_line(samples, 1 << zone, 0, dead_time, blank_guard, mode, decim, nco);
+    set_sta(mask, shift);
+  endtask
+
   // commit with scanning disabled, applied once STATUS.BUSY clears
   task automatic commit_now();
     longint armed_cycle;
@@ -1134,6 +1162,7 @@ module tb_top
   `include "tb_tests.svh"
   `include "tb_tests_coded.svh"
   `include "tb_tests_doppler.svh"
+  `include "tb_tests_sta.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1155,7 +1184,7 @@ module tb_top
     u_pulser.model = model;
 
     apply_reset(5);
-    if (known_test(test_name) || known_doppler_test(test_name)) begin
+    if (known_test(test_name) || known_doppler_test(test_name) || known_sta_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
