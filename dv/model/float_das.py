@@ -9,7 +9,10 @@ coefficient bank of the capture, and sums in float arithmetic with no rounding
 or saturation. The delay of each ring is the focus law on the 1/16-sample grid
 of the bank's phases. A coded line is compressed in float arithmetic with its
 chip filter and code, and the shots of a pair are summed before the output
-shift. The two shots of an inverted line are summed as they are. The error is
+shift. The two shots of an inverted line are summed as they are. An STA line
+sums the beams of its firings, each focused with the two-way law of its
+transmitting ring and weighted by that ring's ramp, before its output shift.
+The error is
 given relative to the RMS of a full-scale sine at the 18-bit output
 (2^17 / sqrt(2)), over every sample of the line.
 
@@ -51,6 +54,7 @@ CHIP_CENTRE = 7
 CHIP_ONE = 2.0**15
 SHIFT_MAX = 15
 COMP_LOOKAHEAD = 256
+STA_SHIFT_MAX = 3
 
 # Input check, a full-scale tone within rounding
 TONE_MIN_AMPLITUDE = 2000.0
@@ -112,7 +116,8 @@ def legal(rho_sq, sag):
 
 
 # plan kind: its count of variants per geometry, and the key of a line's variant
-KINDS = {"uncoded": ("tones", "tone"), "coded": ("codes", "code"), "inverted": ("targets", "target")}
+KINDS = {"uncoded": ("tones", "tone"), "coded": ("codes", "code"), "inverted": ("targets", "target"),
+         "sta": ("variants", "variant")}
 
 
 def read_plan(directory):
@@ -126,6 +131,7 @@ def read_plan(directory):
     header["kind"] = kind
     header["coded"] = kind == "coded"
     header["inverted"] = kind == "inverted"
+    header["sta"] = kind == "sta"
     header["variants"] = header[variants]
     header["bank"] = plan.get("bank")
     lines = field(plan, "lines", PLAN_NAME)
@@ -168,6 +174,11 @@ def check_capture(capture, header, line):
         if field(capture, "inverted", name) != 1 or field(capture, "coded", name) != 0:
             raise MeasureError(f"{name}: inverted {capture['inverted']} coded "
                                f"{capture['coded']}, expected an uncoded inverted zone")
+    if header["sta"]:
+        for key in ("sta_mask", "sta_shift"):
+            if field(capture, key, name) != field(line, key, PLAN_NAME):
+                raise MeasureError(f"{name}: {key} {capture[key]}, plan {line[key]}")
+        sta_rings(capture, name)
     if header["bank"] is not None:
         check_bank(capture, header["bank"], name)
 
@@ -221,13 +232,34 @@ def check_code(capture, line):
 # Float delay-and-sum
 # =============================================================================
 
-def focus_delay(rho_sq, sag, k):
-    """Focus law in 1/16 sample, with the square root rounded to the nearest integer."""
-    q = rho_sq + (8 * k - sag) ** 2
+def rounded_root(q):
+    """Square root of non-negative integers, rounded to the nearest integer."""
     root = np.floor(np.sqrt(q.astype(float))).astype(np.int64)
     root -= (root * root > q).astype(np.int64)
     root += ((root + 1) * (root + 1) <= q).astype(np.int64)
-    return 8 * k + root + (q - root * root > root).astype(np.int64)
+    return root + (q - root * root > root).astype(np.int64)
+
+
+def focus_delay(rho_sq, sag, k):
+    """Focus law in 1/16 sample, with the square root rounded to the nearest integer."""
+    return 8 * k + rounded_root(rho_sq + (8 * k - sag) ** 2)
+
+
+def two_way_delay(transmit, receive, k):
+    """Two-way law of an STA firing in 1/16 sample, each ring given as (rho_sq, sag).
+
+    The sum of the two exact roots is rounded once, with the correction c
+    decided from the residuals by exact integer products.
+    """
+    legs = []
+    for rho_sq, sag in (transmit, receive):
+        q = rho_sq + (8 * k - sag) ** 2
+        s = rounded_root(q)
+        legs.append((s, q - s * s))
+    (s_t, e_t), (s_r, e_r) = legs
+    up = (e_r > 0) & (e_t * s_r + s_t * (e_r - s_r) > 0)
+    down = (e_r < 0) & (e_t * s_r + s_t * (e_r + s_r) < 0)
+    return s_t + s_r + up.astype(np.int64) - down.astype(np.int64)
 
 
 def ramp(k, start, length):
@@ -250,14 +282,24 @@ def check_tone(acq, tone, name, ring):
                            f"(amplitude {amplitude:.1f}, residual {residual:.2f} RMS)")
 
 
-def ring_law(capture, ring, samples, name):
-    """Tap index, phase and weight of one ring over beam samples 0 .. samples - 1."""
+def ring_law(capture, ring, samples, name, transmit=None):
+    """Tap index, phase and weight of one ring over beam samples 0 .. samples - 1.
+
+    With a transmitting ring the delay is the two-way law of an STA firing,
+    and a sample counts only where the transmit weight is non-zero as well.
+    """
     k = np.arange(samples, dtype=np.int64)
-    delay = focus_delay(capture["rho_sq"][ring], capture["sag"][ring], k)
+    receive = (capture["rho_sq"][ring], capture["sag"][ring])
+    if transmit is None:
+        delay = focus_delay(*receive, k)
+        live_transmit = True
+    else:
+        delay = two_way_delay((capture["rho_sq"][transmit], capture["sag"][transmit]), receive, k)
+        live_transmit = ramp(k, capture["join"][transmit], capture["ramp"][transmit]) != 0
     index = delay >> 4
     phase = delay & 15
     weight = ramp(k, capture["join"][ring], capture["ramp"][ring])
-    live = weight != 0
+    live = (weight != 0) & live_transmit
 
     # A weighted tap outside the delay window is clamped by the block, which
     # no delay-and-sum matches, so the geometry does not measure.
@@ -268,13 +310,13 @@ def ring_law(capture, ring, samples, name):
     return index, phase, weight, live
 
 
-def delay_and_sum(capture, acq_all, samples, name):
+def delay_and_sum(capture, acq_all, samples, name, transmit=None):
     """Float beam of real acquisitions (rings x span) over beam samples 0 .. samples - 1."""
     coef = integers(field(capture, "coef", name), (PHASES, TAPS), COEF_MIN, COEF_MAX,
                     f"{name} coef").astype(float)
     beam = np.zeros(samples)
     for ring in range(capture["rings"]):
-        index, phase, weight, live = ring_law(capture, ring, samples, name)
+        index, phase, weight, live = ring_law(capture, ring, samples, name, transmit)
         taps = index[live, None] + np.arange(TAPS)[None, :] - 3 + PRE_ROLL
         focused = (coef[phase[live]] * acq_all[ring][taps]).sum(axis=1) / 2.0**11
         beam[live] += focused * weight[live] / 2.0**16
@@ -358,6 +400,38 @@ def inverted_line(capture, name):
     return beams[0] + beams[1], beams[0], negated
 
 
+def sta_rings(capture, name):
+    """Transmitting rings of an STA capture, one shot per mask bit in ascending order."""
+    mask = field(capture, "sta_mask", name)
+    shift = field(capture, "sta_shift", name)
+    if field(capture, "sta", name) != 1 or capture["coded"] or capture.get("inverted", 0):
+        raise MeasureError(f"{name}: not an STA line of an uncoded zone")
+    if not 0 < mask < 1 << capture["rings"] or not 0 <= shift <= STA_SHIFT_MAX:
+        raise MeasureError(f"{name}: mask 0x{mask:x} shift {shift} outside the build's range")
+    rings = [ring for ring in range(capture["rings"]) if mask >> ring & 1]
+    shots = field(capture, "shots", name)
+    if not isinstance(shots, list) or [field(shot, "tx_ring", name) for shot in shots] != rings:
+        raise MeasureError(f"{name}: shots do not fire the rings {rings} of the mask in order")
+    return rings, shots
+
+
+def sta_line(capture, name):
+    """Float line of an STA capture: every firing's two-way beam under its transmit weight."""
+    samples = capture["samples"]
+    k = np.arange(samples)
+    total = np.zeros(samples)
+    rings, shots = sta_rings(capture, name)
+    for ring, shot in zip(rings, shots):
+        where = f"{name} firing of ring {ring}"
+        acq = acquisitions(capture, where, field(shot, "acq", name), samples).astype(float)
+        if "tone_freq" in capture:
+            for receive in range(capture["rings"]):
+                check_tone(acq[receive], capture["tone_freq"], where, receive)
+        beam = delay_and_sum(capture, acq, samples, where, transmit=ring)
+        total += beam * ramp(k, capture["join"][ring], capture["ramp"][ring]) / WEIGHT_ONE
+    return total / 2.0**capture["sta_shift"]
+
+
 def quadrature(acq, tone):
     """In-phase and quadrature tones fitted to one ring's acquisition."""
     a = np.arange(acq.size)
@@ -407,6 +481,8 @@ def level(values):
 def describe(line, header):
     if header["inverted"]:
         return f"{line['target']} target pattern {line['pattern']}"
+    if header["sta"]:
+        return f"mask 0x{line['sta_mask']:02x} h {line['sta_shift']} tone {line['tone']:.3f} fs"
     if not header["coded"]:
         return f"tone {line['tone']:.3f} fs"
     pair = " pair" if line["paired"] else ""
@@ -467,6 +543,15 @@ def measure_line(capture, header, line, name, where):
             else:
                 text += ", shots not exactly negated, no bound applies"
             notes.append(text)
+    elif header["sta"]:
+        clipped = int(np.count_nonzero((out == BEAM_MIN) | (out == BEAM_MAX)))
+        if clipped:
+            raise MeasureError(f"{clipped} output samples at the 18-bit limit, the shift "
+                               "must keep the summed line inside it")
+        error = out - sta_line(capture, name)
+        peak = int(np.max(np.abs(out)))
+        notes.append(f"{len(capture['shots'])} firings, line at {level(out):.1f} dBFS RMS, peak "
+                     f"{peak} LSB at {20 * math.log10(max(peak, 1) / BEAM_MAX):.2f} dB of full scale")
     else:
         error = out - beamform(capture, name)
     return level(error), notes, failed
@@ -476,8 +561,8 @@ def measure(directory):
     header, lines = read_plan(directory)
     build = header["build"]
     samples = header["samples"]
-    title = {"uncoded": "accuracy", "coded": "accuracy coded",
-             "inverted": "accuracy inverted"}[header["kind"]]
+    title = {"uncoded": "accuracy", "coded": "accuracy coded", "inverted": "accuracy inverted",
+             "sta": "accuracy STA"}[header["kind"]]
     planned = {line["file"] for line in lines}
     for path in sorted(glob.glob(os.path.join(directory, "line_*.json"))):
         if os.path.basename(path) not in planned:
