@@ -211,7 +211,8 @@ RUN_FIGURE = rm -rf $(FIGURE_DIR)/$(1)/$(2) && mkdir -p $(FIGURE_DIR)/$(1)/$(2) 
   > run.log 2>&1 && grep -E "^tb_top $(1) $(2): [0-9]+ passed, 0 failed" run.log > /dev/null
 
 # RF error against the float delay-and-sum model, random geometries, tones up to 0.3 fs,
-# then coded and paired lines against the float model with compression
+# then coded and paired lines against the float model with compression, inverted
+# lines and STA lines
 accuracy:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -225,11 +226,13 @@ accuracy:
 	  python3 $(ALB_ROOT)/dv/model/float_das.py $(FIGURE_DIR)/accuracy_coded/$$build || status=1; \
 	  $(ACCURACY_CODED_CHECK) \
 	  $(ACCURACY_INVERT_RUN) \
+	  $(ACCURACY_STA_RUN) \
 	done; \
 	exit $$status
 
 # Transmit latency over 10,000 lines with stalls and register traffic, then the
-# transmit and output latencies of 10,000 lines with coded and uncoded last zones
+# transmit and output latencies of 10,000 lines with coded and uncoded last zones,
+# and the firing times of inverted, Doppler and STA lines
 latency:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -239,11 +242,12 @@ latency:
 	  grep -h "^tb_top latency_coded" $(FIGURE_DIR)/latency_coded/$$build/run.log; \
 	  $(LATENCY_INVERT_RUN) \
 	  $(LATENCY_DOPPLER_RUN) \
+	  $(LATENCY_STA_RUN) \
 	done; \
 	exit $$status
 
 # 32 kHz line rate with 4,096-sample lines and 60% random ready, single firing,
-# then a coded line and a coded pair line
+# then the best rates of coded, inverted, Doppler and STA lines
 line-rate:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -253,6 +257,7 @@ line-rate:
 	  grep -h "^tb_top line_rate_coded" $(FIGURE_DIR)/line_rate_coded/$$build/run.log; \
 	  $(LINE_RATE_INVERT_RUN) \
 	  $(LINE_RATE_DOPPLER_RUN) \
+	  $(LINE_RATE_STA_RUN) \
 	done; \
 	exit $$status
 
@@ -279,7 +284,7 @@ delay-accuracy:
 	done; \
 	exit $$status
 
-figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler
+figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler sta
 
 # =============================================================================
 # Mutants
@@ -372,3 +377,4 @@ include $(ALB_ROOT)/tools/pnr.mk
 include $(ALB_ROOT)/tools/gls.mk
 include $(ALB_ROOT)/dv/model/figures_invert.mk
 include $(ALB_ROOT)/dv/model/figures_doppler.mk
+include $(ALB_ROOT)/dv/model/figures_sta.mk

@@ -162,6 +162,49 @@ def figures(run, build):
              rf"dropped, line in flight (\d+) cycles, best rate {NUMBER} kHz$", 1),
             (rf"^tb_top line_rate_doppler {build}: (\d+) passed, 0 failed$", 1),
         ]}
+    if run == "accuracy_sta":
+        return accuracy("accuracy STA", build, run,
+                        [(rf"^accuracy STA {build}{per_line_error}, (\d+) firings, line at {NUMBER} "
+                          rf"dBFS RMS, peak \d+ LSB at {NUMBER} dB of full scale, target < -66 "
+                          r"dBFS, pass$", 1)])
+    if run == "latency_sta":
+        return {"fixed": [
+            (rf"^tb_top latency_sta {build}: (\d+) configurations, (\d+) STA lines, transmit "
+             rf"forward (\d+) lines (\d+)\.\.(\d+) cycles, reverse (\d+) lines (\d+)\.\.(\d+) "
+             r"cycles$", 1),
+            (rf"^tb_top latency_sta {build}: (\d+) STA firings against the reference model, "
+             rf"(-?\d+)\.\.(-?\d+) cycles off, spacing .* on (\d+) firings, (-?\d+)\.\.(-?\d+) "
+             r"cycles off$", 1),
+            (rf"^tb_top latency_sta {build}: first record beat .*, STA (\d+) lines "
+             rf"(-?\d+)\.\.(-?\d+) cycles, plain (\d+) lines (-?\d+)\.\.(-?\d+) cycles, (\d+) "
+             r"records behind a busy stream not timed$", 1),
+            (rf"^tb_top latency_sta {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "line_rate_sta":
+        return {"fixed": [
+            (rf"^tb_top line_rate_sta {build}: STA line mask 0x[0-9a-f]+ h \d N 4096, .*, firing "
+             rf"spacing (\d+) cycles, (\d+) crossings at 32 kHz, (\d+) fired, (\d+) refused, "
+             rf"0 dropped, line in flight (\d+) cycles, best rate {NUMBER} kHz$", 1),
+            (rf"^tb_top line_rate_sta {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "sta_figures":
+        prefix = rf"^sta {build}:"
+        depth = rf"{prefix} depth +{NUMBER}"
+        return {"fixed": [
+            (rf"{depth} (STA|single zone|four zones): -6 dB width {NUMBER} samples, (peak "
+             rf"sidelobe {NUMBER} dB at lateral {NUMBER}|no sidelobe within {NUMBER} samples, "
+             rf"edge {NUMBER} dB), on-axis peak {NUMBER} dBFS over (\d+) offsets$", 21),
+            (rf"{depth} STA motion {NUMBER} samples = W/{NUMBER} between the first and last "
+             rf"firing: peak loss {NUMBER} dB$", 35),
+            (rf"{depth} STA motion: peak loss (reaches [13] dB at a shift of W/{NUMBER} "
+             rf"\(interpolated\)|of [13] dB not reached up to a shift of W/{NUMBER})$", 14),
+            (rf"{prefix} sweep-speed bound for [13] dB of peak loss: (shift W/{NUMBER} \(depth "
+             rf"\d+\) over .* = {NUMBER} us, v < W / \({NUMBER} \(F - 1\) T_F\), {NUMBER} m/s "
+             r"for W = 100 um|not reached at any depth)$", 2),
+            (rf"{prefix} (\d+) figures from (\d+) lines, mask 0x[0-9a-f]+, float model error worst "
+             rf"{NUMBER} dBFS RMS over (\d+) lines, target < -66 dBFS, 0 failed, pass$", 1),
+            (rf"^tb_top sta_figures {build}: (\d+) passed, 0 failed$", 1),
+        ]}
     raise ValueError(f"unknown run {run}")
 
 
