@@ -160,8 +160,10 @@ endtask
 // ---------------------------------------------------------------------------
 // Acquisitions are read from the pin history with the blanking of the zone,
 // for every shot of the line's single zone. The scatterers of tb_top are
-// written with the line when there are any.
-task automatic figure_capture(string file_name, tb_line line, longint words[], real tone);
+// written with the line when there are any. Without acquisitions only the
+// firing times and the output are written.
+task automatic figure_capture(string file_name, tb_line line, longint words[], real tone,
+                              bit acquisitions = 1);
   tb_config cfg = line.cfg;
   int z = line.firings[0].zone;
   int count = line.firings[0].beam_words * SPC;
@@ -215,6 +217,8 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
   end
   $fwrite(file, "  ],\n  \"coded\": %0d,\n  \"paired\": %0d,\n  \"inverted\": %0d,\n",
           cfg.coded[z], cfg.paired[z], cfg.inverted[z]);
+  $fwrite(file, "  \"sta\": %0d,\n  \"sta_mask\": %0d,\n  \"sta_shift\": %0d,\n", cfg.sta,
+          cfg.sta_mask, cfg.sta_shift);
   $fwrite(file, "  \"chips\": %0d,\n  \"chip_len\": %0d,\n  \"shift\": %0d,\n", cfg.chips[z],
           cfg.chip_len[z], cfg.comp_shift[z]);
   $fwrite(file, "  \"code_a\": [%s],\n  \"code_b\": [%s],\n", figure_join(
@@ -223,21 +227,24 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
   $fwrite(file, "  \"beam_samples\": %0d,\n  \"shots\": [\n", count);
   foreach (line.firings[s]) begin
     tb_firing firing = line.firings[s];
-    $fwrite(file, "    {\"t0_cycle\": %0d, \"member\": %0d, \"acq\": [\n", firing.t0_cycle,
-            firing.member);
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      int blank_end = cfg.tx_delay[z][r] + cfg.blank_guard +
+    $fwrite(file, "    {\"t0_cycle\": %0d, \"member\": %0d, \"tx_ring\": %0d, \"acq\": [%s",
+            firing.t0_cycle, firing.member, cfg.sta ? firing.tx_ring : -1,
+            acquisitions ? "\n" : "");
+    for (int r = 0; r < (acquisitions ? NUM_RINGS : 0); r++) begin
+      // an STA firing blanks every ring over the window of its one pulse
+      int blank_start = cfg.sta ? 0 : cfg.tx_delay[z][r];
+      int blank_end = blank_start + cfg.blank_guard +
           (cfg.coded[z] ? cfg.chips[z] * cfg.chip_len[z] : played);
       $fwrite(file, "      [");
       for (int a = ACQ_FIRST; a < count + WIN_HIGH; a++) begin
         int relative = cfg.rx_origin[z] + a;
         int value = model.history.sample(r, SPC * firing.t0_cycle + relative + cfg.deskew[r]);
-        if (relative >= cfg.tx_delay[z][r] && relative < blank_end) value = 0;
+        if (relative >= blank_start && relative < blank_end) value = 0;
         $fwrite(file, "%0d%s", value, (a < count + WIN_HIGH - 1) ? ", " : "");
       end
       $fwrite(file, "]%s\n", (r < NUM_RINGS - 1) ? "," : "");
     end
-    $fwrite(file, "    ]}%s\n", (s < line.firings.size() - 1) ? "," : "");
+    $fwrite(file, "%s]}%s\n", acquisitions ? "    " : "", (s < line.firings.size() - 1) ? "," : "");
   end
   $fwrite(file, "  ],\n  \"out\": [");
   foreach (words[i]) $fwrite(file, "%0d%s", words[i], (i < words.size() - 1) ? ", " : "");
@@ -420,14 +427,17 @@ task automatic figure_hold_phase(ref bit stop, input real phases[MAX_RINGS]);
   end
 endtask
 
-// one coded line with its tone phases held to the firings
+// One coded line with its tone phases held to the firings. Without a code
+// the line is an STA line of the given number of firings.
 task automatic figure_held_line(string what, figure_code code, real phases[MAX_RINGS],
-                                output tb_line line, output longint words[]);
+                                output tb_line line, output longint words[],
+                                input int sta_firings = 0);
   bit stop = 0;
   fork
     figure_hold_phase(stop, phases);
     begin
-      figure_coded_line(what, code, line, words);
+      if (code != null) figure_coded_line(what, code, line, words);
+      else figure_sta_line(what, sta_firings, line, words);
       stop = 1;
     end
   join
@@ -876,7 +886,8 @@ endtask
 // Transmit delays that focus every ring on the axis at `depth`, with the
 // acoustic origin at the receive origin. The delays are whole samples, so
 // each ring's pulse reaches the focus up to half a sample off.
-task automatic figure_focus(int zone, int pattern, real depth, int rx_origin);
+task automatic figure_focus(int zone, int pattern, real depth, int rx_origin, int start_depth = 0,
+                            int blend_len = 0);
   int delays[MAX_RINGS];
   foreach (delays[r]) begin
     real rho = $sqrt(real'(u_apb.shadow.rho_sq[r]) / 256.0);
@@ -886,7 +897,7 @@ task automatic figure_focus(int zone, int pattern, real depth, int rx_origin);
     check(delays[r] >= 0 && delays[r] < (1 << TX_DELAY_W), $sformatf(
           "focus at %0.2f: ring %0d delay %0d outside the register", depth, r, delays[r]));
   end
-  u_apb.bf_zone(zone, delays, pattern, 0, 0, rx_origin);
+  u_apb.bf_zone(zone, delays, pattern, start_depth, blend_len, rx_origin);
 endtask
 
 // echo of one chip as the zone's pattern sends it, at offset t in samples
@@ -2056,6 +2067,641 @@ task automatic test_line_rate_doppler();
 endtask
 
 // ---------------------------------------------------------------------------
+// Synthetic transmit aperture lines
+// ---------------------------------------------------------------------------
+// Output shift that keeps the sum of F coherent full-scale firings inside 18 bits
+function automatic int figure_sta_shift(int mask);
+  int firings = $countones(mask);
+  int shift = 0;
+  while ((1 << shift) < firings) shift++;
+  return shift;
+endfunction
+
+task automatic figure_sta_mode(int mask);
+  set_sta(mask, figure_sta_shift(mask));
+endtask
+
+// one STA line, with its header's STA bit checked as well
+task automatic figure_sta_line(string what, int firings, output tb_line line,
+                               output longint words[]);
+  figure_line(what, 0, 0, 0, firings, line, words);
+  if (line == null) return;
+  check(seen_header[0][6] == 1'b1, $sformatf("%s: STA bit of header beat 0 clear", what));
+endtask
+
+// Two-way law in real arithmetic with a margin of one sample, for choosing
+// geometries whose weighted taps stay inside the delay window. The law itself
+// is the float model's business.
+function automatic real figure_two_way(longint rho_sq[MAX_RINGS], longint sag[MAX_RINGS], int t,
+                                       int r, int k);
+  real leg_t = $sqrt(real'(rho_sq[t]) + (8.0 * real'(k) - real'(sag[t])) ** 2);
+  real leg_r = $sqrt(real'(rho_sq[r]) + (8.0 * real'(k) - real'(sag[r])) ** 2);
+  return (leg_t + leg_r) / 16.0;
+endfunction
+
+// n - k never rises with k, so the ends of the span where both weights are
+// live bound it
+function automatic bit figure_sta_pair_fits(longint rho_sq[MAX_RINGS], longint sag[MAX_RINGS],
+                                            int join_depth[MAX_RINGS], int t, int r, int samples);
+  int first = (join_depth[t] > join_depth[r]) ? join_depth[t] : join_depth[r];
+  int last = samples - 1;
+  if (sag[t] + sag[r] > 3536) return 0;
+  if (first > last) return 1;
+  return figure_two_way(rho_sq, sag, t, r, first) + 5.0 <= real'(first + WIN_HIGH) &&
+      figure_two_way(rho_sq, sag, t, r, last) - 4.0 >= real'(last - WIN_LOW);
+endfunction
+
+// Legal geometry on the register grid with joins and ramps inside the line,
+// inside the far-field condition and the delay window for every ring pair.
+task automatic figure_sta_geometry(input int samples, output longint rho_sq[MAX_RINGS],
+                                   output longint sag[MAX_RINGS],
+                                   output int join_depth[MAX_RINGS],
+                                   output int ramp_len[MAX_RINGS]);
+  int draw_limit = 10000;
+  foreach (rho_sq[r]) begin
+    rho_sq[r] = 0;
+    sag[r] = 0;
+    join_depth[r] = 0;
+    ramp_len[r] = 0;
+  end
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    int draws = 0;
+    bit found = 0;
+    join_depth[r] = $urandom_range(samples / 2, SPC);
+    if (r > 0 && join_depth[r] % SPC == 0) join_depth[r] += 1 + $urandom_range(SPC - 2);
+    ramp_len[r] = ($urandom_range(7) == 0) ? 0 : $urandom_range(samples / 4, 1);
+    while (!found && draws < draw_limit) begin
+      if ($urandom_range(3) == 0) begin
+        rho_sq[r] = 0;
+        sag[r] = -longint'($urandom_range(-SAG_MIN));
+      end else begin
+        rho_sq[r] = RHO_SQ_MIN + longint'($urandom_range((1 << RHO_SQ_W) - 1 - RHO_SQ_MIN));
+        sag[r] = SAG_MIN + longint'($urandom_range(SAG_MAX - SAG_MIN));
+      end
+      found = 1;
+      for (int t = 0; t <= r; t++)
+        found &= figure_sta_pair_fits(rho_sq, sag, join_depth, t, r, samples);
+      draws++;
+    end
+    check(found && geometry_legal(rho_sq[r], sag[r]), $sformatf(
+          "ring %0d: no STA geometry inside the window after %0d draws", r, draws));
+    u_apb.bf_ring(r, rho_sq[r], sag[r], join_depth[r], ramp_len[r]);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Accuracy of STA lines
+// ---------------------------------------------------------------------------
+// Transmit masks of the five lines of a geometry: every ring twice, alternate
+// rings, the outermost ring alone and a random sparse mask
+function automatic int figure_sta_accuracy_mask(int variant);
+  int every = (1 << NUM_RINGS) - 1;
+  int mask;
+  case (variant)
+    0, 1: return every;
+    2: return every & 'h55;
+    3: return 1 << (NUM_RINGS - 1);
+    default: begin
+      do mask = $urandom_range(every - 1, 1); while ($countones(mask) < 2);
+      return mask;
+    end
+  endcase
+endfunction
+
+task automatic test_accuracy_sta();
+  int full = 0;
+  int geometries;
+  int samples;
+  int coef[PHASES][TAPS];
+  real freqs[] = '{0.03, 0.1, 0.17, 0.23, 0.3};
+  int variants = 5;
+  int plan;
+  int entries = 0;
+  int captures = 0;
+  int status;
+
+  void'($value$plusargs("accuracy_full=%d", full));
+  geometries = full ? 4 : 1;
+  samples = full ? LINE_MAX : 512;
+
+  sinc_bank(coef, 0.97);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  load_patterns();
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    u_apb.bf_deskew(r, 0);
+    u_front_end.latency[r] = 0;
+  end
+
+  // pattern 0 sends nothing, so no sample of the tone is blanked
+  quiet_zone(0, 0, 0, 100, 0);
+  u_apb.bf_line(samples, 1, 0, 0, 0);
+  scan_table(8, 4, 16, 0);
+  u_front_end.random_data = 0;
+  u_front_end.noise = 0.0;
+  u_front_end.tone_amplitude = 2040.0;
+  clear_scatterers();
+
+  plan = $fopen({capture_dir, "/accuracy_plan.json"}, "w");
+  check(plan != 0, $sformatf("cannot open %s/accuracy_plan.json", capture_dir));
+  if (plan == 0) return;
+  $fwrite(plan, "{\n  \"kind\": \"sta\",\n  \"build\": \"%s\",\n  \"rings\": %0d,\n", build_name,
+          NUM_RINGS);
+  $fwrite(plan, "  \"spc\": %0d,\n  \"samples\": %0d,\n  \"seed\": %0d,\n", SPC, samples, seed);
+  $fwrite(plan, "  \"geometries\": %0d,\n  \"variants\": %0d,\n  \"lines\": [", geometries,
+          variants);
+
+  // The tone phases are held to every firing, so the firings add coherently
+  // and the line reaches full scale under the shift.
+  for (int g = 0; g < geometries; g++) begin
+    longint rho_sq[MAX_RINGS];
+    longint sag[MAX_RINGS];
+    int join_depth[MAX_RINGS];
+    int ramp_len[MAX_RINGS];
+    figure_sta_geometry(samples, rho_sq, sag, join_depth, ramp_len);
+    for (int v = 0; v < variants; v++) begin
+      tb_line line;
+      longint words[];
+      real phases[MAX_RINGS];
+      string file_name = $sformatf("line_%s_%04d.json", build_name, captures);
+      int mask = figure_sta_accuracy_mask(v);
+      real tone = freqs[(v + g) % freqs.size()];
+      u_front_end.tone_freq = tone;
+      foreach (phases[r]) phases[r] = 2.0 * FIGURE_PI * real'($urandom_range(65535)) / 65536.0;
+      figure_sta_mode(mask);
+      commit_now();
+      figure_held_line($sformatf("geometry %0d mask 0x%0h", g, mask), null, phases, line, words,
+                       $countones(mask));
+      if (line == null) continue;
+      figure_capture({capture_dir, "/", file_name}, line, words, tone);
+      captures++;
+      $fwrite(plan, "%s\n    {\"file\": \"%s\", \"geometry\": %0d, \"variant\": %0d,",
+              (entries > 0) ? "," : "", file_name, g, v);
+      $fwrite(plan, " \"tone\": %0.6f, \"sta_mask\": %0d, \"sta_shift\": %0d,", tone, mask,
+              figure_sta_shift(mask));
+      figure_write_geometry(plan, rho_sq, sag, join_depth, ramp_len);
+      entries++;
+    end
+  end
+  u_front_end.tone_amplitude = 0.0;
+  $fwrite(plan, "\n  ]\n}\n");
+  $fclose(plan);
+
+  status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/float_das.py\" \"%s\"", capture_dir));
+  check(status == 0, $sformatf("float model exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
+// Timing of STA lines
+// ---------------------------------------------------------------------------
+// C_T0 of an STA firing after that of the firing before, from the timing counts
+function automatic longint figure_sta_spacing(tb_config cfg);
+  return cfg.rx_origin[figure_only_zone(cfg)] / SPC + cfg.samples / SPC + cfg.dead_time +
+      ((BUILD == BUILD_LARGE) ? 101 : 172);
+endfunction
+
+function automatic int figure_only_zone(tb_config cfg);
+  for (int z = 0; z < ZONES; z++) if (cfg.zone_mask[z]) return z;
+  return 0;
+endfunction
+
+// A short STA line with a random mask and shift on one random zone, or a
+// plain line of the same marker pattern. Every firing pulses from its T0.
+task automatic figure_sta_timing_set(bit sta);
+  int mask;
+  int zone;
+  figure_marker_zones(mask);
+  for (int z = 0; z < ZONES; z++) clear_code(z);
+  if (sta) begin
+    int every = (1 << NUM_RINGS) - 1;
+    int rings = ($urandom_range(3) == 0) ? every : $urandom_range(every, 1);
+    zone = $urandom_range(ZONES - 1);
+    u_apb.bf_line(random_samples(64, 256), 1 << zone, 0, $urandom_range(8), $urandom_range(12));
+    set_sta(rings, $urandom_range(3));
+  end else begin
+    u_apb.bf_line(64, mask, 0, $urandom_range(8), $urandom_range(12));
+    set_sta(0, 0, 0);
+  end
+  commit_now();
+endtask
+
+task automatic test_latency_sta(int lines);
+  int chunk_size = 25;
+  longint low[4], high[4];
+  int counted[4];
+  longint tx_low[2], tx_high[2];
+  int tx_counted[2];
+  int busy_stream = 0;
+  int configs = 0;
+  int sta_lines = 0;
+  bit stop;
+  void'($value$plusargs("lines=%d", lines));
+  watchdog_limit = 2_000_000 + 3000 * longint'(lines);
+  base_setup(64, 1, 16, 2, 1);
+  source_random();
+  u_sink.ready_percent = 70;
+  u_apb.idle_max = 3;
+  u_pulser.on_cycles.delete();
+  fired_log.delete();
+  figure_first_beat.delete();
+  figure_first_idle.delete();
+  figure_stream_watch = 1;
+
+  // every fourth set is a plain line, the reference of the stream timing
+  for (int done = 0; done < lines; done += chunk_size) begin
+    int chunk = (lines - done > chunk_size) ? chunk_size : lines - done;
+    stop = 0;
+    set_scan(0);
+    figure_sta_timing_set(configs % 4 != 3);
+    configs++;
+    set_scan(1);
+    fork
+      apb_traffic(stop);
+      begin
+        run_lines(chunk, 20 + $urandom_range(10), 1, 4);
+        u_encoder.trim(64);
+        glitch_burst();
+        stop = 1;
+      end
+    join
+  end
+  wait_records();
+  figure_stream_watch = 0;
+
+  // groups: 0 firing T0 off the reference model, 1 firing spacing off the
+  // count, 2 first beat of an STA record, 3 first beat of a plain record
+  foreach (counted[g]) counted[g] = 0;
+  foreach (tx_counted[g]) tx_counted[g] = 0;
+  foreach (fired_log[i]) begin
+    tb_line line = fired_log[i];
+    tb_config cfg = line.cfg;
+    tb_firing last = line.firings[$];
+    longint edge_cycle = line.decode_cycle - TX_TO_DECODE;
+    longint t0 = observed_t0(line);
+    longint previous = -1;
+    longint value;
+    int group;
+    if (t0 < 0) begin
+      check(0, $sformatf("line %0d: no pulse after encoder edge %0d", line.number, edge_cycle));
+      break;
+    end
+    value = t0 - edge_cycle;
+    check(value == TX_LATENCY, $sformatf(
+          "line %0d (%s, %0d firings): encoder edge %0d to T0 %0d cycles, expected %0d",
+          line.number, line.reverse ? "reverse" : "forward", line.firings.size(), edge_cycle,
+          value, TX_LATENCY));
+    group = line.reverse;
+    if (tx_counted[group] == 0 || value < tx_low[group]) tx_low[group] = value;
+    if (tx_counted[group] == 0 || value > tx_high[group]) tx_high[group] = value;
+    tx_counted[group]++;
+
+    // every firing of an STA line from the pins, and its spacing from the count
+    if (cfg.sta) begin
+      sta_lines++;
+      check(line.firings.size() == $countones(cfg.sta_mask), $sformatf(
+            "line %0d: %0d firings, mask 0x%0h", line.number, line.firings.size(), cfg.sta_mask));
+      foreach (line.firings[j]) begin
+        tb_firing firing = line.firings[j];
+        longint seen = figure_first_on(firing.t0_cycle - 32);
+        value = seen - firing.t0_cycle;
+        check(seen >= 0 && value == 0, $sformatf(
+              "line %0d firing %0d (ring %0d): T0 at cycle %0d, %0d cycles off the model",
+              line.number, j, firing.tx_ring, seen, value));
+        if (counted[0] == 0 || value < low[0]) low[0] = value;
+        if (counted[0] == 0 || value > high[0]) high[0] = value;
+        counted[0]++;
+        if (previous >= 0) begin
+          value = seen - previous - figure_sta_spacing(cfg);
+          check(value == 0, $sformatf(
+                "line %0d firing %0d: T0 %0d cycles after the firing before, expected %0d",
+                line.number, j, seen - previous, figure_sta_spacing(cfg)));
+          if (counted[1] == 0 || value < low[1]) low[1] = value;
+          if (counted[1] == 0 || value > high[1]) high[1] = value;
+          counted[1]++;
+        end
+        previous = seen;
+      end
+    end
+
+    if (!figure_first_beat.exists(line.number)) begin
+      check(0, $sformatf("line %0d: no record seen on the stream", line.number));
+      continue;
+    end
+    if (!figure_first_idle[line.number]) begin
+      busy_stream++;
+      continue;
+    end
+    value = figure_first_beat[line.number] - last.t0_cycle - cfg.rx_origin[last.zone] / SPC;
+    group = cfg.sta ? 2 : 3;
+    if (counted[group] == 0 || value < low[group]) low[group] = value;
+    if (counted[group] == 0 || value > high[group]) high[group] = value;
+    counted[group]++;
+  end
+  check(tx_counted[0] > 0 && tx_counted[1] > 0, "lines missing in one direction");
+  check(counted[1] > 0, "no STA firing after the first seen");
+  check(counted[2] > 0 && counted[3] > 0, "no timed STA or plain record");
+  for (int g = 2; g < 4; g++)
+    check(counted[g] == 0 || low[g] == high[g], $sformatf(
+          "first record beat of %s lines varies, %0d..%0d cycles", (g == 2) ? "STA" : "plain",
+          low[g], high[g]));
+  check(low[2] == low[3], $sformatf(
+        "first record beat of an STA line %0d cycles after its last firing, of a plain line %0d",
+        low[2], low[3]));
+  $display(
+      "tb_top latency_sta %s: %0d configurations, %0d STA lines, transmit forward %0d lines %0d..%0d cycles, reverse %0d lines %0d..%0d cycles",
+      build_name, configs, sta_lines, tx_counted[0], tx_low[0], tx_high[0], tx_counted[1],
+      tx_low[1], tx_high[1]);
+  $display(
+      "tb_top latency_sta %s: %0d STA firings against the reference model, %0d..%0d cycles off, spacing floor(rx_origin / SPC) + O + LINE_DEAD_TIME + %0d on %0d firings, %0d..%0d cycles off",
+      build_name, counted[0], low[0], high[0], (BUILD == BUILD_LARGE) ? 101 : 172, counted[1],
+      low[1], high[1]);
+  $display(
+      "tb_top latency_sta %s: first record beat after C_T0 + floor(rx_origin / SPC) of the last firing, STA %0d lines %0d..%0d cycles, plain %0d lines %0d..%0d cycles, %0d records behind a busy stream not timed",
+      build_name, counted[2], low[2], high[2], counted[3], low[3], high[3], busy_stream);
+  u_sink.ready_percent = 100;
+  u_apb.idle_max = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Line rate of an STA line
+// ---------------------------------------------------------------------------
+task automatic test_line_rate_sta();
+  int lines = 16;
+  int fired[2], dropped[2], overranged[2], refused[2];
+  int model_fired[2], model_refused[2];
+  longint busy = 0;
+  int zone;
+  int delays[MAX_RINGS];
+  int every = (1 << NUM_RINGS) - 1;
+  void'($value$plusargs("lines=%d", lines));
+  base_setup(4096, 1);
+  pulse_marker();
+  source_random();
+  for (int z = 0; z < ZONES; z++) if (u_apb.shadow.zone_mask[z]) zone = z;
+  clear_code(zone);
+
+  // the best rate, with no receive origin and no dead time
+  foreach (delays[r]) delays[r] = 0;
+  u_apb.bf_zone(zone, delays, 1, 0, 0, 0);
+  u_apb.bf_line(4096, 1 << zone, 0, 0, 0);
+  figure_sta_mode(every);
+  scan_table(8, 1, 400, 0);
+  commit_now();
+  fired_log.delete();
+  u_sink.ready_percent = 60;
+
+  // forward from below the table, so that the scan arms going forward
+  u_encoder.move_to(0, 4);
+  u_encoder.move_to(7, 4);
+  set_scan(1);
+  u_encoder.hold(100);
+  u_apb.bf_status(fired[0], dropped[0], overranged[0], refused[0]);
+  model_fired[0]   = scan.count_fired;
+  model_refused[0] = scan.count_refused;
+
+  // one crossing every 2,000 cycles
+  for (int i = 0; i < lines; i++) begin
+    u_encoder.step(1);
+    u_encoder.hold(2000 - 1);
+  end
+  wait_records();
+  u_apb.bf_status(fired[1], dropped[1], overranged[1], refused[1]);
+  model_fired[1]   = scan.count_fired;
+  model_refused[1] = scan.count_refused;
+  figure_busy_time(busy);
+
+  check(fired_log.size() > 0 && fired_log[0].firings.size() == NUM_RINGS,
+        "the STA line fires fewer firings than rings");
+  check(fired[1] - fired[0] == model_fired[1] - model_fired[0], $sformatf(
+        "%0d lines fired, the model fired %0d", fired[1] - fired[0], model_fired[1] - model_fired[0]
+        ));
+  check(refused[1] - refused[0] == model_refused[1] - model_refused[0], $sformatf(
+        "%0d crossings refused, the model refused %0d", refused[1] - refused[0],
+        model_refused[1] - model_refused[0]));
+  check(fired[1] - fired[0] + refused[1] - refused[0] == lines, $sformatf(
+        "%0d crossings, %0d fired and %0d refused", lines, fired[1] - fired[0],
+        refused[1] - refused[0]));
+  check(dropped[1] == dropped[0], $sformatf("%0d STA lines dropped", dropped[1] - dropped[0]));
+  check(busy > 0, "no line in flight seen");
+  $display(
+      "tb_top line_rate_sta %s: STA line mask 0x%0h h %0d N 4096, rx_origin 0, dead time 0, firing spacing %0d cycles, %0d crossings at 32 kHz, %0d fired, %0d refused, %0d dropped, line in flight %0d cycles, best rate %0.2f kHz",
+      build_name, every, figure_sta_shift(every), figure_sta_spacing(u_apb.shadow), lines,
+      fired[1] - fired[0], refused[1] - refused[0], dropped[1] - dropped[0], busy,
+      64000.0 / real'(busy));
+  set_scan(0);
+  u_sink.ready_percent = 100;
+endtask
+
+// Cycles with STATUS.IN_FLIGHT set for one more line, the shortest period the
+// block can follow
+task automatic figure_busy_time(output longint busy);
+  logic [31:0] status;
+  longint rise = -1, fall = -1;
+  fork
+    begin
+      u_encoder.hold(50);
+      u_encoder.step(1);
+    end
+    begin
+      while (fall < 0) begin
+        u_apb.read(REG_STATUS, status);
+        if (status[STATUS_IN_FLIGHT] && rise < 0) rise = cycle;
+        if (!status[STATUS_IN_FLIGHT] && rise >= 0) fall = cycle;
+      end
+    end
+  join
+  wait_records();
+  busy = fall - rise;
+endtask
+
+// ---------------------------------------------------------------------------
+// Point-target figures of STA and zoned lines
+// ---------------------------------------------------------------------------
+localparam real FIGURE_STA_FREQ = 0.15;
+localparam real FIGURE_STA_WIDTH = 4.0;
+localparam real FIGURE_STA_AMPLITUDE = 800.0;
+localparam int FIGURE_STA_SAMPLES = 4096;
+localparam int FIGURE_STA_ORIGIN = 96;
+localparam real FIGURE_STA_DEPTHS[7] = '{
+    500.3125, 1000.3125, 1500.3125, 2000.3125, 2500.3125, 3000.3125, 3500.3125
+};
+
+// transmit focus of the single zone, and focus, start and blend of the four zones
+localparam real FIGURE_STA_SINGLE_FOCUS = 2000.0;
+localparam real FIGURE_STA_ZONE_FOCUS[ZONES] = '{750.0, 1500.0, 2250.0, 3250.0};
+localparam int FIGURE_STA_ZONE_START[ZONES] = '{0, 1100, 1850, 2700};
+localparam int FIGURE_STA_ZONE_BLEND = 128;
+
+// lateral shift between the first and the last firing, in STA beam widths
+localparam real FIGURE_STA_MOTION[5] = '{1.0 / 8.0, 1.0 / 4.0, 1.0 / 2.0, 1.0, 2.0};
+
+string figure_sta_entries[$];
+
+// Lateral offsets of the profile in units of a nominal beam width: steps of
+// 1/8 through the main lobe, then of 1/4 out to four widths.
+function automatic real figure_sta_offset(int step);
+  return (step <= 8) ? real'(step) / 8.0 : 1.0 + real'(step - 8) / 4.0;
+endfunction
+
+// Nominal two-way width at a depth, from the wavelength and the aperture that
+// the joins leave live there. It only scales the lateral offsets.
+function automatic real figure_sta_nominal(real depth);
+  real aperture = depth / 4.0;
+  if (aperture > 250.0) aperture = 250.0;
+  return 1.2 * (depth / 2.0) / (2.0 * aperture * FIGURE_STA_FREQ);
+endfunction
+
+// Rings flat up to 250 samples off the axis, each joining at the depth of
+// F-number 1, so that no weighted pair of the two-way law leaves the window
+task automatic figure_sta_rings();
+  figure_wide_rings();
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    real rho = $sqrt(real'(u_apb.shadow.rho_sq[r]) / 256.0);
+    u_apb.bf_ring(r, u_apb.shadow.rho_sq[r], 0, int'(4.0 * rho), 64);
+  end
+endtask
+
+// one line of the figures, captured and entered in the plan
+task automatic figure_sta_figure_line(string kind, real laterals[], real speeds[],
+                                      bit acquisitions);
+  tb_line line;
+  longint words[];
+  string file_name = $sformatf("sta_%s_%03d.json", build_name, figure_sta_entries.size());
+  int firings = (kind == "zones") ? ZONES : (kind == "single") ? 1 : NUM_RINGS;
+  clear_scatterers();
+  foreach (FIGURE_STA_DEPTHS[d])
+    add_mover(FIGURE_STA_DEPTHS[d], FIGURE_STA_AMPLITUDE, 0.0, laterals[d], speeds[d]);
+  if (kind == "sta" || kind == "motion")
+    figure_sta_line($sformatf("%s line, offset %0.3f", kind, laterals[0]), firings, line, words);
+  else figure_line($sformatf("%s line, offset %0.3f", kind, laterals[0]), 0, 0, 0, firings, line,
+                   words);
+  if (line == null) return;
+  figure_capture({capture_dir, "/", file_name}, line, words, -1.0, acquisitions);
+  figure_sta_entries.push_back($sformatf(
+                               "{\"file\": \"%s\", \"kind\": \"%s\", \"acquisitions\": %0d}",
+                               file_name, kind, acquisitions));
+endtask
+
+task automatic figure_sta_plan();
+  int plan = $fopen({capture_dir, "/sta_plan.json"}, "w");
+  string depths = "";
+  check(plan != 0, $sformatf("cannot open %s/sta_plan.json", capture_dir));
+  if (plan == 0) return;
+  foreach (FIGURE_STA_DEPTHS[d])
+    depths = {depths, $sformatf("%0.6f%s", FIGURE_STA_DEPTHS[d], (d < 6) ? ", " : "")};
+  $fwrite(plan, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
+          NUM_RINGS, SPC);
+  $fwrite(plan, "  \"samples\": %0d,\n  \"seed\": %0d,\n  \"depths\": [%s],\n",
+          FIGURE_STA_SAMPLES, seed, depths);
+  $fwrite(plan, "  \"sta_mask\": %0d,\n  \"lines\": [\n", (1 << NUM_RINGS) - 1);
+  foreach (figure_sta_entries[i])
+    $fwrite(plan, "    %s%s\n", figure_sta_entries[i],
+            (i < figure_sta_entries.size() - 1) ? "," : "");
+  $fwrite(plan, "  ]\n}\n");
+  $fclose(plan);
+endtask
+
+// the lines of one mode across the lateral profile
+task automatic figure_sta_profile(string kind);
+  for (int step = 0; step <= 20; step++) begin
+    real laterals[] = new[7];
+    real speeds[] = new[7];
+    foreach (laterals[d]) begin
+      laterals[d] = figure_sta_offset(step) * figure_sta_nominal(FIGURE_STA_DEPTHS[d]);
+      speeds[d] = 0.0;
+    end
+    figure_sta_figure_line(kind, laterals, speeds, step == 0 && kind != "zones");
+  end
+endtask
+
+task automatic test_sta_figures();
+  int coef[PHASES][TAPS];
+  int zero[MAX_RINGS];
+  int every = (1 << NUM_RINGS) - 1;
+  real widths[7];
+  int read_count = 0;
+  longint spacing;
+  int status;
+  int file;
+
+  sinc_bank(coef, 0.97);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  load_patterns();
+  figure_single_pulse(1);
+  figure_sta_rings();
+  scan_table(8, 4, 16, 0);
+  u_front_end.random_data = 0;
+  u_front_end.noise = 0.0;
+  u_front_end.tone_amplitude = 0.0;
+  u_front_end.pulse_freq = FIGURE_STA_FREQ;
+  u_front_end.pulse_width = FIGURE_STA_WIDTH;
+  echo_transmit = 1;
+  u_front_end.two_way = 1;
+  figure_sta_entries.delete();
+  foreach (zero[r]) zero[r] = 0;
+
+  // STA with every ring, the acoustic origin at T0 because no ring is delayed
+  u_apb.bf_zone(0, zero, 1, 0, 0, 0);
+  u_apb.bf_line(FIGURE_STA_SAMPLES, 1, 0, 0, 0);
+  figure_sta_mode(every);
+  commit_now();
+  figure_sta_profile("sta");
+
+  // one zone focused in the middle of the depths, then four zones
+  set_sta(0, 0, 0);
+  figure_focus(0, 1, FIGURE_STA_SINGLE_FOCUS, FIGURE_STA_ORIGIN);
+  commit_now();
+  figure_sta_profile("single");
+  for (int z = 0; z < ZONES; z++)
+    figure_focus(z, 1, FIGURE_STA_ZONE_FOCUS[z], FIGURE_STA_ORIGIN, FIGURE_STA_ZONE_START[z],
+                 (z == 0) ? 0 : FIGURE_STA_ZONE_BLEND);
+  u_apb.bf_line(FIGURE_STA_SAMPLES, (1 << ZONES) - 1, 0, 0, 0);
+  commit_now();
+  figure_sta_profile("zones");
+  figure_sta_plan();
+
+  // STA widths at every depth, for the shifts of the motion lines
+  status = $system($sformatf(
+                   "python3 \"$ALB_ROOT/dv/model/sta_figures.py\" width \"%s\" > \"%s/sta_width.txt\"",
+                   capture_dir, capture_dir));
+  check(status == 0, $sformatf("STA width exit status %0d on %s", status, capture_dir));
+  file = $fopen({capture_dir, "/sta_width.txt"}, "r");
+  if (file != 0) begin
+    foreach (widths[d]) read_count += $fscanf(file, "%f", widths[d]);
+    $fclose(file);
+  end
+  check(read_count == 7, $sformatf("%0d STA widths read from %s/sta_width.txt, expected 7",
+                                   read_count, capture_dir));
+  if (read_count != 7) return;
+
+  // Targets drift across the beam during the line, centred on the axis, by
+  // the planned share of their own depth's width between the first and the
+  // last firing. The firing spacing is that of the timing counts.
+  u_apb.bf_zone(0, zero, 1, 0, 0, 0);
+  u_apb.bf_line(FIGURE_STA_SAMPLES, 1, 0, 0, 0);
+  figure_sta_mode(every);
+  commit_now();
+  spacing = figure_sta_spacing(u_apb.shadow) * (NUM_RINGS - 1);
+  foreach (FIGURE_STA_MOTION[f]) begin
+    real laterals[] = new[7];
+    real speeds[] = new[7];
+    foreach (laterals[d]) begin
+      real shift = FIGURE_STA_MOTION[f] * widths[d];
+      laterals[d] = -shift / 2.0;
+      speeds[d] = shift / real'(spacing);
+    end
+    figure_sta_figure_line("motion", laterals, speeds, 1);
+  end
+  figure_sta_plan();
+  clear_scatterers();
+  echo_transmit = 0;
+  u_front_end.two_way = 0;
+
+  status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/sta_figures.py\" report \"%s\"",
+                             capture_dir));
+  check(status == 0, $sformatf("STA figures exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
 // Test selection
 // ---------------------------------------------------------------------------
 `TB_TEST("accuracy_coded", test_accuracy_coded())
@@ -2069,6 +2715,10 @@ endtask
 `TB_TEST("doppler", test_doppler_figures())
 `TB_TEST("latency_doppler", test_latency_doppler(1000))
 `TB_TEST("line_rate_doppler", test_line_rate_doppler())
+`TB_TEST("accuracy_sta", test_accuracy_sta())
+`TB_TEST("latency_sta", test_latency_sta(2000))
+`TB_TEST("line_rate_sta", test_line_rate_sta())
+`TB_TEST("sta_figures", test_sta_figures())
 
 function automatic bit known_figure_test(string name);
   string names[] = '{
@@ -2082,7 +2732,11 @@ function automatic bit known_figure_test(string name);
       "harmonic",
       "doppler",
       "latency_doppler",
-      "line_rate_doppler"
+      "line_rate_doppler",
+      "accuracy_sta",
+      "latency_sta",
+      "line_rate_sta",
+      "sta_figures"
   };
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;
