@@ -767,6 +767,28 @@ endtask
 // ---------------------------------------------------------------------------
 // Line rate of a coded line and of a coded pair line
 // ---------------------------------------------------------------------------
+// Cycles with STATUS.IN_FLIGHT set for one more line, the shortest period the
+// block can follow
+task automatic figure_busy_time(output longint busy);
+  logic [31:0] status;
+  longint rise = -1, fall = -1;
+  fork
+    begin
+      u_encoder.hold(50);
+      u_encoder.step(1);
+    end
+    begin
+      while (fall < 0) begin
+        u_apb.read(REG_STATUS, status);
+        if (status[STATUS_IN_FLIGHT] && rise < 0) rise = cycle;
+        if (!status[STATUS_IN_FLIGHT] && rise >= 0) fall = cycle;
+      end
+    end
+  join
+  wait_records();
+  busy = fall - rise;
+endtask
+
 task automatic test_line_rate_coded();
   int lines = 16;
   void'($value$plusargs("lines=%d", lines));
@@ -816,26 +838,7 @@ task automatic test_line_rate_coded();
     model_fired[1]   = scan.count_fired;
     model_refused[1] = scan.count_refused;
 
-    // busy time of one line, the shortest period the block can follow
-    begin
-      logic [31:0] status;
-      longint rise = -1, fall = -1;
-      fork
-        begin
-          u_encoder.hold(50);
-          u_encoder.step(1);
-        end
-        begin
-          while (fall < 0) begin
-            u_apb.read(REG_STATUS, status);
-            if (status[STATUS_IN_FLIGHT] && rise < 0) rise = cycle;
-            if (!status[STATUS_IN_FLIGHT] && rise >= 0) fall = cycle;
-          end
-        end
-      join
-      wait_records();
-      busy = fall - rise;
-    end
+    figure_busy_time(busy);
     check(
         fired[1] - fired[0] == model_fired[1] - model_fired[0], $sformatf(
         "%0d lines fired, the model fired %0d", fired[1] - fired[0], model_fired[1] - model_fired[0]
@@ -1410,26 +1413,7 @@ task automatic test_line_rate_invert();
   model_fired[1]   = scan.count_fired;
   model_refused[1] = scan.count_refused;
 
-  // busy time of one line, the shortest period the block can follow
-  begin
-    logic [31:0] status;
-    longint rise = -1, fall = -1;
-    fork
-      begin
-        u_encoder.hold(50);
-        u_encoder.step(1);
-      end
-      begin
-        while (fall < 0) begin
-          u_apb.read(REG_STATUS, status);
-          if (status[STATUS_IN_FLIGHT] && rise < 0) rise = cycle;
-          if (!status[STATUS_IN_FLIGHT] && rise >= 0) fall = cycle;
-        end
-      end
-    join
-    wait_records();
-    busy = fall - rise;
-  end
+  figure_busy_time(busy);
   check(fired_log.size() > 0 && fired_log[0].firings.size() == 2,
         "the inverted line fires no shot B");
   check(fired[1] - fired[0] == model_fired[1] - model_fired[0], $sformatf(
@@ -2024,26 +2008,7 @@ task automatic test_line_rate_doppler();
   model_fired[1]   = scan.count_fired;
   model_refused[1] = scan.count_refused;
 
-  // busy time of one line, the shortest period the block can follow
-  begin
-    logic [31:0] status;
-    longint rise = -1, fall = -1;
-    fork
-      begin
-        u_encoder.hold(50);
-        u_encoder.step(1);
-      end
-      begin
-        while (fall < 0) begin
-          u_apb.read(REG_STATUS, status);
-          if (status[STATUS_IN_FLIGHT] && rise < 0) rise = cycle;
-          if (!status[STATUS_IN_FLIGHT] && rise >= 0) fall = cycle;
-        end
-      end
-    join
-    wait_records();
-    busy = fall - rise;
-  end
+  figure_busy_time(busy);
   check(fired_log.size() > 0 && fired_log[0].firings.size() == FIGURE_DOPPLER_MEMBERS,
         "the Doppler line fires too few members");
   foreach (fired_log[i])
@@ -2489,28 +2454,6 @@ task automatic test_line_rate_sta();
       64000.0 / real'(busy));
   set_scan(0);
   u_sink.ready_percent = 100;
-endtask
-
-// Cycles with STATUS.IN_FLIGHT set for one more line, the shortest period the
-// block can follow
-task automatic figure_busy_time(output longint busy);
-  logic [31:0] status;
-  longint rise = -1, fall = -1;
-  fork
-    begin
-      u_encoder.hold(50);
-      u_encoder.step(1);
-    end
-    begin
-      while (fall < 0) begin
-        u_apb.read(REG_STATUS, status);
-        if (status[STATUS_IN_FLIGHT] && rise < 0) rise = cycle;
-        if (!status[STATUS_IN_FLIGHT] && rise >= 0) fall = cycle;
-      end
-    end
-  join
-  wait_records();
-  busy = fall - rise;
 endtask
 
 // ---------------------------------------------------------------------------
