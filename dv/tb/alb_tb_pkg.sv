@@ -10,7 +10,7 @@ package alb_tb_pkg;
   // Testbench constants
   // ---------------------------------------------------------------------------
   localparam int FIFO_BEATS = 2048;
-  localparam int HISTORY_DEPTH = 1 << 15;
+  localparam int HISTORY_DEPTH = 1 << 17;
   localparam int ACQ_FIRST = -PRE_ROLL;
   localparam int ACQ_TAIL = L_WIN;
   localparam int TX_TO_DECODE = 16;
@@ -108,6 +108,27 @@ package alb_tb_pkg;
   function automatic longint focus_delay(longint rho_sq, longint sag_value, longint k);
     longint axial = 8 * k - sag_value;
     return 8 * k + round_sqrt(rho_sq + axial * axial);
+  endfunction
+
+  // rounded one-way root s of a ring's leg at output sample k, and e = Q - s^2
+  function automatic void sta_leg(input longint rho_sq, input longint sag_value, input longint k,
+                                  output longint root, output longint residual);
+    longint axial = 8 * k - sag_value;
+    longint q = rho_sq + axial * axial;
+    root     = round_sqrt(q);
+    residual = q - root * root;
+  endfunction
+
+  // The two legs are rounded once, from e / (2 s) of each, with exact products.
+  function automatic longint sta_delay(longint rho_t, longint sag_t, longint rho_r,
+                                      longint sag_r, longint k);
+    longint s_t, e_t, s_r, e_r;
+    longint carry = 0;
+    sta_leg(rho_t, sag_t, k, s_t, e_t);
+    sta_leg(rho_r, sag_r, k, s_r, e_r);
+    if (e_r > 0 && e_t * s_r + s_t * (e_r - s_r) > 0) carry = 1;
+    else if (e_r < 0 && e_t * s_r + s_t * (e_r + s_r) < 0) carry = -1;
+    return s_t + s_r + carry;
   endfunction
 
   function automatic int ramp_inc(int length);
@@ -606,6 +627,9 @@ package alb_tb_pkg;
     bit            flag_comp_sat;
     bit            flag_pri_late;
 
+    // an STA line read pin history older than the history keeps
+    bit            history_lost;
+
     // last Doppler line: IQ pairs of each member, per-cell and gated sums
     longint        member_iq  [] [];
     longint        cell_r0    [];
@@ -848,6 +872,7 @@ package alb_tb_pkg;
         value = history.sample(ring, t);
         flag  = history.flag(ring, t);
       end
+      if (firing.sta && t >= 0 && history.newest - t / spc >= HISTORY_DEPTH - 1) history_lost = 1;
     endfunction
 
     // beam samples of one firing, k = 0 .. SPC W - 1
@@ -872,18 +897,25 @@ package alb_tb_pkg;
         if (keep_acq) acq_capture[r] = acq[r];
       end
       for (int k = 0; k < computed; k++) begin
+        longint transmit_weight = 0;
+        int t = firing.tx_ring;
+        if (firing.sta) transmit_weight = ramp_weight(k, cfg.join_depth[t], cfg.ramp_len[t]);
         for (int r = 0; r < rings; r++) begin
-          longint delay = focus_delay(cfg.rho_sq[r], cfg.sag[r], k);
+          longint delay = firing.sta ? sta_delay(cfg.rho_sq[t], cfg.sag[t], cfg.rho_sq[r],
+                                                 cfg.sag[r], k) :
+              focus_delay(cfg.rho_sq[r], cfg.sag[r], k);
           longint index = delay >>> 4;
           int phase = int'(delay & 15);
           longint clamped = index;
           longint weight = ramp_weight(k, cfg.join_depth[r], cfg.ramp_len[r]);
           longint acc = 0;
           longint focused;
+
+          // an STA clamp counts only where the transmitting ring weighs too
           if (index - 3 < k - WIN_LOW || index + 4 > k + WIN_HIGH) begin
             if (clamped > k + WIN_HIGH - 4) clamped = k + WIN_HIGH - 4;
             if (clamped < k - WIN_LOW + 3) clamped = k - WIN_LOW + 3;
-            if (weight != 0) flag_range = 1;
+            if (weight != 0 && (!firing.sta || transmit_weight != 0)) flag_range = 1;
           end
           for (int t = 0; t < TAPS; t++) begin
             int slot = int'(clamped) + t - 3 - ACQ_FIRST;
@@ -940,6 +972,7 @@ package alb_tb_pkg;
       flag_over     = 0;
       flag_comp_sat = 0;
       flag_pri_late = 0;
+      history_lost  = 0;
     endfunction
 
     // line samples after every firing, with the trailer flags, of member 0 for a Doppler line
@@ -953,6 +986,7 @@ package alb_tb_pkg;
       tb_config cfg = line.cfg;
       longint buffer[];
       int last = -1;
+      int shift = cfg.sta ? cfg.sta_shift : 0;
       buffer = new[cfg.samples];
       foreach (buffer[k]) buffer[k] = 0;
       foreach (line.firings[j]) if (line.firings[j].member == member) last = j;
@@ -969,8 +1003,13 @@ package alb_tb_pkg;
         for (int k = 0; k < firing.end_sample; k++) begin
           longint value = 4 * beam[k];
 
-          // shot B adds with the weight of its shot A
-          if (firing.shot_b) begin
+          // an STA firing adds its beam under the transmitting ring's weight
+          if (firing.sta) begin
+            int t = firing.tx_ring;
+            longint weight = ramp_weight(k, cfg.join_depth[t], cfg.ramp_len[t]);
+            longint part = (value * weight + (1 << 14)) >>> 15;
+            buffer[k] = firing.member_first ? part : buffer[k] + part;
+          end else if (firing.shot_b) begin
             longint weight = firing.first_zone ? WEIGHT_ONE : ramp_weight(
                 k, cfg.start_depth[firing.zone], cfg.blend_len[firing.zone]
             );
@@ -986,7 +1025,7 @@ package alb_tb_pkg;
       end
       out = new[cfg.samples];
       foreach (out[k]) begin
-        out[k] = (buffer[k] + 2) >>> BLEND_FRAC;
+        out[k] = (buffer[k] + (longint'(1) << (BLEND_FRAC - 1 + shift))) >>> (BLEND_FRAC + shift);
         if (is_sat(out[k], BEAM_W)) flag_sat = 1;
         out[k] = sat(out[k], BEAM_W);
       end

@@ -1275,6 +1275,225 @@ module tb_model_selftest
   endtask
 
   // ---------------------------------------------------------------------------
+  // STA lines
+  // ---------------------------------------------------------------------------
+  task automatic sta_law();
+    expect_value(sta_delay(1 << 20, 0, 1 << 20, 0, 32), 2111, "N(2^20, 0; 2^20, 0; 32)");
+    expect_value(focus_delay(1 << 20, 0, 32) - 8 * 32, 1056, "rounded leg at k = 32");
+
+    // c = -1 and c = +1 between two different rings, either way round
+    expect_value(sta_delay(1 << 20, 0, 1500000, 100, 7), 2251, "N at k = 7, c = -1");
+    expect_value(sta_delay(1500000, 100, 1 << 20, 0, 7), 2251, "N at k = 7, rings swapped");
+    expect_value(sta_delay(1 << 20, 0, 1500000, 100, 20), 2263, "N at k = 20, c = +1");
+    expect_value(sta_delay(1500000, 100, 1 << 20, 0, 20), 2263, "N at k = 20, rings swapped");
+    expect_value(sta_delay(1 << 20, 0, 1500000, 100, 19), 2261, "N at k = 19, c = 0");
+
+    // exact legs of the centre disc
+    expect_value(sta_delay(0, 0, 0, 0, 0), 0, "N of the centre disc at k = 0");
+    expect_value(sta_delay(0, -16, 0, 0, 37), 16 * 37 + 16, "N of two centre discs");
+  endtask
+
+  // every ring joined from 0, only FIR tap 3 of bank 2 set
+  function automatic tb_config sta_config(int mask, int shift);
+    tb_config cfg = new(NUM_RINGS);
+    cfg.samples   = 64;
+    cfg.zone_mask = 4'b0100;
+    cfg.sta       = 1;
+    cfg.sta_mask  = mask & cfg.ring_mask();
+    cfg.sta_shift = shift;
+    for (int r = 0; r < MAX_RINGS; r++) begin
+      cfg.rho_sq[r]      = (r == 0) ? 0 : (1 << 20);
+      cfg.tx_delay[2][r] = 40 + r;
+    end
+    for (int p = 0; p < PHASES; p++) cfg.coef[2][p][3] = 32767;
+    return cfg;
+  endfunction
+
+  task automatic expect_flat(tb_ref_model model, tb_line line, longint value, bit saturated,
+                             string what);
+    longint out[];
+    bit flat = 1;
+    model.line_samples(line, out, 0);
+    foreach (out[k]) if (out[k] != value) flat = 0;
+    check(flat, $sformatf("%s: out[0] = %0d, out[63] = %0d, expected %0d", what, out[0], out[63],
+                          value));
+    check(model.flag_sat == saturated && !model.flag_range, $sformatf(
+          "%s: saturation %0b, range %0b", what, model.flag_sat, model.flag_range));
+  endtask
+
+  task automatic sta_lines();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    logic [AXIS_W-1:0] beats[$];
+    int rings = (1 << NUM_RINGS) - 1;
+    bit is_large = BUILD == BUILD_LARGE;
+    longint out[];
+
+    // firing order and times, mask 0xA6 is rings 1, 2, 5 and 7
+    line.cfg = sta_config(8'hA6, 0);
+    line.cfg.rx_origin[2] = 9;
+    line.cfg.dead_time = 3;
+    model.schedule(line, 1000);
+    expect_value(line.firings.size(), is_large ? 4 : 2, "STA firings");
+    foreach (line.firings[j]) begin
+      expect_value(line.firings[j].tx_ring, (j == 0) ? 1 : (j == 1) ? 2 : (j == 2) ? 5 : 7,
+                   $sformatf("ring of firing %0d", j));
+      expect_value(line.firings[j].t0_cycle, 1000 + j * (is_large ? 122 : 211),
+                   $sformatf("T0 of firing %0d", j));
+      check(line.firings[j].zone == 2 && line.firings[j].end_sample == 64 &&
+                line.firings[j].out_words == 64 / SPC && !line.firings[j].coded,
+            $sformatf("fields of firing %0d", j));
+    end
+
+    // one ring transmits with no delay, reserved code played as off
+    line.cfg.pattern[2] = 3;
+    line.cfg.length[3]  = 3;
+    line.cfg.code[3][0] = PULSE_POS;
+    line.cfg.code[3][1] = PULSE_NEG;
+    line.cfg.code[3][2] = PULSE_RSVD;
+    begin
+      longint start = SPC * line.firings[1].t0_cycle;
+      expect_value(model.tx_code(line, line.firings[1], 2, start), PULSE_POS, "STA sample 0");
+      expect_value(model.tx_code(line, line.firings[1], 2, start + 1), PULSE_NEG, "STA sample 1");
+      check(model.tx_code(line, line.firings[1], 2, start + 2) != PULSE_POS &&
+                model.tx_code(line, line.firings[1], 2, start + 2) != PULSE_NEG,
+            "STA sample 2 off");
+      expect_value(model.tx_code(line, line.firings[1], 2, start + 3), PULSE_OFF, "STA sample 3");
+      expect_value(model.tx_code(line, line.firings[1], 2, start + 42), PULSE_OFF,
+                   "STA sample at the zone's delay");
+      for (int r = 0; r < NUM_RINGS; r++)
+        if (r != 2)
+          expect_value(model.tx_code(line, line.firings[1], r, start + 0), PULSE_OFF,
+                       $sformatf("ring %0d silent in the firing of ring 2", r));
+    end
+
+    // every ring blanks 0 <= rx_origin + a < LENGTH + guard, whatever its delay
+    for (longint c = 0; c < 4000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++)
+          history.put(c, r, lane, int'((SPC * c + lane) % 1000) + 1, 1);
+    line.cfg.blank_guard = 2;
+    line.cfg.deskew[1] = 5;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int a = -12; a < 8; a++) begin
+        int value;
+        bit flag;
+        bit blanked = a >= -9 && a < -4;
+        longint t = SPC * line.firings[0].t0_cycle + 9 + a + line.cfg.deskew[r];
+        model.acquire(line, line.firings[0], r, a, value, flag);
+        expect_value(value, blanked ? 0 : (t % 1000) + 1, $sformatf(
+                     "ring %0d acquisition %0d", r, a));
+        check(flag == !blanked, $sformatf("ring %0d overrange at %0d", r, a));
+      end
+    end
+
+    // full scale in two firings saturates with h = 0
+    for (longint c = 0; c < 4000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++) history.put(c, r, lane, 2047, 0);
+    line.cfg = sta_config(2'b11, 0);
+    model.schedule(line, 100);
+    expect_flat(model, line, 131071, 1, "two firings, h = 0");
+
+    // and no mask saturates with h = 3
+    line.cfg = sta_config(rings, 3);
+    model.schedule(line, 100);
+    expect_flat(model, line, is_large ? 131004 : 51174, 0, "every ring, h = 3");
+    line.cfg = sta_config(1, 0);
+    model.schedule(line, 100);
+    expect_flat(model, line, is_large ? 131004 : 81878, 0, "one firing, h = 0");
+    for (longint c = 0; c < 4000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++) history.put(c, r, lane, -2048, 0);
+    line.cfg = sta_config(rings, 3);
+    model.schedule(line, 100);
+    expect_flat(model, line, is_large ? -131068 : -51198, 0, "every ring at -2048, h = 3");
+    line.cfg = sta_config(1 << 4, 3);
+    model.schedule(line, 100);
+    expect_flat(model, line, is_large ? -16383 : -10240, 0, "one firing at -2048, h = 3");
+    line.cfg = sta_config(2'b11, 0);
+    model.schedule(line, 100);
+    expect_flat(model, line, -131072, 1, "two firings at -2048, h = 0");
+
+    // the transmitting ring's ramp weighs its firing
+    for (longint c = 0; c < 4000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++) history.put(c, r, lane, 2047, 0);
+    line.cfg = sta_config(1 << 3, 0);
+    line.cfg.join_depth[3] = 4;
+    line.cfg.ramp_len[3]   = 8;
+    model.schedule(line, 100);
+    model.line_samples(line, out, 0);
+    expect_value(out[3], 0, "ramp weight at k = 3");
+    expect_value(out[4], 0, "ramp weight at k = 4");
+    expect_value(out[6], is_large ? 29681 : 17399, "ramp weight at k = 6");
+    expect_value(out[11], is_large ? 112838 : 69852, "ramp weight at k = 11");
+    expect_value(out[12], is_large ? 131004 : 81878, "ramp weight at k = 12");
+
+    // ring 1 clamps, flagged only where the transmitting ring weighs too
+    line.cfg = sta_config(1 << 1, 0);
+    for (int r = 0; r < MAX_RINGS; r++) line.cfg.join_depth[r] = (r == 1) ? 0 : 4095;
+    line.cfg.sag[1] = 4000;
+    model.schedule(line, 100);
+    model.line_samples(line, out, 0);
+    check(model.flag_range, "clamp of ring 1 in its own firing");
+    line.cfg.sta_mask = 1 << 2;
+    model.schedule(line, 100);
+    model.line_samples(line, out, 0);
+    check(!model.flag_range, "clamp of ring 1 with a_t = 0");
+    line.cfg.join_depth[2] = 49;
+    model.line_samples(line, out, 0);
+    check(model.flag_range, "clamp of ring 1 with a_t non-zero from k = 49");
+    line.cfg.join_depth[2] = 50;
+    model.line_samples(line, out, 0);
+    check(!model.flag_range, "clamps of ring 1 end before a_t starts at k = 50");
+
+    // header beats of a line and a drop record
+    line.cfg       = sta_config(8'hA6, 1);
+    line.number    = 7;
+    line.position  = -3;
+    line.reverse   = 0;
+    line.timestamp = 32'h0102_0304;
+    model.schedule(line, 100);
+    model.expected_record(line, beats);
+    expect_value(beats[0], {32'd7, 16'd64, 16'h0441}, "STA header beat 0");
+    expect_value(beats[1], {32'h0102_0304, is_large ? 8'hA6 : 8'h06, 24'hFF_FFFD},
+                 "STA header beat 1");
+    line.dropped = 1;
+    model.expected_record(line, beats);
+    expect_value(beats.size(), RECORD_HDR, "STA drop record size");
+    expect_value(beats[0], {32'd7, 16'd0, 16'h0442}, "STA drop beat 0");
+    expect_value(beats[1], {32'h0102_0304, is_large ? 8'hA6 : 8'h06, 24'hFF_FFFD}, "STA drop beat 1");
+  endtask
+
+  // every receiving ring hears the transmitting ring along both legs
+  task automatic sta_echoes();
+    int single[] = '{1};
+    int silent[] = '{0};
+    real pi = 3.14159265358979;
+    real width = u_front_end.pulse_width;
+    real freq = u_front_end.pulse_freq;
+    real leg_1 = $sqrt(100.0 * 100.0 + 200.0 * 200.0);
+    real leg_2 = $sqrt(60.0 * 60.0 + 199.0 * 199.0);
+    u_front_end.clear_echoes();
+    u_front_end.two_way_begin(400.0, 0.0);
+    u_front_end.two_way_ring(1, 100.0, 0.0, 1000, single);
+    u_front_end.two_way_ring(2, 60.0, 1.0, 1000, silent);
+    u_front_end.two_way_end(100.0, 0.0);
+    for (longint t = 1400; t < 1480; t++) begin
+      real own = real'(t) - 1000.0 - 2.0 * leg_1;
+      real across = real'(t) - 1000.0 - leg_1 - leg_2;
+      expect_real(u_front_end.signal_at(1, t), 100.0 * $cos(2.0 * pi * freq * own) * $exp(
+                  -(own / width) * (own / width)), 0.05, $sformatf("transmitting ring at %0d", t));
+      expect_real(u_front_end.signal_at(2, t), 100.0 * $cos(2.0 * pi * freq * across) * $exp(
+                  -(across / width) * (across / width)), 0.05, $sformatf("receiving ring at %0d", t));
+      expect_real(u_front_end.signal_at(3, t), 0.0, 0.0, $sformatf("ring not given at %0d", t));
+    end
+    u_front_end.clear_echoes();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scan sequencer
   // ---------------------------------------------------------------------------
   task automatic scan_firing();
@@ -1331,9 +1550,12 @@ module tb_model_selftest
     doppler_records();
     doppler_registers();
     sta_registers();
+    sta_law();
+    sta_lines();
     scan_firing();
     #1;
     transmit_echoes();
+    sta_echoes();
     $display("tb_model_selftest %s: %0d passed, %0d failed",
              (BUILD == BUILD_LARGE) ? "large" : "small", passed, failed);
     if (failed > 0) $fatal(1, "tb_model_selftest failed");

@@ -426,9 +426,17 @@ module tb_top
       real rho = $sqrt(real'(line.cfg.rho_sq[r]) / 256.0);
       real sag_value = real'(line.cfg.sag[r]) / 16.0;
       foreach (scatter_depth[i]) begin
+        real depth = scatter_depth_at(i, elapsed);
+        real position = u_front_end.arrival(depth, rho, sag_value);
         if (!scatter_heard(i, firing)) continue;
-        u_front_end.add_echo(r, firing.t0_cycle, line.cfg.rx_origin[firing.zone],
-                             u_front_end.arrival(scatter_depth_at(i, elapsed), rho, sag_value),
+
+        // the transmit leg of an STA firing runs from its own ring, not from the axis
+        if (firing.sta) begin
+          int t = firing.tx_ring;
+          position += u_front_end.arrival(depth, $sqrt(real'(line.cfg.rho_sq[t]) / 256.0),
+                                          real'(line.cfg.sag[t]) / 16.0) - depth;
+        end
+        u_front_end.add_echo(r, firing.t0_cycle, line.cfg.rx_origin[firing.zone], position,
                              scatter_amp[i]);
       end
     end
@@ -540,6 +548,8 @@ module tb_top
       line.dropped = seen_drop;
     end
     model.expected_record(line, expected, capture_on);
+    if (model.history_lost)
+      check(0, $sformatf("line %0d: STA line older than the pin history", line.number));
     u_cover.code_record(line, model.flag_comp_sat);
     if (capture_on && !line.dropped) write_capture(line, seen);
     if (line.dropped) begin
@@ -595,7 +605,32 @@ module tb_top
     if (mismatches > 0 && (line.cfg.coded_mask() != 0 || line.cfg.inverted_mask() != 0))
       $display("%s", code_summary(line));
     if (mismatches > 0 && line.cfg.doppler) $display("%s", doppler_summary(line));
+    if (mismatches > 0 && line.cfg.sta) $display("%s", sta_summary(line));
   endtask
+
+  // transmit mask, shift and firings of an STA line, printed with a mismatch
+  function automatic string sta_summary(tb_line line);
+    tb_config cfg = line.cfg;
+    string text = $sformatf(
+        "  line %0d: STA mask 0x%02h shift %0d, zone %0d rx_origin %0d, N %0d, dead time %0d",
+        line.number,
+        cfg.sta_mask,
+        cfg.sta_shift,
+        line.firings[0].zone,
+        cfg.rx_origin[line.firings[0].zone],
+        cfg.samples,
+        cfg.dead_time
+    );
+    foreach (line.firings[j])
+      text = {text, $sformatf(
+              "\n  firing %0d: ring %0d, T0 cycle %0d, last word cycle %0d",
+              j,
+              line.firings[j].tx_ring,
+              line.firings[j].t0_cycle,
+              line.firings[j].last_word_cycle
+              )};
+    return text;
+  endfunction
 
   // code set and firings of a line, printed with a mismatch
   function automatic string code_summary(tb_line line);
