@@ -1309,6 +1309,12 @@ module tb_model_selftest
     return cfg;
   endfunction
 
+  task automatic flat_history(tb_adc_history history, int value);
+    for (longint c = 0; c < 4000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++) history.put(c, r, lane, value, 0);
+  endtask
+
   task automatic expect_flat(tb_ref_model model, tb_line line, longint value, bit saturated,
                              string what);
     longint out[];
@@ -1389,9 +1395,7 @@ module tb_model_selftest
     end
 
     // full scale in two firings saturates with h = 0
-    for (longint c = 0; c < 4000; c++)
-      for (int r = 0; r < NUM_RINGS; r++)
-        for (int lane = 0; lane < SPC; lane++) history.put(c, r, lane, 2047, 0);
+    flat_history(history, 2047);
     line.cfg = sta_config(2'b11, 0);
     model.schedule(line, 100);
     expect_flat(model, line, 131071, 1, "two firings, h = 0");
@@ -1403,9 +1407,7 @@ module tb_model_selftest
     line.cfg = sta_config(1, 0);
     model.schedule(line, 100);
     expect_flat(model, line, is_large ? 131004 : 81878, 0, "one firing, h = 0");
-    for (longint c = 0; c < 4000; c++)
-      for (int r = 0; r < NUM_RINGS; r++)
-        for (int lane = 0; lane < SPC; lane++) history.put(c, r, lane, -2048, 0);
+    flat_history(history, -2048);
     line.cfg = sta_config(rings, 3);
     model.schedule(line, 100);
     expect_flat(model, line, is_large ? -131068 : -51198, 0, "every ring at -2048, h = 3");
@@ -1417,9 +1419,7 @@ module tb_model_selftest
     expect_flat(model, line, -131072, 1, "two firings at -2048, h = 0");
 
     // the transmitting ring's ramp weighs its firing
-    for (longint c = 0; c < 4000; c++)
-      for (int r = 0; r < NUM_RINGS; r++)
-        for (int lane = 0; lane < SPC; lane++) history.put(c, r, lane, 2047, 0);
+    flat_history(history, 2047);
     line.cfg = sta_config(1 << 3, 0);
     line.cfg.join_depth[3] = 4;
     line.cfg.ramp_len[3]   = 8;
