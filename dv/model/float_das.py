@@ -482,7 +482,9 @@ def describe(line, header):
     if header["inverted"]:
         return f"{line['target']} target pattern {line['pattern']}"
     if header["sta"]:
-        return f"mask 0x{line['sta_mask']:02x} h {line['sta_shift']} tone {line['tone']:.3f} fs"
+        rings = " every ring on one geometry" if line.get("coherent") else ""
+        return (f"mask 0x{line['sta_mask']:02x} h {line['sta_shift']}{rings} tone "
+                f"{line['tone']:.3f} fs")
     if not header["coded"]:
         return f"tone {line['tone']:.3f} fs"
     pair = " pair" if line["paired"] else ""

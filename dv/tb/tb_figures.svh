@@ -2117,13 +2117,13 @@ endtask
 // ---------------------------------------------------------------------------
 // Accuracy of STA lines
 // ---------------------------------------------------------------------------
-// Transmit masks of the five lines of a geometry: every ring twice, alternate
-// rings, the outermost ring alone and a random sparse mask
+// Transmit masks of the six lines of a geometry: every ring twice, alternate
+// rings, the outermost ring alone, a random sparse mask and every ring again
 function automatic int figure_sta_accuracy_mask(int variant);
   int every = (1 << NUM_RINGS) - 1;
   int mask;
   case (variant)
-    0, 1: return every;
+    0, 1, 5: return every;
     2: return every & 'h55;
     3: return 1 << (NUM_RINGS - 1);
     default: begin
@@ -2139,7 +2139,7 @@ task automatic test_accuracy_sta();
   int samples;
   int coef[PHASES][TAPS];
   real freqs[] = '{0.03, 0.1, 0.17, 0.23, 0.3};
-  int variants = 5;
+  int variants = 6;
   int plan;
   int entries = 0;
   int captures = 0;
@@ -2175,8 +2175,11 @@ task automatic test_accuracy_sta();
   $fwrite(plan, "  \"geometries\": %0d,\n  \"variants\": %0d,\n  \"lines\": [", geometries,
           variants);
 
-  // The tone phases are held to every firing, so the firings add coherently
-  // and the line reaches full scale under the shift.
+  // Every firing acquires the same tone samples from its own T0. The two-way
+  // law still differs from ring to ring, so the firings add with the phases of
+  // their delays. The last line of a geometry gives every ring the geometry of
+  // ring 0 and one tone phase, so its rings and firings add coherently and the
+  // line reaches full scale.
   for (int g = 0; g < geometries; g++) begin
     longint rho_sq[MAX_RINGS];
     longint sag[MAX_RINGS];
@@ -2190,8 +2193,19 @@ task automatic test_accuracy_sta();
       string file_name = $sformatf("line_%s_%04d.json", build_name, captures);
       int mask = figure_sta_accuracy_mask(v);
       real tone = freqs[(v + g) % freqs.size()];
+      bit coherent = v == variants - 1;
       u_front_end.tone_freq = tone;
       foreach (phases[r]) phases[r] = 2.0 * FIGURE_PI * real'($urandom_range(65535)) / 65536.0;
+      if (coherent) begin
+        for (int r = 1; r < NUM_RINGS; r++) begin
+          rho_sq[r] = rho_sq[0];
+          sag[r] = sag[0];
+          join_depth[r] = join_depth[0];
+          ramp_len[r] = ramp_len[0];
+          phases[r] = phases[0];
+          u_apb.bf_ring(r, rho_sq[r], sag[r], join_depth[r], ramp_len[r]);
+        end
+      end
       figure_sta_mode(mask);
       commit_now();
       figure_held_line($sformatf("geometry %0d mask 0x%0h", g, mask), null, phases, line, words,
@@ -2201,8 +2215,8 @@ task automatic test_accuracy_sta();
       captures++;
       $fwrite(plan, "%s\n    {\"file\": \"%s\", \"geometry\": %0d, \"variant\": %0d,",
               (entries > 0) ? "," : "", file_name, g, v);
-      $fwrite(plan, " \"tone\": %0.6f, \"sta_mask\": %0d, \"sta_shift\": %0d,", tone, mask,
-              figure_sta_shift(mask));
+      $fwrite(plan, " \"tone\": %0.6f, \"sta_mask\": %0d, \"sta_shift\": %0d, \"coherent\": %0d,",
+              tone, mask, figure_sta_shift(mask), coherent);
       figure_write_geometry(plan, rho_sq, sag, join_depth, ramp_len);
       entries++;
     end
