@@ -2054,9 +2054,9 @@ task automatic figure_sta_line(string what, int firings, output tb_line line,
   check(seen_header[0][6] == 1'b1, $sformatf("%s: STA bit of header beat 0 clear", what));
 endtask
 
-// Two-way law in real arithmetic with a margin of one sample, for choosing
-// geometries whose weighted taps stay inside the delay window. The law itself
-// is the float model's business.
+// Two-way delay in samples from the exact roots, for choosing geometries. The
+// float model applies the law itself and refuses a weighted tap outside the
+// window.
 function automatic real figure_two_way(longint rho_sq[MAX_RINGS], longint sag[MAX_RINGS], int t,
                                        int r, int k);
   real leg_t = $sqrt(real'(rho_sq[t]) + (8.0 * real'(k) - real'(sag[t])) ** 2);
@@ -2065,7 +2065,7 @@ function automatic real figure_two_way(longint rho_sq[MAX_RINGS], longint sag[MA
 endfunction
 
 // n - k never rises with k, so the ends of the span where both weights are
-// live bound it
+// live bound it. One sample of margin covers the rounding of the law.
 function automatic bit figure_sta_pair_fits(longint rho_sq[MAX_RINGS], longint sag[MAX_RINGS],
                                             int join_depth[MAX_RINGS], int t, int r, int samples);
   int first = (join_depth[t] > join_depth[r]) ? join_depth[t] : join_depth[r];
@@ -2178,8 +2178,8 @@ task automatic test_accuracy_sta();
   // Every firing acquires the same tone samples from its own T0. The two-way
   // law still differs from ring to ring, so the firings add with the phases of
   // their delays. The last line of a geometry gives every ring the geometry of
-  // ring 0 and one tone phase, so its rings and firings add coherently and the
-  // line reaches full scale.
+  // ring 0 and one tone phase, so its rings and firings add coherently and
+  // drive the line buffer and the output towards full scale.
   for (int g = 0; g < geometries; g++) begin
     longint rho_sq[MAX_RINGS];
     longint sag[MAX_RINGS];
