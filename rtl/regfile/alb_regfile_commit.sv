@@ -64,6 +64,7 @@ module alb_regfile_commit
   logic [CAUSE_BITS-1:0] static_cause;
   logic [CAUSE_BITS-1:0] static_cause_q;
   logic                  doppler_bad;
+  logic                  sta_bad;
 
   // The first fired zone starts at depth 0 whatever its start_depth holds.
   always_comb begin
@@ -141,7 +142,31 @@ module alb_regfile_commit
     end
 
     static_cause[CAUSE_DOPPLER] = line_cfg_i.doppler && doppler_bad;
+
+    static_cause[CAUSE_STA] = line_cfg_i.sta && sta_bad;
   end
+
+  // ---------------------------------------------------------------------------
+  // Synthetic transmit aperture
+  // ---------------------------------------------------------------------------
+  logic sta_zone_count_bad;
+  logic sta_zone_code_bad;
+
+  assign sta_zone_count_bad = (line_cfg_i.zone_mask == '0) ||
+      ((line_cfg_i.zone_mask & (line_cfg_i.zone_mask - ZONES'(1))) != '0);
+
+  always_comb begin
+    sta_zone_code_bad = 1'b0;
+    for (int z = 0; z < ZONES; z++) begin
+      if (line_cfg_i.zone_mask[z] &&
+          (code_cfg_i[z].coded || code_cfg_i[z].paired || code_cfg_i[z].inverted)) begin
+        sta_zone_code_bad = 1'b1;
+      end
+    end
+  end
+
+  assign sta_bad = (line_cfg_i.sta_mask == '0) || sta_zone_count_bad || sta_zone_code_bad ||
+      line_cfg_i.doppler;
 
   // ---------------------------------------------------------------------------
   // Doppler ensemble
@@ -361,8 +386,8 @@ module alb_regfile_commit
   logic unused_cfg;
   always_comb begin
     unused_cfg = ^{line_cfg_i.nco, line_cfg_i.min_period, line_cfg_i.dead_time,
-                   line_cfg_i.blank_guard, scan_cfg_i.bidirectional, doppler_cfg_i.pri,
-                   doppler_cfg_i.taps};
+                   line_cfg_i.blank_guard, line_cfg_i.sta_shift, scan_cfg_i.bidirectional,
+                   doppler_cfg_i.pri, doppler_cfg_i.taps};
     for (int z = 0; z < ZONES; z++) begin
       unused_cfg ^= ^{code_cfg_i[z].shift, code_cfg_i[z].filter};
     end
@@ -380,6 +405,7 @@ module alb_regfile_commit
   `ALB_ASSERT(check_bounded_a, $rose(checking) |-> ##[1:1023] !checking)
   `ALB_ASSERT(scan_read_in_range_a, check_req_o |-> scan_index_q < SCAN_COUNT_W'(SCAN_ENTRIES))
   `ALB_ASSERT(ready_in_state_a, ready_q == (state_q == ST_READY))
+  `ALB_ASSERT(sta_applied_legal_a, apply_o && line_cfg_i.sta |-> !sta_bad)
 
   `ALB_COVER(cov_commit_applied, apply_o)
   `ALB_COVER(cov_refused_empty_mask, refused_q && cause_q[CAUSE_EMPTY_MASK])
@@ -391,6 +417,10 @@ module alb_regfile_commit
   `ALB_COVER(cov_refused_geometry, refused_q && cause_q[CAUSE_GEOMETRY])
   `ALB_COVER(cov_refused_code, refused_q && cause_q[CAUSE_CODE])
   `ALB_COVER(cov_refused_doppler, refused_q && cause_q[CAUSE_DOPPLER])
+  `ALB_COVER(cov_refused_sta, refused_q && cause_q[CAUSE_STA])
+  `ALB_COVER(cov_refused_sta_beside_other,
+             refused_q && cause_q[CAUSE_STA] && (cause_q[CAUSE_STA-1:0] != '0))
+  `ALB_COVER(cov_applied_sta, apply_o && line_cfg_i.sta)
 
 `ifndef SYNTHESIS
   // fired zones that are coded and inverted, or inverted with chip fields

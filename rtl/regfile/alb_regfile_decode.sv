@@ -242,6 +242,7 @@ module alb_regfile_decode
         rdata_o[MODE_BIT]                  = line_shadow_i.mode;
         rdata_o[DECIM_LSB+:$bits(decim_e)] = line_shadow_i.decim;
         rdata_o[DOPPLER_BIT]               = line_shadow_i.doppler;
+        rdata_o[STA_BIT]                   = line_shadow_i.sta;
       end
       REG_LINE_NCO: begin
         shadow_o = 1'b1;
@@ -277,6 +278,11 @@ module alb_regfile_decode
       REG_DOPPLER_PRI: begin
         shadow_o = 1'b1;
         rdata_o  = APB_DATA_W'(doppler_shadow_i.pri);
+      end
+      REG_LINE_STA: begin
+        shadow_o                        = 1'b1;
+        rdata_o[STA_MASK+:MAX_RINGS]    = line_shadow_i.sta_mask;
+        rdata_o[STA_SHIFT+:STA_SHIFT_W] = line_shadow_i.sta_shift;
       end
 
       default: begin
@@ -424,7 +430,7 @@ module alb_regfile_decode
       (RING_SPAN <= ZONE_SPAN) && (CODE_SPAN + PATTERN_CODE <= PATTERN_STRIDE) && (TX_DELAY_SPAN + ZONE_TX_DELAY <= ZONE_STRIDE) && (ZONE_CODE_B + WORD_BYTES <= ZONE_TX_DELAY) && (CHIP_FILTER_SPAN <= CHIP_STRIDE))
   `ALB_ASSERT_INIT(
       wall_taps_fit_a,
-      (REG_DOPPLER_PRI < REG_DOPPLER_TAP) && (int'(REG_DOPPLER_TAP) + WALL_TAPS * WORD_BYTES <= int'(REG_DESKEW)))
+      (REG_DOPPLER_PRI < REG_DOPPLER_TAP) && (int'(REG_DOPPLER_TAP) + WALL_TAPS * WORD_BYTES <= int'(REG_LINE_STA)))
 
   `ALB_ASSERT(scan_is_shadow_a, scan_o |-> mapped_o && shadow_o)
   `ALB_ASSERT(shadow_writable_a, shadow_o |-> !read_only_o)

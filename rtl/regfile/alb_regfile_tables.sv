@@ -69,6 +69,7 @@ module alb_regfile_tables
 
   localparam int LINE_SAMPLES_RESET = 1024;
   localparam int ZONE_MASK_RESET = 1;
+  localparam logic [MAX_RINGS-1:0] BUILD_RINGS = MAX_RINGS'((1 << NUM_RINGS) - 1);
 
   localparam line_cfg_t LINE_RESET = '{
       samples: DEPTH_W'(LINE_SAMPLES_RESET),
@@ -168,12 +169,17 @@ module alb_regfile_tables
           line_shadow_q.mode    <= mode_e'(wdata_i[MODE_BIT]);
           line_shadow_q.doppler <= wdata_i[DOPPLER_BIT];
           line_shadow_q.decim   <= decim_e'(wdata_i[DECIM_LSB+:$bits(decim_e)]);
+          line_shadow_q.sta     <= wdata_i[STA_BIT];
         end
         REG_LINE_NCO:        line_shadow_q.nco <= wdata_i[NCO_W-1:0];
         REG_LINE_ZONE_MASK:  line_shadow_q.zone_mask <= wdata_i[ZONES-1:0];
         REG_LINE_MIN_PERIOD: line_shadow_q.min_period <= wdata_i[PERIOD_W-1:0];
         REG_LINE_DEAD_TIME:  line_shadow_q.dead_time <= wdata_i[DEAD_W-1:0];
         REG_LINE_BLANK:      line_shadow_q.blank_guard <= wdata_i[GUARD_W-1:0];
+        REG_LINE_STA: begin
+          line_shadow_q.sta_mask  <= wdata_i[STA_MASK+:MAX_RINGS] & BUILD_RINGS;
+          line_shadow_q.sta_shift <= wdata_i[STA_SHIFT+:STA_SHIFT_W];
+        end
         REG_SCAN_CONFIG: begin
           scan_cfg_shadow_q.count         <= wdata_i[SCAN_COUNT_W-1:0];
           scan_cfg_shadow_q.bidirectional <= wdata_i[SCAN_BIDIR];
@@ -363,5 +369,6 @@ module alb_regfile_tables
                                (pattern_active_q) && $stable(fir_active_q) && $stable
                                (deskew_active_q) && $stable(scan_cfg_active_q) && $stable
                                (doppler_active_q))
+  `ALB_ASSERT(sta_mask_in_build_a, (line_shadow_q.sta_mask & ~BUILD_RINGS) == '0)
 
 endmodule
