@@ -54,7 +54,7 @@
 #define ALB_BUILD_MAJOR_MASK          0x00F00000u
 #define ALB_BUILD_MINOR_SHIFT         16u
 #define ALB_BUILD_MINOR_MASK          0x000F0000u
-#define ALB_BLOCK_VERSION             0x13u
+#define ALB_BLOCK_VERSION             0x14u
 
 #define ALB_CTRL_OFFSET               0x0008u
 #define ALB_CTRL_SCAN_ENABLE_SHIFT    0u
@@ -132,6 +132,8 @@
 #define ALB_CAUSE_CODE_MASK           0x00000080u
 #define ALB_CAUSE_DOPPLER_SHIFT       8u
 #define ALB_CAUSE_DOPPLER_MASK        0x00000100u
+#define ALB_CAUSE_STA_SHIFT           9u
+#define ALB_CAUSE_STA_MASK            0x00000200u
 
 #define ALB_ENC_POSITION_OFFSET       0x0020u
 #define ALB_ENC_PRESET_OFFSET         0x0024u
@@ -175,6 +177,8 @@
 #define ALB_LINE_MODE_DECIM_MASK      0x00000030u
 #define ALB_LINE_MODE_DOPPLER_SHIFT   8u
 #define ALB_LINE_MODE_DOPPLER_MASK    0x00000100u
+#define ALB_LINE_MODE_STA_SHIFT       12u
+#define ALB_LINE_MODE_STA_MASK        0x00001000u
 #define ALB_DECIM_BY_2                0u
 #define ALB_DECIM_BY_4                1u
 #define ALB_DECIM_BY_8                2u
@@ -207,6 +211,14 @@
 #define ALB_DOPPLER_PRI_MASK          0x000FFFFFu
 #define ALB_DOPPLER_TAP_OFFSET(j)     (0x0128u + 4u * (j))
 #define ALB_DOPPLER_TAP_MASK          0x0000FFFFu
+
+// Mask bits of rings the build does not have read as 0
+#define ALB_LINE_STA_OFFSET           0x0138u
+#define ALB_LINE_STA_MASK_SHIFT       0u
+#define ALB_LINE_STA_MASK_MASK        0x000000FFu
+#define ALB_LINE_STA_RINGS_MASK       ((1u << ALB_NUM_RINGS) - 1u)
+#define ALB_LINE_STA_SHIFT_SHIFT      8u
+#define ALB_LINE_STA_SHIFT_MASK       0x00000300u
 
 #define ALB_DESKEW_OFFSET(r)          (0x0140u + 4u * (r))
 #define ALB_DESKEW_MASK               0x0000001Fu
