@@ -151,11 +151,16 @@ are don't-care.
 -----------------
 
 ``alb_regfile`` drives the active set (``line_cfg_o``, ``ring_cfg_o``,
-``zone_cfg_o``, ``code_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``)
+``zone_cfg_o``, ``code_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``,
+``doppler_cfg_o``)
 and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 ``tp_enable_o``, and the one-cycle strobe ``enc_preset_o`` for
 ``CMD.ENC_PRESET``). The derived fields ``ring_cfg_o[r].ramp_inc`` and
 ``zone_cfg_o[z].blend_inc`` hold floor(32768 / L), and 0 for L = 0.
+``line_cfg_o.sta_mask`` is 0 in the bits of rings the build does not have,
+because the shadow register never stores them. The STA check is computed from
+the frozen shadow and registered with the other register checks, and it adds
+no cycle to the commit check.
 
 The scan sequencer reads the active scan half through ``scan_rd_en_i`` and
 ``scan_rd_addr_i``. The entry is on ``scan_rd_data_o`` in the next cycle,

@@ -34,12 +34,19 @@ module tb_regfile
 
   // Block version in BUILD
   localparam int VERSION_MAJOR = 1;
-  localparam int VERSION_MINOR = 3;
+  localparam int VERSION_MINOR = 4;
 
   // Bits added for the Doppler ensemble
   localparam int PRI_LATE_BIT = 10;
   localparam int DOPPLER_CAUSE = 8;
   localparam int ERROR_ALL = 32'h7FF;
+
+  // Bits added for the synthetic transmit aperture
+  localparam int STA_CAUSE = 9;
+  localparam int STA_MODE_BIT = 12;
+  localparam int LINE_STA = 'h138;
+  localparam logic [31:0] STA_RINGS = (1 << NUM_RINGS) - 1;
+  localparam logic [31:0] STA_FIELDS = 32'h300 | STA_RINGS;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -213,7 +220,7 @@ module tb_regfile
         'h000C, 'h0054: return K_WO;
         'h0014: return K_W1C;
         'h0100, 'h0104, 'h0108, 'h010C, 'h0110, 'h0114, 'h0118, 'h011C: return K_SH;
-        'h0120, 'h0124, 'h0128, 'h012C, 'h0130, 'h0134: return K_SH;
+        'h0120, 'h0124, 'h0128, 'h012C, 'h0130, 'h0134, 'h0138: return K_SH;
         default: ;
       endcase
       if (addr >= 'h0060 && addr < 'h0080)
@@ -247,7 +254,7 @@ module tb_regfile
         'h002C: return 32'hF;
         'h0030: return 32'hFF;
         'h0100: return 32'h1FFF;
-        'h0104: return 32'h131;
+        'h0104: return 32'h1131;
         'h0108: return 32'hFFFF;
         'h010C: return 32'hF;
         'h0110: return 32'hF_FFFF;
@@ -257,6 +264,7 @@ module tb_regfile
         'h0120: return 32'h331F;
         'h0124: return 32'hF_FFFF;
         'h0128, 'h012C, 'h0130, 'h0134: return 32'hFFFF;
+        'h0138: return STA_FIELDS;
         default: ;
       endcase
       if (addr >= 'h0140 && addr < 'h0160) return 32'h1F;
@@ -296,8 +304,8 @@ module tb_regfile
     bit          scan_dirty_m;
     bit          committed_dirty_m;
     bit          armed_m;
-    logic [ 8:0] cause_m;
-    logic [ 8:0] predicted_cause_m;
+    logic [ 9:0] cause_m;
+    logic [ 9:0] predicted_cause_m;
     logic [10:0] error_m;
     logic [31:0] cnt_m             [ COUNTERS];
     logic [15:0] tp_m              [NUM_RINGS];
@@ -355,9 +363,29 @@ module tb_regfile
       return cells > 512 || cells % (1 << config_word[9:8]) != 0;
     endfunction
 
+    // STA rule, applied only to a line with LINE_MODE.STA set. Mask bits of
+    // rings the build does not have are already 0 in the shadow copy.
+    function bit sta_refused();
+      logic [31:0] mode;
+      int          mask;
+      int          zones;
+      mode  = shadow_m['h104/4];
+      mask  = shadow_m['h10C/4];
+      zones = 0;
+      if (!mode[STA_MODE_BIT]) return 0;
+      if (shadow_m[LINE_STA/4][7:0] == 0 || mode[8]) return 1;
+      for (int z = 0; z < 4; z++) begin
+        if (mask[z]) begin
+          zones++;
+          if (shadow_m[('h310+64*z)/4][2:0] != 0) return 1;
+        end
+      end
+      return zones != 1;
+    endfunction
+
     // Commit checks of the specification, on the shadow copy of the model
-    function logic [8:0] model_causes();
-      logic [ 8:0] cause;
+    function logic [9:0] model_causes();
+      logic [ 9:0] cause;
       int          samples;
       int          mask;
       int          fired;
@@ -419,6 +447,7 @@ module tb_regfile
           cause[6] = 1;
       end
       cause[DOPPLER_CAUSE] = doppler_refused();
+      cause[STA_CAUSE]     = sta_refused();
       return cause;
     endfunction
 
@@ -525,6 +554,9 @@ module tb_regfile
     line.min_period  = map['h110/4][19:0];
     line.dead_time   = map['h114/4][15:0];
     line.blank_guard = map['h118/4][7:0];
+    line.sta         = map['h104/4][STA_MODE_BIT];
+    line.sta_mask    = map[LINE_STA/4][7:0];
+    line.sta_shift   = map[LINE_STA/4][9:8];
     return line;
   endfunction
 
@@ -1012,6 +1044,7 @@ module tb_regfile
     apb_write('h114, $urandom());
     apb_write('h118, $urandom());
     apb_write('h11C, scan_count | ($urandom_range(1) << 16));
+    apb_write(LINE_STA, $urandom());
     step   = samples / 8;
     cursor = 0;
     fired  = 0;
@@ -1072,7 +1105,7 @@ module tb_regfile
     check((m.predicted_cause_m != '0) == refused, $sformatf(
           "commit %s with causes %b, predicted causes %b",
           refused ? "refused" : "ready",
-          refused ? last_rdata[8:0] : 9'b0,
+          refused ? last_rdata[9:0] : 10'b0,
           m.predicted_cause_m
           ));
     if (refused) begin
@@ -1097,7 +1130,7 @@ module tb_regfile
     end
   endtask
 
-  task automatic commit_expect_refusal(logic [8:0] cause_bit, string what);
+  task automatic commit_expect_refusal(logic [9:0] cause_bit, string what);
     bit refused;
     int cycles;
     commit_and_wait(refused, cycles);
@@ -1133,6 +1166,12 @@ module tb_regfile
     check(irq === 1'b0, "irq_o high after reset");
     check(code_cfg === '0, "code_cfg_o not 0 after reset");
     check(doppler_cfg === '0, "doppler_cfg_o not 0 after reset");
+    check(line_cfg.sta === 1'b0 && line_cfg.sta_mask === '0 && line_cfg.sta_shift === '0,
+          "STA fields of line_cfg_o not 0 after reset");
+    apb_read(LINE_STA);
+    check(last_rdata === 32'h0, $sformatf("LINE_STA reads %h after reset", last_rdata));
+    apb_read('h104);
+    check(last_rdata[STA_MODE_BIT] === 1'b0, "LINE_MODE.STA set after reset");
   endtask
 
   task automatic test_map_sweep();
@@ -2306,7 +2345,7 @@ module tb_regfile
   localparam int MODE_IQ_BY_4 = 'h011;
   localparam int MODE_IQ_BY_8 = 'h021;
   localparam int MODE_DOPPLER = 'h100;
-  localparam logic [8:0] CAUSE_DOPPLER_ONLY = 9'h100;
+  localparam logic [9:0] CAUSE_DOPPLER_ONLY = 10'h100;
 
   int doppler_changes;
   int doppler_change_cycle;
@@ -2334,7 +2373,7 @@ module tb_regfile
   // One line setting, committed and expected to be refused with exactly
   // causes, or applied when causes is 0
   task automatic expect_doppler(int samples, int mode, int members, int gate, int wall,
-                                logic [8:0] causes, string what);
+                                logic [9:0] causes, string what);
     int           cycles;
     int           changes;
     bit           refused;
@@ -2421,8 +2460,8 @@ module tb_regfile
 
     // Byte addresses inside the words, and the holes before DESKEW
     foreach (addrs[i]) apb_read(addrs[i] | $urandom_range(3, 1));
-    apb_write('h138, $urandom());
-    check(last_err === 1'b1, "write to 0x138 without PSLVERR");
+    apb_write('h13C, $urandom());
+    check(last_err === 1'b1, "write to 0x13C without PSLVERR");
     apb_read('h13C);
     check(last_err === 1'b1, "read of 0x13C without PSLVERR");
 
@@ -2544,6 +2583,369 @@ module tb_regfile
     commit_and_apply(cycles);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Synthetic transmit aperture
+  // ---------------------------------------------------------------------------
+  localparam int MODE_STA = 1 << STA_MODE_BIT;
+  localparam logic [9:0] CAUSE_STA_ONLY = 10'h200;
+  localparam logic [9:0] CAUSE_EMPTY_MASK = 10'h001;
+  localparam logic [9:0] CAUSE_LENGTH = 10'h008;
+  localparam logic [9:0] CAUSE_MODE = 10'h010;
+  localparam logic [9:0] CAUSE_CODE = 10'h080;
+  localparam int STA_FIELD_COUNT = 3;
+
+  // Changes of the flag, the mask and the shift on line_cfg_o
+  int         sta_changes     [STA_FIELD_COUNT];
+  int         sta_change_cycle[STA_FIELD_COUNT];
+  logic [7:0] sta_now         [STA_FIELD_COUNT];
+  logic [7:0] sta_prev        [STA_FIELD_COUNT];
+
+  always @(posedge clk) begin
+    #1;
+    sta_now = '{8'(line_cfg.sta), line_cfg.sta_mask, 8'(line_cfg.sta_shift)};
+    for (int f = 0; f < STA_FIELD_COUNT; f++) begin
+      if (rst_n && sta_now[f] !== sta_prev[f]) begin
+        sta_changes[f]++;
+        sta_change_cycle[f] = cycle;
+      end
+    end
+    sta_prev = sta_now;
+  end
+
+  function automatic logic [31:0] sta_word(int mask, int shift);
+    return (32'(mask) & 32'hFF) | ((32'(shift) & 32'h3) << 8);
+  endfunction
+
+  // A line that passes every check with the flag set: one uncoded zone,
+  // zone starts that pass the order and overlap checks for any mask, and no
+  // Doppler flag
+  task automatic write_sta_base(int zone);
+    write_valid_config(0, 0);
+    apb_write('h100, 2048);
+    apb_write('h104, MODE_STA | ($urandom_range(2) << 4) | $urandom_range(1));
+    apb_write('h10C, 1 << zone);
+    for (int z = 0; z < ZONES; z++) begin
+      apb_write('h304 + 64 * z, 100 + 200 * z);
+      apb_write('h308 + 64 * z, 0);
+      write_code(z, code_control(0, 0, $urandom_range(31), $urandom_range(31), $urandom_range(15)),
+                 $urandom(), $urandom());
+    end
+    apb_write(LINE_STA, sta_word($urandom_range(STA_RINGS, 1), $urandom_range(3)));
+  endtask
+
+  // Commits the shadow set, expecting exactly causes, or an apply for 0
+  task automatic expect_sta(logic [9:0] causes, string what);
+    int        cycles;
+    bit        refused;
+    line_cfg_t active_before;
+    active_before = line_cfg;
+    if (causes != '0) begin
+      commit_expect_refusal(causes, what);
+      apb_read('h001C);
+      check(last_rdata === 32'(causes), $sformatf(
+            "%s: CONFIG_CAUSE %h, expected %h", what, last_rdata, causes));
+      idle(4);
+      check(line_cfg === active_before, $sformatf("%s: line_cfg_o changed after a refusal", what));
+      apb_write('h0014, ERROR_ALL);
+    end else begin
+      commit_and_wait(refused, cycles);
+      check(!refused, $sformatf("%s: refused with causes %b", what, m.cause_m));
+      apply_at_frame_end();
+      idle(2);
+      check(
+          line_cfg.sta === m.shadow_m['h104/4][STA_MODE_BIT] &&
+                line_cfg.sta_mask === (m.shadow_m[LINE_STA/4][7:0] & 8'(STA_RINGS)) &&
+                line_cfg.sta_shift === m.shadow_m[LINE_STA/4][9:8],
+          $sformatf("%s: STA fields of line_cfg_o not the committed ones", what));
+    end
+  endtask
+
+  task automatic test_sta_registers();
+    int          cycles;
+    int          mask;
+    int          shift;
+    bit          flag;
+    bit          refused;
+    int          changes [STA_FIELD_COUNT];
+    logic [31:0] data;
+    phase = "sta registers";
+    write_valid_config(0, 0);
+    for (int z = 0; z < ZONES; z++) write_code(z, 0, 0, 0);
+    apb_write('h10C, 1);
+    commit_and_apply(cycles);
+    apb_write('h0014, ERROR_ALL);
+
+    // Fields, unused bits and byte strobes
+    apb_write(LINE_STA, '1);
+    apb_read(LINE_STA);
+    check(last_rdata === STA_FIELDS, $sformatf("LINE_STA written with ones reads %h", last_rdata));
+    apb_write(LINE_STA, 0);
+    apb_read(LINE_STA);
+    check(last_rdata === 32'h0, $sformatf("LINE_STA written with 0 reads %h", last_rdata));
+    for (int b = 0; b < 4; b++) begin
+      data = $urandom();
+      apb_write(LINE_STA, data, 4'(1 << b));
+      apb_read(LINE_STA);
+      check(last_rdata[8*b+:8] === (data[8*b+:8] & 8'(STA_FIELDS >> (8 * b))), $sformatf(
+            "LINE_STA byte %0d reads %h after %h", b, last_rdata, data));
+    end
+    apb_write(LINE_STA, 32'h3FF);
+    apb_write(LINE_STA, 32'h0, 4'b0010);
+    apb_read(LINE_STA);
+    check(last_rdata === STA_RINGS, $sformatf("LINE_STA reads %h after a byte 1 clear", last_rdata
+          ));
+    apb_write(LINE_STA, 32'h300, 4'b1110);
+    apb_write(LINE_STA, 32'h0, 4'b1101);
+    apb_read(LINE_STA);
+    check(last_rdata === 32'h300, $sformatf("LINE_STA reads %h after a byte 0 clear", last_rdata));
+
+    // Mask bits of rings the build does not have read as 0
+    for (int t = 0; t < 8; t++) begin
+      apb_write(LINE_STA, sta_word(1 << t, t % 4));
+      apb_read(LINE_STA);
+      check(last_rdata === sta_word((t < NUM_RINGS) ? (1 << t) : 0, t % 4), $sformatf(
+            "LINE_STA written with mask bit %0d reads %h", t, last_rdata));
+    end
+    apb_write(LINE_STA, 32'hFF & ~STA_RINGS);
+    apb_read(LINE_STA);
+    check(last_rdata === 32'h0, $sformatf("LINE_STA with absent rings only reads %h", last_rdata));
+
+    // LINE_MODE.STA sits in byte 1 beside DOPPLER
+    apb_write('h104, 0);
+    apb_write('h104, MODE_STA, 4'b0010);
+    apb_read('h104);
+    check(last_rdata === MODE_STA, $sformatf(
+          "LINE_MODE reads %h after STA through byte 1", last_rdata));
+    apb_write('h104, ~MODE_STA, 4'b1101);
+    apb_read('h104);
+    check(last_rdata[STA_MODE_BIT] === 1'b1, "LINE_MODE.STA lost by a write of bytes 3, 2 and 0");
+    apb_write('h104, MODE_DOPPLER, 4'b0010);
+    apb_read('h104);
+    check(last_rdata[STA_MODE_BIT] === 1'b0 && last_rdata[8] === 1'b1, $sformatf(
+          "LINE_MODE reads %h after DOPPLER through byte 1", last_rdata));
+    apb_write('h104, 0);
+
+    // Byte addresses inside the word
+    for (int a = 1; a < 4; a++) apb_read(LINE_STA | a);
+
+    // Locked while armed
+    apb_write(LINE_STA, sta_word(STA_RINGS, 1));
+    commit_and_wait(refused, cycles);
+    check(!refused, "set for the STA lock refused");
+    apb_write(LINE_STA, $urandom(), 4'($urandom_range(15, 1)));
+    check(last_err === 1'b1, "LINE_STA write while armed without PSLVERR");
+    apb_write('h104, MODE_STA);
+    check(last_err === 1'b1, "LINE_MODE.STA write while armed without PSLVERR");
+    apb_read(LINE_STA);
+    check(last_rdata === sta_word(STA_RINGS, 1), $sformatf(
+          "LINE_STA reads %h after a locked write", last_rdata));
+    apb_read('h104);
+    check(last_rdata[STA_MODE_BIT] === 1'b0, "LINE_MODE.STA set by a locked write");
+    apb_read('h0014);
+    check(last_rdata[ERR_LOCKED] === 1'b1, "ERROR.LOCKED not set by a locked STA write");
+    apply_at_frame_end();
+    apb_write('h0014, ERROR_ALL);
+
+    // Flag, mask and shift turn together, one cycle after commit_apply_i
+    for (int round = 0; round < 6; round++) begin
+      flag = !line_cfg.sta;
+      do mask = $urandom_range(STA_RINGS, 1); while (mask == int'(line_cfg.sta_mask));
+      shift = (int'(line_cfg.sta_shift) + $urandom_range(3, 1)) % 4;
+      apb_write(LINE_STA, sta_word(mask | ($urandom() & ~STA_RINGS), shift));
+      apb_write('h104, flag ? MODE_STA : 0);
+      changes = sta_changes;
+      commit_and_wait(refused, cycles);
+      check(!refused, "STA set for the apply refused");
+      idle($urandom_range(30));
+      check(sta_changes == changes, "STA fields of line_cfg_o changed before the apply");
+      apply_at_frame_end();
+      idle(2);
+      for (int f = 0; f < STA_FIELD_COUNT; f++) begin
+        check(sta_changes[f] == changes[f] + 1 && sta_change_cycle[f] == apply_cycle + 1, $sformatf(
+              "STA field %0d changed %0d times, last in cycle %0d, apply in %0d",
+              f,
+              sta_changes[f] - changes[f],
+              sta_change_cycle[f],
+              apply_cycle
+              ));
+      end
+      check(
+          line_cfg.sta === flag && line_cfg.sta_mask === 8'(mask) &&
+                line_cfg.sta_shift === 2'(shift),
+          $sformatf(
+          "line_cfg_o STA fields %b %h %0d, expected %b %h %0d",
+          line_cfg.sta,
+          line_cfg.sta_mask,
+          line_cfg.sta_shift,
+          flag,
+          mask,
+          shift
+          ));
+    end
+    apb_write('h104, 0);
+    commit_and_apply(cycles);
+  endtask
+
+  task automatic test_sta_causes();
+    int          zone;
+    int          other;
+    logic [31:0] ones;
+    phase = "sta check";
+    zone  = $urandom_range(ZONES - 1);
+    other = (zone + 1 + $urandom_range(ZONES - 2)) % ZONES;
+    ones  = 32'h5555_5555;
+    write_sta_base(zone);
+    expect_sta('0, "legal STA set");
+    check(line_cfg.sta === 1'b1, "legal STA set not applied with its flag");
+
+    // Transmit mask
+    apb_write(LINE_STA, sta_word(0, 3));
+    expect_sta(CAUSE_STA_ONLY, "empty transmit mask");
+    if (NUM_RINGS < 8) begin
+      apb_write(LINE_STA, sta_word(32'hFF & ~STA_RINGS, 0));
+      expect_sta(CAUSE_STA_ONLY, "transmit mask of absent rings only");
+    end
+    apb_write(LINE_STA, sta_word(1 << (NUM_RINGS - 1), 0));
+    expect_sta('0, "outermost ring alone");
+    apb_write(LINE_STA, sta_word(STA_RINGS, 3));
+
+    // Zone mask
+    apb_write('h10C, 0);
+    expect_sta(CAUSE_EMPTY_MASK | CAUSE_STA_ONLY, "zone mask 0");
+    apb_write('h10C, (1 << zone) | (1 << other));
+    expect_sta(CAUSE_STA_ONLY, "two zones");
+    apb_write('h10C, 32'h7);
+    expect_sta(CAUSE_STA_ONLY, "three zones");
+    apb_write('h10C, 32'hF);
+    expect_sta(CAUSE_STA_ONLY, "four zones");
+    apb_write('h10C, 1 << other);
+    expect_sta('0, "another single zone");
+    apb_write('h10C, 1 << zone);
+
+    // Code flags of the fired zone
+    write_code(zone, code_control(1, 0, 4, 4, 0), ones, ones);
+    expect_sta(CAUSE_STA_ONLY, "CODED");
+    write_code(zone, code_control(1, 1, 16, 16, 15), ones, ones);
+    expect_sta(CAUSE_STA_ONLY, "CODED and PAIR");
+    write_code(zone, code_control(0, 1, 4, 4, 0), ones, ones);
+    expect_sta(CAUSE_STA_ONLY, "PAIR alone");
+    write_code(zone, code_control(0, 0, 0, 0, 0, 1), ones, ones);
+    expect_sta(CAUSE_STA_ONLY, "INVERT");
+    write_code(zone, code_control(1, 0, 4, 4, 0, 1), ones, ones);
+    expect_sta(CAUSE_CODE | CAUSE_STA_ONLY, "CODED and INVERT");
+    write_code(zone, code_control(0, 0, 31, 31, 15), 32'hAAAA_AAAA, 32'hAAAA_AAAA);
+    write_code(other, code_control(1, 1, 4, 4, 0, 1), ones, ones);
+    expect_sta('0, "coded and inverted zone outside the mask");
+    write_code(other, 0, 0, 0);
+
+    // Doppler flag, with a legal and an illegal ensemble
+    apb_write('h100, 1024);
+    apb_write(DOPPLER_CONFIG, doppler_word(4, 0, 1));
+    apb_write('h104, MODE_STA | MODE_DOPPLER | MODE_IQ_BY_8);
+    expect_sta(CAUSE_STA_ONLY, "DOPPLER with a legal ensemble");
+    apb_write('h104, MODE_STA | MODE_DOPPLER | 'h020);
+    expect_sta(CAUSE_DOPPLER_ONLY | CAUSE_STA_ONLY, "DOPPLER in RF mode");
+    apb_write('h104, MODE_STA | MODE_IQ_BY_8);
+    expect_sta('0, "IQ by 8 without DOPPLER");
+
+    // Beside other causes
+    apb_write('h100, 1000);
+    apb_write(LINE_STA, sta_word(0, 1));
+    expect_sta(CAUSE_LENGTH | CAUSE_STA_ONLY, "N = 1000 and an empty transmit mask");
+    apb_write('h100, 2048);
+    apb_write(LINE_STA, sta_word(STA_RINGS, 2));
+    apb_write('h104, MODE_STA | 'h031);
+    apb_write('h10C, 32'h3);
+    expect_sta(CAUSE_MODE | CAUSE_STA_ONLY, "decimation code 3 and two zones");
+    apb_write('h10C, 0);
+    write_code(zone, code_control(1, 0, 0, 4, 0), ones, ones);
+    expect_sta(CAUSE_EMPTY_MASK | CAUSE_MODE | CAUSE_STA_ONLY, "three causes with STA");
+    apb_write('h10C, 1 << zone);
+    expect_sta(CAUSE_MODE | CAUSE_CODE | CAUSE_STA_ONLY, "bad code set on the STA zone");
+
+    // With the flag clear LINE_STA and the STA rules change no check
+    apb_write('h104, 'h021);
+    apb_write(LINE_STA, sta_word(0, 3));
+    apb_write('h10C, 32'hF);
+    write_code(zone, code_control(1, 1, 4, 4, 0), ones, ones);
+    expect_sta('0, "STA clear, empty transmit mask, four zones, coded");
+    apb_write(DOPPLER_CONFIG, doppler_word(4, 0, 1));
+    apb_write('h104, MODE_DOPPLER | MODE_IQ_BY_8);
+    apb_write('h100, 1024);
+    apb_write('h10C, 32'h3);
+    expect_sta('0, "STA clear, Doppler line with two zones");
+    apb_write('h104, 0);
+    apb_write('h10C, 0);
+    expect_sta(CAUSE_EMPTY_MASK, "STA clear, zone mask 0");
+
+    // A legal set again, then the flag cleared
+    write_code(zone, 0, 0, 0);
+    apb_write('h10C, 1 << zone);
+    apb_write('h104, MODE_STA | MODE_IQ_BY_4);
+    apb_write(LINE_STA, sta_word($urandom_range(STA_RINGS, 1), $urandom_range(3)));
+    expect_sta('0, "legal STA set again");
+    apb_write('h104, 0);
+    expect_sta('0, "STA cleared");
+    apb_read('h001C);
+  endtask
+
+  // Random STA lines, judged by the model
+  task automatic test_sta_random();
+    int          cycles;
+    int          refusals;
+    int          sta_refusals;
+    int          sta_applies;
+    int          chips;
+    int          chip_len;
+    bit          refused;
+    logic [ 2:0] flags;
+    logic [31:0] mode;
+    logic [31:0] word;
+    phase = "random sta check";
+    write_sta_base($urandom_range(ZONES - 1));
+    refusals     = 0;
+    sta_refusals = 0;
+    sta_applies  = 0;
+    for (int round = 0; round < 80; round++) begin
+      mode = $urandom() & 32'h31;
+      if ($urandom_range(5) != 0) mode |= MODE_STA;
+      if ($urandom_range(4) == 0) mode |= MODE_DOPPLER;
+      apb_write('h104, mode);
+      apb_write('h10C, ($urandom_range(3) == 0) ? $urandom_range(15) : 1 << $urandom_range(3));
+      word = doppler_word($urandom_range(16, 3), $urandom_range(3), 1);
+      apb_write(DOPPLER_CONFIG, $urandom_range(1) ? $urandom() : word);
+      word = $urandom();
+      if ($urandom_range(4) == 0) word[7:0] = 8'($urandom()) & ~8'(STA_RINGS);
+      apb_write(LINE_STA, word);
+      for (int z = 0; z < ZONES; z++) begin
+        flags    = 3'($urandom()) & 3'($urandom()) & 3'($urandom());
+        chips    = $urandom_range(16, 1);
+        chip_len = $urandom_range(16, 1);
+        word     = code_control(flags[0], flags[1], chips, chip_len, $urandom_range(15), flags[2]);
+        write_code(z, word, legal_chips(16), legal_chips(16));
+      end
+      commit_and_wait(refused, cycles);
+      check(cycles <= CHECK_LIMIT + POLL_SLACK, $sformatf("STA check took %0d cycles", cycles));
+      if (refused) begin
+        refusals++;
+        if (m.cause_m[STA_CAUSE]) sta_refusals++;
+        apb_read('h001C);
+        apb_write('h0014, ERROR_ALL);
+      end else begin
+        if (m.committed_m['h104/4][STA_MODE_BIT]) sta_applies++;
+        apply_at_frame_end();
+      end
+    end
+    check(refusals > 0 && sta_refusals > 0 && sta_applies > 0, $sformatf(
+          "random STA sets: %0d refused, %0d of them for STA, %0d STA sets applied",
+          refusals,
+          sta_refusals,
+          sta_applies
+          ));
+    apb_write('h104, 0);
+    commit_and_apply(cycles);
+  endtask
+
   // ERROR.PRI_LATE from its one-cycle event
   task automatic test_pri_late();
     int waits;
@@ -2655,6 +3057,9 @@ module tb_regfile
     test_doppler_registers();
     test_doppler_causes();
     test_doppler_random();
+    test_sta_registers();
+    test_sta_causes();
+    test_sta_random();
     test_pri_late();
     test_in_flight();
     test_back_to_back();
