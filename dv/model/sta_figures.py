@@ -121,10 +121,10 @@ def width(points):
 
 
 def sidelobe(points):
-    """Highest level past the first minimum against the axis, and its offset, or None."""
+    """Highest level past the first minimum below -6 dB against the axis, and its offset."""
     levels = [level for _, level in points]
     for i in range(1, len(levels) - 1):
-        if levels[i] <= levels[i + 1]:
+        if levels[i] <= levels[i + 1] and levels[i] < levels[0] / 2.0:
             best = max(range(i + 1, len(levels)), key=lambda j: levels[j])
             return decibels(levels[best] / levels[0]), points[best][0]
     return None
