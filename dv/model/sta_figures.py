@@ -8,9 +8,9 @@ Every line holds the same point targets at several depths, each offset
 laterally by its own distance. The level of a target is the envelope peak
 near its depth, and a lateral profile collects that level over the lines of
 one mode. The width is the full width at half the on-axis level, and the
-peak sidelobe is the highest level past the first minimum of the profile.
-The motion loss compares the on-axis level of an STA line whose targets
-drift across the beam during the line with that of the still line.
+peak sidelobe is the highest level past the first minimum below half that
+level. The motion loss compares the on-axis level of an STA line whose
+targets drift across the beam during the line with that of the still line.
 """
 
 import argparse
