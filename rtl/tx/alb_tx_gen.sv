@@ -12,7 +12,7 @@ module alb_tx_gen
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Only the strobe, zone, shot, coded and invert flags of the firing are used here.
+    // Only the strobe, zone, shot, coded, invert and STA fields of the firing are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                                           fire_i,
     input  zone_cfg_t [    ZONES-1:0]                       zone_cfg_i,
@@ -48,6 +48,7 @@ module alb_tx_gen
   chips_t                                                    chips_q;
   chip_t                                                     count_q;
   logic     [   CHIP_LEN_W-1:0]                              chip_len_q;
+  logic     [    NUM_RINGS-1:0]                              ring_on_q;
 
   // cleaned pattern and delay split into words and lanes
   logic                                                      split_q;
@@ -59,6 +60,7 @@ module alb_tx_gen
   chip_t                                                     split_count_q;
   logic     [   CHIP_LEN_W-1:0]                              split_len_q;
   wraps_t                                                    split_wrap_q;
+  logic     [    NUM_RINGS-1:0]                              split_on_q;
 
   // playback state of each ring
   play_t    [    NUM_RINGS-1:0]                              play_q;
@@ -110,7 +112,8 @@ module alb_tx_gen
       code_q   <= selected.code;
       length_q <= selected.length;
       for (int r = 0; r < NUM_RINGS; r++) begin
-        delay_q[r] <= zone_cfg_i[fire_i.zone].tx_delay[r];
+        delay_q[r]   <= fire_i.sta ? '0 : zone_cfg_i[fire_i.zone].tx_delay[r];
+        ring_on_q[r] <= !fire_i.sta || (fire_i.tx_ring == RING_W'(r));
       end
       coded_q    <= fire_i.coded;
       invert_q   <= fire_i.invert;
@@ -148,6 +151,7 @@ module alb_tx_gen
       split_chips_q <= chips_q;
       split_count_q <= (count_q > chip_t'(CHIPS_MAX)) ? chip_t'(CHIPS_MAX) : count_q;
       split_len_q   <= chip_len_q;
+      split_on_q    <= ring_on_q;
       for (int m = 1; m <= SPC; m++) begin
         split_wrap_q[m-1] <= (m * int'(chip_len) > REACH_MAX) ? reach_t'(REACH_MAX) :
             reach_t'(m * int'(chip_len));
@@ -249,7 +253,8 @@ module alb_tx_gen
   end
 
   // A load replaces whatever is playing, so a new firing cuts the old pattern
-  // at its own T0 word.
+  // at its own T0 word. The silent rings of an STA firing load nothing, which
+  // cuts their old pattern at the same word.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       play_q       <= '0;
@@ -275,11 +280,11 @@ module alb_tx_gen
           pulse_q[r] <= play_q[r][SPC-1:0];
         end
         if (split_q) begin
-          play_q[r]  <= split_coded_q ? '0 : placed[r];
+          play_q[r]  <= (split_coded_q || !split_on_q[r]) ? '0 : placed[r];
           wait_q[r]  <= wait_load_q[r];
           chip_q[r]  <= '0;
           phase_q[r] <= '0;
-          left_q[r]  <= split_coded_q ? split_count_q : '0;
+          left_q[r]  <= (split_coded_q && split_on_q[r]) ? split_count_q : '0;
           skip_q[r]  <= lane_q[r];
         end else if (wait_q[r] != '0) begin
           wait_q[r] <= wait_q[r] - 1'b1;
@@ -322,20 +327,40 @@ module alb_tx_gen
   end
 
 `ifndef SYNTHESIS
-  logic code_ok;
+  logic                 code_ok;
+  logic [NUM_RINGS-1:0] silent_q;
 
   assign code_ok = (split_count_q != '0) && (split_len_q != '0) &&
                    (split_len_q <= CHIP_LEN_W'(CHIP_LEN_MAX));
+
+  // rings held off by the STA firing loaded last
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      silent_q <= '0;
+    end else if (split_q) begin
+      silent_q <= ~split_on_q;
+    end
+  end
 `endif
 
   `ALB_ASSERT(code_legal_a, split_q && split_coded_q |-> code_ok)
   `ALB_ASSERT(invert_uncoded_shot_b_a,
               fire_i.valid && fire_i.invert |-> fire_i.shot == SHOT_B && !fire_i.coded)
 
+  // STA firings
+  `ALB_ASSERT(sta_shot_a_a, fire_i.valid && fire_i.sta |-> fire_i.shot == SHOT_A && !fire_i.invert)
+  `ALB_ASSERT(sta_uncoded_a, fire_i.valid && fire_i.sta |-> !fire_i.coded && !fire_i.paired)
+  `ALB_ASSERT(sta_ring_exists_a, fire_i.valid && fire_i.sta |-> int'(fire_i.tx_ring) < NUM_RINGS)
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_silent
+    `ALB_ASSERT(sta_silent_ring_a, silent_q[r] |=> tx_pulse_o[r] == '0)
+  end
+
   // Cover points
   `ALB_COVER(cov_chip_len_1, split_q && split_coded_q && split_len_q == CHIP_LEN_W'(1))
   `ALB_COVER(cov_chip_len_16, split_q && split_coded_q && split_len_q == CHIP_LEN_W'(CHIP_LEN_MAX))
   `ALB_COVER(cov_invert_latched, latch_q && invert_q && !coded_q)
   `ALB_COVER(cov_invert_cuts_pattern, split_q && invert_q && play_q != '0)
+  `ALB_COVER(cov_sta_cuts_pattern, split_q && split_on_q != '1 && play_q != '0)
 
 endmodule

@@ -12,6 +12,7 @@ module tb_tx
   localparam int SPC = spc_of(BUILD);
   localparam int WATCHDOG = 200_000;
   localparam int FIRINGS = 400;
+  localparam int STA_LINES = 60;
   localparam int MAX_ERRORS = 50;
 
   logic                                                        clk = 1'b0;
@@ -37,6 +38,9 @@ module tb_tx
   int                                                          play_chips;
   int                                                          play_chip_len;
   logic        [      CHIPS_MAX-1:0][PULSE_W-1:0]              play_chip;
+  bit                                                          play_sta;
+  int                                                          play_ring;
+  int                                                          play_end = -1;
 
   typedef struct {
     int                                      t0;
@@ -48,6 +52,8 @@ module tb_tx
     int                                      chips;
     int                                      chip_len;
     logic [CHIPS_MAX-1:0][PULSE_W-1:0]       chip;
+    bit                                      sta;
+    int                                      ring;
   } firing_t;
 
   firing_t pending            [$];
@@ -75,11 +81,22 @@ module tb_tx
   int inverted_reserved = 0;
   int inverted_long = 0;
   int inverted_paired = 0;
-  int inverted_seen                  [NUM_RINGS][SPC][2];
+  int inverted_seen                  [NUM_RINGS] [SPC][2];
   int plain_tail_before_inverted = 0;
   int inverted_tail_before_plain = 0;
   int plain_after_inverted = 0;
   bit after_inverted = 1'b0;
+
+  // synthetic transmit aperture
+  int sta_firings = 0;
+  int sta_first_sample               [NUM_RINGS];
+  int sta_delay_ignored              [NUM_RINGS];
+  int sta_silent_words = 0;
+  int zoned_cut_by_sta = 0;
+  int sta_cut_by_sta = 0;
+  int sta_cut_by_zoned = 0;
+  int zoned_after_sta = 0;
+  bit after_sta = 1'b0;
 
   always #8 clk = ~clk;
 
@@ -127,8 +144,18 @@ module tb_tx
   function automatic logic [PULSE_W-1:0] expected_code(int ring, int lane, int at_cycle);
     int i;
     if (t0_cycle < 0 || at_cycle < t0_cycle) return PULSE_OFF;
+    if (play_sta && ring != play_ring) return PULSE_OFF;
     i = SPC * (at_cycle - t0_cycle) + lane - play_delay[ring];
     return play_coded ? coded_sample(i) : pattern_sample(i);
+  endfunction
+
+  // words from T0 that hold every sample a firing can drive
+  function automatic int firing_words(firing_t f);
+    int latest = 0;
+    int span;
+    for (int r = 0; r < NUM_RINGS; r++) if (f.delay[r] > latest) latest = f.delay[r];
+    span = f.coded ? f.chips * f.chip_len : f.length;
+    return (latest + span + SPC - 1) / SPC + 1;
   endfunction
 
   // ===========================================================================
@@ -138,7 +165,25 @@ module tb_tx
     if (rst_n) begin
       if (pending.size() != 0 && pending[0].t0 == cycle) begin
         firing_t now;
-        now            = pending.pop_front();
+        int      cut_words;
+        now = pending.pop_front();
+
+        // words of the firing that the new T0 cuts off
+        cut_words = 0;
+        for (int c = cycle; c < play_end; c++) begin
+          for (int r = 0; r < NUM_RINGS; r++) begin
+            for (int l = 0; l < SPC; l++) begin
+              if (expected_code(r, l, c) != PULSE_OFF) cut_words++;
+            end
+          end
+        end
+        if (cut_words != 0 && now.sta && !play_sta) zoned_cut_by_sta++;
+        if (cut_words != 0 && now.sta && play_sta) sta_cut_by_sta++;
+        if (cut_words != 0 && !now.sta && play_sta) sta_cut_by_zoned++;
+        play_end       = now.t0 + firing_words(now);
+        after_sta      = play_sta && !now.sta;
+        play_sta       = now.sta;
+        play_ring      = now.ring;
         after_inverted = play_invert && !now.invert;
         t0_cycle       = now.t0;
         play_len       = now.length;
@@ -173,6 +218,11 @@ module tb_tx
             end
           end
           if (want != '0 && after_inverted) plain_after_inverted++;
+          if (want != '0 && after_sta) zoned_after_sta++;
+          if (play_sta && r != play_ring && cycle >= t0_cycle) sta_silent_words++;
+          if (play_sta && r == play_ring && cycle == t0_cycle && want[0] != PULSE_OFF) begin
+            sta_first_sample[r]++;
+          end
 
           // the tail of a firing while the next one waits for its T0
           if (want != '0 && pending.size() != 0) begin
@@ -249,18 +299,27 @@ module tb_tx
     end
   endtask
 
-  // drive one strobe in the current cycle and scribble over the configuration after it
-  task automatic fire_zone(int zone, bit long_delays, mode_e mode);
+  // Drive one strobe in the current cycle and scribble over the configuration
+  // after it. A ring of 0 or more makes an STA firing from that ring, whose
+  // zone the commit keeps uncoded and not inverted.
+  task automatic fire_zone(int zone, bit long_delays, mode_e mode, int sta_ring = -1);
     pattern_t selected;
     firing_t  next;
     int       latest;
     bit       second;
+    if (sta_ring >= 0) begin
+      code_cfg[zone].coded    = 1'b0;
+      code_cfg[zone].paired   = 1'b0;
+      code_cfg[zone].inverted = 1'b0;
+    end
     selected = pattern[zone_cfg[zone].pattern];
     fire = '0;
     fire.valid = 1'b1;
     fire.zone = ZONE_W'(zone);
     fire.first = 1'b1;
     fire.last = 1'b1;
+    fire.sta = sta_ring >= 0;
+    fire.tx_ring = RING_W'((sta_ring >= 0) ? sta_ring : 0);
     fire.coded = code_cfg[zone].coded;
     second = (fire.coded || code_cfg[zone].inverted) && ($urandom_range(0, 1) != 0);
     fire.shot = second ? SHOT_B : SHOT_A;
@@ -268,13 +327,22 @@ module tb_tx
     next.t0 = cycle + FIRE_TO_T0;
     next.length = int'(selected.length);
     next.code = selected.code;
-    for (int r = 0; r < NUM_RINGS; r++) next.delay[r] = int'(zone_cfg[zone].tx_delay[r]);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      next.delay[r] = fire.sta ? 0 : int'(zone_cfg[zone].tx_delay[r]);
+    end
+    next.sta = fire.sta;
+    next.ring = sta_ring;
     next.coded = fire.coded;
     next.invert = second && code_cfg[zone].inverted;
     next.chips = int'(code_cfg[zone].chips);
     next.chip_len = int'(code_cfg[zone].chip_len);
     next.chip = (second && code_cfg[zone].paired) ? code_cfg[zone].code_b : code_cfg[zone].code_a;
     pending.push_back(next);
+
+    if (next.sta) begin
+      sta_firings++;
+      if (zone_cfg[zone].tx_delay[sta_ring] != '0) sta_delay_ignored[sta_ring]++;
+    end
 
     if (next.invert) begin
       inverted_firings++;
@@ -319,8 +387,27 @@ module tb_tx
     randomize_codes(mode);
   endtask
 
+  // short gaps cut the pattern that is still playing
+  function automatic int random_gap(bit long_delays);
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return $urandom_range(1, 12);
+      1: return $urandom_range(13, 40);
+      default: return long_delays ? $urandom_range(40, 600) : $urandom_range(40, 80);
+    endcase
+  endfunction
+
+  // a zoned firing of any kind with long delays
+  task automatic fire_any_zone(bit long_gap);
+    mode_e mode;
+    mode = mode_e'($urandom_range(0, 2));
+    randomize_codes(mode);
+    fire_zone($urandom_range(0, ZONES - 1), 1'b1, mode);
+    repeat (random_gap(long_gap)) @(negedge clk);
+  endtask
+
   initial begin : main
-    int gap;
 
     // Reset falls after time 0 to give the generator an edge before the
     // first clock, because its start state is random
@@ -353,16 +440,28 @@ module tb_tx
         for (int p = 0; p < PATTERNS; p++) pattern[p].length = PATTERN_LEN_W'($urandom_range(0, 8));
       end
       fire_zone($urandom_range(0, ZONES - 1), long_delays, mode);
+      repeat (random_gap(long_delays)) @(negedge clk);
+    end
 
-      // short gaps cut the pattern that is still playing
-      case ($urandom_range(
-          0, 3
-      ))
-        0: gap = $urandom_range(1, 12);
-        1: gap = $urandom_range(13, 40);
-        default: gap = long_delays ? $urandom_range(40, 600) : $urandom_range(40, 80);
+    // STA lines of every mask shape, each between zoned firings of every kind
+    for (int n = 0; n < STA_LINES; n++) begin
+      logic [NUM_RINGS-1:0] mask;
+      int                   zone;
+      case (n)
+        0: mask = '1;
+        1: mask = NUM_RINGS'(1) << (NUM_RINGS - 1);
+        2: mask = NUM_RINGS'(8'b0101_0101);
+        3: mask = NUM_RINGS'(1);
+        default: mask = NUM_RINGS'($urandom_range(1, (1 << NUM_RINGS) - 1));
       endcase
-      repeat (gap) @(negedge clk);
+      zone = $urandom_range(0, ZONES - 1);
+      if ($urandom_range(0, 2) != 0) fire_any_zone(1'b0);
+      for (int t = 0; t < NUM_RINGS; t++) begin
+        if (!mask[t]) continue;
+        fire_zone(zone, 1'b1, MODE_PLAIN, t);
+        repeat (random_gap(1'b0)) @(negedge clk);
+      end
+      if ($urandom_range(0, 2) != 0) fire_any_zone(1'b1);
     end
     repeat (700) @(negedge clk);
 
@@ -398,6 +497,20 @@ module tb_tx
         plain_tail_before_inverted == 0 || inverted_tail_before_plain == 0 ||
         plain_after_inverted == 0) begin
       $fatal(1, "tb_tx: an inverted case was never exercised");
+    end
+    $display(
+        "tb_tx: %0d STA firings, %0d silent ring words, cut zoned by STA %0d, STA by STA %0d, STA by zoned %0d, %0d zoned words after STA",
+        sta_firings, sta_silent_words, zoned_cut_by_sta, sta_cut_by_sta, sta_cut_by_zoned,
+        zoned_after_sta);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (sta_first_sample[r] == 0 || sta_delay_ignored[r] == 0) begin
+        $fatal(1, "tb_tx: ring %0d: %0d STA pulses at T0, %0d STA firings with a zone delay", r,
+               sta_first_sample[r], sta_delay_ignored[r]);
+      end
+    end
+    if (sta_silent_words == 0 || zoned_cut_by_sta == 0 || sta_cut_by_sta == 0 ||
+        sta_cut_by_zoned == 0 || zoned_after_sta == 0) begin
+      $fatal(1, "tb_tx: an STA case was never exercised");
     end
     if (failed != 0) $fatal(1);
     $finish;
