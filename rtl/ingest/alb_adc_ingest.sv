@@ -17,8 +17,8 @@ module alb_adc_ingest
     /* verilator lint_on SYNCASYNCNET */
     input  logic      [NUM_RINGS-1:0][     SPC-1:0][ADC_W-1:0] adc_data_i,
     input  logic      [NUM_RINGS-1:0][     SPC-1:0]            adc_ovr_i,
-    // Only the strobe, zone, line_first and coded flags and beam words of a
-    // firing are used
+    // Only the strobe, zone, line_first, coded and STA flags and beam words of
+    // a firing are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  fire_t                                              fire_i,
     input  line_cfg_t                                          line_cfg_i,
@@ -121,6 +121,8 @@ module alb_adc_ingest
     end
   end
 
+  // The pulse of an STA firing leaves its one ring at T0 and reaches every
+  // receiver, so every ring blanks as if its transmit delay were zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_origin_q <= '0;
@@ -132,7 +134,7 @@ module alb_adc_ingest
     end else if (fire_i.valid) begin
       rx_origin_q <= fire_zone.rx_origin;
       for (int r = 0; r < NUM_RINGS; r++) begin
-        tx_delay_q[r] <= fire_zone.tx_delay[r];
+        tx_delay_q[r] <= fire_i.sta ? '0 : fire_zone.tx_delay[r];
       end
       length_q <= fire_length;
       guard_q  <= line_cfg_i.blank_guard;
@@ -369,9 +371,29 @@ module alb_adc_ingest
   `ALB_ASSERT(rx_start_once_a, rx_start_o |=> !rx_start_o)
   `ALB_ASSERT(tp_needs_enable_a, |tp_error_o |-> $past(tp_armed_q[1]))
 
+`ifndef SYNTHESIS
+  logic sta_q;
+  pos_t sta_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sta_q <= 1'b0;
+    end else if (fire_i.valid) begin
+      sta_q <= fire_i.sta;
+    end
+  end
+
+  assign sta_start = pos_t'(PRE_ROLL) - pos_t'(rx_origin_q);
+`endif
+
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_check
     `ALB_ASSERT(shift_range_a, state_q == ACQ_RUN |-> shift_q[r] <= SHIFT_W'(SHIFT_MAX))
+    `ALB_ASSERT(sta_shared_window_a,
+                sta_q && state_q == ACQ_RUN |-> blank_lo_q[r] == sta_start &&
+                                                blank_hi_q[r] == blank_hi_q[0])
   end
+
+  `ALB_ASSERT(sta_uncoded_a, fire_i.valid && fire_i.sta |-> !fire_i.coded)
 
   // Cover points
   `ALB_COVER(cov_overrange_seen, |word_ovr)
@@ -379,6 +401,8 @@ module alb_adc_ingest
   `ALB_COVER(cov_test_pattern_mismatch, |tp_error_q)
   `ALB_COVER(cov_coded_blank_beyond_pattern,
              fire_i.valid && fire_i.coded && fire_length > CODE_SPAN_W'(PATTERN_LEN_MAX))
+  `ALB_COVER(cov_sta_blank_late_ring, sel_tag_q.valid && sta_q && sel_blank_q[NUM_RINGS-1] != '0)
+  `ALB_COVER(cov_sta_overrange_blanked, sel_tag_q.valid && sta_q && |(sel_ovr_q & sel_blank_q))
   `ALB_COVER(cov_overrange_kept_by_member,
              fire_i.valid && fire_i.first && !fire_i.line_first && |overrange_q)
 

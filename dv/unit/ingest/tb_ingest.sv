@@ -13,11 +13,12 @@ module tb_ingest;
   localparam int SPC = spc_of(BUILD);
   localparam int LATENCY = (BUILD == BUILD_LARGE) ? 10 : 15;
   localparam int EXTRA = (256 + 8) / SPC;
-  localparam int FIRINGS = 24;
+  localparam int ZONED_FIRINGS = 24;  // STA firings follow them
+  localparam int FIRINGS = 40;
   localparam int TP_ROUNDS = 4;
   localparam int MAX_CYCLES = 120000;
   localparam int TP_LATENCY = 2;
-  localparam int RESET_FIRING = FIRINGS - 3;
+  localparam int RESET_FIRING = ZONED_FIRINGS - 3;
   localparam int ENSEMBLE_FIRST = 5;  // firings of a four-member Doppler line
   localparam int ENSEMBLE_MEMBERS = 4;
 
@@ -120,6 +121,8 @@ module tb_ingest;
     int deskew[NUM_RINGS];
     int start;
     int total;
+    bit sta;
+    int tx_ring;
   } firing_t;
 
   firing_t                 plan;
@@ -141,6 +144,10 @@ module tb_ingest;
   int                      coded_firings = 0;
   int                      coded_long_blank = 0;
   int                      masks_carried = 0;
+  int                      sta_firings = 0;
+  int                      sta_long_blank = 0;
+  int                      sta_delay_moved = 0;
+  int                      sta_ring_blanked     [NUM_RINGS];
   int                      member = 0;
 
   // The message is only formatted for a failing check
@@ -155,7 +162,7 @@ module tb_ingest;
   function automatic string config_text();
     string text;
     text = $sformatf(
-        "build %0d seed %0d cycle %0d fire %0d zone %0d rx_origin %0d length %0d guard %0d coded %0d n %0d L %0d",
+        "build %0d seed %0d cycle %0d fire %0d zone %0d rx_origin %0d length %0d guard %0d coded %0d n %0d L %0d sta %0d",
         BUILD,
         seed,
         cycle,
@@ -166,7 +173,8 @@ module tb_ingest;
         plan.guard,
         plan.coded,
         plan.chips,
-        plan.chip_len
+        plan.chip_len,
+        plan.sta
     );
     return text;
   endfunction
@@ -174,7 +182,12 @@ module tb_ingest;
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
-  function automatic bit blanked(int tx_delay, int index);
+  // The pulse of an STA firing leaves one ring at T0 and every ring blanks it
+  function automatic int blank_start(int ring);
+    return plan.sta ? 0 : plan.tx_delay[ring];
+  endfunction
+
+  function automatic bit blanked_from(int start, int index);
     int played;
     int u;
     if (plan.coded) begin
@@ -183,7 +196,11 @@ module tb_ingest;
       played = (plan.length > PATTERN_LEN_MAX) ? PATTERN_LEN_MAX : plan.length;
     end
     u = plan.rx_origin + index;
-    return (u >= tx_delay) && (u < tx_delay + played + plan.guard);
+    return (u >= start) && (u < start + played + plan.guard);
+  endfunction
+
+  function automatic bit blanked(int ring, int index);
+    return blanked_from(blank_start(ring), index);
   endfunction
 
   function automatic int sample_time(int ring_deskew, int index);
@@ -250,8 +267,15 @@ module tb_ingest;
       endcase
     end
 
+    // STA firings after the zoned ones, whose zone is never coded
+    plan.sta = (firings_done == ZONED_FIRINGS) ||
+        (firings_done > ZONED_FIRINGS && rand_range(0, 3) != 0);
+    plan.tx_ring = plan.sta ? rand_range(0, NUM_RINGS - 1) : 0;
+    if (plan.sta) sta_firings++;
+
     // coded firings, one of them at the longest line
-    plan.coded = (firings_done == 2) || (firings_done >= FIRINGS / 2 && rand_range(0, 2) != 0);
+    plan.coded = !plan.sta && ((firings_done == 2) ||
+                               (firings_done >= ZONED_FIRINGS / 2 && rand_range(0, 2) != 0));
     case (rand_range(
         0, 3
     ))
@@ -270,6 +294,12 @@ module tb_ingest;
     if (plan.coded) coded_firings++;
 
     plan.guard = (rand_range(0, 3) == 0) ? rand_range(0, 255) : rand_range(0, 20);
+
+    // the first STA firing blanks past 64 samples from its first word on
+    if (firings_done == ZONED_FIRINGS) begin
+      plan.rx_origin = rand_range(0, 40);
+      plan.guard     = rand_range(1, 255);
+    end
     plan.total = plan.beam_words + EXTRA;
     plan.start = fire_cycle + FIRE_TO_T0 + plan.rx_origin / SPC + LATENCY;
 
@@ -298,6 +328,10 @@ module tb_ingest;
       zone_cfg[plan.zone].tx_delay[r] = TX_DELAY_W'(plan.tx_delay[r]);
       deskew[r]                       = DESKEW_W'(plan.deskew[r]);
     end
+    if (firings_done == ZONED_FIRINGS) begin
+      pattern[zone_cfg[plan.zone].pattern].length =
+          PATTERN_LEN_W'(rand_range(PATTERN_LEN_MAX + 1, (1 << PATTERN_LEN_W) - 1));
+    end
     plan.length = int'(pattern[zone_cfg[plan.zone].pattern].length);
     line_cfg.blank_guard = GUARD_W'(plan.guard);
 
@@ -310,7 +344,7 @@ module tb_ingest;
       int pick;
       for (int r = 0; r < NUM_RINGS; r++) begin
         for (int index = -PRE_ROLL; index < SPC * plan.beam_words + 256; index++) begin
-          if (!blanked(plan.tx_delay[r], index)) begin
+          if (!blanked(r, index)) begin
             open_ring.push_back(r);
             open_index.push_back(index);
           end
@@ -332,7 +366,7 @@ module tb_ingest;
               0, 3
           ))
             0:
-            index = plan.tx_delay[r] - plan.rx_origin +
+            index = blank_start(r) - plan.rx_origin +
                 rand_range(0, plan.guard + plan.chips * plan.chip_len + 8);
             1:
             index = (rand_range(0, 1) == 0) ? rand_range(-20, -9) :
@@ -369,6 +403,8 @@ module tb_ingest;
       fire.last        = 1'b0;
       fire.out_words   = WORD_W'(plan.out_words);
       fire.coded       = plan.coded;
+      fire.sta         = plan.sta;
+      fire.tx_ring     = RING_W'(plan.tx_ring);
       fire.beam_words  = WORD_W'(plan.beam_words);
       fire.end_sample  = DEPTH_W'(plan.out_words * SPC);
     end
@@ -424,9 +460,14 @@ module tb_ingest;
         for (int l = 0; l < SPC; l++) begin
           int index = SPC * a - PRE_ROLL + l;
           int t = sample_time(plan.deskew[r], index);
-          if (blanked(plan.tx_delay[r], index)) begin
+          if (plan.sta && blanked(r, index) != blanked_from(plan.tx_delay[r], index)) begin
+            sta_delay_moved++;
+          end
+          if (blanked(r, index)) begin
             expected[l] = '0;
             blanked_samples++;
+            if (plan.sta) sta_ring_blanked[r]++;
+            if (plan.sta && plan.rx_origin + index >= PATTERN_LEN_MAX) sta_long_blank++;
             if (plan.coded && plan.rx_origin + index >= plan.tx_delay[r] + PATTERN_LEN_MAX) begin
               coded_long_blank++;
             end
@@ -574,6 +615,13 @@ module tb_ingest;
     `CHECK(coded_firings > 0 && coded_long_blank > 0,
            ("build %0d seed %0d: %0d coded firings, %0d samples blanked past 64 by a code", BUILD,
             seed, coded_firings, coded_long_blank))
+    `CHECK(sta_firings > 1 && sta_long_blank > 0 && sta_delay_moved > 0,
+           ("build %0d seed %0d: %0d STA firings, %0d samples blanked past 64, %0d moved from the zone delay",
+            BUILD, seed, sta_firings, sta_long_blank, sta_delay_moved))
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      `CHECK(sta_ring_blanked[r] > 0,
+             ("build %0d seed %0d: ring %0d blanked no STA sample", BUILD, seed, r))
+    end
     `CHECK(resets_done == 1,
            ("build %0d seed %0d: the reset during a firing did not run", BUILD, seed))
     `CHECK(masks_carried >= ENSEMBLE_MEMBERS - 1,
@@ -584,6 +632,9 @@ module tb_ingest;
         firings_done, coded_firings, acquired_words, blanked_samples, coded_long_blank,
         overrange_lines, tp_checked_words, tp_error_words);
     $display("tb_ingest: overrange mask carried into %0d later members", masks_carried);
+    $display(
+        "tb_ingest: %0d STA firings, %0d STA samples blanked past 64, %0d moved from the zone delay",
+        sta_firings, sta_long_blank, sta_delay_moved);
     $display("tb_ingest: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
