@@ -225,6 +225,7 @@ module alb_line_packer
     header_type[3:0] = admit ? REC_LINE : REC_DROP;
     header_type[4] = meta_q.mode;
     header_type[5] = meta_q.doppler;
+    header_type[6] = meta_q.sta;
     header_type[8+:ZONES] = meta_q.zone_mask;
     header_type[12] = meta_q.reverse;
     header_type[FIELD_W+:FIELD_W] = admit ? FIELD_W'(payload_words_q) : '0;
@@ -232,6 +233,9 @@ module alb_line_packer
 
     header_place = '0;
     header_place[HALF_W-1:0] = HALF_W'(meta_q.position);
+    if (meta_q.sta) begin
+      header_place[POS_W+:MAX_RINGS] = meta_q.sta_mask;
+    end
     header_place[HALF_W+:HALF_W] = meta_q.timestamp;
 
     trailer = '0;
@@ -334,6 +338,7 @@ module alb_line_packer
   // ---------------------------------------------------------------------------
   `ALB_ASSERT_INIT(build_legal_a, build_ok(NUM_RINGS, SPC))
   `ALB_ASSERT_INIT(rings_fit_trailer_a, NUM_RINGS <= MAX_RINGS)
+  `ALB_ASSERT_INIT(mask_fits_header_a, POS_W + MAX_RINGS == HALF_W)
 
   // One line_done_o closes every line that a line-first strobe opens
   `ALB_ASSERT(one_line_at_a_time_a, line_fire |-> !line_open_q)
@@ -349,6 +354,19 @@ module alb_line_packer
   `ALB_ASSERT(
       iq_word_count_a,
       in_tag_i.valid && meta_q.mode == MODE_IQ |-> in_count_i != '0 && in_count_i <= COUNT_W'(SPC))
+
+  // STA lines
+  localparam logic [MAX_RINGS-1:0] BUILD_RINGS = MAX_RINGS'((1 << NUM_RINGS) - 1);
+
+`ifndef SYNTHESIS
+  logic sta_mask_legal;
+
+  assign sta_mask_legal = meta_i.sta_mask != '0 && (meta_i.sta_mask & ~BUILD_RINGS) == '0;
+`endif
+
+  `ALB_ASSERT(sta_line_legal_a, line_fire && meta_i.sta |-> !meta_i.doppler && sta_mask_legal)
+  `ALB_ASSERT(sta_firings_a,
+              fire_i.valid |-> fire_i.sta == (fire_i.line_first ? meta_i.sta : meta_q.sta))
 
   `ALB_ASSERT(end_chain_quiet_a, first_word |-> !end_merge_q && !end_flush_q && pack_count == '0)
 
@@ -393,5 +411,7 @@ module alb_line_packer
   `ALB_COVER(cov_doppler_record, end_flush_admitted && meta_q.doppler)
   `ALB_COVER(cov_doppler_drop, first_word && !admit && meta_q.doppler)
   `ALB_COVER(cov_pri_late_trailer, end_flush_admitted && tail_pri_late_q)
+  `ALB_COVER(cov_sta_record, end_flush_admitted && meta_q.sta)
+  `ALB_COVER(cov_sta_drop, first_word && !admit && meta_q.sta)
 
 endmodule

@@ -113,28 +113,43 @@ module tb_packer
     line_flags_t flags;
   } done_t;
 
-  beat_t  expected_beats                      [$];
-  done_t  expected_done                       [$];
-  int     cycle = 0;
-  int     passed = 0;
-  int     failed = 0;
-  int     consumed = 0;
-  int     promised = 0;
-  int     promised_next = 0;
-  int     lines_admitted = 0;
-  int     lines_dropped = 0;
-  int     credit_low_cycles = 0;
-  int     most_firings = 0;
-  int     inverted_admitted = 0;
-  int     inverted_dropped = 0;
-  int     most_inverted_firings = 0;
-  int     doppler_admitted = 0;
-  int     doppler_dropped = 0;
-  int     late_records = 0;
-  int     most_members = 0;
-  bit     doppler_shapes                      [4] [4];
-  ready_e ready_mode = READY_ALWAYS;
-  string  line_text = "before the first line";
+  typedef struct {
+    logic [31:0]          line_number;
+    logic [MAX_RINGS-1:0] mask;
+  } sta_record_t;
+
+  beat_t       expected_beats                      [$];
+  done_t       expected_done                       [$];
+  int          cycle = 0;
+  int          passed = 0;
+  int          failed = 0;
+  int          consumed = 0;
+  int          promised = 0;
+  int          promised_next = 0;
+  int          lines_admitted = 0;
+  int          lines_dropped = 0;
+  int          credit_low_cycles = 0;
+  int          most_firings = 0;
+  int          inverted_admitted = 0;
+  int          inverted_dropped = 0;
+  int          most_inverted_firings = 0;
+  int          doppler_admitted = 0;
+  int          doppler_dropped = 0;
+  int          late_records = 0;
+  int          most_members = 0;
+  bit          doppler_shapes                      [4] [4];
+  int          sta_admitted = 0;
+  int          sta_dropped = 0;
+  int          sta_single_ring = 0;
+  int          sta_iq_records = 0;
+  int          sta_headers_read = 0;
+  int          sta_records_reset = 0;
+  int          other_headers_read = 0;
+  bit          sta_outer_ring = 1'b0;
+  bit          sta_all_rings = 1'b0;
+  sta_record_t expected_sta                        [$];
+  ready_e      ready_mode = READY_ALWAYS;
+  string       line_text = "before the first line";
 
   function automatic int record_beats(int words);
     return RECORD_HDR + (PAYLOAD_W * words + AXIS_W - 1) / AXIS_W + 1;
@@ -168,6 +183,7 @@ module tb_packer
     beat.data[3:0] = admitted ? 4'd1 : 4'd2;
     beat.data[4] = meta.mode;
     beat.data[5] = meta.doppler;
+    beat.data[6] = meta.sta;
     beat.data[11:8] = meta.zone_mask;
     beat.data[12] = meta.reverse;
     beat.data[31:16] = admitted ? 16'(count) : 16'd0;
@@ -177,10 +193,11 @@ module tb_packer
 
     beat.data = '0;
     beat.data[23:0] = meta.position;
-    beat.data[31:24] = {8{meta.position[POS_W-1]}};
+    beat.data[31:24] = meta.sta ? meta.sta_mask : {8{meta.position[POS_W-1]}};
     beat.data[63:32] = meta.timestamp;
     beat.last = !admitted;
     expected_beats.push_back(beat);
+    if (meta.sta) expected_sta.push_back('{meta.line_number, meta.sta_mask});
     if (!admitted) return;
 
     for (int b = 0; b < payload_beats; b++) begin
@@ -218,6 +235,34 @@ module tb_packer
       $error("tb_packer: %s (cycle %0d, build %s, %s)", what, cycle,
              (BUILD == BUILD_LARGE) ? "LARGE" : "SMALL", line_text);
     end
+  endtask
+
+  // Header fields read back from the stream bits, as a consumer decodes them
+  int          record_beat = 0;
+  bit          header_sta;
+  logic [31:0] header_line;
+
+  task automatic read_header(logic [AXIS_W-1:0] data, logic last);
+    sta_record_t want;
+    if (record_beat == 0) begin
+      header_sta  = data[6];
+      header_line = data[63:32];
+      check(header_sta == (expected_sta.size() != 0 && expected_sta[0].line_number == header_line),
+            $sformatf("header STA bit %0d of line %0d", header_sta, header_line));
+    end else if (record_beat == 1 && header_sta && expected_sta.size() != 0) begin
+      want = expected_sta.pop_front();
+      check(data[31:24] == want.mask, $sformatf(
+            "line %0d: header mask %b, expected %b", header_line, data[31:24], want.mask));
+      sta_headers_read++;
+    end else if (record_beat == 1) begin
+      check(data[31:24] == {8{data[23]}}, $sformatf(
+            "line %0d: header bits 31:24 %h are not the sign of the position",
+            header_line,
+            data[31:24]
+            ));
+      other_headers_read++;
+    end
+    record_beat = last ? 0 : record_beat + 1;
   endtask
 
   // Stream, credit and space, sampled at the clock edge
@@ -259,6 +304,7 @@ module tb_packer
                 m_axis_tlast_o
                 ));
         end
+        read_header(m_axis_tdata_o, m_axis_tlast_o);
         consumed++;
       end
       stalled_q      <= m_axis_tvalid_o && !m_axis_tready_i;
@@ -268,6 +314,7 @@ module tb_packer
     end else begin
       check(!m_axis_tvalid_o, "m_axis_tvalid_o high in reset");
       stalled_q <= 1'b0;
+      record_beat = 0;
     end
   end
 
@@ -322,6 +369,8 @@ module tb_packer
     repeat (3) @(negedge clk_i);
     expected_beats.delete();
     expected_done.delete();
+    sta_records_reset += expected_sta.size();
+    expected_sta.delete();
     consumed = 0;
     promised = 0;
     promised_next = 0;
@@ -340,12 +389,14 @@ module tb_packer
   // member, and its 4C/G words follow the last member, four words of a cell in
   // one cycle or in two consecutive cycles of two. With late set, pri_late_i
   // rises at the first strobe of a random later member and falls in the cycle
-  // after the next line-first strobe.
-  task automatic run_line(int samples, int firings = 1, int reset_word = -1,
-                          bit back_to_back = 1'b0, mode_e mode = MODE_RF, decim_e decim = DECIM_2,
-                          logic [ZONES-1:0] zones = '0, logic [ZONES-1:0] pairs = '0,
-                          logic [ZONES-1:0] inverts = '0, int members = 0,
-                          logic [GATE_W-1:0] gate = '0, bit late = 1'b0);
+  // after the next line-first strobe. A non-zero transmit mask makes an STA
+  // line, which fires one uncoded zone once from each ring of the mask in
+  // ascending order. Other lines carry a stale mask in their metadata.
+  task automatic run_line(
+      int samples, int firings = 1, int reset_word = -1, bit back_to_back = 1'b0,
+      mode_e mode = MODE_RF, decim_e decim = DECIM_2, logic [ZONES-1:0] zones = '0,
+      logic [ZONES-1:0] pairs = '0, logic [ZONES-1:0] inverts = '0, int members = 0,
+      logic [GATE_W-1:0] gate = '0, bit late = 1'b0, logic [MAX_RINGS-1:0] sta_mask = '0);
     line_meta_t                  meta;
     fire_t                       pattern     [ $];
     fire_t                       strobes     [ $];
@@ -363,11 +414,13 @@ module tb_packer
     int                          late_member;
     int                          need;
     int                          sent;
-    logic        [        127:0] noise;
+    logic        [        159:0] noise;
     string                       kind;
+    bit                          sta;
 
     while (!credit_o) @(negedge clk_i);
 
+    sta = sta_mask != '0;
     doppler = members != 0;
     ensemble = doppler ? members : 1;
     group = (SPC < DOP_WORDS) ? SPC : DOP_WORDS;
@@ -382,6 +435,9 @@ module tb_packer
     meta.inverted_mask = ((zones != '0) ? inverts : ZONES'(rnd())) & meta.zone_mask &
         ~meta.paired_mask;
     meta.coded_mask = (ZONES'(rnd()) & meta.zone_mask & ~meta.inverted_mask) | meta.paired_mask;
+    if (sta) meta.coded_mask = '0;
+    meta.sta = sta;
+    meta.sta_mask = sta ? sta_mask : meta.timestamp[31:24];
     meta.mode = doppler ? MODE_IQ : mode;
     meta.doppler = doppler;
     meta.decim = (meta.mode == MODE_IQ) ? decim : decim_e'(rnd() % 3);
@@ -403,7 +459,19 @@ module tb_packer
     words = chunk.size();
 
     // Firings of one member
-    if (zones != '0) begin
+    if (sta) begin
+      for (int t = 0; t < MAX_RINGS; t++) begin
+        fire_t strobe = '0;
+        if (!sta_mask[t]) continue;
+        strobe.valid = 1'b1;
+        strobe.zone = ZONE_W'($clog2(zones));
+        strobe.first_zone = 1'b1;
+        strobe.sta = 1'b1;
+        strobe.tx_ring = RING_W'(t);
+        pattern.push_back(strobe);
+      end
+      firings = pattern.size();
+    end else if (zones != '0) begin
       for (int z = 0; z < ZONES; z++) begin
         fire_t strobe = '0;
         if (!meta.zone_mask[z]) continue;
@@ -452,6 +520,7 @@ module tb_packer
     if (doppler) begin
       kind = $sformatf("%s, Doppler G %0d M %0d%s", kind, 1 << gate, ensemble, late ? " late" : "");
     end
+    if (sta) kind = $sformatf("%s, STA mask %b", kind, sta_mask);
     line_text = $sformatf(
         "line %0d, %s, N %0d, %0d payload words, %0d firings",
         meta.line_number,
@@ -467,7 +536,7 @@ module tb_packer
     @(negedge clk_i);
     fire_i = '0;
     pri_late_i = 1'b0;
-    noise = {rnd(), rnd(), rnd(), rnd()};
+    noise = {rnd(), rnd(), rnd(), rnd(), rnd()};
     meta_i = noise[$bits(line_meta_t)-1:0];
 
     // Earlier firings and members of the line produce no words here
@@ -530,6 +599,12 @@ module tb_packer
           if (late) late_records++;
         end
         if (doppler && !admitted) doppler_dropped++;
+        if (sta && admitted) sta_admitted++;
+        if (sta && !admitted) sta_dropped++;
+        if (sta && admitted && meta.mode == MODE_IQ) sta_iq_records++;
+        if (sta && $onehot(sta_mask)) sta_single_ring++;
+        if (sta && sta_mask == MAX_RINGS'(1 << (NUM_RINGS - 1))) sta_outer_ring = 1'b1;
+        if (sta && sta_mask == MAX_RINGS'((1 << NUM_RINGS) - 1)) sta_all_rings = 1'b1;
         push_record(meta, payload, admitted, flags, late);
       end
       if (w == words - 1) begin
@@ -561,6 +636,19 @@ module tb_packer
     endcase
   endfunction
 
+  // STA line of a random zone
+  task automatic run_sta_line(int samples, logic [MAX_RINGS-1:0] mask, mode_e mode = MODE_RF,
+                              decim_e decim = DECIM_2, bit back_to_back = 1'b1,
+                              int reset_word = -1);
+    logic [ZONES-1:0] zone;
+    zone = ZONES'(1) << (rnd() % ZONES);
+    run_line(samples, 1, reset_word, back_to_back, mode, decim, zone, '0, '0, 0, '0, 1'b0, mask);
+  endtask
+
+  function automatic logic [MAX_RINGS-1:0] random_sta_mask();
+    return MAX_RINGS'(rnd_range(1, (1 << NUM_RINGS) - 1));
+  endfunction
+
   task automatic drain();
     ready_mode = READY_RANDOM;
     while (expected_beats.size() != 0) @(negedge clk_i);
@@ -579,14 +667,18 @@ module tb_packer
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    int                  samples;
-    int                  firings;
-    logic   [ ZONES-1:0] zones;
-    int                  dropped;
-    decim_e              decim;
-    logic   [GATE_W-1:0] gate;
+    logic   [MAX_RINGS-1:0] all_rings;
+    logic   [MAX_RINGS-1:0] outer_ring;
+    int                     samples;
+    int                     firings;
+    logic   [    ZONES-1:0] zones;
+    int                     dropped;
+    decim_e                 decim;
+    logic   [   GATE_W-1:0] gate;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
+    all_rings  = MAX_RINGS'((1 << NUM_RINGS) - 1);
+    outer_ring = MAX_RINGS'(1 << (NUM_RINGS - 1));
+    rng_state  = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
     if (rng_state == 0) rng_state = 1;
     ready_state = rng_state ^ 32'h5bd1_e995;
     idle_inputs();
@@ -666,6 +758,23 @@ module tb_packer
     run_line(LINE_MIN, 1, -1, 1'b1, MODE_IQ, DECIM_8, '0, '0, '0, 2, 2'd3);
     drain();
 
+    // STA lines of full and sparse masks in RF and IQ, between zoned lines
+    ready_mode = READY_RANDOM;
+    run_sta_line(LINE_MAX, all_rings);
+    run_sta_line(LINE_MIN, outer_ring);
+    run_line(LINE_MIN, 2, -1, 1'b1);
+    run_sta_line(1040, all_rings & MAX_RINGS'(8'b0101_0101), MODE_IQ, DECIM_4, 1'b0);
+    run_line(1040, 0, -1, 1'b1, MODE_IQ, DECIM_2, 4'b0110, 4'b0010);
+    run_sta_line(2048, MAX_RINGS'(1), MODE_IQ, DECIM_8);
+    run_line(LINE_MIN, 0, -1, 1'b1, MODE_RF, DECIM_2, 4'b1001, 4'b0000, 4'b1001);
+    run_sta_line(LINE_MAX, all_rings & MAX_RINGS'(8'b1010_1010), MODE_IQ, DECIM_2);
+    for (int n = 0; n < 8; n++) begin
+      run_sta_line(random_samples(), random_sta_mask(), mode_e'(rnd() % 2), decim_e'(rnd() % 3),
+                   1'(rnd()));
+      if (rnd() % 2 == 0) run_line(random_samples(), rnd_range(1, 4), -1, 1'(rnd()));
+    end
+    drain();
+
     // Full stop that fills the FIFO, drops whole lines and runs out of credit
     ready_mode = READY_STOP;
     run_line(LINE_MAX);
@@ -677,6 +786,9 @@ module tb_packer
     dropped = doppler_dropped;
     run_line(LINE_MAX, 1, -1, 1'b0, MODE_IQ, DECIM_8, '0, '0, '0, 8, 2'd0, 1'b1);
     check(doppler_dropped == dropped + 1, "the Doppler line after a full stop must be dropped");
+    dropped = sta_dropped;
+    run_sta_line(LINE_MAX, MAX_RINGS'(8'b0000_1010), MODE_RF, DECIM_2, 1'b0);
+    check(sta_dropped == dropped + 1, "the STA line after a full stop must be dropped");
     while (credit_o) run_line(LINE_MIN, 1, -1, 1'b1);
     repeat (200) @(negedge clk_i);
     check(!credit_o && FIFO_BEATS - (promised - consumed) < RECORD_HDR,
@@ -707,6 +819,30 @@ module tb_packer
     ready_mode = READY_RANDOM;
     run_line(LINE_MIN);
     run_line(LINE_MAX);
+    drain();
+    ready_mode = READY_STOP;
+    run_sta_line(LINE_MIN, outer_ring);
+    run_sta_line(LINE_MAX, MAX_RINGS'(8'b0001_0110), MODE_RF, DECIM_2, 1'b0, 21);
+    ready_mode = READY_RANDOM;
+    run_sta_line(LINE_MIN, all_rings);
+    run_line(LINE_MIN);
+    drain();
+
+    // Random STA and zoned lines with random stops
+    for (int n = 0; n < RANDOM_LINES / 2; n++) begin
+      ready_mode = (rnd() % 3 == 0) ? READY_STOP : READY_RANDOM;
+      if (rnd() % 2 == 0) begin
+        run_sta_line(random_samples(), random_sta_mask(), mode_e'(rnd() % 2), decim_e'(rnd() % 3),
+                     1'(rnd()));
+      end else begin
+        run_line(random_samples(), rnd_range(1, 4), -1, 1'(rnd()), mode_e'(rnd() % 2),
+                 decim_e'(rnd() % 3), ZONES'(rnd_range(1, 15)), ZONES'(rnd()), ZONES'(rnd()));
+      end
+      if (rnd() % 4 == 0) begin
+        ready_mode = READY_STOP;
+        repeat (rnd_range(1, 3000)) @(negedge clk_i);
+      end
+    end
     drain();
 
     // Random lines with random stops
@@ -756,6 +892,27 @@ module tb_packer
           late_records
           ));
     check(most_members == MEMBERS_MAX, $sformatf("coverage: up to %0d members", most_members));
+    check(
+        sta_admitted > 0 && sta_dropped > 0 && sta_iq_records > 0 && sta_single_ring > 0 &&
+          sta_outer_ring && sta_all_rings,
+        $sformatf(
+        "coverage: STA lines %0d admitted (%0d IQ), %0d dropped, %0d of one ring",
+        sta_admitted,
+        sta_iq_records,
+        sta_dropped,
+        sta_single_ring
+        ));
+    check(
+        sta_headers_read + sta_records_reset == sta_admitted + sta_dropped &&
+          expected_sta.size() == 0 && other_headers_read > 0,
+        $sformatf(
+        "STA headers read %0d of %0d, %0d lost to a reset, %0d left, %0d other headers",
+        sta_headers_read,
+        sta_admitted + sta_dropped,
+        sta_records_reset,
+        expected_sta.size(),
+        other_headers_read
+        ));
     for (int d = 1; d <= 2; d++) begin
       for (int g = 0; g < 4; g++) begin
         check(doppler_shapes[d][g], $sformatf(
@@ -763,6 +920,8 @@ module tb_packer
       end
     end
     $display("tb_packer: %0d lines admitted, %0d dropped", lines_admitted, lines_dropped);
+    $display("tb_packer: %0d STA lines admitted, %0d dropped, %0d STA headers read back",
+             sta_admitted, sta_dropped, sta_headers_read);
     $display("tb_packer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
