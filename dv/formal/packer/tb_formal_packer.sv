@@ -24,6 +24,8 @@ module tb_formal_packer
 );
 
   localparam int COUNT_W = 3;
+  localparam logic [MAX_RINGS-1:0] BUILD_RINGS = MAX_RINGS'((1 << NUM_RINGS) - 1);
+  localparam logic [MAX_RINGS-1:0] SPARSE_RINGS = MAX_RINGS'(5'b10100);
 
   typedef enum logic [1:0] {
     IDLE,
@@ -97,6 +99,44 @@ module tb_formal_packer
     tag.word        = word_q;
   end
 
+  // Rings of an STA line still to fire, and the lowest of them, which the
+  // sequencer fires next
+  logic [MAX_RINGS-1:0] sta_left_q;
+  logic [MAX_RINGS-1:0] sta_left;
+  logic [   RING_W-1:0] sta_next;
+  logic [          3:0] sta_fired_q;
+
+  logic [    ZONES-1:0] zone_below;
+  logic                 one_zone;
+  logic                 plain_zone;
+
+  assign sta_left   = line_fire ? meta_in.sta_mask : sta_left_q;
+  assign zone_below = meta_in.zone_mask - 1'b1;
+  assign one_zone   = meta_in.zone_mask != '0 && (meta_in.zone_mask & zone_below) == '0;
+  assign plain_zone = (meta_in.coded_mask | meta_in.paired_mask | meta_in.inverted_mask) == '0;
+
+  always_comb begin
+    sta_next = '0;
+    for (int r = MAX_RINGS - 1; r >= 0; r--) begin
+      if (sta_left[r]) begin
+        sta_next = RING_W'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sta_left_q  <= '0;
+      sta_fired_q <= '0;
+    end else if (fire.valid && fire.sta) begin
+      sta_left_q  <= sta_left & ~(MAX_RINGS'(1) << fire.tx_ring);
+      sta_fired_q <= line_fire ? 4'd1 : sta_fired_q + 1'b1;
+    end else if (line_fire) begin
+      sta_left_q  <= '0;
+      sta_fired_q <= '0;
+    end
+  end
+
   // Legal line settings, credit at the fire and whole words
   always_comb begin
     if (line_fire) begin
@@ -108,6 +148,19 @@ module tb_formal_packer
       assume (!meta_in.doppler || (meta_in.mode == MODE_IQ && meta_in.decim != DECIM_2 &&
                                    cells <= cells_legal && (cells & gate_mask) == '0));
       credit_m : assume (credit);
+      sta_legal_m :
+      assume (!meta_in.sta || (!meta_in.doppler && meta_in.sta_mask != '0 &&
+                               (meta_in.sta_mask & ~BUILD_RINGS) == '0));
+      sta_zone_m : assume (!meta_in.sta || (one_zone && plain_zone));
+    end
+    if (fire.valid) begin
+      sta_firing_m : assume (fire.sta == meta.sta);
+    end
+    if (fire.valid && meta.sta) begin
+      sta_order_m : assume (sta_left != '0 && fire.tx_ring == sta_next);
+    end
+    if (tag.valid && meta.sta) begin
+      sta_fired_m : assume (sta_left_q == '0);
     end
     if (tag.valid) begin
       count_legal_m :
@@ -262,6 +315,14 @@ module tb_formal_packer
   cover property (@(posedge clk_i)
       rst_ni && line_done && !line_dropped && firings_q == 4'd8 && inverted_q == 4'd4 &&
       meta_q.inverted_mask == '1 && meta_q.coded_mask == '0);
+  sta_line_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && meta_q.sta && meta_q.sta_mask == BUILD_RINGS &&
+      32'(sta_fired_q) == NUM_RINGS);
+  sta_sparse_line_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && meta_q.sta && meta_q.sta_mask == SPARSE_RINGS &&
+      sta_fired_q == 4'd2);
   doppler_line_c :
   cover property (@(posedge clk_i)
       rst_ni && line_done && !line_dropped && meta_q.doppler && members_q == 4'd2 &&

@@ -29,6 +29,8 @@ module tb_packer_props
   localparam int TYPE_W = 4;
   localparam int TRAILER = 1;
   localparam int MODE_LSB = 4;
+  localparam int STA_BIT = 6;
+  localparam int MASK_LSB = POS_W;
   localparam int PRI_LATE_BIT = 10;
   localparam int MASKS_LSB = 16;
   localparam int MASKS_W = 3 * ZONES;
@@ -65,7 +67,13 @@ module tb_packer_props
   logic [                  1:0] mode_q;
   logic [          MASKS_W-1:0] masks_q;
   logic                         late_q;
+  logic                         sta_q;
+  logic [        MAX_RINGS-1:0] place_top_q;
+  logic [        MAX_RINGS-1:0] place_top;
   logic [LINE_DONE_LATENCY-1:0] last_hist_q;
+
+  // header beat 1 bits 31:24
+  assign place_top = meta_i.sta ? meta_i.sta_mask : {MAX_RINGS{meta_i.position[POS_W-1]}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,14 +82,18 @@ module tb_packer_props
       mode_q      <= '0;
       masks_q     <= '0;
       late_q      <= 1'b0;
+      sta_q       <= 1'b0;
+      place_top_q <= '0;
       last_hist_q <= '0;
     end else begin
       last_hist_q <= {last_hist_q[LINE_DONE_LATENCY-2:0], last_word};
       if (line_fire) begin
-        open_q  <= 1'b1;
-        words_q <= payload_words(meta_i);
-        mode_q  <= {meta_i.doppler, meta_i.mode};
-        masks_q <= {meta_i.inverted_mask, meta_i.paired_mask, meta_i.coded_mask};
+        open_q      <= 1'b1;
+        words_q     <= payload_words(meta_i);
+        mode_q      <= {meta_i.doppler, meta_i.mode};
+        masks_q     <= {meta_i.inverted_mask, meta_i.paired_mask, meta_i.coded_mask};
+        sta_q       <= meta_i.sta;
+        place_top_q <= place_top;
       end else if (line_done_o) begin
         open_q <= 1'b0;
       end
@@ -105,6 +117,7 @@ module tb_packer_props
   logic                drop;
   logic                frame_error;
   logic                header_error;
+  logic                sta_error;
   logic                trailer_error;
   logic                extra_record;
 
@@ -115,6 +128,7 @@ module tb_packer_props
     drop          = rec_drop_q;
     frame_error   = 1'b0;
     header_error  = 1'b0;
+    sta_error     = 1'b0;
     trailer_error = 1'b0;
     extra_record  = 1'b0;
     for (int slot = 0; slot < 2; slot++) begin
@@ -129,6 +143,10 @@ module tb_packer_props
             header_error = header_error || rec_type != REC_DROP ||
                 wr_data_q[slot][FIELD_W+:FIELD_W] != '0;
           end
+          sta_error = sta_error || wr_data_q[slot][STA_BIT] != sta_q;
+        end
+        if (beats == beats_t'(1)) begin
+          sta_error = sta_error || wr_data_q[slot][MASK_LSB+:MAX_RINGS] != place_top_q;
         end
         beats = beats + 1'b1;
         frame_error = frame_error || wr_last_q[slot] !=
@@ -186,6 +204,8 @@ module tb_packer_props
   assert property (@(posedge clk_i) !rst_ni || !frame_error);
   record_header_f :
   assert property (@(posedge clk_i) !rst_ni || !header_error);
+  record_sta_f :
+  assert property (@(posedge clk_i) !rst_ni || !sta_error);
   record_trailer_f :
   assert property (@(posedge clk_i) !rst_ni || !trailer_error);
   one_record_f :
@@ -201,6 +221,7 @@ module tb_packer_props
   `ALB_ASSERT(done_cause_a, line_done_o |-> $past(last_word, LINE_DONE_LATENCY))
   `ALB_ASSERT(record_frame_a, !frame_error)
   `ALB_ASSERT(record_header_a, !header_error)
+  `ALB_ASSERT(record_sta_a, !sta_error)
   `ALB_ASSERT(record_trailer_a, !trailer_error)
   `ALB_ASSERT(one_record_a, !extra_record)
   `ALB_ASSERT(record_at_done_a,
