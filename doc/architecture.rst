@@ -228,6 +228,12 @@ the positive and negative codes of the cleaned pattern, so it belongs to its
 own firing and never reaches the cut-off tail of an earlier one. It has no other output, because
 the ingest computes the blanking window from the same configuration.
 
+An STA firing latches a transmit delay of 0 for every ring and a ring enable
+that is set for ``tx_ring`` alone. At the load every other ring takes an empty
+pattern and no chips, so it is off from C\ :sub:`T0` on, and a pattern that it
+still plays from the previous firing is cut at the same word as on the
+transmitting ring. A zoned firing enables every ring and is unchanged.
+
 5.4 ADC ingest
 --------------
 
@@ -237,6 +243,11 @@ samples, and from R on presents acquisition words (``acq_tag_o``,
 overrange mask of the current line from its line-first fire strobe until the
 next one, so it gathers every member of a Doppler line. The ramp checker raises ``tp_error_o[r]`` for one cycle for
 each word of ring r with a mismatch. It is driven from the edge after the one that samples the word.
+
+On an STA firing the ingest latches a transmit delay of 0 for every ring in
+place of the zone's delays, because the pulse of the transmitting ring reaches
+every receiver. Every ring then blanks the window of section 4.18 of the
+interface specification with the same comparators as a zoned firing.
 
 5.5 Focus-law engine
 --------------------
@@ -346,6 +357,11 @@ payload and trailer beats into the output FIFO and drives the stream. It reads
 mode, 2 N / D in IQ mode and 4 C / G on a Doppler line. The trailer takes the
 coded, paired and inverted masks from ``meta_i`` and the PRI-late flag from
 ``pri_late_i`` with the last word.
+
+Header beat 0 bit 6 is ``meta_i.sta``. On an STA line header beat 1 bits 31:24
+hold ``meta_i.sta_mask`` in place of the sign of the position, in line and drop
+records alike. The mask is placed as it arrives, since the sequencer clears
+the bits of rings the build does not have.
 
 5.13 Doppler processor
 ----------------------

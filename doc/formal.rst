@@ -91,7 +91,14 @@ at most 512 cells and a whole number of gates, as the commit check demands. A
 line-first strobe is given only while ``credit_o`` is high, as the sequencer
 does. ``pri_late_i`` is free, except that it is low at the last word of a line
 without the Doppler flag and holds still from the last word to
-``line_done_o``. The properties are listed below.
+``line_done_o``.
+
+A line may be an STA line, as the commit check allows it: a transmit mask
+that is not empty and holds only rings of the build, exactly one zone that is
+neither coded, paired nor inverted, and no Doppler flag. Every strobe of an
+STA line carries the STA flag and fires the lowest ring of the mask that has
+not fired yet, and the payload starts only after the last ring has fired.
+Strobes of other lines carry no STA flag. The properties are listed below.
 
 .. table:: Packer properties
 
@@ -106,6 +113,9 @@ without the Doppler flag and holds still from the last word to
                                          record with W payload words
    record_header            bounded      header type is line or drop, the mode bits 5:4 match the line,
                                          and the word count is W or 0
+   record_sta               bounded      header beat 0 bit 6 is the STA flag of the line, and header beat
+                                         1 bits 31:24 hold the transmit mask on an STA line and the sign
+                                         of the position on any other line
    record_trailer           bounded      the trailer of a line record carries the coded, paired and
                                          inverted masks of the line's metadata in bits 27:16, bits 31:28
                                          are zero, and bit 10 is ``pri_late_i`` at the last word
@@ -128,7 +138,12 @@ a cover shows the record of a line whose four zones are all inverted. Later
 strobes also have a free member-first flag and open no line, so the member
 strobes of a Doppler ensemble are inside the proof. A cover shows the record
 of a Doppler line with two member strobes before its payload and the PRI-late
-bit set.
+bit set. Two covers show the record of an STA line that fires every ring of
+the build and that of a line with the sparse mask of rings 2 and 4.
+
+The bounded depth reaches no drop record, because a drop needs a full FIFO.
+The STA fields of drop records are therefore checked by ``record_sta_a`` in
+the packer testbench, which drops STA lines behind a stopped stream.
 
 4. Scan sequencer
 =================
