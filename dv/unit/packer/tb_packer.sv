@@ -828,24 +828,7 @@ module tb_packer
     run_line(LINE_MIN);
     drain();
 
-    // Random STA and zoned lines with random stops
-    for (int n = 0; n < RANDOM_LINES / 2; n++) begin
-      ready_mode = (rnd() % 3 == 0) ? READY_STOP : READY_RANDOM;
-      if (rnd() % 2 == 0) begin
-        run_sta_line(random_samples(), random_sta_mask(), mode_e'(rnd() % 2), decim_e'(rnd() % 3),
-                     1'(rnd()));
-      end else begin
-        run_line(random_samples(), rnd_range(1, 4), -1, 1'(rnd()), mode_e'(rnd() % 2),
-                 decim_e'(rnd() % 3), ZONES'(rnd_range(1, 15)), ZONES'(rnd()), ZONES'(rnd()));
-      end
-      if (rnd() % 4 == 0) begin
-        ready_mode = READY_STOP;
-        repeat (rnd_range(1, 3000)) @(negedge clk_i);
-      end
-    end
-    drain();
-
-    // Random lines with random stops
+    // Random lines of every kind with random stops
     for (int n = 0; n < RANDOM_LINES; n++) begin
       case (rnd() % 4)
         0: ready_mode = READY_STOP;
@@ -860,6 +843,9 @@ module tb_packer
         gate  = GATE_W'(rnd());
         run_line(doppler_samples(decim, gate), firings, -1, 1'(rnd()), MODE_IQ, decim, zones,
                  ZONES'(rnd()), ZONES'(rnd()), rnd_range(2, MEMBERS_MAX), gate, 1'(rnd()));
+      end else if (rnd() % 3 == 0) begin
+        run_sta_line(samples, random_sta_mask(), mode_e'(rnd() % 2), decim_e'(rnd() % 3),
+                     1'(rnd()));
       end else begin
         run_line(samples, firings, -1, 1'(rnd()), mode_e'(rnd() % 2), decim_e'(rnd() % 3), zones,
                  ZONES'(rnd()), ZONES'(rnd()));
