@@ -155,7 +155,8 @@ sample at the full sample rate. Pattern sample i (0 <= i < ``LENGTH``) is
 driven at absolute sample time SPC C\ :sub:`T0` + ``tx_delay[r]`` + i, and
 every other sample is off. A pattern of length 0 transmits nothing. A firing
 that starts while a pattern of the previous firing is still playing cuts that
-pattern short. A coded zone transmits a chip sequence instead, as section 4.12
+pattern short. From sample SPC C\ :sub:`T0` of the new firing on, every ring
+drives only what the new firing gives it. A coded zone transmits a chip sequence instead, as section 4.12
 gives.
 
 4.4 Acquisition
