@@ -19,6 +19,7 @@ module alb_focus_lane
     input  logic                 out_en_i,
     input  logic    [WORD_W-1:0] word_i,
     output delay_t               delay_o,
+    output leg_t                 leg_o,
     output logic                 miss_o
 );
 
@@ -89,11 +90,10 @@ module alb_focus_lane
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  // The loop runs on the root P = G + step that the next sample gets without
-  // a correction, its margin Q' - P^2 - P less one, and the drift that this
-  // margin takes on the step after. They are kept in carry-save form, so the
-  // only carry chains of the loop are the compare signs. The root G of the
-  // current sample is P - step.
+  // The loop runs on the root P = G + step that the next sample gets without a
+  // correction, its margin Q' - P^2 - P less one, and the drift that this margin
+  // takes on the step after. They are kept in carry-save form, so the only carry
+  // chains of the loop are the compare signs.
   pair_t                    next_root_q;
   pair_t                    margin_q;
   pair_t                    drift_q;
@@ -270,16 +270,31 @@ module alb_focus_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Delay output
+  // Delay and leg outputs
   // ---------------------------------------------------------------------------
-  logic [SAMPLE_W-1:0] sample;
+  // The root G of the current sample is P - step, and its residual Q - G^2 is
+  // margin + 1 - drift + DRIFT_INC - 2 step^2 + P - step. The residual is summed
+  // in rows of full adders beside the loop and resolved only in the output
+  // register. The margin is held less one and each inverted drift row owes
+  // one, so the narrow term adds 3.
+  logic    [SAMPLE_W-1:0] sample;
+  narrow_t                residual_inc_n;
+  pair_t                  margin_less_drift;
+  pair_t                  root_and_inc;
+  pair_t                  residual_pair;
 
-  assign sample = SAMPLE_W'({word_i, LANE_W'(LANE)});
+  assign sample            = SAMPLE_W'({word_i, LANE_W'(LANE)});
+  assign residual_inc_n    = narrow_t'(DRIFT_INC + 3) - (square_n <<< 1) - step_n;
+  assign margin_less_drift = add_pair(margin_q, invert_pair(drift_q));
+  assign root_and_inc      = add_term(next_root_q, law_t'(residual_inc_n));
+  assign residual_pair     = add_pair(margin_less_drift, root_and_inc);
 
   always_ff @(posedge clk_i) begin
     if (out_en_i && !hold_q) begin
       delay_o <= DELAY_W'({sample, 3'b000}) + DELAY_W'(next_root_q.sums)
                  + DELAY_W'(next_root_q.carries) - DELAY_W'(step_q);
+      leg_o.root <= STA_S_W'(value_of(next_root_q) - step_w);
+      leg_o.residual <= STA_E_W'(value_of(residual_pair));
     end
   end
 
@@ -287,6 +302,7 @@ module alb_focus_lane
   // Assertions
   // ---------------------------------------------------------------------------
   `ALB_ASSERT_INIT(lane_param_a, SPC > 0 && (SPC & (SPC - 1)) == 0 && LANE >= 0 && LANE < SPC)
+  `ALB_ASSERT_INIT(leg_width_a, STA_S_W >= ROOT_W && STA_E_W >= RES_W)
 
 `ifndef SYNTHESIS
   logic live_q;
@@ -333,6 +349,18 @@ module alb_focus_lane
   `ALB_ASSERT(sample_in_beam_a, out_en_i |-> int'(word_i) * SPC + LANE < BEAM_MAX)
   `ALB_ASSERT(margin_fits_a,
               advance |-> (next_margin <= 0) && (next_margin >= -(law_t'(1) <<< (MARGIN_W - 1))))
+
+  // A rounded root G leaves a residual in (-G, G], and G = 0 only for Q = 0
+  logic signed [STA_E_W:0] leg_root;
+  logic signed [STA_E_W:0] leg_residual;
+  logic                    leg_ok;
+
+  assign leg_root = $signed({2'b00, leg_o.root});
+  assign leg_residual = (STA_E_W + 1)'(leg_o.residual);
+  assign leg_ok = (leg_residual <= leg_root)
+                  && ((leg_residual > -leg_root) || (leg_root == '0 && leg_residual == '0));
+
+  `ALB_ASSERT(leg_residual_a, $past(out_en_i && !hold_q) |-> leg_ok)
 `endif
 
 endmodule

@@ -25,7 +25,6 @@ module alb_focus_law
 );
 
   // verilog_format: off
-  localparam int RING_W        = $clog2(MAX_RINGS);
   localparam int LANE_W        = $clog2(SPC);
   localparam int INTERVAL_W    = $clog2(ANCHOR_INTERVAL);
   localparam int WORDS_PER_SET = ANCHOR_INTERVAL / SPC;
@@ -34,6 +33,7 @@ module alb_focus_law
   localparam int ROOTS_PER_SET = 2 * PAIRS;
   localparam int LEAD          = delay_lead(SPC);
   localparam int WAIT_W        = $clog2(LEAD + 1);
+  localparam int LANE_LEAD     = LEAD - 2 - TWOWAY_STAGES;
 
   // Enough root pipelines to finish a set in half an interval: two in the
   // large build, where a set is 64 roots per 64 clocks, one in the small.
@@ -101,11 +101,11 @@ module alb_focus_law
         armed_q <= 1'b0;
       end
 
-      // Word 0 enters the lanes LEAD - 2 clocks after rx_start. The lane
-      // state and the delay register each add a clock to make up the lead.
+      // Word 0 enters the lanes LANE_LEAD clocks after rx_start, and the lane
+      // state, the lane outputs and the two-way stages fill the rest of the lead.
       if (armed_q && rx_start_i) begin
         wait_q     <= 1'b1;
-        wait_cnt_q <= WAIT_W'(LEAD - 2);
+        wait_cnt_q <= WAIT_W'(LANE_LEAD);
       end else if (start_load) begin
         wait_q <= 1'b0;
       end else if (wait_q) begin
@@ -338,7 +338,9 @@ module alb_focus_law
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  logic [NUM_RINGS-1:0][SPC-1:0] lane_miss;
+  logic   [NUM_RINGS-1:0][SPC-1:0] lane_miss;
+  delay_t [NUM_RINGS-1:0][SPC-1:0] lane_delay;
+  leg_t   [NUM_RINGS-1:0][SPC-1:0] lane_leg;
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     for (genvar l = 0; l < SPC; l++) begin : g_lane
@@ -353,36 +355,63 @@ module alb_focus_law
           .anchor_i(anchor_q[r][l]),
           .out_en_i(run_q),
           .word_i  (word_q),
-          .delay_o (delay_o[r][l]),
+          .delay_o (lane_delay[r][l]),
+          .leg_o   (lane_leg[r][l]),
           .miss_o  (lane_miss[r][l])
       );
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Outputs
+  // Lane tag and error
   // ---------------------------------------------------------------------------
+  // The error is delayed with the words, so it pulses in the same cycle as it
+  // did before the two-way stages were added.
+  word_tag_t                   lane_tag_q;
+  logic      [TWOWAY_STAGES:0] error_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delay_tag_o   <= '0;
-      focus_error_o <= 1'b0;
+      lane_tag_q <= '0;
+      error_q    <= '0;
     end else begin
-      delay_tag_o.valid <= run_q;
-      delay_tag_o.first <= run_q && (word_q == '0);
-      delay_tag_o.last  <= run_q && last_word;
-      delay_tag_o.word  <= word_q;
-      focus_error_o     <= |lane_miss;
+      lane_tag_q.valid <= run_q;
+      lane_tag_q.first <= run_q && (word_q == '0);
+      lane_tag_q.last  <= run_q && last_word;
+      lane_tag_q.word  <= word_q;
+      error_q          <= {error_q[TWOWAY_STAGES-1:0], |lane_miss};
     end
   end
 
-  // Only the strobe and the word count of the firing, and the geometry of the
-  // rings, are used here.
+  assign focus_error_o = error_q[TWOWAY_STAGES];
+
+  // ---------------------------------------------------------------------------
+  // Two-way law
+  // ---------------------------------------------------------------------------
+  alb_focus_twoway #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_twoway (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fire_valid_i(fire_i.valid),
+      .sta_i       (fire_i.sta),
+      .tx_ring_i   (fire_i.tx_ring),
+      .tag_i       (lane_tag_q),
+      .delay_i     (lane_delay),
+      .leg_i       (lane_leg),
+      .delay_tag_o (delay_tag_o),
+      .delay_o     (delay_o)
+  );
+
+  // Only the strobe, the word count and the law of the firing, and the
+  // geometry of the rings, are used here.
   logic unused_cfg;
 
   assign unused_cfg = ^{fire_i.zone, fire_i.line_first, fire_i.first, fire_i.last, fire_i.member,
                         fire_i.last_member, fire_i.shot, fire_i.coded, fire_i.paired, fire_i.invert,
                         fire_i.first_zone, fire_i.end_sample, fire_i.prev_end, fire_i.out_words,
-                        ring_cfg_i};
+                        fire_i.sta_shift, ring_cfg_i};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -395,6 +424,7 @@ module alb_focus_law
   `ALB_ASSERT_INIT(sample_width_a, BEAM_MAX <= (1 << SAMPLE_W) && SAMPLE_W >= DEPTH_W)
   `ALB_ASSERT_INIT(set_width_a, SETS_MAX < (1 << SET_W) && SET_W + INTERVAL_W == SAMPLE_W)
   `ALB_ASSERT_INIT(word_width_a, BEAM_MAX / SPC <= (1 << WORD_W))
+  `ALB_ASSERT_INIT(lead_fits_a, LANE_LEAD >= 2)
 
 `ifndef SYNTHESIS
   logic                 busy;
@@ -421,6 +451,16 @@ module alb_focus_law
 
   assign busy = armed_q || wait_q || run_q || issue_busy_q || pipes_busy;
 
+  // s^2 + e must give back Q = R + (8 k - S)^2 exactly
+  function automatic bit leg_exact(input leg_t leg, input logic [RHO_SQ_W-1:0] rho_sq,
+                                   input logic signed [SAG_W-1:0] sag, input int k);
+    longint distance;
+    longint root;
+    distance = 8 * longint'(k) - longint'(sag);
+    root     = longint'(leg.root);
+    return root * root + longint'(leg.residual) == longint'(rho_sq) + distance * distance;
+  endfunction
+
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_legal
     logic signed [   SAG_W-1:0] sag;
     logic        [RHO_SQ_W-1:0] rho_sq;
@@ -431,6 +471,15 @@ module alb_focus_law
                       && (((rho_sq == '0) && (sag <= 0)) || (rho_sq >= RHO_SQ_W'(RHO_SQ_MIN)));
 
     `ALB_ASSERT(legal_in_window_a, |lane_miss[r] |-> !legal[r])
+
+    for (genvar l = 0; l < SPC; l++) begin : g_leg
+      int k;
+
+      assign k = SPC * int'(lane_tag_q.word) + l;
+
+      `ALB_ASSERT(leg_exact_a,
+                  lane_tag_q.valid && legal[r] |-> leg_exact(lane_leg[r][l], rho_sq, sag, k))
+    end
   end
 
   `ALB_ASSERT(fire_when_idle_a, fire_i.valid |-> !busy)

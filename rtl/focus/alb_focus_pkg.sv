@@ -54,4 +54,16 @@ package alb_focus_pkg;
     logic signed [ANCHOR_DRIFT_W-1:0] drift;
   } anchor_t;
 
+  // ---------------------------------------------------------------------------
+  // Two-way law
+  // ---------------------------------------------------------------------------
+  // Clocks from the lane outputs to delay_o, taken out of the delay lead
+  localparam int TWOWAY_STAGES = 4;
+
+  // One leg of the law at the sample a lane outputs, s and e = Q - s^2
+  typedef struct packed {
+    logic [STA_S_W-1:0]        root;
+    logic signed [STA_E_W-1:0] residual;
+  } leg_t;
+
 endpackage
