@@ -20,6 +20,11 @@ module tb_focus;
   localparam int    RX_MIN           = FIRE_TO_T0 + acq_latency(SPC);
   localparam int    RX_MAX           = RX_MIN + (1 << RX_ORIGIN_W) / SPC - 1;
   localparam int    LEGAL_GEOMETRIES = 24;
+  localparam int    STA_GEOMETRIES   = 24;
+  localparam int    EDGE_GEOMETRIES  = 6;
+  localparam int    FAR_SAG_SUM      = 3536;
+  localparam int    WORKED_SAMPLE    = 32;
+  localparam int    WORKED_DELAY     = 2111;
   localparam int    WATCHDOG         = 2_000_000;
   localparam real   TARGET_EXACT     = 99.9;
   localparam int    TARGET_ERROR     = 1;
@@ -77,6 +82,18 @@ module tb_focus;
   bit     model_legal       [NUM_RINGS];
   int     model_rho_sq      [NUM_RINGS];
   int     model_sag         [NUM_RINGS];
+  bit     model_sta;
+  int     model_tx;
+  bit     far_field;
+  bit     worked_firing;
+  int     worked_checks;
+  int     sta_geometries;
+  longint sta_samples;
+  longint sta_exact;
+  int     sta_max_error;
+  longint sta_all_samples;
+  longint sta_all_exact;
+  int     sta_all_max_error;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -97,9 +114,92 @@ module tb_focus;
     return 8 * k + int'($floor($sqrt(radicand) + 0.5));
   endfunction
 
+  function automatic longint radicand_of(input int r, input int k);
+    longint distance;
+    distance = 8 * longint'(k) - longint'(model_sag[r]);
+    return longint'(model_rho_sq[r]) + distance * distance;
+  endfunction
+
+  // Rounded root s and residual e = Q - s^2, from the exact integer root
+  function automatic void exact_leg(input longint radicand, output longint root,
+                                    output longint residual);
+    longint floor_root;
+    floor_root = longint'($sqrt(real'(radicand)));
+    while (floor_root * floor_root > radicand) floor_root--;
+    while ((floor_root + 1) * (floor_root + 1) <= radicand) floor_root++;
+    root     = (radicand - floor_root * floor_root > floor_root) ? floor_root + 1 : floor_root;
+    residual = radicand - root * root;
+  endfunction
+
+  // Two-way law of transmitting ring t and receiving ring r
+  function automatic int sta_law(input int t, input int r, input int k);
+    longint root_t;
+    longint root_r;
+    longint residual_t;
+    longint residual_r;
+    int     correction;
+    exact_leg(radicand_of(t, k), root_t, residual_t);
+    exact_leg(radicand_of(r, k), root_r, residual_r);
+    correction = 0;
+    if (residual_r > 0 && residual_t * root_r + root_t * (residual_r - root_r) > 0) begin
+      correction = 1;
+    end else if (residual_r < 0 && residual_t * root_r + root_t * (residual_r + root_r) < 0) begin
+      correction = -1;
+    end
+    return int'(root_t + root_r) + correction;
+  endfunction
+
+  // Exact two-way delay rounded once, in doubles
+  function automatic int two_way(input int t, input int r, input int k);
+    return int'($floor($sqrt(real'(radicand_of(t, k))) + $sqrt(real'(radicand_of(r, k))) + 0.5));
+  endfunction
+
   function automatic bit legal_geometry(input int rho_sq, input int sag);
     return sag >= SAG_MIN && sag <= SAG_MAX && ((rho_sq == 0 && sag <= 0) || rho_sq >= RHO_SQ_MIN);
   endfunction
+
+  // One STA delay against the law bit for bit, and against the exact
+  // two-way delay for the figure
+  task automatic check_sta(input int r, input int l, input int k);
+    int want;
+    int ideal;
+    int seen;
+    int error;
+    want  = sta_law(model_tx, r, k);
+    ideal = two_way(model_tx, r, k);
+    seen  = int'({delay[r][l].index, delay[r][l].phase});
+    error = (ideal > seen) ? ideal - seen : seen - ideal;
+    sta_all_samples++;
+    if (error == 0) sta_all_exact++;
+    if (error > sta_all_max_error) sta_all_max_error = error;
+    if (far_field) begin
+      sta_samples++;
+      if (error == 0) sta_exact++;
+      if (error > sta_max_error) sta_max_error = error;
+    end
+    if (seen == want) begin
+      passed++;
+    end else begin
+      check(1'b0, $sformatf(
+            "STA delay t %0d ring %0d lane %0d k %0d (rho_sq %0d, %0d sag %0d, %0d): expected %0d, seen %0d",
+            model_tx,
+            r,
+            l,
+            k,
+            model_rho_sq[model_tx],
+            model_rho_sq[r],
+            model_sag[model_tx],
+            model_sag[r],
+            want,
+            seen
+            ));
+    end
+    if (worked_firing && r == model_tx && k == WORKED_SAMPLE) begin
+      worked_checks++;
+      check(want == WORKED_DELAY && seen == WORKED_DELAY, $sformatf(
+            "worked case R = 2^20, S = 0, t = r, k = 32: model %0d, seen %0d", want, seen));
+    end
+  endtask
 
   // Output monitor, sampled on every rising edge
   initial begin
@@ -141,7 +241,7 @@ module tb_focus;
             delay_tag.last
             ));
         for (int r = 0; r < NUM_RINGS; r++) begin
-          if (model_legal[r]) begin
+          if (model_legal[r] && !model_sta) begin
             for (int l = 0; l < SPC; l++) begin
               int k;
               int want;
@@ -166,6 +266,10 @@ module tb_focus;
                     want,
                     seen
                     ));
+            end
+          end else if (model_legal[r] && model_legal[model_tx]) begin
+            for (int l = 0; l < SPC; l++) begin
+              check_sta(r, l, SPC * int'(offset) + l);
             end
           end
         end
@@ -277,13 +381,45 @@ module tb_focus;
     endcase
   endfunction
 
+  // An STA firing covers a whole line of N samples, N a multiple of LINE_STEP
+  function automatic int pick_sta_words();
+    if (pick(0, 2) == 0) begin
+      return pick(LINE_MIN / LINE_STEP, LINE_MAX / LINE_STEP) * LINE_STEP / SPC;
+    end
+    return MAX_WORDS;
+  endfunction
+
+  // Keep every pair of sags inside the far-field window condition
+  task automatic limit_sag(input int r);
+    if (2 * model_sag[r] > FAR_SAG_SUM) begin
+      set_ring(r, model_rho_sq[r], FAR_SAG_SUM / 2 - pick(0, 31));
+    end
+  endtask
+
+  // Every ring transmits once in ascending order, with receive-law and coded
+  // firings of the same geometry slipped in between
+  task automatic run_sta_geometry();
+    for (int t = 0; t < NUM_RINGS; t++) begin
+      run_firing(pick_sta_words(), 1'b0, pick_rx_delay(), pick(0, 40), 1'b1, t);
+      if (pick(0, 3) == 0) begin
+        run_firing(pick_words(), pick(0, 1) == 1, pick_rx_delay(), pick(0, 40));
+      end
+    end
+    run_firing(MAX_WORDS, 1'b1, pick_rx_delay(), pick(0, 40));
+  endtask
+
   // A reset in the middle of a firing ends it, and nothing is valid afterwards
-  task automatic reset_during_firing(input int words, input bit coded, input int stop_after);
+  task automatic reset_during_firing(input int words, input bit coded, input int stop_after,
+                                     input bit sta = 1'b0);
     firing_index++;
 
     @(negedge clk);
     fire.valid      = 1'b1;
     fire.coded      = coded;
+    fire.sta        = sta;
+    fire.tx_ring    = '0;
+    model_sta       = sta;
+    model_tx        = 0;
     fire.out_words  = WORD_W'(words);
     fire.beam_words = WORD_W'(beam_words(words, coded));
     firing_words    = beam_words(words, coded);
@@ -310,9 +446,10 @@ module tb_focus;
     return coded ? words + EXTRA_WORDS : words;
   endfunction
 
-  // One firing: fire strobe, rx_start after rx_delay clocks, then the words
+  // One firing: fire strobe, rx_start after rx_delay clocks, then the words.
+  // An STA firing transmits from ring tx.
   task automatic run_firing(input int words, input bit coded, input int rx_delay,
-                            input int dead_time);
+                            input int dead_time, input bit sta = 1'b0, input int tx = 0);
     int pulses_before;
     firing_index++;
     pulses_before = error_pulses;
@@ -320,6 +457,10 @@ module tb_focus;
     @(negedge clk);
     fire.valid      = 1'b1;
     fire.coded      = coded;
+    fire.sta        = sta;
+    fire.tx_ring    = RING_W'(tx);
+    model_sta       = sta;
+    model_tx        = tx;
     fire.out_words  = WORD_W'(words);
     fire.beam_words = WORD_W'(beam_words(words, coded));
     fire.end_sample = DEPTH_W'(words * SPC);
@@ -364,6 +505,18 @@ module tb_focus;
     word0_cycle       = -1;
     firing_words      = 0;
     firing_index      = 0;
+    model_sta         = 1'b0;
+    model_tx          = 0;
+    far_field         = 1'b0;
+    worked_firing     = 1'b0;
+    worked_checks     = 0;
+    sta_geometries    = 0;
+    sta_samples       = 0;
+    sta_exact         = 0;
+    sta_max_error     = 0;
+    sta_all_samples   = 0;
+    sta_all_exact     = 0;
+    sta_all_max_error = 0;
     rst_n             = 1'b0;
 
     seed              = 1;
@@ -400,6 +553,42 @@ module tb_focus;
                  pick(0, 40));
     end
 
+    // STA geometries inside the far-field condition, for the figure. Ring 0
+    // and the kinds are swept as above.
+    far_field = 1'b1;
+    for (int g = 0; g < STA_GEOMETRIES; g++) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (r == 0) begin
+          draw_ring(r, (g % 3 == 2) ? 5 : g % 3);
+        end else begin
+          draw_ring(r, (g < 9) ? (g + r) % 9 : pick(1, 8));
+        end
+        limit_sag(r);
+      end
+      run_sta_geometry();
+      sta_geometries++;
+    end
+    far_field = 1'b0;
+
+    // STA geometries with sags up to SAG_MAX, outside the far-field condition
+    for (int g = 0; g < EDGE_GEOMETRIES; g++) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        draw_ring(r, (r % 2 == 0) ? 2 + g % 2 : (g + r) % 9);
+      end
+      run_sta_geometry();
+    end
+
+    // Worked case of the two-way law on a transmitting ring picked at random
+    begin
+      int t;
+      t = pick(0, NUM_RINGS - 1);
+      for (int r = 0; r < NUM_RINGS; r++) draw_ring(r, 5);
+      set_ring(t, RHO_SQ_MIN, 0);
+      worked_firing = 1'b1;
+      run_firing(WORDS_PER_SET, 1'b0, RX_MIN, 0, 1'b1, t);
+      worked_firing = 1'b0;
+    end
+
     // Illegal rings next to legal ones: the legal rings must stay exact
     draw_ring(0, 5);
     set_ring(1, 0, 2000);
@@ -409,6 +598,8 @@ module tb_focus;
     legal_firing = 1'b0;
     run_firing(MAX_WORDS, 1'b0, RX_MIN, 10);
     run_firing(MAX_WORDS, 1'b1, RX_MIN, 10);
+    run_firing(MAX_WORDS, 1'b0, RX_MIN, 10, 1'b1, 0);
+    run_firing(MAX_WORDS, 1'b0, RX_MIN, 10, 1'b1, 3);
 
     // Back to a legal geometry after the error
     for (int r = 0; r < NUM_RINGS; r++) draw_ring(r, 5);
@@ -423,6 +614,8 @@ module tb_focus;
     run_firing(MAX_WORDS, 1'b0, pick_rx_delay(), 0);
     reset_during_firing(MAX_WORDS, 1'b1, LEAD + MAX_WORDS + 3);
     run_firing(1, 1'b1, RX_MIN, 0);
+    reset_during_firing(MAX_WORDS, 1'b0, LEAD + 9, 1'b1);
+    run_firing(WORDS_PER_SET + 3, 1'b0, RX_MIN, 0);
     run_firing(MAX_WORDS - EXTRA_WORDS + 1, 1'b1, pick_rx_delay(), 0);
 
     // Accuracy
@@ -437,6 +630,28 @@ module tb_focus;
       check(anchors_past_line > 0 && beyond_line >= longint'(LEGAL_GEOMETRIES) * SPC * EXTRA_WORDS,
             $sformatf(
             "%0d samples past the line, %0d at its first anchor", beyond_line, anchors_past_line));
+    end
+
+    // STA accuracy against the exact two-way delay rounded once, the figure
+    // over the far-field geometries and the bound over every STA firing
+    begin
+      real exact_share;
+      real all_share;
+      exact_share = (sta_samples == 0) ? 0.0 : 100.0 * real'(sta_exact) / real'(sta_samples);
+      all_share   = (sta_all_samples == 0) ? 0.0
+                    : 100.0 * real'(sta_all_exact) / real'(sta_all_samples);
+      $display(
+          "focus accuracy sta %s: exact %.4f%% of %0d samples (%0d geometries, every ring transmitting), max error %0d steps, target >= 99.9%% and <= 1",
+          BUILD_NAME, exact_share, sta_samples, sta_geometries, sta_max_error);
+      $display("tb_focus: STA delays over every geometry exact %.4f%% of %0d, max error %0d steps",
+               all_share, sta_all_samples, sta_all_max_error);
+      check(sta_geometries >= 20 && exact_share >= TARGET_EXACT && sta_max_error <= TARGET_ERROR,
+            "STA accuracy below target");
+      check(
+          sta_all_samples > sta_samples && all_share >= TARGET_EXACT
+              && sta_all_max_error <= TARGET_ERROR,
+          "STA accuracy below target outside the far field");
+      check(worked_checks == 1, $sformatf("worked case checked %0d times", worked_checks));
     end
 
     $display("tb_focus: %0d passed, %0d failed", passed, failed);
