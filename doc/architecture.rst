@@ -254,6 +254,58 @@ next states that are built from rows of full adders. The root is resolved
 once per word in the output register. The square-root pipelines retire one
 digit per stage, which keeps each stage to one subtraction.
 
+Each lane also registers its leg of the law for the sample it outputs
+(``leg_o``), the rounded root s and the exact residual e = Q - s\ :sup:`2`.
+The lane forms e from its state as the margin plus one, less the drift, plus
+128 SPC\ :sup:`2` - 2 step\ :sup:`2`, plus the current root. These terms are
+summed in rows of full adders beside the loop and resolved in the output
+register, so the loop gains no carry chain.
+
+``alb_focus_twoway`` follows the lanes and applies the two-way law of section
+4.18 of the interface specification. It latches the sta flag and the
+transmitting ring t at the fire strobe. The receive delay 8 k + s\ :sub:`r`
+passes the same stages, and a firing without the sta flag takes it, so its
+delays are those of the receive law bit for bit. The stages are given below.
+
+.. table:: Two-way stages
+
+   ======= ====================================================================
+   Stage   Work
+   ======= ====================================================================
+   1       leg of ring t for each lane through a NUM_RINGS-way multiplexer, and
+           for each ring and lane the operand e\ :sub:`r` - s\ :sub:`r` when
+           e\ :sub:`r` > 0 and e\ :sub:`r` + s\ :sub:`r` otherwise
+   2       partial products of e\ :sub:`t` s\ :sub:`r` and of s\ :sub:`t` times
+           the operand, split on the low 9 and high 8 bits of the root, and the
+           sum s\ :sub:`t` + s\ :sub:`r`
+   3       both 35-bit products from their partial products
+   4       sign and zero of the 36-bit sum of the products, c, the final add
+           and the law select into ``delay_o``
+   ======= ====================================================================
+
+Every ring and lane has two multipliers of 18 by 17 bits, which makes 64 in
+the large build and 20 in the small build. Stage 4 is the only stage with two
+wide additions in series.
+
+The four stages are taken out of the delay lead. Word 0 enters the lanes
+delay_lead(SPC) - 6 cycles after ``rx_start_i``, four cycles earlier than
+the lanes alone need, so ``delay_tag_o`` and ``delay_o`` reach the delay
+memory in the same cycle as before. ``focus_error_o`` is delayed by the same
+four cycles and keeps its cycle as well. The slack of the anchors, the number
+of cycles between a complete set and its load into the lanes, is given below
+for the earliest ``rx_start_i`` (rx_origin = 0). A later set is issued at the
+load of the set before it, so its slack does not depend on the lead and holds
+for coded firings up to beam sample 4,351.
+
+.. table:: Anchor slack
+
+   ============ ======= =======
+   Anchor set   LARGE   SMALL
+   ============ ======= =======
+   Set 0        16      99
+   Later sets   8       84
+   ============ ======= =======
+
 5.6 Delay memory
 ----------------
 
