@@ -254,12 +254,13 @@ next states that are built from rows of full adders. The root is resolved
 once per word in the output register. The square-root pipelines retire one
 digit per stage, which keeps each stage to one subtraction.
 
-Each lane also registers its leg of the law for the sample it outputs
-(``leg_o``), the rounded root s and the exact residual e = Q - s\ :sup:`2`.
-The lane forms e from its state as the margin plus one, less the drift, plus
-128 SPC\ :sup:`2` - 2 step\ :sup:`2`, plus the current root. These terms are
-summed in rows of full adders beside the loop and resolved in the output
-register, so the loop gains no carry chain.
+Besides the delay, each lane registers its leg of the law for the sample it
+outputs (``leg_o``), the rounded root s and the exact residual
+e = Q - s\ :sup:`2`. The lane forms
+e = m + 1 - d + 128 SPC\ :sup:`2` - 2 step\ :sup:`2` + G from its state, where
+m is the margin, d the drift and G the current root. The terms are summed in
+rows of full adders beside the loop and resolved in the output register, so
+the loop gains no carry chain.
 
 ``alb_focus_twoway`` follows the lanes and applies the two-way law of section
 4.18 of the interface specification. It latches the sta flag and the
@@ -288,14 +289,15 @@ the large build and 20 in the small build. Stage 4 is the only stage with two
 wide additions in series.
 
 The four stages are taken out of the delay lead. Word 0 enters the lanes
-delay_lead(SPC) - 6 cycles after ``rx_start_i``, four cycles earlier than
-the lanes alone need, so ``delay_tag_o`` and ``delay_o`` reach the delay
-memory in the same cycle as before. ``focus_error_o`` is delayed by the same
-four cycles and keeps its cycle as well. The slack of the anchors, the number
-of cycles between a complete set and its load into the lanes, is given below
-for the earliest ``rx_start_i`` (rx_origin = 0). A later set is issued at the
-load of the set before it, so its slack does not depend on the lead and holds
-for coded firings up to beam sample 4,351.
+delay_lead(SPC) - 6 cycles after ``rx_start_i``, and the lane state, the lane
+output register and the four stages make up the rest, so ``delay_tag_o`` and
+``delay_o`` reach the delay memory at the delay lead of section 9 of the
+interface specification. ``focus_error_o`` is delayed by four cycles to stay
+aligned with the words. The slack of the anchors, the number of cycles
+between a complete set and its load into the lanes, is given below for the
+earliest ``rx_start_i`` (rx_origin = 0). A later set is issued at the load of
+the set before it, so its slack does not depend on the lead and holds for
+coded firings up to beam sample 4,351.
 
 .. table:: Anchor slack
 
