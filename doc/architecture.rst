@@ -279,14 +279,16 @@ delays are those of the receive law bit for bit. The stages are given below.
    2       partial products of e\ :sub:`t` s\ :sub:`r` and of s\ :sub:`t` times
            the operand, split on the low 9 and high 8 bits of the root, and the
            sum s\ :sub:`t` + s\ :sub:`r`
-   3       both 35-bit products from their partial products
-   4       sign and zero of the 36-bit sum of the products, c, the final add
-           and the law select into ``delay_o``
+   3       sum of the four partial products in 36 bits, its sign and zero,
+           and c
+   4       final add s\ :sub:`t` + s\ :sub:`r` + c and the law select into
+           ``delay_o``
    ======= ====================================================================
 
 Every ring and lane has two multipliers of 18 by 17 bits, which makes 64 in
-the large build and 20 in the small build. Stage 4 is the only stage with two
-wide additions in series.
+the large build and 20 in the small build. Stage 3 holds the longest path
+of the stages, the sum of the four partial products and its compare with
+zero.
 
 The four stages are taken out of the delay lead. Word 0 enters the lanes
 delay_lead(SPC) - 6 cycles after ``rx_start_i``, and the lane state, the lane

@@ -28,13 +28,11 @@ module alb_focus_twoway
   localparam int HIGH_W      = STA_S_W - LOW_W;
   localparam int LOW_PART_W  = STA_E_W + LOW_W + 1;
   localparam int HIGH_PART_W = STA_E_W + HIGH_W + 1;
-  localparam int PRODUCT_W   = STA_E_W + STA_S_W;
-  localparam int COMPARE_W   = PRODUCT_W + 1;
+  localparam int COMPARE_W   = STA_E_W + STA_S_W + 1;
   // verilog_format: on
 
   typedef logic signed [LOW_PART_W-1:0] low_part_t;
   typedef logic signed [HIGH_PART_W-1:0] high_part_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [COMPARE_W-1:0] compare_t;
 
   // ---------------------------------------------------------------------------
@@ -104,16 +102,16 @@ module alb_focus_twoway
       delay_t                    receive_q    [TWOWAY_STAGES-1];
       logic        [STA_S_W-1:0] root_q;
       logic signed [STA_E_W-1:0] operand_q;
-      logic        [        2:0] above_q;
-      logic        [        2:0] below_q;
+      logic        [        1:0] above_q;
+      logic        [        1:0] below_q;
       low_part_t                 cross_low_q;
       high_part_t                cross_high_q;
       low_part_t                 own_low_q;
       high_part_t                own_high_q;
       logic        [DELAY_W-1:0] base_q       [TWOWAY_STAGES-2];
-      product_t                  cross_q;
-      product_t                  own_q;
       compare_t                  total;
+      logic                      round_up_q;
+      logic                      round_down_q;
       logic        [DELAY_W-1:0] twoway;
       leg_t                      leg;
       logic signed [STA_E_W-1:0] rx_root;
@@ -151,28 +149,27 @@ module alb_focus_twoway
         end
       end
 
-      // Products e_t s_r and s_t (e_r -+ s_r)
+      // Compare of e_t s_r + s_t (e_r -+ s_r) with zero
+      assign total = (compare_t'(cross_high_q) <<< LOW_W) + compare_t'(cross_low_q)
+                     + (compare_t'(own_high_q) <<< LOW_W) + compare_t'(own_low_q);
+      assign round_up[r][l] = above_q[1] && !total[COMPARE_W-1] && (total != '0);
+      assign round_down[r][l] = below_q[1] && total[COMPARE_W-1];
+
       always_ff @(posedge clk_i) begin
         if (tag_q[1].valid) begin
           receive_q[2] <= receive_q[1];
-          above_q[2]   <= above_q[1];
-          below_q[2]   <= below_q[1];
           base_q[1]    <= base_q[0];
-          cross_q      <= (product_t'(cross_high_q) <<< LOW_W) + product_t'(cross_low_q);
-          own_q        <= (product_t'(own_high_q) <<< LOW_W) + product_t'(own_low_q);
+          round_up_q   <= round_up[r][l];
+          round_down_q <= round_down[r][l];
         end
       end
 
-      // Compare, final add and law select
-      assign total            = compare_t'(cross_q) + compare_t'(own_q);
-      assign round_up[r][l]   = above_q[2] && !total[COMPARE_W-1] && (total != '0);
-      assign round_down[r][l] = below_q[2] && total[COMPARE_W-1];
-
+      // Final add and law select
       always_comb begin
         twoway = base_q[1];
-        if (round_up[r][l]) begin
+        if (round_up_q) begin
           twoway = base_q[1] + DELAY_W'(1);
-        end else if (round_down[r][l]) begin
+        end else if (round_down_q) begin
           twoway = base_q[1] - DELAY_W'(1);
         end
       end
@@ -243,8 +240,8 @@ module alb_focus_twoway
   end
 
   // Cover points
-  `ALB_COVER(cov_sta_round_up, tag_q[2].valid && sta_q && (|round_up))
-  `ALB_COVER(cov_sta_round_down, tag_q[2].valid && sta_q && (|round_down))
+  `ALB_COVER(cov_sta_round_up, tag_q[1].valid && sta_q && (|round_up))
+  `ALB_COVER(cov_sta_round_down, tag_q[1].valid && sta_q && (|round_down))
 `endif
 
 endmodule
