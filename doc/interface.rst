@@ -654,7 +654,8 @@ section 4.4.
 
    Q\ :sub:`r`\ (k) = R\ :sub:`r` + (8 k - S\ :sub:`r`)\ :sup:`2`,   s\ :sub:`r` = round( sqrt( Q\ :sub:`r`\ (k) ) ),   e\ :sub:`r` = Q\ :sub:`r`\ (k) - s\ :sub:`r`\ :sup:`2`,
 
-with the square root taken exactly, so e\ :sub:`r` lies in -s\ :sub:`r` + 1 .. s\ :sub:`r`.
+with the square root taken exactly, so e\ :sub:`r` lies in -s\ :sub:`r` + 1 .. s\ :sub:`r`
+(e\ :sub:`r` = 0 when Q\ :sub:`r`\ (k) = 0).
 For the firing of ring t the delay of receiving ring r, in units of 1/16
 sample, is
 
