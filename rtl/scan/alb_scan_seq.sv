@@ -63,6 +63,7 @@ module alb_scan_seq
   localparam int SPC_SHIFT = $clog2(SPC);
   localparam int EXTRA_WORDS = comp_extra_words(SPC);
   localparam int MAX_SHOTS = 2 * ZONES;
+  localparam logic [MAX_RINGS-1:0] BUILD_RINGS = MAX_RINGS'((1 << NUM_RINGS) - 1);
 
   // filter output, decoder, direction, commit, crossing and descriptor
   localparam int STAGES = 6;
@@ -73,6 +74,7 @@ module alb_scan_seq
   typedef logic [DEPTH_W-1:0] depth_t;
   typedef logic [MEMBER_W-1:0] member_t;
   typedef logic [TIME_W-1:0] time_t;
+  typedef logic [MAX_RINGS-1:0] rings_t;
 
   logic                     step;
   logic                     step_up;
@@ -119,6 +121,12 @@ module alb_scan_seq
   logic        [DEAD_W-1:0] dead_q;
   logic                     waiting_q;
   logic                     firing_q;
+
+  rings_t                   sta_mask;
+  rings_t                   rings;
+  rings_t                   rings_q;
+  rings_t                   rings_left;
+  logic        [RING_W-1:0] ring;
 
   member_t                  final_member;
   member_t                  final_member_q;
@@ -259,9 +267,10 @@ module alb_scan_seq
   // Firing sequence
   // ---------------------------------------------------------------------------
   // A paired or inverted zone fires shot A from the zone mask and then shot B
-  // from shot_b_q, which repeats the zone, its end and its word counts. A
-  // Doppler line runs the whole sequence once per member.
-  assign in_member = (remain_q != '0) || shot_b_q;
+  // from shot_b_q, which repeats the zone, its end and its word counts. An STA
+  // line repeats its one zone for every ring left in rings_q. A Doppler line
+  // runs the whole sequence once per member.
+  assign in_member = (remain_q != '0) || shot_b_q || (rings_q != '0);
   assign more_members = !fire_q.last_member;
   assign pending = in_member || more_members;
 
@@ -296,6 +305,21 @@ module alb_scan_seq
   end
 
   assign out_words = WORD_W'((end_sample + DEPTH_W'(SPC - 1)) >> SPC_SHIFT);
+
+  // transmitting rings, lowest first
+  assign sta_mask = line_cfg_i.sta ? line_cfg_i.sta_mask & BUILD_RINGS : '0;
+  assign rings = opening ? sta_mask : rings_q;
+
+  always_comb begin
+    ring = '0;
+    for (int t = MAX_RINGS - 1; t >= 0; t--) begin
+      if (rings[t]) begin
+        ring = RING_W'(t);
+      end
+    end
+  end
+
+  assign rings_left = rings & ~(rings_t'(1) << ring);
 
   // ---------------------------------------------------------------------------
   // Ensemble timing
@@ -357,6 +381,7 @@ module alb_scan_seq
       dead_q             <= '0;
       waiting_q          <= 1'b0;
       firing_q           <= 1'b0;
+      rings_q            <= '0;
       fire_q             <= '0;
 
       // no firing is owed after reset
@@ -372,11 +397,18 @@ module alb_scan_seq
         fire_q.invert     <= inverted_set[fire_q.zone];
         fire_q.prev_end   <= fire_q.end_sample;
         shot_b_q          <= 1'b0;
+      end else if (later && fire_q.sta) begin
+        fire_q.line_first <= 1'b0;
+        fire_q.first      <= 1'b0;
+        fire_q.last       <= rings_left == '0;
+        fire_q.prev_end   <= fire_q.end_sample;
+        fire_q.tx_ring    <= ring;
+        rings_q           <= rings_left;
       end else if (start || later || advance) begin
         fire_q.zone       <= zone;
         fire_q.line_first <= start;
         fire_q.first      <= opening;
-        fire_q.last       <= ((zones & ~zone_bit) == '0) && !second_set[zone];
+        fire_q.last       <= ((zones & ~zone_bit) == '0) && !second_set[zone] && (rings_left == '0);
         fire_q.shot       <= SHOT_A;
         fire_q.coded      <= coded_set[zone];
         fire_q.paired     <= paired_set[zone];
@@ -386,7 +418,11 @@ module alb_scan_seq
         fire_q.prev_end   <= opening ? '0 : prev_end_q;
         fire_q.out_words  <= out_words;
         fire_q.beam_words <= coded_set[zone] ? out_words + WORD_W'(EXTRA_WORDS) : out_words;
+        fire_q.sta        <= line_cfg_i.sta;
+        fire_q.tx_ring    <= ring;
+        fire_q.sta_shift  <= line_cfg_i.sta ? line_cfg_i.sta_shift : '0;
         remain_q          <= zones & ~zone_bit;
+        rings_q           <= rings_left;
         shot_b_q          <= second_set[zone];
         prev_end_q        <= end_sample;
       end
@@ -445,8 +481,8 @@ module alb_scan_seq
             coded_mask: line_cfg_i.zone_mask & coded_set,
             paired_mask: line_cfg_i.zone_mask & paired_set,
             inverted_mask: line_cfg_i.zone_mask & inverted_set,
-            sta: 1'b0,
-            sta_mask: '0
+            sta: line_cfg_i.sta,
+            sta_mask: sta_mask
         };
         line_number_q <= line_number_q + 1'b1;
       end
@@ -517,6 +553,29 @@ module alb_scan_seq
   `ALB_ASSERT(hold_for_due_a, holding_q |-> more_members && !in_member && !firing_q && !waiting_q)
   `ALB_ASSERT(no_member_owed_a, !in_flight_q && !fire_q.valid |-> fire_q.last_member)
 
+  // STA lines, whose set the commit check has passed
+  `ALB_ASSERT(sta_one_zone_a, start && line_cfg_i.sta |-> zones == zone_bit)
+  `ALB_ASSERT(sta_mask_set_a, start && line_cfg_i.sta |-> sta_mask != '0)
+  `ALB_ASSERT(sta_no_doppler_a, start && line_cfg_i.sta |-> !line_cfg_i.doppler)
+  `ALB_ASSERT(
+      sta_uncoded_a,
+      start && line_cfg_i.sta |-> !code_cfg_i[zone].coded && !code_cfg_i[zone].paired && !code_cfg_i[zone].inverted)
+  `ALB_ASSERT(sta_alone_a, rings_q != '0 |-> fire_q.sta && remain_q == '0 && !shot_b_q)
+  `ALB_ASSERT(sta_line_a, fire_q.valid |-> fire_q.sta == meta_q.sta)
+  `ALB_ASSERT(sta_meta_mask_a, fire_q.valid && fire_q.line_first |-> meta_q.sta_mask == sta_mask)
+  `ALB_ASSERT(
+      sta_fields_a,
+      fire_q.valid && fire_q.sta |-> fire_q.shot == SHOT_A && !fire_q.coded && !fire_q.paired && !fire_q.invert && fire_q.first_zone && fire_q.member == '0 && fire_q.last_member)
+  `ALB_ASSERT(
+      sta_depth_a,
+      fire_q.valid && fire_q.sta |-> fire_q.end_sample == meta_q.samples && fire_q.beam_words == fire_q.out_words && fire_q.prev_end == (fire_q.first ? '0 : meta_q.samples))
+  `ALB_ASSERT(
+      sta_zone_a,
+      fire_q.valid && fire_q.sta |-> meta_q.zone_mask == ZONES'(1) << fire_q.zone && fire_q.sta_shift == line_cfg_i.sta_shift)
+  `ALB_ASSERT(sta_ring_a, fire_q.valid && fire_q.sta |-> meta_q.sta_mask[fire_q.tx_ring])
+  `ALB_ASSERT(plain_fields_a,
+              fire_q.valid && !fire_q.sta |-> fire_q.tx_ring == '0 && fire_q.sta_shift == '0)
+
 `ifndef SYNTHESIS
   // firings of the member and the previous firing
   int                   shots_q;
@@ -525,6 +584,9 @@ module alb_scan_seq
   logic                 before_last_q;
   member_t              before_member_q;
   logic                 before_final_q;
+  rings_t               fired_rings_q;
+  rings_t               rings_below;
+  rings_t               rings_above;
 
   // cycles since the line's first strobe and since the latest firing done
   int                   since_line_q;
@@ -541,6 +603,7 @@ module alb_scan_seq
       before_last_q   <= 1'b0;
       before_member_q <= '0;
       before_final_q  <= 1'b0;
+      fired_rings_q   <= '0;
     end else if (fire_q.valid) begin
       shots_q         <= fire_q.first ? 1 : shots_q + 1;
       before_zone_q   <= fire_q.zone;
@@ -548,8 +611,12 @@ module alb_scan_seq
       before_last_q   <= fire_q.last;
       before_member_q <= fire_q.member;
       before_final_q  <= fire_q.last_member;
+      fired_rings_q   <= (fire_q.first ? '0 : fired_rings_q) | (rings_t'(1) << fire_q.tx_ring);
     end
   end
+
+  assign rings_below = (rings_t'(1) << fire_q.tx_ring) - 1'b1;
+  assign rings_above = ~rings_below & ~(rings_t'(1) << fire_q.tx_ring);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -584,7 +651,16 @@ module alb_scan_seq
               fire_q.valid && fire_q.shot == SHOT_A && second_set[fire_q.zone] |-> !fire_q.last)
   `ALB_ASSERT(
       shot_a_zone_ascends_a,
-      fire_q.valid && fire_q.shot == SHOT_A && !fire_q.first |-> fire_q.zone > before_zone_q && !fire_q.first_zone)
+      fire_q.valid && fire_q.shot == SHOT_A && !fire_q.first && !fire_q.sta |-> fire_q.zone > before_zone_q && !fire_q.first_zone)
+
+  // every ring of the mask once, in ascending order, and no other firing
+  `ALB_ASSERT(
+      sta_order_a,
+      fire_q.valid && fire_q.sta |-> (meta_q.sta_mask & rings_below) == (fire_q.first ? '0 : fired_rings_q))
+  `ALB_ASSERT(sta_last_a,
+              fire_q.valid && fire_q.sta |-> fire_q.last == ((meta_q.sta_mask & rings_above) == '0))
+  `ALB_ASSERT(sta_same_zone_a,
+              fire_q.valid && fire_q.sta && !fire_q.first |-> fire_q.zone == before_zone_q)
 
   `ALB_COVER(cov_invert_eighth_shot, fire_q.valid && fire_q.invert && shots_q == MAX_SHOTS - 1)
 `endif
@@ -612,5 +688,10 @@ module alb_scan_seq
              fire_q.valid && meta_q.doppler && fire_q.coded && fire_q.member != '0)
   `ALB_COVER(cov_doppler_zones,
              fire_q.valid && meta_q.doppler && !fire_q.first_zone && fire_q.member != '0)
+  `ALB_COVER(cov_sta_one_ring, fire_q.valid && fire_q.sta && fire_q.first && fire_q.last)
+  `ALB_COVER(cov_sta_every_ring,
+             fire_q.valid && fire_q.sta && fire_q.last && meta_q.sta_mask == BUILD_RINGS)
+  `ALB_COVER(cov_sta_outer_ring,
+             fire_q.valid && fire_q.sta && int'(fire_q.tx_ring) == NUM_RINGS - 1 && !fire_q.first)
 
 endmodule
