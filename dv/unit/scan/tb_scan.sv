@@ -281,6 +281,51 @@ module tb_scan
     return model_cfg.code[zone].inverted;
   endfunction
 
+  // transmit mask bits of the rings the build has
+  function automatic logic [MAX_RINGS-1:0] build_rings(logic [MAX_RINGS-1:0] mask);
+    logic [MAX_RINGS-1:0] rings;
+    rings = '0;
+    for (int t = 0; t < NUM_RINGS; t++) rings[t] = mask[t];
+    return rings;
+  endfunction
+
+  // One firing per transmitting ring, lowest ring first, each over the whole
+  // line with the line's one zone
+  function automatic fire_list_t sta_plan(cfg_set_t cfg);
+    fire_list_t firings;
+    int zone;
+    int samples;
+    int count;
+    samples = int'(cfg.line.samples);
+    count = $countones(build_rings(cfg.line.sta_mask));
+    zone = 0;
+    for (int z = ZONES - 1; z >= 0; z--) begin
+      if (cfg.line.zone_mask[z]) zone = z;
+    end
+    for (int t = 0; t < NUM_RINGS; t++) begin
+      fire_t f;
+      if (!cfg.line.sta_mask[t]) continue;
+      f             = '0;
+      f.valid       = 1'b1;
+      f.zone        = ZONE_W'(zone);
+      f.line_first  = firings.size() == 0;
+      f.first       = firings.size() == 0;
+      f.last        = firings.size() == count - 1;
+      f.last_member = 1'b1;
+      f.shot        = SHOT_A;
+      f.first_zone  = 1'b1;
+      f.end_sample  = DEPTH_W'(samples);
+      f.prev_end    = DEPTH_W'((firings.size() == 0) ? 0 : samples);
+      f.out_words   = WORD_W'(samples / SPC);
+      f.beam_words  = WORD_W'(samples / SPC);
+      f.sta         = 1'b1;
+      f.tx_ring     = RING_W'(t);
+      f.sta_shift   = cfg.line.sta_shift;
+      firings.push_back(f);
+    end
+    return firings;
+  endfunction
+
   // Firings of one member of the line, zones in ascending order and each
   // shot B right after its shot A
   function automatic fire_list_t member_plan(cfg_set_t cfg);
@@ -290,6 +335,7 @@ module tb_scan
     int end_sample;
     int prev_end;
     int words;
+    if (cfg.line.sta) return sta_plan(cfg);
     samples = int'(cfg.line.samples);
     for (int z = 0; z < ZONES; z++) begin
       if (cfg.line.zone_mask[z]) zones.push_back(z);
@@ -387,6 +433,8 @@ module tb_scan
     first.meta.decim = model_cfg.line.decim;
     first.meta.gate = model_cfg.line.doppler ? model_cfg.doppler.gate : '0;
     first.meta.samples = model_cfg.line.samples;
+    first.meta.sta = model_cfg.line.sta;
+    first.meta.sta_mask = model_cfg.line.sta ? build_rings(model_cfg.line.sta_mask) : '0;
     for (int z = 0; z < ZONES; z++) begin
       first.meta.coded_mask[z] = model_cfg.line.zone_mask[z] && zone_coded(z);
       first.meta.paired_mask[z] = model_cfg.line.zone_mask[z] && zone_paired(z);
@@ -2000,6 +2048,269 @@ module tb_scan
     checkpoint("reset in an ensemble");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // STA lines
+  // ---------------------------------------------------------------------------
+  function automatic logic [MAX_RINGS-1:0] random_sta_mask();
+    logic [MAX_RINGS-1:0] mask;
+    do mask = MAX_RINGS'($urandom); while (build_rings(mask) == '0);
+    return mask;
+  endfunction
+
+  // An STA set on one zone with its code flags clear. The other zones get
+  // random codes and every zone random depths, none of which the line uses.
+  task automatic set_sta(logic [MAX_RINGS-1:0] mask, int zone);
+    set_zones(ZONES'(1) << zone);
+    for (int z = 0; z < ZONES; z++) begin
+      if (z == zone) set_code(z, 1'b0, 1'b0);
+      else set_code(z, 1'($urandom), 1'($urandom), 1'($urandom));
+    end
+    clear_doppler();
+    shadow.line.mode      = mode_e'($urandom_range(0, 1));
+    shadow.line.decim     = decim_e'($urandom_range(0, 2));
+    shadow.line.sta       = 1'b1;
+    shadow.line.sta_mask  = mask;
+    shadow.line.sta_shift = STA_SHIFT_W'($urandom);
+  endtask
+
+  // The mask and shift stay random, and a line without the flag ignores them
+  task automatic clear_sta();
+    shadow.line.sta       = 1'b0;
+    shadow.line.sta_mask  = MAX_RINGS'($urandom);
+    shadow.line.sta_shift = STA_SHIFT_W'($urandom);
+  endtask
+
+  // The lines fired by fire_lines must each fire the build's rings of the
+  // mask in ascending order, one firing done plus the dead time apart
+  task automatic check_sta(string what, int lines);
+    int rings[$];
+    int dead;
+    for (int t = 0; t < NUM_RINGS; t++) begin
+      if (shadow.line.sta_mask[t]) rings.push_back(t);
+    end
+    dead = int'(shadow.line.dead_time);
+    check(
+        seen_fires.size() == lines * rings.size() && seen_gaps.size() == lines * (rings.size() - 1),
+        $sformatf(
+        "%s: %0d firings and %0d gaps seen, expected %0d and %0d",
+        what,
+        seen_fires.size(),
+        seen_gaps.size(),
+        lines * rings.size(),
+        lines * (rings.size() - 1)
+        ));
+    foreach (seen_gaps[i]) begin
+      check(seen_gaps[i] == dead + 1, $sformatf(
+            "%s: firing done to next strobe %0d cycles, expected %0d", what, seen_gaps[i], dead + 1
+            ));
+    end
+    foreach (seen_fires[k]) begin
+      check(seen_fires[k].sta && int'(seen_fires[k].tx_ring) == rings[k%rings.size()], $sformatf(
+            "%s: firing %0d is ring %0d with STA flag %0b, expected ring %0d",
+            what,
+            k,
+            seen_fires[k].tx_ring,
+            seen_fires[k].sta,
+            rings[k%rings.size()]
+            ));
+    end
+    check(last_meta.sta && last_meta.sta_mask == build_rings(shadow.line.sta_mask), $sformatf(
+          "%s: metadata STA flag %0b mask %b", what, last_meta.sta, last_meta.sta_mask));
+    check_ensemble(what, lines);
+  endtask
+
+  // One ring, alternate rings, the outermost ring alone, every ring, a mask
+  // with bits beyond the build, and random masks
+  task automatic case_sta_masks();
+    logic [MAX_RINGS-1:0] every;
+    logic [MAX_RINGS-1:0] masks[$];
+    int deads[4] = '{0, 1, 7, 33};
+    $display("tb_scan: STA lines over transmit masks");
+    wait_idle();
+    every = build_rings('1);
+    masks = '{
+        MAX_RINGS'(1),
+        every & 8'h55,
+        every & 8'haa,
+        MAX_RINGS'(1) << (NUM_RINGS - 1),
+        every,
+        8'hff
+    };
+    masks.push_back(MAX_RINGS'(1) << $urandom_range(0, NUM_RINGS - 1));
+    repeat (5) masks.push_back(random_sta_mask());
+    foreach (masks[k]) begin
+      shadow.line.samples   = DEPTH_W'(LINE_STEP * $urandom_range(LINE_MIN / LINE_STEP, 64));
+      shadow.line.dead_time = DEAD_W'(deads[k%4]);
+      set_sta(masks[k], $urandom_range(0, ZONES - 1));
+      fire_lines(2);
+      check_sta($sformatf("mask %b", masks[k]), 2);
+    end
+
+    shadow.line.samples   = DEPTH_W'(LINE_MAX);
+    shadow.line.dead_time = DEAD_W'(2);
+    set_sta(every, ZONES - 1);
+    fire_lines(1);
+    check_sta("every ring over a full-length line", 1);
+
+    clear_sta();
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+    commit_disabled();
+    checkpoint("STA masks");
+  endtask
+
+  // Crossings during an STA line are refused, and a commit armed after the
+  // frame end waits for the line done and then brings a zoned line
+  task automatic case_sta_refusals();
+    int offset;
+    int refused;
+    int applied;
+    int lines;
+    $display("tb_scan: crossings and a commit during an STA line");
+    wait_idle();
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    offset = model_count - pin_position;
+    shadow.line.samples = DEPTH_W'(256);
+    shadow.line.dead_time = '0;
+    shadow.line.min_period = '0;
+    shadow.scan.bidirectional = 1'b0;
+    set_sta(build_rings('1), 1);
+    set_table(100, 3, 3, 6);
+    enc_goto(90 - offset, 6);
+    commit_disabled();
+
+    refused = model_refused;
+    applied = commits_applied;
+    lines   = model_lines;
+    seen_fires.delete();
+    enc_goto(shadow.positions[0] + 1 - offset, 6);
+    tick(DECIDE + 10);
+    enc_goto(shadow.positions[5] + 1 - offset, 12);
+    check(
+        line_in_flight && model_lines == lines + 1 && model_refused - refused == 5 &&
+              seen_fires.size() < NUM_RINGS,
+        $sformatf(
+        "STA line: in flight %0b, %0d lines, %0d refusals and %0d firings so far, expected 1 and 5",
+        line_in_flight,
+        model_lines - lines,
+        model_refused - refused,
+        seen_fires.size()
+        ));
+
+    clear_sta();
+    set_zones(4'b0110);
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    request_commit(3);
+    tick(100);
+    check(line_in_flight && commit_ready && commits_applied == applied,
+          "a commit armed during the STA line must wait for its line done");
+    wait_idle();
+    check(commits_applied == applied + 1 && seen_fires.size() == NUM_RINGS,
+          "the commit must apply after the STA line's last firing and line done");
+    checkpoint("STA refusals");
+    enc_goto(90 - offset, 6);
+    wait_idle();
+    seen_fires.delete();
+    enc_goto(shadow.positions[0] + 1 - offset, 6);
+    tick(DECIDE + 10);
+    checkpoint("STA refusals, zoned line after the commit");
+    check(
+        !last_meta.sta && last_meta.zone_mask == 4'b0110 && seen_fires.size() == 2 &&
+              !seen_fires[0].sta && !seen_fires[1].sta,
+        "the line after the STA line must be the committed zoned line");
+    set_zones(4'b0001);
+    enc_goto(60 - offset, 6);
+    commit_disabled();
+    checkpoint("STA refusals, back below the table");
+  endtask
+
+  // STA, zoned and Doppler lines in turn, each set brought by a commit
+  task automatic case_sta_alternate();
+    $display("tb_scan: STA, zoned and Doppler lines alternated by commits");
+    wait_idle();
+    for (int round = 0; round < 3; round++) begin
+      shadow.line.samples   = DEPTH_W'(LINE_STEP * $urandom_range(LINE_MIN / LINE_STEP, 40));
+      shadow.line.dead_time = DEAD_W'($urandom_range(0, 5));
+      set_sta(random_sta_mask(), $urandom_range(0, ZONES - 1));
+      fire_lines(2);
+      check_sta($sformatf("round %0d, STA line", round), 2);
+
+      clear_sta();
+      shadow.line.samples   = DEPTH_W'(512);
+      shadow.line.zone_mask = 4'b1111;
+      set_depth(1, 50, 10);
+      set_depth(2, 200, 20);
+      set_depth(3, 400, 16);
+      set_code(0, 1'b0, 1'b1, 1'b1);
+      set_code(1, 1'b1, 1'b1);
+      set_code(2, 1'b1, 1'b0);
+      set_code(3, 1'b0, 1'b0);
+      fire_lines(2);
+      check_ensemble($sformatf("round %0d, zoned line after an STA line", round), 2);
+
+      set_doppler(3, 0);
+      fire_lines(1);
+      check_ensemble($sformatf("round %0d, Doppler line", round), 1);
+      clear_doppler();
+    end
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+    commit_disabled();
+    checkpoint("STA alternation");
+  endtask
+
+  // Reset after the third firing of an STA line ends the line without a
+  // further strobe, and the next STA line is complete and numbered 0
+  task automatic case_sta_reset();
+    int offset;
+    $display("tb_scan: reset in the middle of an STA line");
+    wait_idle();
+    enc_cfg.filter = FILTER_W'(2);
+    enc_cfg.reverse_distance = REV_DIST_W'(2);
+    offset = model_count - pin_position;
+    shadow.line.samples = DEPTH_W'(512);
+    shadow.line.dead_time = DEAD_W'(2);
+    shadow.scan.bidirectional = 1'b0;
+    set_sta(build_rings('1), 2);
+    set_table(100, 30, 30, 2);
+    enc_goto(90 - offset, 6);
+    commit_disabled();
+    seen_fires.delete();
+    enc_goto(shadow.positions[0] + 1 - offset, 6);
+    for (int i = 0; i < 20_000 && seen_fires.size() < 3; i++) tick(1);
+    tick(30);
+    check(seen_fires.size() == 3 && line_in_flight,
+          "the STA line must be in flight after its third firing before the reset");
+
+    scan_enable = 1'b0;
+    rst_n = 1'b0;
+    tick(3);
+    rst_n = 1'b1;
+    reset_cycle = cycle;
+    tick(2000);
+    check(!line_in_flight && seen_fires.size() == 3, "reset must end the STA line");
+    scan_enable = 1'b1;
+    tick(30);
+    checkpoint("after the reset in an STA line");
+
+    set_sta(random_sta_mask(), 0);
+    fire_lines(1);
+    check_sta("first STA line after the reset", 1);
+    check(last_meta.line_number == 32'd0, "the first line after the reset must be line 0");
+    clear_sta();
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+    commit_disabled();
+    checkpoint("reset in an STA line");
+  endtask
+
   task automatic case_encoder();
     int earlier;
     $display("tb_scan: illegal transitions, index and presets");
@@ -2120,6 +2431,8 @@ module tb_scan
           shadow.line.min_period = PERIOD_W'($urandom_range(0, 200));
           if ($urandom_range(0, 2) == 0) set_doppler($urandom_range(2, 4), $urandom_range(0, 150));
           else clear_doppler();
+          if ($urandom_range(0, 3) == 0) set_sta(random_sta_mask(), $urandom_range(0, ZONES - 1));
+          else clear_sta();
           shadow.scan.bidirectional = 1'($urandom);
           request_commit($urandom_range(1, 50));
         end
@@ -2134,6 +2447,7 @@ module tb_scan
     for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
     shadow.line.dead_time = '0;
     clear_doppler();
+    clear_sta();
   endtask
 
   task automatic case_table_end();
@@ -2236,6 +2550,9 @@ module tb_scan
     case_doppler_timing();
     case_doppler_shots();
     case_doppler_refusals();
+    case_sta_masks();
+    case_sta_refusals();
+    case_sta_alternate();
     case_reversal_variants();
     case_swap_next_step();
     case_adjacent_crossings();
@@ -2246,6 +2563,7 @@ module tb_scan
     case_random(400);
     case_table_end();
     case_doppler_reset();
+    case_sta_reset();
     wait_idle();
 
     $display(
