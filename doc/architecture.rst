@@ -216,6 +216,18 @@ counts a line in flight from the cycle after the decision of its firing step,
 so steps decided in the two cycles before the fire strobe already see it.
 ``ev_fired_o`` pulses with the first fire strobe of each line.
 
+An STA line runs a ring sequence in place of the zone sequence. At the line's
+first firing the sequencer takes the transmit mask, limited to the build's
+``NUM_RINGS`` rings, and each firing takes the lowest ring left, found by a
+priority pick over the eight mask bits. Every firing repeats the line's one
+zone with E = N, and a later firing starts by the dead-time rule as in any
+line, so the line stays one line in flight for refusals, the commit wait and
+the record credit. A line without the STA flag has sta, tx_ring and sta_shift
+at 0 in every descriptor and sta_mask at 0 in its metadata. The sequencer
+relies on the commit check for the single zone, the non-empty mask, the zone's
+clear code flags and the absent Doppler flag, and asserts them at the start of
+every STA line.
+
 5.3 Transmit generator
 ----------------------
 
