@@ -286,14 +286,19 @@ module alb_scan_seq
   assign opening = start || !in_member;
   assign zones = opening ? line_cfg_i.zone_mask : remain_q;
 
-  always_comb begin
-    zone = '0;
-    for (int z = ZONES - 1; z >= 0; z--) begin
-      if (zones[z]) begin
-        zone = ZONE_W'(z);
+  // index of the lowest set bit, 0 for none
+  function automatic logic [RING_W-1:0] lowest(rings_t bits);
+    logic [RING_W-1:0] index;
+    index = '0;
+    for (int i = MAX_RINGS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = RING_W'(i);
       end
     end
-  end
+    return index;
+  endfunction
+
+  assign zone = ZONE_W'(lowest(rings_t'(zones)));
 
   assign zone_bit = ZONES'(1) << zone;
 
@@ -309,15 +314,7 @@ module alb_scan_seq
   // transmitting rings, lowest first
   assign sta_mask = line_cfg_i.sta ? line_cfg_i.sta_mask & BUILD_RINGS : '0;
   assign rings = opening ? sta_mask : rings_q;
-
-  always_comb begin
-    ring = '0;
-    for (int t = MAX_RINGS - 1; t >= 0; t--) begin
-      if (rings[t]) begin
-        ring = RING_W'(t);
-      end
-    end
-  end
+  assign ring = lowest(rings);
 
   assign rings_left = rings & ~(rings_t'(1) << ring);
 
