@@ -1943,52 +1943,67 @@ module tb_scan
     checkpoint("Doppler shots");
   endtask
 
-  // Crossings during an ensemble are refused, and a commit armed after the
-  // frame end waits for the ensemble's line done
-  task automatic case_doppler_refusals();
-    int offset;
+  // The line set up in the shadow fires on the first of six entries three
+  // counts apart, and the other five are crossed while it is in flight. Then
+  // a commit of the next shadow set is armed after the frame end and must
+  // wait for the line done.
+  task automatic cross_during_line(string what, output int offset);
     int refused;
-    int applied;
     int lines;
-    $display("tb_scan: crossings and a commit during an ensemble");
-    wait_idle();
     enc_cfg.filter = FILTER_W'(2);
     enc_cfg.reverse_distance = REV_DIST_W'(2);
     offset = model_count - pin_position;
-    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
-    shadow.line.samples = DEPTH_W'(64);
-    shadow.line.dead_time = '0;
     shadow.line.min_period = '0;
     shadow.scan.bidirectional = 1'b0;
-    set_zones(4'b0001);
-    set_doppler(8, 0);
-    shadow.doppler.pri = PRI_W'(member_duration(shadow) + 300);
     set_table(100, 3, 3, 6);
     enc_goto(90 - offset, 6);
     commit_disabled();
 
     refused = model_refused;
-    applied = commits_applied;
     lines   = model_lines;
+    seen_fires.delete();
     enc_goto(shadow.positions[0] + 1 - offset, 6);
     tick(DECIDE + 10);
     enc_goto(shadow.positions[5] + 1 - offset, 12);
     check(line_in_flight && model_lines == lines + 1 && model_refused - refused == 5, $sformatf(
-          "ensemble: in flight %0b, %0d lines and %0d refusals, expected 1 and 5",
+          "%s: in flight %0b, %0d lines and %0d refusals, expected 1 and 5",
+          what,
           line_in_flight,
           model_lines - lines,
           model_refused - refused
           ));
+  endtask
+
+  task automatic commit_after_line(string what);
+    int applied;
+    applied = commits_applied;
+    request_commit(3);
+    tick(200);
+    check(line_in_flight && commit_ready && commits_applied == applied, $sformatf(
+          "%s: a commit armed during the line must wait for its line done", what));
+    wait_idle();
+    check(commits_applied == applied + 1, $sformatf(
+          "%s: the commit must apply after the line done", what));
+    checkpoint(what);
+  endtask
+
+  // Crossings during an ensemble are refused, and a commit armed after the
+  // frame end waits for the ensemble's line done
+  task automatic case_doppler_refusals();
+    int offset;
+    $display("tb_scan: crossings and a commit during an ensemble");
+    wait_idle();
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    shadow.line.dead_time = '0;
+    set_zones(4'b0001);
+    set_doppler(8, 0);
+    shadow.doppler.pri = PRI_W'(member_duration(shadow) + 300);
+    cross_during_line("ensemble refusals", offset);
 
     set_zones(4'b0011);
     clear_doppler();
-    request_commit(3);
-    tick(200);
-    check(line_in_flight && commit_ready && commits_applied == applied,
-          "a commit armed during the ensemble must wait for its line done");
-    wait_idle();
-    check(commits_applied == applied + 1, "the commit must apply after the ensemble's line done");
-    checkpoint("ensemble refusals");
+    commit_after_line("ensemble refusals");
     set_zones(4'b0001);
     enc_goto(60 - offset, 6);
     commit_disabled();
@@ -2080,6 +2095,17 @@ module tb_scan
     shadow.line.sta_shift = STA_SHIFT_W'($urandom);
   endtask
 
+  // back to uncoded single-zone lines of 64 samples
+  task automatic plain_lines(string where);
+    clear_sta();
+    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
+    shadow.line.dead_time = '0;
+    shadow.line.samples   = DEPTH_W'(64);
+    set_zones(4'b0001);
+    commit_disabled();
+    checkpoint(where);
+  endtask
+
   // The lines fired by fire_lines must each fire the build's rings of the
   // mask in ascending order, one firing done plus the dead time apart
   task automatic check_sta(string what, int lines);
@@ -2152,65 +2178,29 @@ module tb_scan
     fire_lines(1);
     check_sta("every ring over a full-length line", 1);
 
-    clear_sta();
-    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
-    shadow.line.dead_time = '0;
-    shadow.line.samples   = DEPTH_W'(64);
-    set_zones(4'b0001);
-    commit_disabled();
-    checkpoint("STA masks");
+    plain_lines("STA masks");
   endtask
 
   // Crossings during an STA line are refused, and a commit armed after the
   // frame end waits for the line done and then brings a zoned line
   task automatic case_sta_refusals();
     int offset;
-    int refused;
-    int applied;
-    int lines;
     $display("tb_scan: crossings and a commit during an STA line");
     wait_idle();
-    enc_cfg.filter = FILTER_W'(2);
-    enc_cfg.reverse_distance = REV_DIST_W'(2);
-    offset = model_count - pin_position;
-    shadow.line.samples = DEPTH_W'(256);
+    shadow.line.samples   = DEPTH_W'(256);
     shadow.line.dead_time = '0;
-    shadow.line.min_period = '0;
-    shadow.scan.bidirectional = 1'b0;
     set_sta(build_rings('1), 1);
-    set_table(100, 3, 3, 6);
-    enc_goto(90 - offset, 6);
-    commit_disabled();
-
-    refused = model_refused;
-    applied = commits_applied;
-    lines   = model_lines;
-    seen_fires.delete();
-    enc_goto(shadow.positions[0] + 1 - offset, 6);
-    tick(DECIDE + 10);
-    enc_goto(shadow.positions[5] + 1 - offset, 12);
-    check(
-        line_in_flight && model_lines == lines + 1 && model_refused - refused == 5 &&
-              seen_fires.size() < NUM_RINGS,
-        $sformatf(
-        "STA line: in flight %0b, %0d lines, %0d refusals and %0d firings so far, expected 1 and 5",
-        line_in_flight,
-        model_lines - lines,
-        model_refused - refused,
-        seen_fires.size()
-        ));
+    cross_during_line("STA refusals", offset);
+    check(seen_fires.size() < NUM_RINGS, "the STA line must still owe firings after the crossings");
 
     clear_sta();
     set_zones(4'b0110);
     for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
-    request_commit(3);
-    tick(100);
-    check(line_in_flight && commit_ready && commits_applied == applied,
-          "a commit armed during the STA line must wait for its line done");
-    wait_idle();
-    check(commits_applied == applied + 1 && seen_fires.size() == NUM_RINGS,
-          "the commit must apply after the STA line's last firing and line done");
-    checkpoint("STA refusals");
+    commit_after_line("STA refusals");
+    check(seen_fires.size() == NUM_RINGS, $sformatf(
+          "STA refusals: %0d firings before the commit, expected %0d", seen_fires.size(), NUM_RINGS
+          ));
+
     enc_goto(90 - offset, 6);
     wait_idle();
     seen_fires.delete();
@@ -2256,12 +2246,7 @@ module tb_scan
       check_ensemble($sformatf("round %0d, Doppler line", round), 1);
       clear_doppler();
     end
-    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
-    shadow.line.dead_time = '0;
-    shadow.line.samples   = DEPTH_W'(64);
-    set_zones(4'b0001);
-    commit_disabled();
-    checkpoint("STA alternation");
+    plain_lines("STA alternation");
   endtask
 
   // Reset after the third firing of an STA line ends the line without a
@@ -2302,13 +2287,7 @@ module tb_scan
     fire_lines(1);
     check_sta("first STA line after the reset", 1);
     check(last_meta.line_number == 32'd0, "the first line after the reset must be line 0");
-    clear_sta();
-    for (int z = 0; z < ZONES; z++) shadow.code[z] = '0;
-    shadow.line.dead_time = '0;
-    shadow.line.samples   = DEPTH_W'(64);
-    set_zones(4'b0001);
-    commit_disabled();
-    checkpoint("reset in an STA line");
+    plain_lines("reset in an STA line");
   endtask
 
   task automatic case_encoder();
