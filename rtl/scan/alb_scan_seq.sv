@@ -394,7 +394,7 @@ module alb_scan_seq
         fire_q.invert     <= inverted_set[fire_q.zone];
         fire_q.prev_end   <= fire_q.end_sample;
         shot_b_q          <= 1'b0;
-      end else if (later && fire_q.sta) begin
+      end else if (later && rings_q != '0) begin
         fire_q.line_first <= 1'b0;
         fire_q.first      <= 1'b0;
         fire_q.last       <= rings_left == '0;
