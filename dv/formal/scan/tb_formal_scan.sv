@@ -179,13 +179,16 @@ module tb_formal_scan
       .reverse_o        (reverse)
   );
 
-  tb_scan_props u_props (
+  tb_scan_props #(
+      .NUM_RINGS(NUM_RINGS)
+  ) u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .line_cfg_i      (line_cfg),
       .code_cfg_i      (code_cfg),
       .doppler_cfg_i   (doppler_cfg),
       .fire_o          (fire),
+      .meta_o          (meta),
       .firing_done_i   (firing_done),
       .line_done_i     (line_done),
       .commit_ready_i  (commit_ready),
@@ -253,6 +256,9 @@ module tb_formal_scan
       (u_props.ready && !fire.valid && u_props.clock_q < u_props.due_q));
   member_ready_l :
   assert property (@(posedge clk_i) !rst_ni || !u_props.ready || fire.valid || u_dut.holding_q);
+  member_rings_l :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.rings_q == '0 ||
+      (u_dut.remain_q == '0 && !u_dut.shot_b_q));
 
   // ---------------------------------------------------------------------------
   // Reachability
@@ -283,5 +289,8 @@ module tb_formal_scan
       !ev_pri_late && doppler_cfg.pri > 20'd3);
   member_late_c :
   cover property (@(posedge clk_i) rst_ni && ev_pri_late && fire.member == 4'd2);
+  sta_third_ring_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && fire.sta && fire.last &&
+      u_props.shots_q == 4'd2 && fire.tx_ring == RING_W'(NUM_RINGS - 1));
 
 endmodule

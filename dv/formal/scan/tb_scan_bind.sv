@@ -2,4 +2,4 @@
 // tb_scan_bind.sv : scan sequencer properties bound for simulation
 // =============================================================================
 
-bind alb_scan_seq tb_scan_props u_scan_props (.*);
+bind alb_scan_seq tb_scan_props #(.NUM_RINGS(NUM_RINGS)) u_scan_props (.*);

@@ -6,13 +6,16 @@
 
 module tb_scan_props
   import alb_pkg::*;
-(
+#(
+    parameter int NUM_RINGS = MAX_RINGS
+) (
     input logic                     clk_i,
     input logic                     rst_ni,
     input line_cfg_t                line_cfg_i,
     input code_cfg_t    [ZONES-1:0] code_cfg_i,
     input doppler_cfg_t             doppler_cfg_i,
     input fire_t                    fire_o,
+    input line_meta_t               meta_o,
     input logic                     firing_done_i,
     input logic                     line_done_i,
     input logic                     commit_ready_i,
@@ -23,6 +26,9 @@ module tb_scan_props
 );
 
   localparam int TIME_W = PRI_W + MEMBER_W;
+  localparam logic [MAX_RINGS-1:0] BUILD_RINGS = MAX_RINGS'((1 << NUM_RINGS) - 1);
+
+  typedef logic [MAX_RINGS-1:0] rings_t;
 
   logic             first_fire;
   logic             later_fire;
@@ -181,6 +187,38 @@ module tb_scan_props
   end
 
   // ---------------------------------------------------------------------------
+  // STA lines
+  // ---------------------------------------------------------------------------
+  // owed_rings holds the rings of the open STA line still to fire at this
+  // strobe, taken from the line's own mask at its first strobe. The strobe
+  // must fire the lowest of them, so none lies below its ring.
+  logic   sta_line_q;
+  rings_t owed_rings_q;
+  logic   sta_line;
+  rings_t line_rings;
+  rings_t owed_rings;
+  rings_t ring_bit;
+  rings_t rings_after;
+  logic   lowest_owed;
+
+  assign line_rings  = line_cfg_i.sta ? line_cfg_i.sta_mask & BUILD_RINGS : '0;
+  assign sta_line    = first_fire ? line_cfg_i.sta : sta_line_q;
+  assign owed_rings  = first_fire ? line_rings : owed_rings_q;
+  assign ring_bit    = rings_t'(1) << fire_o.tx_ring;
+  assign rings_after = owed_rings & ~ring_bit;
+  assign lowest_owed = (owed_rings & ring_bit) != '0 && (owed_rings & (ring_bit - 1'b1)) == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sta_line_q   <= 1'b0;
+      owed_rings_q <= '0;
+    end else if (fire_o.valid) begin
+      sta_line_q   <= sta_line;
+      owed_rings_q <= rings_after;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Register file contract
   // ---------------------------------------------------------------------------
   // A ready commit stays ready until its apply and is withdrawn right after it
@@ -199,20 +237,35 @@ module tb_scan_props
 `endif
 
   // The active set passes the commit check, so no fired zone is both coded
-  // and inverted, and a Doppler line has 2 to 16 members
-  logic doppler_legal;
+  // and inverted, a Doppler line has 2 to 16 members, and an STA line has one
+  // zone without code flags, a transmitting ring and no Doppler flag
+  logic             doppler_legal;
+  logic [ZONES-1:0] code_used;
+  logic             sta_legal;
+
+  always_comb begin
+    for (int z = 0; z < ZONES; z++) begin
+      code_used[z] = line_cfg_i.zone_mask[z] &&
+          (code_cfg_i[z].coded || code_cfg_i[z].paired || code_cfg_i[z].inverted);
+    end
+  end
 
   assign doppler_legal = !line_cfg_i.doppler ||
       (doppler_cfg_i.ensemble >= ENSEMBLE_W'(2) && doppler_cfg_i.ensemble <= ENSEMBLE_W'(MEMBERS_MAX));
+  assign sta_legal = !line_cfg_i.sta || (line_cfg_i.zone_mask != '0 && line_rings != '0 &&
+      (line_cfg_i.zone_mask & (line_cfg_i.zone_mask - 1'b1)) == '0 && code_used == '0 &&
+      !line_cfg_i.doppler);
 
 `ifdef FORMAL
   always_comb begin
     code_legal_m : assume (code_clash == '0);
     doppler_legal_m : assume (doppler_legal);
+    sta_legal_m : assume (sta_legal);
   end
 `else
   `ALB_ASSERT(code_legal_m, code_clash == '0)
   `ALB_ASSERT(doppler_legal_m, doppler_legal)
+  `ALB_ASSERT(sta_legal_m, sta_legal)
 `endif
 
   // ---------------------------------------------------------------------------
@@ -304,6 +357,15 @@ module tb_scan_props
   member_late_level_f :
   assert property (@(posedge clk_i) !rst_ni ||
       (pri_late_o == (!first_fire && (late_q || ev_pri_late_o))));
+  sta_order_f :
+  assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && sta_line) ||
+      (fire_o.sta && lowest_owed && fire_o.last == (rings_after == '0)));
+  sta_plain_f :
+  assert property (@(posedge clk_i) !rst_ni || !(fire_o.valid && !sta_line) ||
+      (!fire_o.sta && fire_o.tx_ring == '0 && fire_o.sta_shift == '0));
+  sta_meta_f :
+  assert property (@(posedge clk_i) !rst_ni || !first_fire ||
+      (meta_o.sta == line_cfg_i.sta && meta_o.sta_mask == line_rings));
 `else
   `ALB_ASSERT(first_fire_idle_a, first_fire |-> !line_open_q)
   `ALB_ASSERT(fire_per_done_a, fire_o.valid |-> !firing_q)
@@ -341,6 +403,14 @@ module tb_scan_props
   `ALB_ASSERT(member_not_held_a, ready && clock_q >= due_q |-> fire_o.valid)
   `ALB_ASSERT(member_late_a, ev_pri_late_o == (member_fire && clock_q > due_q))
   `ALB_ASSERT(member_late_level_a, pri_late_o == (!first_fire && (late_q || ev_pri_late_o)))
+  `ALB_ASSERT(
+      sta_order_a,
+      fire_o.valid && sta_line |-> fire_o.sta && lowest_owed && fire_o.last == (rings_after == '0))
+  `ALB_ASSERT(
+      sta_plain_a,
+      fire_o.valid && !sta_line |-> !fire_o.sta && fire_o.tx_ring == '0 && fire_o.sta_shift == '0)
+  `ALB_ASSERT(sta_meta_a,
+              first_fire |-> meta_o.sta == line_cfg_i.sta && meta_o.sta_mask == line_rings)
 `endif
 
 endmodule
