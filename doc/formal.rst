@@ -28,18 +28,18 @@ state. A bounded result holds for the stated number of cycles after reset.
    packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction unbounded      2 s
    packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14 cycles      20 s
    packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18 cycles      28 s
-   scan     alb_scan_seq      LARGE  all but the member properties PDR         unbounded      151 s
-   scan     alb_scan_seq      SMALL  all but the member properties PDR         unbounded      197 s
-   scan     alb_scan_seq      LARGE  member properties             k-induction unbounded      5 s
-   scan     alb_scan_seq      SMALL  member properties             k-induction unbounded      4 s
+   scan     alb_scan_seq      LARGE  all but the member properties PDR         unbounded      384 s
+   scan     alb_scan_seq      SMALL  all but the member properties PDR         unbounded      234 s
+   scan     alb_scan_seq      LARGE  member properties             k-induction unbounded      3 s
+   scan     alb_scan_seq      SMALL  member properties             k-induction unbounded      5 s
    commit   alb_regfile       LARGE  full, four registers used     PDR         unbounded      60 s
    commit   alb_regfile       SMALL  full, four registers used     PDR         unbounded      50 s
    ======== ================= ====== ============================= =========== ============== =======
 
 (1) The FIFO has no build parameter and no depth parameter, so it is proved at
 its real size. Times are wall-clock times of one task on an idle machine,
-except the scan rows, which were measured with the machine loaded about four
-times over. The member properties of the scan proof are explained in
+except the scan rows, which were measured with a load average of 5 to 11 on
+eight cores. The member properties of the scan proof are explained in
 section 4.
 
 The unbounded packer rows cover ``done_in_line`` and ``done_latency``, and the
@@ -195,13 +195,25 @@ could start by the dead-time rule.
                             starts after F\ :sub:`0` + m PRI
    member_late_level        ``pri_late_o`` is low in the cycle of the line-first strobe, and
                             after it holds the OR of ``ev_pri_late_o`` since that strobe
+   sta_order                every strobe of an STA line has the STA flag and fires the lowest
+                            ring of the build's transmit mask not yet fired, in ``tx_ring``,
+                            and it is the last firing exactly when no ring is left
+   sta_plain                every strobe of a line without the STA flag has sta, tx_ring and
+                            sta_shift at 0
+   sta_meta                 at the line-first strobe the metadata carries the line's STA flag
+                            and the transmit mask of the build's rings, 0 without the flag
    ======================== ==================================================================
 
-The active set has no fired zone with both CODED and INVERT, and a Doppler line
-has 2 to 16 members, because the commit check refuses other sets (assumptions
-``code_legal_m`` and ``doppler_legal_m``, checked as assertions in the
-sequencer's unit testbench). The proof shows the order of the shots, not that
-a shot B eventually comes. It holds for every PRI up to 2\ :sup:`20` - 1, and
+The active set has no fired zone with both CODED and INVERT, a Doppler line
+has 2 to 16 members, and an STA line has exactly one zone, whose CODED, PAIR
+and INVERT are clear, at least one ring of the build in its transmit mask and
+no Doppler flag, because the commit check refuses other sets (assumptions
+``code_legal_m``, ``doppler_legal_m`` and ``sta_legal_m``, checked as
+assertions in the sequencer's unit testbench). Together with
+``later_fire_in_line``, ``sta_order`` shows that an STA line fires each ring
+of its mask once, in ascending order, and nothing else. The proof shows the
+order of the shots and rings, not that a shot B or the next ring eventually
+comes. It holds for every PRI up to 2\ :sup:`20` - 1, and
 the cycle count of a line saturates at 2\ :sup:`24` - 1, above every due time.
 
 The member properties relate counts of up to 24 bits, which PDR did not
@@ -209,8 +221,9 @@ close. They are proved by k-induction at depth 4 in the tasks
 ``members_large`` and ``members_small``, which turn every other property into
 an assumption. Lemmas in the harness (``member_*_l``) tie the sequencer's line
 count, due time, dead-time count and member state to the property module and
-close the induction. The PDR tasks prove the other properties without the
-member properties, so the split is not circular.
+close the induction, and ``member_rings_l`` keeps the rings left of an STA
+line apart from the zones and shots left. The PDR tasks prove the other
+properties without the member properties, so the split is not circular.
 
 5. Register file commit
 =======================
