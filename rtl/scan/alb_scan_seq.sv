@@ -15,8 +15,8 @@ module alb_scan_seq
     input  logic                           enc_a_i,
     input  logic                           enc_b_i,
     input  logic                           enc_index_i,
-    // The sequencer needs the zone depths and the ensemble timing only, the
-    // rest belongs to the datapath.
+    // The sequencer needs the zone depths, the STA fields and the ensemble
+    // timing only, the rest belongs to the datapath.
     /* verilator lint_off UNUSEDSIGNAL */
     input  line_cfg_t                      line_cfg_i,
     input  zone_cfg_t    [      ZONES-1:0] zone_cfg_i,
