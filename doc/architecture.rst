@@ -221,6 +221,18 @@ counts a line in flight from the cycle after the decision of its firing step,
 so steps decided in the two cycles before the fire strobe already see it.
 ``ev_fired_o`` pulses with the first fire strobe of each line.
 
+An STA line runs a ring sequence in place of the zone sequence. At the line's
+first firing the sequencer takes the transmit mask, limited to the build's
+``NUM_RINGS`` rings, and each firing takes the lowest ring left, found by a
+priority pick over the eight mask bits. Every firing repeats the line's one
+zone with E = N, and a later firing starts by the dead-time rule as in any
+line, so the line stays one line in flight for refusals, the commit wait and
+the record credit. A line without the STA flag has sta, tx_ring and sta_shift
+at 0 in every descriptor and sta_mask at 0 in its metadata. The sequencer
+relies on the commit check for the single zone, the non-empty mask, the zone's
+clear code flags and the absent Doppler flag, and asserts them at the start of
+every STA line.
+
 5.3 Transmit generator
 ----------------------
 
@@ -269,6 +281,62 @@ signs of the five candidate compares, and the correction selects one of four
 next states that are built from rows of full adders. The root is resolved
 once per word in the output register. The square-root pipelines retire one
 digit per stage, which keeps each stage to one subtraction.
+
+Besides the delay, each lane registers its leg of the law for the sample it
+outputs (``leg_o``), the rounded root s and the exact residual
+e = Q - s\ :sup:`2`. The lane forms
+e = m + 1 - d + 128 SPC\ :sup:`2` - 2 step\ :sup:`2` + G from its state, where
+m is the margin, d the drift and G the current root. The terms are summed in
+rows of full adders beside the loop and resolved in the output register, so
+the loop gains no carry chain.
+
+``alb_focus_twoway`` follows the lanes and applies the two-way law of section
+4.18 of the interface specification. It latches the sta flag and the
+transmitting ring t at the fire strobe. The receive delay 8 k + s\ :sub:`r`
+passes the same stages, and a firing without the sta flag takes it, so its
+delays are those of the receive law bit for bit. The stages are given below.
+
+.. table:: Two-way stages
+
+   ======= ====================================================================
+   Stage   Work
+   ======= ====================================================================
+   1       leg of ring t for each lane through a NUM_RINGS-way multiplexer, and
+           for each ring and lane the operand e\ :sub:`r` - s\ :sub:`r` when
+           e\ :sub:`r` > 0 and e\ :sub:`r` + s\ :sub:`r` otherwise
+   2       partial products of e\ :sub:`t` s\ :sub:`r` and of s\ :sub:`t` times
+           the operand, split on the low 9 and high 8 bits of the root, and the
+           sum s\ :sub:`t` + s\ :sub:`r`
+   3       sum of the four partial products in 36 bits, its sign and zero,
+           and c
+   4       final add s\ :sub:`t` + s\ :sub:`r` + c and the law select into
+           ``delay_o``
+   ======= ====================================================================
+
+Every ring and lane has two multipliers of 18 by 17 bits, which makes 64 in
+the large build and 20 in the small build. Stage 3 holds the longest path
+of the stages, the sum of the four partial products and its compare with
+zero.
+
+The four stages are taken out of the delay lead. Word 0 enters the lanes
+delay_lead(SPC) - 6 cycles after ``rx_start_i``, and the lane state, the lane
+output register and the four stages make up the rest, so ``delay_tag_o`` and
+``delay_o`` reach the delay memory at the delay lead of section 9 of the
+interface specification. ``focus_error_o`` is delayed by four cycles to stay
+aligned with the words. The slack of the anchors, the number of cycles
+between a complete set and its load into the lanes, is given below for the
+earliest ``rx_start_i`` (rx_origin = 0). A later set is issued at the load of
+the set before it, so its slack does not depend on the lead and holds for
+coded firings up to beam sample 4,351.
+
+.. table:: Anchor slack
+
+   ============ ======= =======
+   Anchor set   LARGE   SMALL
+   ============ ======= =======
+   Set 0        16      99
+   Later sets   8       84
+   ============ ======= =======
 
 5.6 Delay memory
 ----------------
