@@ -15,6 +15,10 @@ module alb_apod_sum
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // Only the STA fields of the descriptor are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fire_t                                              fire_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Only the ramp fields of the ring entries are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ring_cfg_t   [NUM_RINGS-1:0]                        ring_cfg_i,
@@ -72,6 +76,22 @@ module alb_apod_sum
   end
 
   // ---------------------------------------------------------------------------
+  // Firing descriptor
+  // ---------------------------------------------------------------------------
+  logic              sta_q;
+  logic [RING_W-1:0] tx_ring_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sta_q     <= 1'b0;
+      tx_ring_q <= '0;
+    end else if (fire_i.valid) begin
+      sta_q     <= fire_i.sta;
+      tx_ring_q <= fire_i.tx_ring;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stages 1 and 2: weights, samples delayed alongside
   // ---------------------------------------------------------------------------
   logic        [NUM_RINGS-1:0][SPC-1:0][WEIGHT_W-1:0] weight;
@@ -110,6 +130,22 @@ module alb_apod_sum
   // ---------------------------------------------------------------------------
   // The 16x17 multiply is split over the weight halves to meet the slow
   // corner. Each half has its own adder tree, and the halves meet in stage 5.
+  logic [NUM_RINGS-1:0][SPC-1:0] weighted;
+  logic [      SPC-1:0]          tx_weighted;
+
+  // An STA clamp counts only where the transmitting ring weighs the sample too
+  always_comb begin
+    tx_weighted = '1;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int l = 0; l < SPC; l++) begin
+        weighted[r][l] = weight[r][l] != '0;
+      end
+      if (sta_q && tx_ring_q == RING_W'(r)) begin
+        tx_weighted = weighted[r];
+      end
+    end
+  end
+
   localparam int RANGE_STAGES = STAGES - 2;
 
   logic signed [  HIGH_W:0] weight_high[         SPC] [NUM_RINGS];
@@ -123,7 +159,7 @@ module alb_apod_sum
     range_d = 1'b0;
     for (int r = 0; r < NUM_RINGS; r++) begin
       for (int l = 0; l < SPC; l++) begin
-        range_d |= clamp2_q[r][l] && (weight[r][l] != '0);
+        range_d |= clamp2_q[r][l] && weighted[r][l] && tx_weighted[l];
         weight_high[l][r] = {1'b0, weight[r][l][WEIGHT_W-1:LOW_W]};
         weight_low[l][r]  = {1'b0, weight[r][l][LOW_W-1:0]};
       end
@@ -276,6 +312,21 @@ module alb_apod_sum
                              (fir_tag_i.valid, APOD_LATENCY) === 1'b1))
   `ALB_ASSERT(tag_match_a, beam_tag_o.valid |-> beam_tag_o == $past(fir_tag_i, APOD_LATENCY))
 
+  // The descriptor is latched at the strobe, so no word of the previous
+  // firing may still be in the pipeline then
+  logic pipe_busy;
+
+  always_comb begin
+    pipe_busy = fir_tag_i.valid;
+    for (int s = 0; s < STAGES; s++) begin
+      pipe_busy |= tag_q[s].valid;
+    end
+  end
+
+  `ALB_ASSERT(fire_when_idle_a, fire_i.valid |-> !pipe_busy)
+  `ALB_ASSERT(tx_ring_in_build_a, fire_i.valid && fire_i.sta |-> int'(fire_i.tx_ring) < NUM_RINGS)
+  `ALB_ASSERT(tx_ring_zero_a, fire_i.valid && !fire_i.sta |-> fire_i.tx_ring == '0)
+
   // Cover points
 `ifndef SYNTHESIS
   // A ring joins in the lane of its first non-zero weight, lane 0 judged
@@ -327,6 +378,16 @@ module alb_apod_sum
       end
     end
   end
+
+  // Clamped lane with a receive weight but no transmit weight
+  logic sta_clamp_unweighted;
+
+  always_comb begin
+    sta_clamp_unweighted = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      sta_clamp_unweighted |= |(clamp2_q[r] & weighted[r] & ~tx_weighted);
+    end
+  end
 `endif
 
   `ALB_COVER(cov_ring_join_lane0, ring_joined[0])
@@ -338,5 +399,7 @@ module alb_apod_sum
   `ALB_COVER(cov_full_weight_past_line, full_past_line)
   `ALB_COVER(cov_ramp_weight_past_line, ramp_past_line)
   `ALB_COVER(cov_range_past_line, beam_range_o && int'(beam_tag_o.word) * SPC >= LINE_MAX)
+  `ALB_COVER(cov_sta_range, tag_q[1].valid && sta_q && range_d)
+  `ALB_COVER(cov_sta_clamp_unweighted, tag_q[1].valid && sta_q && sta_clamp_unweighted)
 
 endmodule

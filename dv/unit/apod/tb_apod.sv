@@ -45,6 +45,7 @@ module tb_apod #(
   // ---------------------------------------------------------------------------
   logic                        clk;
   logic                        rst_n;
+  fire_t                       fire;
   ring_cfg_t   [NUM_RINGS-1:0] ring_cfg;
   word_tag_t                   fir_tag;
   fir_word_t                   fir_data;
@@ -61,6 +62,7 @@ module tb_apod #(
   ) dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .fire_i      (fire),
       .ring_cfg_i  (ring_cfg),
       .fir_tag_i   (fir_tag),
       .fir_data_i  (fir_data),
@@ -84,7 +86,12 @@ module tb_apod #(
   int     full_past_line = 0;
   int     ramp_past_line = 0;
   int     range_past_line = 0;
+  int     sta_flagged         [NUM_RINGS];
+  int     sta_masked          [NUM_RINGS];
   longint rng_state;
+
+  // Transmitting ring of the firing in progress, -1 outside STA
+  int     tx_ring = -1;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -126,21 +133,29 @@ module tb_apod #(
     return (sample - join_depth) * (WEIGHT_ONE / ramp_len);
   endfunction
 
+  function automatic int ring_weight(int r, int sample);
+    return model_weight(sample, int'(ring_cfg[r].join_depth), int'(ring_cfg[r].ramp_len));
+  endfunction
+
+  // On an STA firing a clamp counts only where the transmitting ring's own
+  // weight is non-zero as well
   function automatic expect_t model_word(word_tag_t tag, fir_word_t data, lane_flags_t clamp,
                                          logic sat);
     expect_t entry;
+    bit      receive_range = 1'b0;
     entry.tag   = tag;
     entry.range = 1'b0;
     entry.sat   = sat;
     for (int l = 0; l < SPC; l++) begin
       longint sum = 0;
       longint shifted;
+      int     sample = SPC * int'(tag.word) + l;
+      bit     transmits = (tx_ring < 0) || ring_weight(tx_ring, sample) != 0;
       for (int r = 0; r < NUM_RINGS; r++) begin
-        int weight = model_weight(
-            SPC * int'(tag.word) + l, int'(ring_cfg[r].join_depth), int'(ring_cfg[r].ramp_len)
-        );
+        int weight = ring_weight(r, sample);
         sum += longint'($signed(data[r][l])) * longint'(weight);
-        if (clamp[r][l] && weight != 0) entry.range = 1'b1;
+        if (clamp[r][l] && weight != 0) receive_range = 1'b1;
+        if (clamp[r][l] && weight != 0 && transmits) entry.range = 1'b1;
         if (weight != 0 && weight != WEIGHT_ONE) ramp_lanes++;
         if (SPC * int'(tag.word) + l >= LINE_MAX) begin
           if (weight == WEIGHT_ONE) full_past_line++;
@@ -158,6 +173,8 @@ module tb_apod #(
         entry.data[l] = BEAM_W'(shifted);
       end
     end
+    if (tx_ring >= 0 && entry.range) sta_flagged[tx_ring]++;
+    if (tx_ring >= 0 && receive_range && !entry.range) sta_masked[tx_ring]++;
     return entry;
   endfunction
 
@@ -248,8 +265,19 @@ module tb_apod #(
     endcase
   endfunction
 
-  task automatic run_firing(data_mode_e mode, int words, int clamp_rate, int sat_rate);
+  // The strobe fires with the pipeline empty, and the unit must keep what it
+  // latched once the descriptor is gone
+  task automatic run_firing(data_mode_e mode, int words, int clamp_rate, int sat_rate,
+                            int transmit = -1);
     @(negedge clk);
+    fire         = '0;
+    fire.valid   = 1'b1;
+    fire.sta     = transmit >= 0;
+    fire.tx_ring = (transmit >= 0) ? RING_W'(transmit) : '0;
+    tx_ring      = transmit;
+    @(negedge clk);
+    fire = '0;
+    repeat (random_range(0, 3)) @(negedge clk);
     for (int w = 0; w < words; w++) begin
       fir_tag.valid = 1'b1;
       fir_tag.first = (w == 0);
@@ -266,6 +294,7 @@ module tb_apod #(
     end
     fir_tag = '0;
     repeat (APOD_LATENCY + 2) @(negedge clk);
+    tx_ring = -1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -276,11 +305,16 @@ module tb_apod #(
     int words;
     int join_depth;
     seed = 1;
+    foreach (sta_flagged[t]) begin
+      sta_flagged[t] = 0;
+      sta_masked[t]  = 0;
+    end
     void'($value$plusargs("seed=%d", seed));
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     if (rng_state == 0) rng_state = 1;
 
     rst_n     = 1'b0;
+    fire      = '0;
     ring_cfg  = '0;
     fir_tag   = '0;
     fir_data  = '0;
@@ -349,6 +383,37 @@ module tb_apod #(
       run_firing(DATA_RANDOM, 128, 30, 20);
     end
 
+    // STA firings of every ring, with clamps before, on and after the
+    // transmitting ring's ramp, the ramp starting in any lane
+    for (int t = 0; t < NUM_RINGS; t++) begin
+      for (int pass = 0; pass < 3; pass++) begin
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          join_depth = SPC * random_range(0, 24) + random_range(0, SPC - 1);
+          set_ring(r, join_depth, random_range(0, 3) == 0 ? 0 : random_range(1, 40));
+        end
+        join_depth = SPC * random_range(20, 60) + (t + pass) % SPC;
+        set_ring(t, join_depth, (pass == 0) ? 0 : random_range(1, 64));
+        run_firing(DATA_RANDOM, random_range(64, 128), 25, 2, t);
+      end
+    end
+
+    // Zoned firings between STA firings keep the receive-only rule
+    for (int pass = 0; pass < 4; pass++) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        set_ring(r, SPC * random_range(0, 40) + random_range(0, SPC - 1), random_range(0, 64));
+      end
+      run_firing(DATA_RANDOM, 64, 25, 2, random_range(0, NUM_RINGS - 1));
+      run_firing(DATA_RANDOM, 64, 25, 2);
+    end
+
+    for (int t = 0; t < NUM_RINGS; t++) begin
+      check(sta_flagged[t] > 0 && sta_masked[t] > 0, $sformatf(
+            "STA ring %0d: %0d flagged words, %0d words with the clamp masked",
+            t,
+            sta_flagged[t],
+            sta_masked[t]
+            ));
+    end
     check(expected.size() == 0, $sformatf("%0d words never left the unit", expected.size()));
     check(range_words > 0, "no word raised the range flag");
     check(sat_words > 0, "no word raised the saturation flag");
