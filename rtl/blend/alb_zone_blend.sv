@@ -10,25 +10,29 @@ module alb_zone_blend
     parameter int NUM_RINGS = 8,
     parameter int SPC       = 4
 ) (
-    input  logic                                clk_i,
+    input  logic                                    clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a sync use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                rst_ni,
+    input  logic                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // beam_words only matters ahead of the compressor
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fire_t                               fire_i,
+    input  fire_t                                   fire_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  zone_cfg_t   [ZONES-1:0]             zone_cfg_i,
-    input  word_tag_t                           beam_tag_i,
-    input  logic signed [  SPC-1:0][BEAM_W-1:0] beam_data_i,
-    input  logic                                beam_range_i,
-    input  logic                                beam_sat_i,
-    output word_tag_t                           line_tag_o,
-    output logic signed [  SPC-1:0][BEAM_W-1:0] line_data_o,
-    output logic                                line_range_o,
-    output logic                                line_sat_o,
-    output logic                                firing_done_o
+    input  zone_cfg_t   [    ZONES-1:0]             zone_cfg_i,
+    // Only the ramp fields of the ring entries are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ring_cfg_t   [NUM_RINGS-1:0]             ring_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  word_tag_t                               beam_tag_i,
+    input  logic signed [      SPC-1:0][BEAM_W-1:0] beam_data_i,
+    input  logic                                    beam_range_i,
+    input  logic                                    beam_sat_i,
+    output word_tag_t                               line_tag_o,
+    output logic signed [      SPC-1:0][BEAM_W-1:0] line_data_o,
+    output logic                                    line_range_o,
+    output logic                                    line_sat_o,
+    output logic                                    firing_done_o
 );
 
   // ---------------------------------------------------------------------------
@@ -64,21 +68,47 @@ module alb_zone_blend
   // ---------------------------------------------------------------------------
   // Firing descriptor
   // ---------------------------------------------------------------------------
-  logic                  first_q;
-  logic                  last_q;
-  logic [  MEMBER_W-1:0] member_q;
-  logic                  last_member_q;
-  logic [   DEPTH_W-1:0] prev_end_q;
-  logic [    WORD_W-1:0] out_words_q;
-  logic [    RAMP_W-1:0] start_q;
-  logic [  WEIGHT_W-1:0] ramp_inc_q;
-  logic [RAMP_END_W-1:0] ramp_end_q;
-  logic                  shot_b_q;
-  logic                  full_weight_q;
-  logic [RAMP_END_W-1:0] fire_ramp_end;
+  logic                        first_q;
+  logic                        last_q;
+  logic      [   MEMBER_W-1:0] member_q;
+  logic                        last_member_q;
+  logic      [    DEPTH_W-1:0] prev_end_q;
+  logic      [     WORD_W-1:0] out_words_q;
+  logic      [     RAMP_W-1:0] start_q;
+  logic      [   WEIGHT_W-1:0] ramp_inc_q;
+  logic      [ RAMP_END_W-1:0] ramp_end_q;
+  logic                        shot_b_q;
+  logic                        full_weight_q;
+  logic                        sta_q;
+  logic                        accumulate_q;
+  logic      [STA_SHIFT_W-1:0] out_shift_q;
+  logic      [ RAMP_END_W-1:0] fire_ramp_end;
 
-  assign fire_ramp_end = RAMP_END_W'(zone_cfg_i[fire_i.zone].start_depth) +
-      RAMP_END_W'(zone_cfg_i[fire_i.zone].blend_len);
+  // An STA firing ramps with the transmitting ring's apodization
+  ring_cfg_t                   tx_ring_cfg;
+  logic      [     RAMP_W-1:0] fire_start;
+  logic      [     RAMP_W-1:0] fire_ramp_len;
+  logic      [   WEIGHT_W-1:0] fire_ramp_inc;
+
+  always_comb begin
+    tx_ring_cfg = '0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (fire_i.tx_ring == RING_W'(r)) begin
+        tx_ring_cfg = ring_cfg_i[r];
+      end
+    end
+    if (fire_i.sta) begin
+      fire_start    = tx_ring_cfg.join_depth;
+      fire_ramp_len = tx_ring_cfg.ramp_len;
+      fire_ramp_inc = tx_ring_cfg.ramp_inc;
+    end else begin
+      fire_start    = zone_cfg_i[fire_i.zone].start_depth;
+      fire_ramp_len = zone_cfg_i[fire_i.zone].blend_len;
+      fire_ramp_inc = zone_cfg_i[fire_i.zone].blend_inc;
+    end
+  end
+
+  assign fire_ramp_end = RAMP_END_W'(fire_start) + RAMP_END_W'(fire_ramp_len);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,6 +123,9 @@ module alb_zone_blend
       ramp_end_q    <= '0;
       shot_b_q      <= 1'b0;
       full_weight_q <= 1'b0;
+      sta_q         <= 1'b0;
+      accumulate_q  <= 1'b0;
+      out_shift_q   <= '0;
     end else if (fire_i.valid) begin
       first_q       <= fire_i.first;
       last_q        <= fire_i.last;
@@ -100,11 +133,14 @@ module alb_zone_blend
       last_member_q <= fire_i.last_member;
       prev_end_q    <= fire_i.prev_end;
       out_words_q   <= fire_i.out_words;
-      start_q       <= zone_cfg_i[fire_i.zone].start_depth;
-      ramp_inc_q    <= zone_cfg_i[fire_i.zone].blend_inc;
+      start_q       <= fire_start;
+      ramp_inc_q    <= fire_ramp_inc;
       ramp_end_q    <= fire_ramp_end;
       shot_b_q      <= fire_i.shot == SHOT_B;
       full_weight_q <= fire_i.shot == SHOT_B && fire_i.first_zone;
+      sta_q         <= fire_i.sta;
+      accumulate_q  <= fire_i.shot == SHOT_B || fire_i.sta;
+      out_shift_q   <= fire_i.sta ? fire_i.sta_shift : '0;
     end
   end
 
@@ -181,10 +217,11 @@ module alb_zone_blend
 
     // Lanes that may not use the buffer take b = 0 at full weight, which gives
     // b' = v and keeps unwritten RAM contents out of the arithmetic. Only a
-    // shot B reads the buffer past the ramp, because any other firing after
-    // the first ends its reads at S + B.
+    // shot B or an STA firing reads the buffer past the ramp, because any
+    // other firing after the first ends its reads at S + B. An STA firing
+    // weighs every lane with its ramp, with b = 0 where it reads nothing.
     always_comb begin
-      if (!s1_uses_buffer_q[lane] || full_weight_q) begin
+      if (!sta_q && (!s1_uses_buffer_q[lane] || full_weight_q)) begin
         weight[lane] = FULL_SCALE;
       end else if (s1_before_q[lane]) begin
         weight[lane] = '0;
@@ -202,7 +239,10 @@ module alb_zone_blend
                 s1_valid_q && s1_uses_buffer_q[lane] && !full_weight_q && !s1_before_q[lane] &&
                 !s1_past_q[lane] |-> ramp_product[lane] < RAMP_PROD_W'(WEIGHT_ONE))
     `ALB_ASSERT(shot_a_inside_ramp_a,
-                s1_valid_q && s1_uses_buffer_q[lane] && !shot_b_q |-> !s1_past_q[lane])
+                s1_valid_q && s1_uses_buffer_q[lane] && !shot_b_q && !sta_q |-> !s1_past_q[lane])
+    `ALB_ASSERT(sta_ramp_below_full_a,
+                s1_valid_q && sta_q && !s1_before_q[lane] && !s1_past_q[lane] |->
+                ramp_product[lane] < RAMP_PROD_W'(WEIGHT_ONE))
   end
 
   // ---------------------------------------------------------------------------
@@ -240,8 +280,8 @@ module alb_zone_blend
   logic signed [SPC-1:0][DIFF_W-1:0] difference;
   logic signed [SPC-1:0][DIFF_W-1:0] stored_rounded;
 
-  // A shot B adds its weighted sample to the stored value instead of moving
-  // the stored value towards it
+  // A shot B or an STA firing adds its weighted sample to the stored value
+  // instead of moving the stored value towards it
   for (genvar lane = 0; lane < SPC; lane++) begin : g_difference
     logic signed [SCALED_W-1:0] scaled;
     logic signed [ BLEND_W-1:0] stored_value;
@@ -249,9 +289,9 @@ module alb_zone_blend
 
     assign scaled               = s2_scaled_q[lane];
     assign stored_value         = s2_stored_q[lane];
-    assign subtrahend           = shot_b_q ? '0 : stored_value;
+    assign subtrahend           = accumulate_q ? '0 : stored_value;
     assign difference[lane]     = DIFF_W'(scaled) - DIFF_W'(subtrahend);
-    assign stored_rounded[lane] = DIFF_W'(stored_value) + HALF_OUT;
+    assign stored_rounded[lane] = DIFF_W'(stored_value) + (HALF_OUT <<< out_shift_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -358,28 +398,29 @@ module alb_zone_blend
     logic signed [BLEND_W+WEIGHT_SHIFT-1:0] write_bias;
     logic signed [DIFF_W+WEIGHT_SHIFT-1:0] line_bias;
     logic signed [BEAM_W-1:0] line_value;
+    logic signed [SUM_W-1:0] line_scaled;
     logic signed [LINE_WIDE_W-1:0] line_wide;
     logic signed [WRITE_WIDE_W-1:0] write_wide;
     logic signed [BLEND_W-1:0] blended_value;
 
-    // The rounding half sits below the stored value, and b' + 2 with the
-    // shift by two is folded into the second sum
-    assign part_high_value      = s4_part_high_q[lane];
-    assign part_low_value       = s4_part_low_q[lane];
-    assign weighted             = (PROD_W'(part_high_value) <<< SCALE_LOW_W) +
-                                  PROD_W'(part_low_value);
-    assign stored_value         = s4_stored_q[lane];
+    // The rounding half sits below the stored value, and b' + 2^(h+1) with
+    // the shift by h + 2 is folded into the second sum and the output shift
+    assign part_high_value = s4_part_high_q[lane];
+    assign part_low_value = s4_part_low_q[lane];
+    assign weighted = (PROD_W'(part_high_value) <<< SCALE_LOW_W) + PROD_W'(part_low_value);
+    assign stored_value = s4_stored_q[lane];
     assign stored_rounded_value = s4_stored_rounded_q[lane];
-    assign write_bias           = {stored_value, HALF_WEIGHT};
-    assign line_bias            = {stored_rounded_value, HALF_WEIGHT};
-    assign sum_write[lane]      = SUM_W'(weighted) + SUM_W'(write_bias);
-    assign sum_line[lane]       = SUM_W'(weighted) + SUM_W'(line_bias);
-    assign write_wide           = sum_write[lane][SUM_W-1:WEIGHT_SHIFT];
-    assign blended_value        = write_wide[BLEND_W-1:0];
-    assign blended[lane]        = blended_value;
-    assign line_wide            = sum_line[lane][SUM_W-1:OUT_SHIFT];
-    assign line_value           = line_wide[BEAM_W-1:0];
-    assign line_clipped[lane]   = line_wide != LINE_WIDE_W'(line_value);
+    assign write_bias = {stored_value, HALF_WEIGHT};
+    assign line_bias = {stored_rounded_value, HALF_WEIGHT};
+    assign sum_write[lane] = SUM_W'(weighted) + SUM_W'(write_bias);
+    assign sum_line[lane] = SUM_W'(weighted) + SUM_W'(line_bias);
+    assign write_wide = sum_write[lane][SUM_W-1:WEIGHT_SHIFT];
+    assign blended_value = write_wide[BLEND_W-1:0];
+    assign blended[lane] = blended_value;
+    assign line_scaled = $signed(sum_line[lane]) >>> out_shift_q;
+    assign line_wide = line_scaled[SUM_W-1:OUT_SHIFT];
+    assign line_value = line_wide[BEAM_W-1:0];
+    assign line_clipped[lane] = line_wide != LINE_WIDE_W'(line_value);
 
     always_comb begin
       if (!line_clipped[lane]) begin
@@ -395,6 +436,9 @@ module alb_zone_blend
     // stays between its ends, so the guard bit holds every stored value
     `ALB_ASSERT(blend_fits_buffer_a,
                 s4_valid_q && s4_write_q |-> write_wide == WRITE_WIDE_W'(blended_value))
+
+    // Up to eight STA firings of at most 2^19 each, the last one included
+    `ALB_ASSERT(sta_sum_fits_a, s4_valid_q && sta_q |-> write_wide == WRITE_WIDE_W'(blended_value))
   end
 
   // ---------------------------------------------------------------------------
@@ -468,7 +512,7 @@ module alb_zone_blend
   assign pipe_busy = beam_tag_i.valid || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;
   assign fire_span = SAMPLE_W'(fire_i.out_words) * SAMPLE_W'(SPC);
   assign fire_end = SAMPLE_W'(fire_i.end_sample);
-  assign crossfade_fire = fire_i.valid && !fire_i.first && fire_i.shot == SHOT_A;
+  assign crossfade_fire = fire_i.valid && !fire_i.first && fire_i.shot == SHOT_A && !fire_i.sta;
 
   `ALB_ASSERT(fire_when_idle_a, fire_i.valid |-> !pipe_busy)
   `ALB_ASSERT(out_words_nonzero_a, fire_i.valid |-> fire_i.out_words != '0)
@@ -497,6 +541,22 @@ module alb_zone_blend
   `ALB_ASSERT(no_buffer_collision_a, rd_en && wr_en_q |-> rd_addr != wr_addr_q)
   `ALB_ASSERT(last_firing_never_writes_a, wr_en_q |-> !line_tag_o.valid)
   `ALB_ASSERT(done_with_last_word_a, firing_done_o |-> line_tag_o.last)
+
+  // STA firings
+  `ALB_ASSERT(tx_ring_in_build_a, fire_i.valid && fire_i.sta |-> int'(fire_i.tx_ring) < NUM_RINGS)
+  `ALB_ASSERT(sta_shift_zero_a, fire_i.valid && !fire_i.sta |-> fire_i.sta_shift == '0)
+  `ALB_ASSERT(
+      sta_single_shot_a,
+      fire_i.valid && fire_i.sta |-> fire_i.shot == SHOT_A && !fire_i.coded && !fire_i.invert)
+  `ALB_ASSERT(sta_one_member_a,
+              fire_i.valid && fire_i.sta |-> fire_i.member == '0 && fire_i.last_member)
+  `ALB_ASSERT(sta_first_zone_a, fire_i.valid && fire_i.sta |-> fire_i.first_zone)
+  `ALB_ASSERT(sta_whole_line_a, fire_i.valid && fire_i.sta |-> fire_span == fire_end)
+  `ALB_ASSERT(sta_reads_whole_line_a,
+              fire_i.valid && fire_i.sta && !fire_i.first |-> fire_i.prev_end == fire_i.end_sample)
+  `ALB_ASSERT(sta_kept_in_line_a, fire_i.valid && !fire_i.first |-> fire_i.sta == sta_q)
+  `ALB_ASSERT(sta_shift_kept_a,
+              fire_i.valid && fire_i.sta && !fire_i.first |-> fire_i.sta_shift == out_shift_q)
 
   // Cover points
 `ifndef SYNTHESIS
@@ -531,6 +591,10 @@ module alb_zone_blend
   `ALB_COVER(cov_invert_later_zone, fire_i.valid && fire_i.invert && !fire_i.first_zone)
   `ALB_COVER(cov_shot_b_past_ramp, s1_valid_q && shot_b_q && !full_weight_q && |s1_past_q)
   `ALB_COVER(cov_line_saturation, s4_valid_q && s4_emit_q && |line_clipped)
+  `ALB_COVER(cov_sta_single_firing, fire_i.valid && fire_i.sta && fire_i.first && fire_i.last)
+  `ALB_COVER(cov_sta_later_firing, fire_i.valid && fire_i.sta && !fire_i.first)
+  `ALB_COVER(cov_sta_shift_3, fire_i.valid && fire_i.sta && fire_i.sta_shift == '1)
+  `ALB_COVER(cov_sta_saturation, s4_valid_q && s4_emit_q && sta_q && |line_clipped)
   `ALB_COVER(cov_flags_kept_by_member,
              fire_i.valid && fire_i.first && !fire_i.line_first && (range_q || sat_q))
 

@@ -19,6 +19,8 @@ module tb_blend
   localparam int RANDOM_PAIR_LINES = 24;
   localparam int RANDOM_INVERT_LINES = 24;
   localparam int RANDOM_ENSEMBLES = 6;
+  localparam int RANDOM_STA_LINES = 24;
+  localparam int IQ_DRAIN = 64;
   localparam longint BEAM_HIGH = (1 << (BEAM_W - 1)) - 1;
   localparam longint BEAM_LOW = -(1 << (BEAM_W - 1));
   localparam longint BUFFER_HIGH = (longint'(1) << (BLEND_W - 1)) - 1;
@@ -34,19 +36,20 @@ module tb_blend
   // ---------------------------------------------------------------------------
   // Clock, reset and device
   // ---------------------------------------------------------------------------
-  logic                                clk_i = 1'b0;
-  logic                                rst_ni = 1'b0;
-  fire_t                               fire_i;
-  zone_cfg_t   [ZONES-1:0]             zone_cfg_i;
-  word_tag_t                           beam_tag_i;
-  logic signed [  SPC-1:0][BEAM_W-1:0] beam_data_i;
-  logic                                beam_range_i;
-  logic                                beam_sat_i;
-  word_tag_t                           line_tag_o;
-  logic signed [  SPC-1:0][BEAM_W-1:0] line_data_o;
-  logic                                line_range_o;
-  logic                                line_sat_o;
-  logic                                firing_done_o;
+  logic                                    clk_i = 1'b0;
+  logic                                    rst_ni = 1'b0;
+  fire_t                                   fire_i;
+  zone_cfg_t   [    ZONES-1:0]             zone_cfg_i;
+  ring_cfg_t   [NUM_RINGS-1:0]             ring_cfg_i;
+  word_tag_t                               beam_tag_i;
+  logic signed [      SPC-1:0][BEAM_W-1:0] beam_data_i;
+  logic                                    beam_range_i;
+  logic                                    beam_sat_i;
+  word_tag_t                               line_tag_o;
+  logic signed [      SPC-1:0][BEAM_W-1:0] line_data_o;
+  logic                                    line_range_o;
+  logic                                    line_sat_o;
+  logic                                    firing_done_o;
 
   always #7.8125 clk_i = ~clk_i;
 
@@ -58,6 +61,7 @@ module tb_blend
       .rst_ni       (rst_ni),
       .fire_i       (fire_i),
       .zone_cfg_i   (zone_cfg_i),
+      .ring_cfg_i   (ring_cfg_i),
       .beam_tag_i   (beam_tag_i),
       .beam_data_i  (beam_data_i),
       .beam_range_i (beam_range_i),
@@ -124,6 +128,12 @@ module tb_blend
     bit coded[ZONES];
     bit paired[ZONES];
     bit inverted[ZONES];
+    bit sta;
+    int firings;
+    int tx[MAX_RINGS];
+    int shift;
+    int join_depth[MAX_RINGS];
+    int ramp_len[MAX_RINGS];
   } line_t;
 
   typedef struct {
@@ -157,6 +167,13 @@ module tb_blend
   int      coded_single_firings = 0;
   int      carried_flag_firings = 0;
   int      flag_member = -1;
+  bit      quiet_flags = 1'b0;
+  int      sta_single_lines = 0;
+  int      sta_full_lines = 0;
+  int      sta_clipped_words          [       4];
+  int      sta_ramp_samples = 0;
+  int      sta_iq_lines = 0;
+  int      iq_words = 0;
   longint  shot_a_x                   [LINE_MAX];
   values_e values = VALUES_RANDOM;
   string   line_text;
@@ -261,7 +278,8 @@ module tb_blend
     end
   end
 
-  // RF bypass, IQ_RF_LATENCY cycles behind the blender
+  // RF bypass, IQ_RF_LATENCY cycles behind the blender. In IQ mode only the
+  // payload words are counted.
   typedef struct packed {
     word_tag_t                         tag;
     logic signed [SPC-1:0][BEAM_W-1:0] data;
@@ -274,7 +292,9 @@ module tb_blend
   always @(negedge clk_i) begin : bypass_monitor
     rf_word_t early;
     early = rf_history[IQ_RF_LATENCY-1];
-    if (rst_ni && early.tag.valid) begin
+    if (line_cfg_i.mode == MODE_IQ) begin
+      if (rst_ni && out_tag_o.valid) iq_words += int'(out_count_o);
+    end else if (rst_ni && early.tag.valid) begin
       check(
           out_tag_o == early.tag && out_data_o == early.data && out_range_o == early.range &&
             out_sat_o == early.sat && out_count_o == 3'(SPC),
@@ -361,22 +381,48 @@ module tb_blend
     end
   endtask
 
+  // Ring entries. Those of a zoned line hold random values, which the
+  // blender must not use.
+  task automatic load_rings(line_t line);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_cfg_i[r] = '0;
+      ring_cfg_i[r].rho_sq = RHO_SQ_W'(rnd());
+      ring_cfg_i[r].sag = SAG_W'(rnd());
+      ring_cfg_i[r].join_depth = RAMP_W'(rnd());
+      ring_cfg_i[r].ramp_len = RAMP_W'(rnd());
+      ring_cfg_i[r].ramp_inc = WEIGHT_W'(rnd());
+      if (line.sta) begin
+        ring_cfg_i[r].join_depth = RAMP_W'(line.join_depth[r]);
+        ring_cfg_i[r].ramp_len = RAMP_W'(line.ramp_len[r]);
+        ring_cfg_i[r].ramp_inc =
+            (line.ramp_len[r] == 0) ? '0 : WEIGHT_W'(WEIGHT_ONE / line.ramp_len[r]);
+      end
+    end
+  endtask
+
   // A shot B reads its own span and adds its sample with the weight of its
   // shot A, which is full scale in the first zone. Shot B of an inverted zone
   // is uncoded and takes the same path as shot B of a pair. Every member of a
-  // Doppler line fires the whole sequence and starts the blend afresh.
+  // Doppler line fires the whole sequence and starts the blend afresh. Firing
+  // j of an STA line transmits from ring tx[j] over the whole line and adds
+  // its sample with that ring's ramp to the sum of the firings before it.
   task automatic run_firing(line_t line, int j, shot_e shot, int member, int members,
                             ref bit range_acc, ref bit sat_acc);
+    int     slot = line.sta ? 0 : j;
     bit     second = (shot == SHOT_B);
-    int     end_sample = firing_end(line, j);
-    int     prev_end = second ? end_sample : (j == 0) ? 0 : firing_end(line, j - 1);
+    bit     adds = second || (line.sta && j > 0);
+    int     end_sample = line.sta ? line.samples : firing_end(line, j);
+    int     prev_end = adds ? end_sample : (j == 0) ? 0 : firing_end(line, j - 1);
     int     words = (end_sample + SPC - 1) / SPC;
     bit     first = (j == 0) && !second;
-    bit     last = (j == line.count - 1) && (second || !fires_twice(line, j));
-    bit     invert = second && line.inverted[j];
-    bit     flag_inputs = (flag_member < 0) || (member == flag_member);
+    bit     zone_last = (slot == line.count - 1) && (second || !fires_twice(line, slot));
+    bit     last = line.sta ? (j == line.firings - 1) : zone_last;
+    bit     invert = second && line.inverted[slot];
+    bit     flag_inputs = !quiet_flags && ((flag_member < 0) || (member == flag_member));
+    int     transmit = line.sta ? line.tx[j] : 0;
+    int     shift = line.sta ? line.shift : 0;
 
-    longint next_buffer                                                             [LINE_MAX];
+    longint next_buffer                                                                  [LINE_MAX];
 
     if (invert && j == 0) inverted_first_zone++;
     @(negedge clk_i);
@@ -385,7 +431,7 @@ module tb_blend
     firing_prev_end = prev_end;
     firing_words = words;
     fire_i.valid = 1'b1;
-    fire_i.zone = ZONE_W'(line.zone[j]);
+    fire_i.zone = ZONE_W'(line.zone[slot]);
     fire_i.line_first = first && member == 0;
     fire_i.first = first;
     fire_i.last = last;
@@ -395,12 +441,15 @@ module tb_blend
     fire_i.prev_end = DEPTH_W'(prev_end);
     fire_i.out_words = WORD_W'(words);
     fire_i.shot = shot;
-    fire_i.coded = line.coded[j];
-    fire_i.paired = line.paired[j];
+    fire_i.coded = line.coded[slot];
+    fire_i.paired = line.paired[slot];
     fire_i.invert = invert;
-    fire_i.first_zone = (j == 0);
-    fire_i.beam_words = WORD_W'(words + (line.coded[j] ? COMP_LOOKAHEAD / SPC : 0));
-    if (line.coded[j] && !line.paired[j]) coded_single_firings++;
+    fire_i.first_zone = (slot == 0);
+    fire_i.beam_words = WORD_W'(words + (line.coded[slot] ? COMP_LOOKAHEAD / SPC : 0));
+    fire_i.sta = line.sta;
+    fire_i.tx_ring = RING_W'(transmit);
+    fire_i.sta_shift = STA_SHIFT_W'(shift);
+    if (line.coded[slot] && !line.paired[slot]) coded_single_firings++;
     if (flag_member >= 0 && member > flag_member && (range_acc || sat_acc)) begin
       carried_flag_firings++;
     end
@@ -408,9 +457,12 @@ module tb_blend
     fire_i = '0;
 
     // The blender must work from what it latched at the strobe
-    zone_cfg_i[line.zone[j]].start_depth = RAMP_W'(rnd());
-    zone_cfg_i[line.zone[j]].blend_len = RAMP_W'(rnd());
-    zone_cfg_i[line.zone[j]].blend_inc = WEIGHT_W'(rnd());
+    zone_cfg_i[line.zone[slot]].start_depth = RAMP_W'(rnd());
+    zone_cfg_i[line.zone[slot]].blend_len = RAMP_W'(rnd());
+    zone_cfg_i[line.zone[slot]].blend_inc = WEIGHT_W'(rnd());
+    ring_cfg_i[transmit].join_depth = RAMP_W'(rnd());
+    ring_cfg_i[transmit].ramp_len = RAMP_W'(rnd());
+    ring_cfg_i[transmit].ramp_inc = WEIGHT_W'(rnd());
     repeat (rnd_range(0, 12)) @(negedge clk_i);
 
     next_buffer = model_buffer;
@@ -430,6 +482,7 @@ module tb_blend
         longint b;
         longint weight;
         longint blended;
+        longint rounded;
 
         // the echo of shot A with its sign changed, as a linear target gives
         if (values == VALUES_NEGATED && second) x = sat18(-shot_a_x[k]);
@@ -440,7 +493,12 @@ module tb_blend
           e.data[lane] = 0;
           continue;
         end
-        if (second) begin
+        if (line.sta) begin
+          b = first ? 0 : model_buffer[k];
+          weight = ramp(k, line.join_depth[transmit], line.ramp_len[transmit]);
+          blended = b + ((v * weight + 16384) >>> 15);
+          if (weight != 0 && weight != longint'(WEIGHT_ONE)) sta_ramp_samples++;
+        end else if (second) begin
           b = model_buffer[k];
           weight = (j == 0) ? longint'(WEIGHT_ONE) : ramp(k, line.start[j], line.blend[j]);
           blended = b + ((v * weight + 16384) >>> 15);
@@ -455,13 +513,15 @@ module tb_blend
         check(blended >= BUFFER_LOW && blended <= BUFFER_HIGH, $sformatf(
               "sample %0d of %0d exceeds the line buffer", k, blended));
         if (!last) next_buffer[k] = blended;
-        e.data[lane] = sat18((blended + 2) >>> 2);
-        if (e.data[lane] != ((blended + 2) >>> 2)) word_sat = 1'b1;
+        rounded = (blended + (longint'(2) <<< shift)) >>> (shift + 2);
+        e.data[lane] = sat18(rounded);
+        if (e.data[lane] != rounded) word_sat = 1'b1;
       end
       range_acc = range_acc | beam_range_i;
       sat_acc   = sat_acc | beam_sat_i | (last & word_sat);
       if (last && word_sat) clipped_words++;
       if (last && word_sat && invert) inverted_clipped_words++;
+      if (last && word_sat && line.sta) sta_clipped_words[shift]++;
       if (last) begin
         e.due         = cycle + BLEND_LATENCY;
         e.word        = w;
@@ -479,10 +539,8 @@ module tb_blend
     model_buffer = next_buffer;
     idle_inputs();
 
-    zone_cfg_i[line.zone[j]].start_depth = RAMP_W'(line.start[j]);
-    zone_cfg_i[line.zone[j]].blend_len = RAMP_W'(line.blend[j]);
-    zone_cfg_i[line.zone[j]].blend_inc =
-        (line.blend[j] == 0) ? '0 : WEIGHT_W'(WEIGHT_ONE / line.blend[j]);
+    load_zones(line);
+    load_rings(line);
     wait (expected_done.size() == 0);
     repeat (rnd_range(1, 10)) @(negedge clk_i);
   endtask
@@ -511,8 +569,30 @@ module tb_blend
         )
       };
     end
+    if (line.sta) begin
+      line_text = {line_text, $sformatf(", STA h %0d rings", line.shift)};
+      for (int f = 0; f < line.firings; f++) begin
+        line_text = {
+          line_text,
+          $sformatf(
+              " %0d (join %0d ramp %0d)",
+              line.tx[f],
+              line.join_depth[line.tx[f]],
+              line.ramp_len[line.tx[f]]
+          )
+        };
+      end
+    end
+    if (line_cfg_i.mode == MODE_IQ) line_text = {line_text, ", IQ"};
     load_zones(line);
-    for (int member = 0; member < members; member++) begin
+    load_rings(line);
+    iq_words = 0;
+    if (line.sta && line.firings == 1) sta_single_lines++;
+    if (line.sta && line.firings == NUM_RINGS) sta_full_lines++;
+    for (int f = 0; f < line.firings; f++) begin
+      run_firing(line, f, SHOT_A, 0, 1, range_acc, sat_acc);
+    end
+    for (int member = 0; member < members && !line.sta; member++) begin
       for (int j = 0; j < line.count; j++) begin
         bit pair_beside = 1'b0;
         for (int i = 0; i < line.count; i++) begin
@@ -524,6 +604,13 @@ module tb_blend
       end
     end
     wait (expected_words.size() == 0);
+
+    // An IQ line carries 2 N / D payload words
+    if (line_cfg_i.mode == MODE_IQ) begin
+      repeat (IQ_DRAIN) @(negedge clk_i);
+      check(iq_words == 2 * line.samples / (2 << line_cfg_i.decim), $sformatf(
+            "%0d IQ words, decimation %0d", iq_words, 2 << line_cfg_i.decim));
+    end
   endtask
 
   // Draws a zone set that passes the commit checks
@@ -589,7 +676,55 @@ module tb_blend
       line.paired[j]   = 1'b0;
       line.inverted[j] = 1'b0;
     end
+    line.sta = 1'b0;
+    line.firings = 0;
     return line;
+  endfunction
+
+  // One zone whose start and blend the STA line must ignore, and a firing
+  // for every bit of the mask in ascending ring order. Every ring has a full
+  // weight from depth 0 unless random_sta_ramps draws its apodization.
+  function automatic line_t sta_line(int samples, int mask, int shift);
+    line_t line = make_line(
+        samples, 1, rnd_range(0, ZONES - 1), rnd_range(0, 4095), rnd_range(0, 4095), 0, 0, 0
+    );
+    line.sta   = 1'b1;
+    line.shift = shift;
+    for (int r = 0; r < MAX_RINGS; r++) begin
+      line.join_depth[r] = 0;
+      line.ramp_len[r]   = 0;
+      if (r < NUM_RINGS && mask[r]) begin
+        line.tx[line.firings] = r;
+        line.firings++;
+      end
+    end
+    return line;
+  endfunction
+
+  // Joins anywhere in the line, in any lane, and ramps of every length
+  function automatic line_t random_sta_ramps(line_t line);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      case (rnd() % 4)
+        0: line.join_depth[r] = 0;
+        1: line.join_depth[r] = rnd_range(0, 64);
+        default: line.join_depth[r] = rnd_range(0, (line.samples > 4095) ? 4095 : line.samples);
+      endcase
+      case (rnd() % 5)
+        0: line.ramp_len[r] = 0;
+        1: line.ramp_len[r] = 1;
+        2: line.ramp_len[r] = rnd_range(2, 16);
+        3: line.ramp_len[r] = rnd_range(17, 4095);
+        default: line.ramp_len[r] = rnd_range(17, 600);
+      endcase
+    end
+    return line;
+  endfunction
+
+  function automatic line_t random_sta_line();
+    int samples = LINE_STEP * rnd_range(LINE_MIN / LINE_STEP, LINE_MAX / LINE_STEP);
+    int mask = 0;
+    while (mask == 0) mask = int'(rnd() % (1 << NUM_RINGS));
+    return random_sta_ramps(sta_line(samples, mask, rnd_range(0, 3)));
   endfunction
 
   // Bit j of the mask codes and pairs the j-th zone fired
@@ -652,6 +787,8 @@ module tb_blend
     if (rng_state == 0) rng_state = 1;
     idle_inputs();
     zone_cfg_i = '0;
+    ring_cfg_i = '0;
+    foreach (sta_clipped_words[shift]) sta_clipped_words[shift] = 0;
     line_cfg_i = '0;
     line_cfg_i.mode = MODE_RF;
     foreach (rf_history[stage]) rf_history[stage] = '0;
@@ -768,6 +905,59 @@ module tb_blend
       run_line((n % 3 == 0) ? random_invert_line() : random_pair_line(), rnd_range(2, 4));
     end
     flag_member = -1;
+
+    // STA lines of one firing, which leave the buffer alone, of alternate
+    // rings at every output shift and of every ring of the build
+    run_line(sta_line(LINE_MAX, 1, 0));
+    run_line(random_sta_ramps(sta_line(1024, 1 << (NUM_RINGS - 1), 2)));
+    for (int shift = 0; shift < 4; shift++) begin
+      run_line(random_sta_ramps(sta_line(2048, 'h55 << (shift % 2), shift)));
+    end
+    run_line(random_sta_ramps(sta_line(LINE_MAX, (1 << NUM_RINGS) - 1, 3)));
+    run_line(random_sta_ramps(sta_line(LINE_MIN, (1 << NUM_RINGS) - 1, 1)));
+
+    // Full-scale echoes in every firing clip at h = 0 and never at h = 3
+    quiet_flags = 1'b1;
+    values = VALUES_HIGH;
+    run_line(sta_line(1024, (1 << NUM_RINGS) - 1, 0));
+    run_line(sta_line(1024, (1 << NUM_RINGS) - 1, 3));
+    values = VALUES_LOW;
+    run_line(sta_line(512, 'h6, 0));
+    run_line(sta_line(512, (1 << NUM_RINGS) - 1, 3));
+    values = VALUES_RANDOM;
+    quiet_flags = 1'b0;
+    check(sta_clipped_words[0] > 0, "no STA line clipped at h = 0");
+    check(sta_clipped_words[3] == 0, $sformatf(
+          "%0d STA words clipped at h = 3", sta_clipped_words[3]));
+
+    // STA lines between zoned, paired and inverted lines, with the
+    // demodulator in IQ mode behind every third one
+    for (int n = 0; n < RANDOM_STA_LINES; n++) begin
+      line_t line = random_sta_line();
+      if (n % 3 == 1) begin
+        repeat (IQ_DRAIN) @(negedge clk_i);
+        line_cfg_i.mode = MODE_IQ;
+        line_cfg_i.decim = decim_e'(rnd_range(0, 2));
+        line_cfg_i.nco = NCO_W'(rnd());
+        line_cfg_i.samples = DEPTH_W'(line.samples);
+        sta_iq_lines++;
+      end
+      run_line(line);
+      line_cfg_i.mode = MODE_RF;
+      case (n % 3)
+        0: run_line(random_line());
+        1: run_line(random_pair_line());
+        default: run_line(random_invert_line());
+      endcase
+    end
+    $display("tb_blend: STA lines of one firing %0d, of every ring %0d, in IQ mode %0d",
+             sta_single_lines, sta_full_lines, sta_iq_lines);
+    $display("tb_blend: STA samples on a ramp %0d, clipped words at h = 0 .. 3: %0d %0d %0d %0d",
+             sta_ramp_samples, sta_clipped_words[0], sta_clipped_words[1], sta_clipped_words[2],
+             sta_clipped_words[3]);
+    check(sta_single_lines > 0 && sta_full_lines > 0 && sta_ramp_samples > 0 && sta_iq_lines > 0,
+          "an STA case was never exercised");
+
     check(carried_flag_firings > 0, "no flag was carried into a later member");
     check(coded_single_firings > 0, "no coded firing without a pair");
 
