@@ -68,43 +68,37 @@ module alb_zone_blend
   // ---------------------------------------------------------------------------
   // Firing descriptor
   // ---------------------------------------------------------------------------
-  logic                        first_q;
-  logic                        last_q;
-  logic      [   MEMBER_W-1:0] member_q;
-  logic                        last_member_q;
-  logic      [    DEPTH_W-1:0] prev_end_q;
-  logic      [     WORD_W-1:0] out_words_q;
-  logic      [     RAMP_W-1:0] start_q;
-  logic      [   WEIGHT_W-1:0] ramp_inc_q;
-  logic      [ RAMP_END_W-1:0] ramp_end_q;
-  logic                        shot_b_q;
-  logic                        full_weight_q;
-  logic                        sta_q;
-  logic                        accumulate_q;
-  logic      [STA_SHIFT_W-1:0] out_shift_q;
-  logic      [ RAMP_END_W-1:0] fire_ramp_end;
+  logic                   first_q;
+  logic                   last_q;
+  logic [   MEMBER_W-1:0] member_q;
+  logic                   last_member_q;
+  logic [    DEPTH_W-1:0] prev_end_q;
+  logic [     WORD_W-1:0] out_words_q;
+  logic [     RAMP_W-1:0] start_q;
+  logic [   WEIGHT_W-1:0] ramp_inc_q;
+  logic [ RAMP_END_W-1:0] ramp_end_q;
+  logic                   shot_b_q;
+  logic                   full_weight_q;
+  logic                   sta_q;
+  logic                   accumulate_q;
+  logic [STA_SHIFT_W-1:0] out_shift_q;
+  logic [ RAMP_END_W-1:0] fire_ramp_end;
 
   // An STA firing ramps with the transmitting ring's apodization
-  ring_cfg_t                   tx_ring_cfg;
-  logic      [     RAMP_W-1:0] fire_start;
-  logic      [     RAMP_W-1:0] fire_ramp_len;
-  logic      [   WEIGHT_W-1:0] fire_ramp_inc;
+  logic [     RAMP_W-1:0] fire_start;
+  logic [     RAMP_W-1:0] fire_ramp_len;
+  logic [   WEIGHT_W-1:0] fire_ramp_inc;
 
   always_comb begin
-    tx_ring_cfg = '0;
+    fire_start    = zone_cfg_i[fire_i.zone].start_depth;
+    fire_ramp_len = zone_cfg_i[fire_i.zone].blend_len;
+    fire_ramp_inc = zone_cfg_i[fire_i.zone].blend_inc;
     for (int r = 0; r < NUM_RINGS; r++) begin
-      if (fire_i.tx_ring == RING_W'(r)) begin
-        tx_ring_cfg = ring_cfg_i[r];
+      if (fire_i.sta && fire_i.tx_ring == RING_W'(r)) begin
+        fire_start    = ring_cfg_i[r].join_depth;
+        fire_ramp_len = ring_cfg_i[r].ramp_len;
+        fire_ramp_inc = ring_cfg_i[r].ramp_inc;
       end
-    end
-    if (fire_i.sta) begin
-      fire_start    = tx_ring_cfg.join_depth;
-      fire_ramp_len = tx_ring_cfg.ramp_len;
-      fire_ramp_inc = tx_ring_cfg.ramp_inc;
-    end else begin
-      fire_start    = zone_cfg_i[fire_i.zone].start_depth;
-      fire_ramp_len = zone_cfg_i[fire_i.zone].blend_len;
-      fire_ramp_inc = zone_cfg_i[fire_i.zone].blend_inc;
     end
   end
 
@@ -398,7 +392,6 @@ module alb_zone_blend
     logic signed [BLEND_W+WEIGHT_SHIFT-1:0] write_bias;
     logic signed [DIFF_W+WEIGHT_SHIFT-1:0] line_bias;
     logic signed [BEAM_W-1:0] line_value;
-    logic signed [SUM_W-1:0] line_scaled;
     logic signed [LINE_WIDE_W-1:0] line_wide;
     logic signed [WRITE_WIDE_W-1:0] write_wide;
     logic signed [BLEND_W-1:0] blended_value;
@@ -417,8 +410,7 @@ module alb_zone_blend
     assign write_wide = sum_write[lane][SUM_W-1:WEIGHT_SHIFT];
     assign blended_value = write_wide[BLEND_W-1:0];
     assign blended[lane] = blended_value;
-    assign line_scaled = $signed(sum_line[lane]) >>> out_shift_q;
-    assign line_wide = line_scaled[SUM_W-1:OUT_SHIFT];
+    assign line_wide = $signed(sum_line[lane][SUM_W-1:OUT_SHIFT]) >>> out_shift_q;
     assign line_value = line_wide[BEAM_W-1:0];
     assign line_clipped[lane] = line_wide != LINE_WIDE_W'(line_value);
 
