@@ -281,6 +281,12 @@ weights, sums and rounds as section 4.8 of the interface specification gives.
 ``beam_range_o`` is high with a word in which a clamped lane had a non-zero
 weight, and ``beam_sat_o`` with a word in which the FIR or the sum saturated.
 
+The sta and tx_ring fields of the descriptor are latched at the fire strobe.
+On an STA firing a clamped lane raises ``beam_range_o`` only where the weight
+of ring tx_ring for the same sample is non-zero as well. That weight is
+selected from the ring weights the unit already computes, in the stage that
+forms the flag, so the latency is unchanged.
+
 5.9 Pulse compressor
 --------------------
 
@@ -308,17 +314,31 @@ shift, rounding and saturation.
 
 ``alb_zone_blend`` blends as section 4.9 of the interface specification
 gives, with the shot B rule for the second firing of a pair or an inverted
-pair. The line buffer
-holds 21-bit values, one guard bit above release 1.0, and the final rounding
-saturates and raises ``line_sat_o``. On the last firing it delivers the line words on ``line_tag_o`` and
+pair. The line buffer holds 23-bit values, enough for the sum of eight STA
+firings, and the final rounding saturates and raises ``line_sat_o``. A buffer
+word is 92 bits in the large build and 46 bits in the small build, which the
+wrapper maps to three 1024 x 32 macros and to six 1024 x 16 macros. On the
+last firing it delivers the line words on ``line_tag_o`` and
 ``line_data_o``. ``line_range_o`` and ``line_sat_o`` are high with a line word
 if any word of any firing of the line so far had the flag, counted from the
 line-first strobe, so the last word carries the flags of every member.
 ``line_tag_o`` carries the member index and last-member flag latched with the
 firing. The crossfade product is taken as two partial products of the halves
 of the weight, which the rounding stage adds, so no stage holds a whole
-22 by 17-bit multiply. ``firing_done_o`` pulses with the last word of every
+24 by 17-bit multiply. ``firing_done_o`` pulses with the last word of every
 firing.
+
+An STA firing takes its ramp from entry tx_ring of ``ring_cfg_i`` (join_depth,
+ramp_len and the committed ramp_inc) instead of the zone's start, blend and
+blend_inc, selected at the fire strobe. It runs through the shot B path with
+that ramp as its weight, so the same multiplier forms v a\ :sub:`t`, and
+lanes that read nothing take b = 0 at the ramp weight rather than at full
+weight. The first firing therefore stores u, and every later firing reads the
+whole line and stores b + u (section 4.18 of the interface specification).
+The line rounding adds 2\ :sup:`h+1` and shifts by h + 2, with h latched from
+sta_shift at the strobe and forced to 0 on other lines. The shift is a
+four-way select after the rounding sum, in the same stage. A single-firing
+STA line neither reads nor writes the buffer.
 
 5.11 IQ demodulator
 -------------------
