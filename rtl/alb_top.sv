@@ -376,6 +376,7 @@ module alb_top
   ) u_apod_sum (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .fire_i      (fire),
       .ring_cfg_i  (ring_cfg),
       .fir_tag_i   (fir_tag),
       .fir_data_i  (fir_data),
@@ -419,6 +420,7 @@ module alb_top
       .rst_ni       (rst_ni),
       .fire_i       (fire),
       .zone_cfg_i   (zone_cfg),
+      .ring_cfg_i   (ring_cfg),
       .beam_tag_i   (comp_tag),
       .beam_data_i  (comp_data),
       .beam_range_i (comp_range),
