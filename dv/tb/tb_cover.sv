@@ -6,7 +6,9 @@ module tb_cover
   import alb_pkg::*;
   import alb_reg_pkg::*;
   import alb_tb_pkg::*;
-(
+#(
+    parameter int NUM_RINGS = MAX_RINGS
+) (
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic [  APB_ADDR_W-1:0] paddr_i,
@@ -165,12 +167,41 @@ module tb_cover
     cp_drop: coverpoint doppler_dropped {bins doppler_drop = {1};}
   endgroup
 
+  // one sample for every STA record, line or drop
+  int mask_size;
+  int first_ring;
+  int last_ring;
+  int output_shift;
+  bit sta_iq;
+  bit sta_saturated;
+  bit sta_range;
+  bit sta_dropped;
+
+  // The array bins follow the build, so the small build has no bins for
+  // rings 5 to 7 and no mask sizes above five.
+  covergroup cg_sta_line;
+    cp_mask_size: coverpoint mask_size {bins size[] = {[1 : NUM_RINGS]};}
+    cp_first_ring: coverpoint first_ring {bins ring[] = {[0 : NUM_RINGS - 1]};}
+    cp_last_ring: coverpoint last_ring {bins ring[] = {[0 : NUM_RINGS - 1]};}
+    cp_shift: coverpoint output_shift {
+      bins zero = {0};
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+    }
+    cp_mode: coverpoint sta_iq {bins rf = {0}; bins iq = {1};}
+    cp_saturation: coverpoint sta_saturated {bins saturated = {1};}
+    cp_delay_range: coverpoint sta_range {bins out_of_window = {1};}
+    cp_drop: coverpoint sta_dropped {bins sta_drop = {1};}
+  endgroup
+
   cg_line         line_cover;
   cg_record       record_cover;
   cg_code         code_cover;
   cg_coded_line   coded_line_cover;
   cg_invert_line  invert_line_cover;
   cg_doppler_line doppler_line_cover;
+  cg_sta_line     sta_line_cover;
 
   initial begin
     line_cover         = new();
@@ -179,6 +210,7 @@ module tb_cover
     coded_line_cover   = new();
     invert_line_cover  = new();
     doppler_line_cover = new();
+    sta_line_cover     = new();
   end
 
   // ---------------------------------------------------------------------------
@@ -192,6 +224,7 @@ module tb_cover
     int last = -1;
     invert_record(line);
     doppler_record(line);
+    sta_config(line);
     if (cfg.coded_mask() == 0) return;
     for (int z = 0; z < ZONES; z++) begin
       if (!cfg.zone_mask[z]) continue;
@@ -255,6 +288,69 @@ module tb_cover
   endfunction
 
   // ---------------------------------------------------------------------------
+  // STA records
+  // ---------------------------------------------------------------------------
+  // The mask, mode and flags are read from the record and the output shift
+  // from the model's active set, because no record carries h. The two halves
+  // arrive from different processes in the same cycle, so they are joined by
+  // line number and sampled when both are in.
+  typedef struct {
+    logic [MAX_RINGS-1:0] mask;
+    bit                   iq;
+    bit                   saturated;
+    bit                   range;
+    bit                   dropped;
+  } sta_seen_t;
+
+  sta_seen_t sta_stream[int];
+  int        sta_shift_of[int];
+  int        sta_records;
+
+  initial sta_records = 0;
+
+  function automatic void sta_config(tb_line line);
+    if (!line.cfg.sta) return;
+    sta_shift_of[line.number] = line.cfg.sta_shift;
+    sta_sample(line.number);
+  endfunction
+
+  function automatic void sta_seen(logic [AXIS_W-1:0] head, logic [AXIS_W-1:0] place_beat,
+                                   logic [AXIS_W-1:0] tail);
+    sta_seen_t seen;
+    int number = int'(head[63:32]);
+    seen.mask      = place_beat[31:24];
+    seen.iq        = head[4];
+    seen.dropped   = head[3:0] == REC_DROP;
+    seen.saturated = !seen.dropped && tail[9];
+    seen.range     = !seen.dropped && tail[8];
+    sta_stream[number] = seen;
+    sta_sample(number);
+  endfunction
+
+  function automatic void sta_sample(int number);
+    sta_seen_t seen;
+    if (!sta_stream.exists(number) || !sta_shift_of.exists(number)) return;
+    seen = sta_stream[number];
+    mask_size  = $countones(seen.mask);
+    first_ring = -1;
+    last_ring  = -1;
+    for (int r = 0; r < MAX_RINGS; r++) begin
+      if (!seen.mask[r]) continue;
+      if (first_ring < 0) first_ring = r;
+      last_ring = r;
+    end
+    output_shift  = sta_shift_of[number];
+    sta_iq        = seen.iq;
+    sta_saturated = seen.saturated;
+    sta_range     = seen.range;
+    sta_dropped   = seen.dropped;
+    sta_line_cover.sample();
+    sta_records++;
+    sta_stream.delete(number);
+    sta_shift_of.delete(number);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Committed line settings
   // ---------------------------------------------------------------------------
   // The header gives no decimation factor, so an IQ record is matched by word
@@ -311,6 +407,7 @@ module tb_cover
   // ---------------------------------------------------------------------------
   logic   [AXIS_W-1:0] header;
   logic   [AXIS_W-1:0] place;
+  logic   [AXIS_W-1:0] trailer;
   int                  beat;
   bit                  in_record;
   longint              record_cycles;
@@ -334,6 +431,8 @@ module tb_cover
   always @(negedge clk_i) begin
     if (rst_ni !== 1'b1) begin
       in_record = 0;
+      sta_stream.delete();
+      sta_shift_of.delete();
     end else begin
       if (!in_record && tvalid_i === 1'b1) begin
         in_record     = 1;
@@ -358,6 +457,7 @@ module tb_cover
           beat++;
           if (tlast_i === 1'b1) begin
             in_record = 0;
+            trailer   = tdata_i;
             record_done();
           end
         end
@@ -385,6 +485,7 @@ module tb_cover
     else if (2 * ready_cycles >= record_cycles) ready_level = READY_HIGH;
     else ready_level = READY_LOW;
     record_cover.sample();
+    if (header[6]) sta_seen(header, place, trailer);
 
     if (record_type != int'(REC_LINE)) begin
       drop_records++;
@@ -435,8 +536,8 @@ module tb_cover
 
   final begin
     $display(
-        "tb_cover: %0d line records (%0d Doppler), %0d drop records, %0d IQ records not sampled",
-        line_records, doppler_records, drop_records, unsampled);
+        "tb_cover: %0d line records (%0d Doppler), %0d drop records, %0d IQ records not sampled, %0d STA records sampled",
+        line_records, doppler_records, drop_records, unsampled, sta_records);
   end
 
 endmodule
