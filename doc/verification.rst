@@ -14,6 +14,17 @@ The reference model and the top-level tests were written from the
 specification without reading the RTL. A NumPy and SciPy float model checks the
 accuracy target on data captured from the top-level testbench.
 
+For a synthetic transmit aperture (STA) line the model fires the rings of the
+transmit mask in ascending order, each from its own ring alone with no
+transmit delay, and blanks every ring from that pulse. It focuses each firing
+with the two-way law of the specification in exact integer arithmetic, clamps
+the taps to the window and raises the delay-range flag only where the
+transmitting and the receiving ring both have a non-zero weight. Each beam
+sample is weighted by the transmitting ring's ramp, the firings are summed and
+the output shift h is applied with saturation before the IQ path. The STA
+tests also carry their own evaluation of the law, from which they find the
+clamped samples that the window and far-field cases aim at.
+
 Every testbench is module-based SystemVerilog with tasks, runs in the simulator
 and in Verilator, in both builds, with fixed seeds and assertions on, and ends
 with one summary line of passed and failed checks. A cycle watchdog ends every
@@ -192,6 +203,30 @@ requirements and the design review as below.
      - frames of Doppler, RF and IQ lines switched by commits at frame ends, with the header bits read from the records
    * - ``doppler_random``
      - random ensembles of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds
+   * - ``sta_point_targets``
+     - every ring transmitting on point scatterers over lines of 4,096 and 2,048 samples, each scatterer peaking on its depth
+   * - ``sta_sparse_masks``
+     - each ring alone (the innermost and the outermost among them) and the even and odd rings on point targets, each scatterer peaking within a sample of its depth, with the firing count and the header and transmit mask read from the record bits
+   * - ``sta_iq``
+     - one STA line in RF and in IQ with D = 2, 4 and 8 on noiseless echoes, each IQ record equal to the demodulated RF record
+   * - ``sta_window_edge``
+     - two rings focused behind the array whose two-way index passes k + 252 below a sample k1, with no delay-range flag when the transmit weight is 0 up to k1 (a join at k1, or a ramp from k1 - 1) or over the whole line, and the flag with full transmit weight from k1 - 1
+   * - ``sta_far_field``
+     - S\ :sub:`t` + S\ :sub:`r` = 3,536 over 2,048 samples without the flag, then S\ :sub:`t` + S\ :sub:`r` between 3,900 and 4,100 on lines that end just before (no flag) and just after (flag, IQ) the first far-field clamp, with ``ERROR.DELAY_RANGE``
+   * - ``sta_saturation``
+     - every ring transmitting on one scatterer of 1,800 ADC counts, at h = 3 without and at h = 0 with the saturation flag and ``ERROR.SATURATION``, every h = 0 word within 4 of eight times the h = 3 word, clipped
+   * - ``sta_alternate``
+     - frames of STA, zoned, coded and Doppler lines in RF and IQ, switched by commits at frame ends, with every header and beat 1 (transmit mask or sign of the position) read from the record bits at negative and positive positions
+   * - ``sta_stall_drop``
+     - a stalled stream that drops the eighth STA line of 1,024 samples from two rings, the drop record's type, STA bit, zone mask, word count and transmit mask read from its bits, ``CNT_DROPPED`` and ``ERROR.DROPPED``, then IQ records behind random stalls
+   * - ``sta_reset``
+     - reset in a later firing of an STA line while the stream holds the record of the line before, a write of ``LINE_STA`` in the first cycle after it, the registers and counters at their reset values, nothing of the cut line on the stream, then an STA line and a zoned line
+   * - ``sta_refused``
+     - crossings during STA lines, at least five of them after the second firing started, refused and counted in ``CNT_REFUSED`` and ``ERROR.REFUSED``, with exactly one record per fired line
+   * - ``sta_commit``
+     - each refusal of the STA cause (empty mask, rings 5 to 7 alone in the small build, no zone, two and four zones, ``CODED``, ``PAIR`` alone, ``INVERT``, ``DOPPLER``) beside its legal neighbour, with ``EMPTY_MASK``, ``LENGTH``, ``ZONE_ORDER``, ``CODE`` and ``DOPPLER`` beside it, the STA fields unchecked without the flag, and the header of the next line showing the set last applied
+   * - ``sta_random``
+     - one set for each mask size with random rings, h, geometry inside and past the far-field condition, zone, pattern, receive origin, mode, factor, dead time and blanking guard, under stalls and APB traffic, also on the extra seeds
 
 4. Measured targets
 ===================
@@ -532,7 +567,12 @@ The cover properties are listed below with the tests that hit them.
 The covergroup ``cg_record`` is sampled on every record and ``cg_line`` on
 every line record except those of Doppler lines, whose word count gives no
 factor. The scoreboard samples ``cg_doppler_line`` on every Doppler line it
-checks, dropped or not. Their bins are listed below with the tests that hit them.
+checks, dropped or not. ``cg_sta_line`` is sampled on every STA record, line
+or drop, with the transmit mask, the mode and the flags read from the record
+and h from the model's active set. Its bins of mask size and ring are array
+bins up to the build's ring count, so the small build has no bins for rings 5
+to 7 or for more than five rings. Bin ``size[i]`` counts masks of i + 1 rings
+and ``ring[i]`` ring i. Their bins are listed below with the tests that hit them.
 
 .. list-table:: Covergroup bins
    :header-rows: 1
@@ -615,3 +655,24 @@ checks, dropped or not. Their bins are listed below with the tests that hit them
    * - ``cg_doppler_line.cp_drop``
      - a Doppler line dropped whole
      - ``doppler_stall_drop``
+   * - ``cg_sta_line.cp_mask_size``
+     - masks of 1 to NUM_RINGS rings
+     - ``sta_random`` (all), ``sta_sparse_masks`` (1 and the alternate masks), ``sta_saturation`` (every ring)
+   * - ``cg_sta_line.cp_first_ring``, ``cp_last_ring``
+     - each ring of the build first and last in the mask
+     - ``sta_sparse_masks``
+   * - ``cg_sta_line.cp_shift``
+     - h = 0, 1, 2 and 3
+     - ``sta_sparse_masks``, ``sta_random``
+   * - ``cg_sta_line.cp_mode``
+     - RF and IQ
+     - ``sta_iq``, ``sta_random``
+   * - ``cg_sta_line.cp_saturation``
+     - a line with the saturation flag
+     - ``sta_saturation``
+   * - ``cg_sta_line.cp_delay_range``
+     - a line with the delay-range flag
+     - ``sta_window_edge``, ``sta_far_field``
+   * - ``cg_sta_line.cp_drop``
+     - an STA line dropped whole
+     - ``sta_stall_drop``
