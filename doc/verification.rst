@@ -571,8 +571,8 @@ checks, dropped or not. ``cg_sta_line`` is sampled on every STA record, line
 or drop, with the transmit mask, the mode and the flags read from the record
 and h from the model's active set. Its bins of mask size and ring are array
 bins up to the build's ring count, so the small build has no bins for rings 5
-to 7 or for more than five rings. Bin ``size[i]`` counts masks of i + 1 rings
-and ``ring[i]`` ring i. Their bins are listed below with the tests that hit them.
+to 7 or for more than five rings. Bin ``size[i]`` counts masks of i + 1 rings,
+``ring[i]`` ring i and ``h[i]`` the shift i. Their bins are listed below with the tests that hit them.
 
 .. list-table:: Covergroup bins
    :header-rows: 1

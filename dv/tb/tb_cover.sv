@@ -183,12 +183,7 @@ module tb_cover
     cp_mask_size: coverpoint mask_size {bins size[] = {[1 : NUM_RINGS]};}
     cp_first_ring: coverpoint first_ring {bins ring[] = {[0 : NUM_RINGS - 1]};}
     cp_last_ring: coverpoint last_ring {bins ring[] = {[0 : NUM_RINGS - 1]};}
-    cp_shift: coverpoint output_shift {
-      bins zero = {0};
-      bins one = {1};
-      bins two = {2};
-      bins three = {3};
-    }
+    cp_shift: coverpoint output_shift {bins h[] = {[0 : 3]};}
     cp_mode: coverpoint sta_iq {bins rf = {0}; bins iq = {1};}
     cp_saturation: coverpoint sta_saturated {bins saturated = {1};}
     cp_delay_range: coverpoint sta_range {bins out_of_window = {1};}
