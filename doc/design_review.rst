@@ -366,3 +366,20 @@ masks. The findings are listed below.
      - minor
      - Header beat 1 bits 31:24, which repeat the position's sign on other lines, carry the transmit mask of an STA line, in line and drop records.
      - top-level test ``sta_stall_drop``, line packer unit test and proof
+
+The top-level tests of the built STA line found one more fault of the plan,
+listed below with the review's findings.
+
+.. list-table:: Finding of the STA tests
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-48
+     - Large build, rings with positive sag near 4,000 (in 1/16 sample) and R = 2\ :sup:`20`. Each leg of the two-way law changes by 8 (8 k - S) / sqrt(Q) per sample, so while 8 k < S both legs fall, and n drops by up to one sample per sample in the first few hundred samples. The delay memory's window only moves forward, so it read stale taps there, its window assertions fired, and the records differed from the model at samples 3 to 40 of lines whose weights were still zero.
+     - major
+     - Within a firing the index of each ring is held at its running maximum before the clamp of section 4.6, and a held sample counts as clamped, so it sets the delay-range flag only where it is weighted. The receive law never decreases, so other lines are unchanged.
+     - top-level tests ``sta_random``, ``sta_far_field`` and ``sta_sparse_masks``, delay memory unit test

@@ -216,12 +216,20 @@ are in range when
 
    n - 3 >= k - 224   and   n + 4 <= k + 256.
 
-Out of range, the index is clamped to n' = max(min(n, k + 252), k - 221) with
-the phase unchanged, and the taps n' - 3 to n' + 4 are used. A clamp on a ring
-whose apodization weight (section 4.8) is non-zero for that sample sets the
-line's delay-range flag and ``ERROR.DELAY_RANGE``, on an STA line only where
-the transmitting ring's weight is non-zero as well (section 4.18). Because n >= 0, indices
-below -8 are never read.
+The window only moves forward through the acquisition, so within a firing the
+index of a ring never decreases. Ring r uses
+
+   m(k) = max(n(k), m(k - 1)) for k >= 1,   m(0) = n(0),
+
+which equals n on every sample of the receive law, because its delay never
+decreases. Only the two-way law of an STA line can decrease, in the near field
+of a ring with positive sag (section 4.18). Out of range, the index is clamped
+to n' = max(min(m, k + 252), k - 221). The phase is unchanged by either step,
+and the taps n' - 3 to n' + 4 are used. A sample with n' different from n is
+clamped. A clamp on a ring whose apodization weight (section 4.8) is non-zero
+for that sample sets the line's delay-range flag and ``ERROR.DELAY_RANGE``, on
+an STA line only where the transmitting ring's weight is non-zero as well
+(section 4.18). Because n >= 0, indices below -8 are never read.
 
 4.7 Fractional-delay FIR
 ------------------------
@@ -677,9 +685,14 @@ few samples in 10\ :sup:`4` and is never more than one step off. The index
 n = N\ :sub:`tr` >> 4 and the phase p = N\ :sub:`tr` mod 16 are then used as
 in sections 4.6 and 4.7.
 
-**Window.** The window and clamp of section 4.6 apply unchanged. In the far
-field each leg of the law falls behind k by about its ring's sag, so the taps
-of a weighted sample stay inside the window only while
+**Window.** The window and clamp of section 4.6 apply unchanged. Each leg of
+the law changes by 8 (8 k - S) / sqrt(Q) per output sample, which is negative
+while 8 k < S, so at depths shallower than the sags of both rings the two-way
+delay can fall with k. There the index is held by the rule of section 4.6 and
+the sample counts as clamped. The join depths of a usual aperture lie far
+deeper, so such samples carry no weight. In the far field each leg of the law
+falls behind k by about its ring's sag, so the taps of a weighted sample stay
+inside the window only while
 
    S\ :sub:`t` + S\ :sub:`r` <= 3,536
 
