@@ -301,8 +301,13 @@ def ring_law(capture, ring, samples, name, transmit=None):
     weight = ramp(k, capture["join"][ring], capture["ramp"][ring])
     live = (weight != 0) & live_transmit
 
-    # A weighted tap outside the delay window is clamped by the block, which
-    # no delay-and-sum matches, so the geometry does not measure.
+    # A weighted tap outside the delay window, or an index held at the
+    # firing's running maximum where the two-way law falls, is clamped by the
+    # block, which no delay-and-sum matches, so the geometry does not measure.
+    held = live & (index < np.maximum.accumulate(index))
+    if held.any():
+        raise MeasureError(f"{name}: ring {ring} is held at the running maximum index at "
+                           f"{int(held.sum())} weighted samples from {int(k[held][0])}")
     outside = live & ((index - 3 < k - WIN_LOW) | (index + 4 > k + WIN_HIGH))
     if outside.any():
         raise MeasureError(f"{name}: ring {ring} leaves the delay window at "

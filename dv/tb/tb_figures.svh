@@ -2065,15 +2065,22 @@ function automatic real figure_two_way(longint rho_sq[MAX_RINGS], longint sag[MA
 endfunction
 
 // n - k never rises with k, so the ends of the span where both weights are
-// live bound it. One sample of margin covers the rounding of the law.
+// live bound it. One sample of margin covers the rounding of the law. The
+// delay is convex in k, so it stays above the index that the firing held
+// before the span when it starts one sample above n(0) and rising by at least
+// one phase step a sample.
 function automatic bit figure_sta_pair_fits(longint rho_sq[MAX_RINGS], longint sag[MAX_RINGS],
                                             int join_depth[MAX_RINGS], int t, int r, int samples);
   int first = (join_depth[t] > join_depth[r]) ? join_depth[t] : join_depth[r];
   int last = samples - 1;
+  real start;
   if (sag[t] + sag[r] > 3536) return 0;
   if (first > last) return 1;
-  return figure_two_way(rho_sq, sag, t, r, first) + 5.0 <= real'(first + WIN_HIGH) &&
-      figure_two_way(rho_sq, sag, t, r, last) - 4.0 >= real'(last - WIN_LOW);
+  start = figure_two_way(rho_sq, sag, t, r, first);
+  return start + 5.0 <= real'(first + WIN_HIGH) &&
+      figure_two_way(rho_sq, sag, t, r, last) - 4.0 >= real'(last - WIN_LOW) &&
+      start >= figure_two_way(rho_sq, sag, t, r, 0) + 1.0 &&
+      figure_two_way(rho_sq, sag, t, r, first + 1) - start >= 1.0 / 16.0;
 endfunction
 
 // Legal geometry on the register grid with joins and ramps inside the line,
@@ -2276,6 +2283,7 @@ task automatic test_latency_sta(int lines);
   void'($value$plusargs("lines=%d", lines));
   watchdog_limit = 2_000_000 + 3000 * longint'(lines);
   base_setup(64, 1, 16, 2, 1);
+  figure_sta_rings();
   source_random();
   u_sink.ready_percent = 70;
   u_apb.idle_max = 3;
@@ -2413,6 +2421,7 @@ task automatic test_line_rate_sta();
   int every = (1 << NUM_RINGS) - 1;
   void'($value$plusargs("lines=%d", lines));
   base_setup(4096, 1);
+  figure_sta_rings();
   pulse_marker();
   source_random();
   for (int z = 0; z < ZONES; z++) if (u_apb.shadow.zone_mask[z]) zone = z;
