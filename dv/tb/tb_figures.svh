@@ -2503,7 +2503,7 @@ localparam real FIGURE_STA_MOTION[5] = '{1.0 / 8.0, 1.0 / 4.0, 1.0 / 2.0, 1.0, 2
 string figure_sta_entries[$];
 
 // Lateral offsets of the profile in units of a nominal beam width: steps of
-// 1/8 through the main lobe, then of 1/4 out to four widths.
+// 1/8 through the main lobe, then of 1/4 out to six widths.
 function automatic real figure_sta_offset(int step);
   return (step <= 8) ? real'(step) / 8.0 : 1.0 + real'(step - 8) / 4.0;
 endfunction
@@ -2568,7 +2568,7 @@ endtask
 
 // the lines of one mode across the lateral profile
 task automatic figure_sta_profile(string kind);
-  for (int step = 0; step <= 20; step++) begin
+  for (int step = 0; step <= 28; step++) begin
     real laterals[] = new[7];
     real speeds[] = new[7];
     foreach (laterals[d]) begin
