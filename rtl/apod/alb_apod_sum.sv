@@ -128,8 +128,6 @@ module alb_apod_sum
   // ---------------------------------------------------------------------------
   // Stage 3: partial products and range flag
   // ---------------------------------------------------------------------------
-  // The 16x17 multiply is split over the weight halves to meet the slow
-  // corner. Each half has its own adder tree, and the halves meet in stage 5.
   logic [NUM_RINGS-1:0][SPC-1:0] weighted;
   logic [      SPC-1:0]          tx_weighted;
 
@@ -146,6 +144,8 @@ module alb_apod_sum
     end
   end
 
+  // The 16x17 multiply is split over the weight halves to meet the slow
+  // corner. Each half has its own adder tree, and the halves meet in stage 5.
   localparam int RANGE_STAGES = STAGES - 2;
 
   logic signed [  HIGH_W:0] weight_high[         SPC] [NUM_RINGS];

@@ -137,7 +137,7 @@ module tb_apod #(
     return model_weight(sample, int'(ring_cfg[r].join_depth), int'(ring_cfg[r].ramp_len));
   endfunction
 
-  // On an STA firing a clamp counts only where the transmitting ring's own
+  // On an STA firing a clamp counts only where the transmitting ring's
   // weight is non-zero as well
   function automatic expect_t model_word(word_tag_t tag, fir_word_t data, lane_flags_t clamp,
                                          logic sat);

@@ -613,6 +613,17 @@ module tb_blend
     end
   endtask
 
+  // Ramp lengths of 0 and 1, short, up to the longest and of a typical size
+  function automatic int random_ramp(int typical);
+    case (rnd() % 5)
+      0: return 0;
+      1: return 1;
+      2: return rnd_range(2, 16);
+      3: return rnd_range(17, 4095);
+      default: return rnd_range(17, typical);
+    endcase
+  endfunction
+
   // Draws a zone set that passes the commit checks
   function automatic line_t random_line();
     line_t line;
@@ -636,13 +647,7 @@ module tb_blend
       high = low + (line.samples - low) / (wanted - j);
       if (high >= line.samples) high = line.samples - 1;
       line.start[j] = rnd_range(low, high);
-      case (rnd() % 5)
-        0: line.blend[j] = 0;
-        1: line.blend[j] = 1;
-        2: line.blend[j] = rnd_range(2, 16);
-        3: line.blend[j] = rnd_range(17, 4095);
-        default: line.blend[j] = rnd_range(17, 400);
-      endcase
+      line.blend[j] = random_ramp(400);
       line.count++;
     end
     for (int z = 0; z < ZONES; z++) zones.push_back(z);
@@ -709,21 +714,14 @@ module tb_blend
         1: line.join_depth[r] = rnd_range(0, 64);
         default: line.join_depth[r] = rnd_range(0, (line.samples > 4095) ? 4095 : line.samples);
       endcase
-      case (rnd() % 5)
-        0: line.ramp_len[r] = 0;
-        1: line.ramp_len[r] = 1;
-        2: line.ramp_len[r] = rnd_range(2, 16);
-        3: line.ramp_len[r] = rnd_range(17, 4095);
-        default: line.ramp_len[r] = rnd_range(17, 600);
-      endcase
+      line.ramp_len[r] = random_ramp(600);
     end
     return line;
   endfunction
 
   function automatic line_t random_sta_line();
     int samples = LINE_STEP * rnd_range(LINE_MIN / LINE_STEP, LINE_MAX / LINE_STEP);
-    int mask = 0;
-    while (mask == 0) mask = int'(rnd() % (1 << NUM_RINGS));
+    int mask = 1 + int'(rnd() % ((1 << NUM_RINGS) - 1));
     return random_sta_ramps(sta_line(samples, mask, rnd_range(0, 3)));
   endfunction
 
@@ -782,6 +780,7 @@ module tb_blend
   initial begin
     line_t four_zones;
     line_t shallow_zones;
+    line_t sta_random;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0001_0DCD);
     if (rng_state == 0) rng_state = 1;
@@ -933,16 +932,16 @@ module tb_blend
     // STA lines between zoned, paired and inverted lines, with the
     // demodulator in IQ mode behind every third one
     for (int n = 0; n < RANDOM_STA_LINES; n++) begin
-      line_t line = random_sta_line();
+      sta_random = random_sta_line();
       if (n % 3 == 1) begin
         repeat (IQ_DRAIN) @(negedge clk_i);
         line_cfg_i.mode = MODE_IQ;
         line_cfg_i.decim = decim_e'(rnd_range(0, 2));
         line_cfg_i.nco = NCO_W'(rnd());
-        line_cfg_i.samples = DEPTH_W'(line.samples);
+        line_cfg_i.samples = DEPTH_W'(sta_random.samples);
         sta_iq_lines++;
       end
-      run_line(line);
+      run_line(sta_random);
       line_cfg_i.mode = MODE_RF;
       case (n % 3)
         0: run_line(random_line());
