@@ -266,7 +266,7 @@ by the FIR.
 4.9 Zone blending
 -----------------
 
-The line is built in a buffer of 21-bit values with two fractional bits. Let x
+The line is built in a buffer of 23-bit values with two fractional bits. Let x
 be the firing's sample at output sample k (the beam sample of an uncoded
 firing, the compressed sample of a coded one) and v = 4 x. A firing of zone
 z\ :sub:`j` writes or sends only k < E\ :sub:`j`. The first firing of the line
@@ -291,8 +291,9 @@ After the last firing the line sample is
 
 and a saturation sets the line's saturation flag. A single-zone line without a
 shot B therefore carries its samples unchanged. Without a shot B the stored
-value always lies between b and v, so only the sum of two shots can saturate
-here.
+value always lies between b and v, so on a zoned line only the sum of two
+shots can saturate here. An STA line sums its firings by the rule of
+section 4.18.
 Crossfades never overlap and never run past the line, because the commit
 checks of section 7.3 refuse such a set.
 

@@ -115,7 +115,7 @@ module tb_ram #(
   // The line buffers of the two builds come first
   for (genvar i = 0; i < 3; i++) begin : g_2p
     localparam int DEPTH = i == 0 ? 1024 : i == 1 ? 2048 : 128;
-    localparam int WIDTH = i == 0 ? 84 : i == 1 ? 42 : 48;
+    localparam int WIDTH = i == 0 ? 92 : i == 1 ? 46 : 48;
     localparam int ADDR_W = $clog2(DEPTH);
 
     logic              wr_en_i;
