@@ -56,6 +56,7 @@ module alb_delay_mem
 
   typedef logic signed [CALC_W-1:0] calc_t;
   typedef logic [LAST_W-1:0] last_t;
+  typedef logic [DINT_W-1:0] index_t;
 
   // ---------------------------------------------------------------------------
   // Ring buffers
@@ -82,11 +83,62 @@ module alb_delay_mem
   end
 
   // ---------------------------------------------------------------------------
+  // Running maximum
+  // ---------------------------------------------------------------------------
+  // The prefix maximum over the lanes is formed from the ports, so the loop
+  // from word to word closes through one compare against the top lane of the
+  // word before, which run_index_q still holds because the delay words of a
+  // firing arrive on consecutive clocks.
+  index_t [NUM_RINGS-1:0][SPC-1:0] lane_max;
+  index_t [NUM_RINGS-1:0][SPC-1:0] run_index;
+  index_t [NUM_RINGS-1:0][SPC-1:0] run_index_q;
+  logic   [NUM_RINGS-1:0][SPC-1:0] held;
+  logic   [NUM_RINGS-1:0][SPC-1:0] at_high;
+  calc_t                           port_base;
+
+  assign port_base = calc_t'({delay_tag_i.word, {SPC_SHIFT{1'b0}}});
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      index_t [SPC-1:0] level;
+
+      for (int l = 0; l < SPC; l++) begin
+        level[l] = delay_i[r][l].index;
+      end
+      for (int d = 1; d < SPC; d *= 2) begin
+        for (int l = SPC - 1; l >= d; l--) begin
+          if (level[l-d] > level[l]) begin
+            level[l] = level[l-d];
+          end
+        end
+      end
+      lane_max[r] = level;
+    end
+  end
+
+  // A held sample whose own index sits exactly on the upper limit is not
+  // clamped, because the limit then gives back that index. at_high marks it.
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int l = 0; l < SPC; l++) begin
+        if (!delay_tag_i.first && run_index_q[r][SPC-1] > lane_max[r][l]) begin
+          run_index[r][l] = run_index_q[r][SPC-1];
+        end else begin
+          run_index[r][l] = lane_max[r][l];
+        end
+        held[r][l] = run_index[r][l] != delay_i[r][l].index;
+        at_high[r][l] = calc_t'(delay_i[r][l].index) - port_base == calc_t'(CLAMP_HIGH + l);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
-  word_tag_t                                       tag_q       [1:LAST_STAGE];
-  logic      [NUM_RINGS-1:0][SPC-1:0][PHASE_W-1:0] phase_q     [1:LAST_STAGE];
-  logic      [NUM_RINGS-1:0][SPC-1:0][ DINT_W-1:0] raw_index_q;
+  word_tag_t                                       tag_q     [1:LAST_STAGE];
+  logic      [NUM_RINGS-1:0][SPC-1:0][PHASE_W-1:0] phase_q   [1:LAST_STAGE];
+  logic      [NUM_RINGS-1:0][SPC-1:0]              held_q;
+  logic      [NUM_RINGS-1:0][SPC-1:0]              at_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,10 +154,12 @@ module alb_delay_mem
   end
 
   always_ff @(posedge clk_i) begin
+    run_index_q <= run_index;
+    held_q      <= held;
+    at_high_q   <= at_high;
     for (int r = 0; r < NUM_RINGS; r++) begin
       for (int l = 0; l < SPC; l++) begin
-        raw_index_q[r][l] <= delay_i[r][l].index;
-        phase_q[1][r][l]  <= delay_i[r][l].phase;
+        phase_q[1][r][l] <= delay_i[r][l].phase;
       end
     end
     for (int s = 2; s <= LAST_STAGE; s++) begin
@@ -123,6 +177,7 @@ module alb_delay_mem
   calc_t                                      word_base;
   logic  [NUM_RINGS-1:0][SPC-1:0]             above;
   logic  [NUM_RINGS-1:0][SPC-1:0]             below;
+  logic  [NUM_RINGS-1:0][SPC-1:0]             clamp_flag;
   logic  [NUM_RINGS-1:0][SPC-1:0][DINT_W-1:0] clamped_index;
   last_t [NUM_RINGS-1:0]                      clamped_last;
 
@@ -133,7 +188,7 @@ module alb_delay_mem
       for (int l = 0; l < SPC; l++) begin
         calc_t distance;
 
-        distance    = calc_t'(raw_index_q[r][l]) - word_base;
+        distance    = calc_t'(run_index_q[r][l]) - word_base;
         above[r][l] = distance > calc_t'(CLAMP_HIGH + l);
         below[r][l] = distance < calc_t'(l - CLAMP_LOW);
 
@@ -142,8 +197,10 @@ module alb_delay_mem
         end else if (below[r][l]) begin
           clamped_index[r][l] = DINT_W'(word_base + calc_t'(l - CLAMP_LOW));
         end else begin
-          clamped_index[r][l] = raw_index_q[r][l];
+          clamped_index[r][l] = run_index_q[r][l];
         end
+
+        clamp_flag[r][l] = below[r][l] || (above[r][l] ? !at_high_q[r][l] : held_q[r][l]);
       end
 
       if (above[r][SPC-1]) begin
@@ -151,23 +208,23 @@ module alb_delay_mem
       end else if (below[r][SPC-1]) begin
         clamped_last[r] = LAST_W'(tag_q[1].word) - LAST_W'(LAST_LOW_BACK);
       end else begin
-        clamped_last[r] = LAST_W'((raw_index_q[r][SPC-1] + DINT_W'(TAPS_AFTER + PRE_ROLL)) >>
+        clamped_last[r] = LAST_W'((run_index_q[r][SPC-1] + DINT_W'(TAPS_AFTER + PRE_ROLL)) >>
                                   SPC_SHIFT);
       end
     end
   end
 
-  // Word 0 needs no lower clamp, so its newest word is cheap enough to form
-  // straight from the ports for a preload read at stage 0.
+  // Word 0 needs no lower clamp and its top lane holds the maximum of the
+  // word, so its newest word is cheap enough to form from the ports for a
+  // preload read at stage 0.
   last_t [NUM_RINGS-1:0] first_last;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      if (delay_i[r][SPC-1].index > DINT_W'(CLAMP_HIGH + SPC - 1)) begin
+      if (lane_max[r][SPC-1] > DINT_W'(CLAMP_HIGH + SPC - 1)) begin
         first_last[r] = LAST_W'(LAST_HIGH);
       end else begin
-        first_last[r] = LAST_W'((delay_i[r][SPC-1].index + DINT_W'(TAPS_AFTER + PRE_ROLL)) >>
-                                SPC_SHIFT);
+        first_last[r] = LAST_W'((lane_max[r][SPC-1] + DINT_W'(TAPS_AFTER + PRE_ROLL)) >> SPC_SHIFT);
       end
     end
   end
@@ -183,7 +240,7 @@ module alb_delay_mem
 
   always_ff @(posedge clk_i) begin
     last_q[2]  <= clamped_last;
-    clamp_q[2] <= above | below;
+    clamp_q[2] <= clamp_flag;
     index_q    <= clamped_index;
     for (int s = 3; s <= LAST_STAGE; s++) begin
       last_q[s]  <= last_q[s-1];
@@ -357,6 +414,21 @@ module alb_delay_mem
     end
   end
 
+  // Incoming index before the running maximum
+  index_t [NUM_RINGS-1:0][SPC-1:0] raw_index_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int l = 0; l < SPC; l++) begin
+        raw_index_q[r][l] <= delay_i[r][l].index;
+      end
+    end
+  end
+
+  function automatic index_t max_index(index_t a, index_t b);
+    return (a > b) ? a : b;
+  endfunction
+
   function automatic logic taps_loaded(logic [WIN_WORDS-1:0] loaded, logic [WIN_OFF_W-1:0] offset);
     logic ok;
     ok = 1'b1;
@@ -395,12 +467,31 @@ module alb_delay_mem
     `ALB_ASSERT(advance_one_word_a,
                 tag_at[READ_STAGE].valid && !tag_at[READ_STAGE].first |->
                 last_at[READ_STAGE][r] - last_q[READ_STAGE+1][r] <= LAST_W'(1))
+    `ALB_ASSERT(run_first_word_a,
+                tag_q[1].valid && tag_q[1].first |-> run_index_q[r][0] == raw_index_q[r][0])
+    `ALB_ASSERT(run_next_word_a,
+                tag_q[1].valid && !tag_q[1].first |-> run_index_q[r][0] == max_index(
+                    raw_index_q[r][0], $past(run_index_q[r][SPC-1])
+                ))
+    `ALB_ASSERT(
+        index_rises_word_a,
+        tag_q[1].valid && !tag_q[1].first |-> run_index_q[r][0] >= $past(run_index_q[r][SPC-1]))
 
     for (genvar l = 0; l < SPC; l++) begin : g_lane_check
       `ALB_ASSERT(
           taps_in_window_a,
           tag_q[2].valid |-> offset_calc[r][l] >= 0 && offset_calc[r][l] <= calc_t'(OFFSET_MAX))
       `ALB_ASSERT(taps_loaded_a, win_tag_o.valid |-> taps_loaded(loaded_q[r], win_offset_o[r][l]))
+      `ALB_ASSERT(clamp_exact_a,
+                  tag_q[1].valid |-> clamp_flag[r][l] == (clamped_index[r][l] != raw_index_q[r][l]))
+
+      if (l > 0) begin : g_upper_lane
+        `ALB_ASSERT(run_lane_a,
+                    tag_q[1].valid |-> run_index_q[r][l] == max_index(
+                        raw_index_q[r][l], run_index_q[r][l-1]
+                    ))
+        `ALB_ASSERT(index_rises_lane_a, tag_q[1].valid |-> run_index_q[r][l] >= run_index_q[r][l-1])
+      end
     end
   end
 
@@ -463,6 +554,11 @@ module alb_delay_mem
     `ALB_COVER(cov_word_cross_lane3, word_crossed[3])
   end
   `ALB_COVER(cov_index_step_mid_word, index_stepped)
+
+  // Held indices, and a held index whose own value sits on the upper limit
+  `ALB_COVER(cov_index_held, tag_q[1].valid && (|held_q))
+  `ALB_COVER(cov_held_at_high, tag_q[1].valid && (|(held_q & at_high_q & above)))
+  `ALB_COVER(cov_held_below, tag_q[1].valid && (|(held_q & below)))
 
   // Clamps in the look-ahead of a coded firing
   logic beyond_line;
