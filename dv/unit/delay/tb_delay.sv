@@ -17,9 +17,11 @@ module tb_delay;
   localparam int LOOKAHEAD = 256 / SPC;
   localparam int END_CLAMP_FIRING = 2;
   localparam int LATENCY = 6;
-  localparam int FIRINGS = 10;
-  localparam int MAX_CYCLES = 60000;
-  localparam int RESET_FIRING = FIRINGS - 3;
+  localparam int FIRINGS = 18;
+  localparam int MAX_CYCLES = 110000;
+  localparam int RESET_FIRING = 7;
+  localparam int FALLING_FIRST = 10;
+  localparam int HELD_HIGH_RING = NUM_RINGS - 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -92,6 +94,9 @@ module tb_delay;
   int             firing;
   bit [ADC_W-1:0] sample                [NUM_RINGS] [];
   int             law                   [NUM_RINGS] [];
+  int             run                   [NUM_RINGS] [];
+  int             tx_rho_sq;
+  int             tx_sag;
   bit             active = 1'b0;
 
   int             passed = 0;
@@ -105,6 +110,13 @@ module tb_delay;
   int             clamped_low_past = 0;
   int             firings_past = 0;
   int             crossings             [      SPC];
+  int             held_clamped = 0;
+  int             held_unclamped = 0;
+  int             held_low = 0;
+  int             recoveries = 0;
+  int             steepest_falls = 0;
+  int             lower_restarts = 0;
+  int             previous_top          [NUM_RINGS];
 
   `define CHECK(cond, message) \
     if (cond) begin \
@@ -125,23 +137,137 @@ module tb_delay;
     return result;
   endfunction
 
-  // Focus law of a legal ring geometry, in 1/16 sample
-  function automatic int focus_law(int rho_sq, int sag, int k);
+  // Rounded square root of R + (8 k - S)^2
+  function automatic longint leg_radicand(int rho_sq, int sag, int k);
     longint term;
-    longint radicand;
+    term = 8 * longint'(k) - longint'(sag);
+    return longint'(rho_sq) + term * term;
+  endfunction
+
+  function automatic longint round_root(longint radicand);
     longint root;
-    term     = 8 * longint'(k) - longint'(sag);
-    radicand = longint'(rho_sq) + term * term;
-    root     = longint'($floor($sqrt(real'(radicand))));
+    root = longint'($floor($sqrt(real'(radicand))));
     while (root * root > radicand) root--;
     while ((root + 1) * (root + 1) <= radicand) root++;
     if (radicand - root * root > root) root++;
-    return 8 * k + int'(root);
+    return root;
   endfunction
+
+  // Focus law of a legal ring geometry, in 1/16 sample
+  function automatic int focus_law(int rho_sq, int sag, int k);
+    return 8 * k + int'(round_root(leg_radicand(rho_sq, sag, k)));
+  endfunction
+
+  // Two-way law of a transmitting and a receiving ring, in 1/16 sample
+  function automatic int two_way_law(int rho_t, int sag_t, int rho_r, int sag_r, int k);
+    longint q_t;
+    longint q_r;
+    longint s_t;
+    longint s_r;
+    longint e_t;
+    longint e_r;
+    longint carry;
+    q_t   = leg_radicand(rho_t, sag_t, k);
+    q_r   = leg_radicand(rho_r, sag_r, k);
+    s_t   = round_root(q_t);
+    s_r   = round_root(q_r);
+    e_t   = q_t - s_t * s_t;
+    e_r   = q_r - s_r * s_r;
+    carry = 0;
+    if (e_r > 0 && e_t * s_r + s_t * (e_r - s_r) > 0) carry = 1;
+    if (e_r < 0 && e_t * s_r + s_t * (e_r + s_r) < 0) carry = -1;
+    return int'(s_t + s_r + carry);
+  endfunction
+
+  // Index of every sample held at its running maximum within the firing
+  task automatic hold_indices();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (run[r].size() > 0) previous_top[r] = run[r][run[r].size()-1];
+      run[r] = new[law[r].size()];
+      for (int k = 0; k < law[r].size(); k++) begin
+        int index;
+        index     = law[r][k] >> PHASE_W;
+        run[r][k] = (k > 0 && run[r][k-1] > index) ? run[r][k-1] : index;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Stimulus choice
   // ---------------------------------------------------------------------------
+  // Positive sags with a small radius make the near-field two-way law fall
+  task automatic random_geometry(output int rho_sq, output int sag);
+    case (rand_range(
+        0, 3
+    ))
+      0: begin
+        rho_sq = RHO_SQ_MIN;
+        sag    = rand_range(3500, SAG_MAX);
+      end
+      1: begin
+        rho_sq = rand_range(RHO_SQ_MIN, 4 * RHO_SQ_MIN);
+        sag    = rand_range(0, SAG_MAX);
+      end
+      2: begin
+        rho_sq = 0;
+        sag    = rand_range(SAG_MIN, 0);
+      end
+      default: begin
+        rho_sq = rand_range(RHO_SQ_MIN, (1 << RHO_SQ_W) - 1);
+        sag    = rand_range(SAG_MIN, SAG_MAX);
+      end
+    endcase
+  endtask
+
+  // Laws that fall by up to one sample per sample, hold flat and recover
+  task automatic falling_law(int r);
+    int samples;
+    int value;
+    int slope;
+    int segment;
+    samples = SPC * beam_words;
+
+    // Held above the upper limit while the own index sits on it
+    if (firing == FALLING_FIRST && r == HELD_HIGH_RING) begin
+      for (int k = 0; k < samples; k++) begin
+        law[r][k] = 16 * ((k < 12) ? k + 262 : k + 252) + rand_range(0, 15);
+      end
+      return;
+    end
+
+    if (rand_range(0, 1) == 0) begin
+      int rho_sq;
+      int sag;
+      random_geometry(rho_sq, sag);
+      for (int k = 0; k < samples; k++) begin
+        law[r][k] = two_way_law(tx_rho_sq, tx_sag, rho_sq, sag, k);
+      end
+      return;
+    end
+
+    value   = rand_range(0, 300 * 16);
+    segment = 0;
+    slope   = 0;
+    for (int k = 0; k < samples; k++) begin
+      if (segment == 0) begin
+        segment = rand_range(1, 40);
+        case (rand_range(
+            0, 5
+        ))
+          0:       slope = 0;
+          1:       slope = -16;
+          2:       slope = rand_range(-16, -1);
+          3:       slope = 16;
+          default: slope = rand_range(-16, 16);
+        endcase
+      end
+      segment--;
+      law[r][k] = value;
+      value += slope;
+      if (value < 0) value = 0;
+    end
+  endtask
+
   task automatic new_firing(int first_cycle);
     int samples;
     start = first_cycle;
@@ -161,6 +287,7 @@ module tb_delay;
     if (firing == 1) coded = 1'b0;
     if (firing == END_CLAMP_FIRING) coded = 1'b1;
     beam_words = coded ? out_words + LOOKAHEAD : out_words;
+    if (firing >= FALLING_FIRST) random_geometry(tx_rho_sq, tx_sag);
 
     samples = SPC * (beam_words + EXTRA);
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -172,6 +299,11 @@ module tb_delay;
       for (int j = 0; j < samples; j++) sample[r][j] = ADC_W'(rand32());
 
       law[r] = new[SPC * beam_words];
+
+      if (firing >= FALLING_FIRST) begin
+        falling_law(r);
+        continue;
+      end
 
       // Laws that sit on and past both clamp limits up to the last sample
       if (firing == END_CLAMP_FIRING && r < 4) begin
@@ -230,6 +362,8 @@ module tb_delay;
         if (value >= (1 << (DINT_W + PHASE_W))) value = (1 << (DINT_W + PHASE_W)) - 1;
       end
     end
+
+    hold_indices();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -294,7 +428,7 @@ module tb_delay;
 
           k       = SPC * w + l;
           index   = law[r][k] >> PHASE_W;
-          used    = clamped_index(index, k);
+          used    = clamped_index(run[r][k], k);
           offset  = int'(win_offset[r][l]);
           taps_ok = 1'b1;
           for (int t = 0; t < TAPS; t++) begin
@@ -309,10 +443,18 @@ module tb_delay;
           if (k >= LINE_MAX && used < index) clamped_high_past++;
           if (k == LINE_MAX && r == 0) firings_past++;
           if (k > 0 && ((used + PRE_ROLL - 3) % SPC) == 0 && used != clamped_index(
-                  law[r][k-1] >> PHASE_W, k - 1
+                  run[r][k-1], k - 1
               )) begin
             crossings[l]++;
           end
+
+          // Held, falling and recovering samples
+          if (run[r][k] > index && used != index) held_clamped++;
+          if (run[r][k] > index && used == index) held_unclamped++;
+          if (run[r][k] > index && used > run[r][k]) held_low++;
+          if (k > 0 && run[r][k-1] > (law[r][k-1] >> PHASE_W) && run[r][k] == index) recoveries++;
+          if (k > 0 && law[r][k] - law[r][k-1] <= -16) steepest_falls++;
+          if (k == 0 && firing > FALLING_FIRST && index < previous_top[r]) lower_restarts++;
 
           `CHECK(
               taps_ok && int'(win_phase[r][l]) == (law[r][k] & 15) &&
@@ -341,6 +483,7 @@ module tb_delay;
     rng_state = seed * 32'h9E37_79B9 + 32'h0BAD_5EED;
     if (rng_state == 0) rng_state = 1;
     for (int l = 0; l < SPC; l++) crossings[l] = 0;
+    for (int r = 0; r < NUM_RINGS; r++) previous_top[r] = 0;
 
     acq_tag   = '0;
     delay_tag = '0;
@@ -403,10 +546,20 @@ module tb_delay;
            ("build %0d seed %0d: %0d firings past sample %0d, clamps there high %0d low %0d",
             BUILD, seed, firings_past, LINE_MAX - 1, clamped_high_past, clamped_low_past))
 
+    `CHECK(held_clamped > 0 && held_unclamped > 0 && held_low > 0 && recoveries > 0,
+           ("build %0d seed %0d: held samples clamped %0d unclamped %0d below %0d, recoveries %0d",
+            BUILD, seed, held_clamped, held_unclamped, held_low, recoveries))
+    `CHECK(steepest_falls > 0 && lower_restarts > 0,
+           ("build %0d seed %0d: falls of one sample %0d, firings starting lower %0d", BUILD, seed,
+            steepest_falls, lower_restarts))
+
     $display(
         "tb_delay: %0d firings, clamps high %0d low %0d, past sample %0d high %0d low %0d, crossings by lane %p",
         firing, clamped_high, clamped_low, LINE_MAX - 1, clamped_high_past, clamped_low_past,
         crossings);
+    $display(
+        "tb_delay: held samples clamped %0d unclamped %0d below %0d, recoveries %0d, falls of one sample %0d, firings starting lower %0d",
+        held_clamped, held_unclamped, held_low, recoveries, steepest_falls, lower_restarts);
     $display("tb_delay: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
