@@ -349,6 +349,21 @@ inside the window (``win_offset_o``), the phase (``win_phase_o``) and whether
 the index was clamped (``win_clamp_o``). The window starts on a word
 boundary and advances by at most one word per clock. Window samples that hold no tap of any lane are don't-care.
 
+The index of each ring is held at its running maximum within the firing
+before the clamp, as section 4.6 of the interface specification requires. The
+maximum over the lanes of a word is formed from the delay ports in a prefix
+tree of log2 SPC compare levels, and each lane then takes the larger of that
+value and the top lane of the previous word, which the input register still
+holds. The loop from word to word is therefore one compare and one
+multiplexer, and it restarts at the first word of every firing. The maximum
+adds no stage, so ``DM_LATENCY`` is unchanged. A held sample is flagged as
+clamped unless its own index lies exactly on the upper limit, where the
+clamp returns that index. Two bits per lane of the input register (held,
+and on the upper limit) carry these conditions to the clamp stage in place of
+the incoming index.
+The receive law never decreases, and a line without the sta flag gives the
+same windows and flags as before.
+
 5.7 FIR bank
 ------------
 
