@@ -137,7 +137,7 @@ module tb_delay;
     return result;
   endfunction
 
-  // Rounded square root of R + (8 k - S)^2
+  // Radicand R + (8 k - S)^2 of one leg and its rounded root
   function automatic longint leg_radicand(int rho_sq, int sag, int k);
     longint term;
     term = 8 * longint'(k) - longint'(sag);
