@@ -381,5 +381,5 @@ listed below with the review's findings.
    * - DR-48
      - Large build, rings with positive sag near 4,000 (in 1/16 sample) and R = 2\ :sup:`20`. Each leg of the two-way law changes by 8 (8 k - S) / sqrt(Q) per sample, so while 8 k < S both legs fall, and n drops by up to one sample per sample in the first few hundred samples. The delay memory's window only moves forward, so it read stale taps there, its window assertions fired, and the records differed from the model at samples 3 to 40 of lines whose weights were still zero.
      - major
-     - Within a firing the index of each ring is held at its running maximum before the clamp of section 4.6, and a held sample counts as clamped, so it sets the delay-range flag only where it is weighted. The receive law never decreases, so other lines are unchanged.
+     - Within a firing the index of each ring is held at its running maximum before the clamp of section 4.6, and a sample whose index this changes counts as clamped, so it sets the delay-range flag only where it is weighted. The specification gives the depth to which the index can be held, and firmware sets the join depths past it. The receive law never decreases, so other lines are unchanged.
      - top-level tests ``sta_random``, ``sta_far_field`` and ``sta_sparse_masks``, delay memory unit test
