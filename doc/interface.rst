@@ -693,7 +693,7 @@ two-way delay can fall with k. The rule of section 4.6 then holds the index at
 its earlier maximum until the delay has risen past it again, which can take
 about as many samples again as the fall did. For example, with
 R\ :sub:`t` = R\ :sub:`r` = 2\ :sup:`20` and S\ :sub:`t` = S\ :sub:`r` = 1,768,
-n falls from 255 at k = 0 to 128 at k = 221 and is held at 255 up to
+n falls from 255 at k = 0 to 128 near k = 210 and is held at 255 up to
 k = 441. A sample whose index the rule changes counts as clamped, so firmware
 sets the join depths of the rings of positive sag past that depth. In the far field each leg of the law
 falls behind k by about its ring's sag, so the taps of a weighted sample stay
