@@ -266,7 +266,7 @@ by the FIR.
 4.9 Zone blending
 -----------------
 
-The line is built in a buffer of 21-bit values with two fractional bits. Let x
+The line is built in a buffer of 23-bit values with two fractional bits. Let x
 be the firing's sample at output sample k (the beam sample of an uncoded
 firing, the compressed sample of a coded one) and v = 4 x. A firing of zone
 z\ :sub:`j` writes or sends only k < E\ :sub:`j`. The first firing of the line
@@ -291,8 +291,9 @@ After the last firing the line sample is
 
 and a saturation sets the line's saturation flag. A single-zone line without a
 shot B therefore carries its samples unchanged. Without a shot B the stored
-value always lies between b and v, so only the sum of two shots can saturate
-here.
+value always lies between b and v, so on a zoned line only the sum of two
+shots can saturate here. An STA line sums its firings by the rule of
+section 4.18.
 Crossfades never overlap and never run past the line, because the commit
 checks of section 7.3 refuse such a set.
 
@@ -687,10 +688,14 @@ in sections 4.6 and 4.7.
 
 **Window.** The window and clamp of section 4.6 apply unchanged. Each leg of
 the law changes by 8 (8 k - S) / sqrt(Q) per output sample, which is negative
-while 8 k < S, so at depths shallower than the sags of both rings the two-way
-delay can fall with k. There the index is held by the rule of section 4.6 and
-the sample counts as clamped. The join depths of a usual aperture lie far
-deeper, so such samples carry no weight. In the far field each leg of the law
+while 8 k < S, so at depths shallower than the sags of the two rings the
+two-way delay can fall with k. The rule of section 4.6 then holds the index at
+its earlier maximum until the delay has risen past it again, which can take
+about as many samples again as the fall did. For example, with
+R\ :sub:`t` = R\ :sub:`r` = 2\ :sup:`20` and S\ :sub:`t` = S\ :sub:`r` = 1,768,
+n falls from 255 at k = 0 to 128 near k = 210 and is held at 255 up to
+k = 441. A sample whose index the rule changes counts as clamped, so firmware
+sets the join depths of the rings of positive sag past that depth. In the far field each leg of the law
 falls behind k by about its ring's sag, so the taps of a weighted sample stay
 inside the window only while
 
