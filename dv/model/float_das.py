@@ -503,6 +503,13 @@ def residual_bound(rings):
     return 1 + rings // 2
 
 
+def unclipped(out, how):
+    """Refuses a line with samples at the 18-bit limit, which no float model follows."""
+    clipped = int(np.count_nonzero((out == BEAM_MIN) | (out == BEAM_MAX)))
+    if clipped:
+        raise MeasureError(f"{clipped} output samples at the 18-bit limit, {how}")
+
+
 def measure_line(capture, header, line, name, where):
     """Error of one line against the float model, and the figure lines it prints."""
     samples = header["samples"]
@@ -510,10 +517,7 @@ def measure_line(capture, header, line, name, where):
     notes = []
     failed = False
     if header["coded"]:
-        clipped = int(np.count_nonzero((out == BEAM_MIN) | (out == BEAM_MAX)))
-        if clipped:
-            raise MeasureError(f"{clipped} output samples at the 18-bit limit, "
-                               "the plan must keep the compressed line inside it")
+        unclipped(out, "the plan must keep the compressed line inside it")
         error = out - compressed_line(capture, name)
         notes.append(f"line at {level(out):.1f} dBFS RMS")
         if line.get("full_scale"):
@@ -551,10 +555,7 @@ def measure_line(capture, header, line, name, where):
                 text += ", shots not exactly negated, no bound applies"
             notes.append(text)
     elif header["sta"]:
-        clipped = int(np.count_nonzero((out == BEAM_MIN) | (out == BEAM_MAX)))
-        if clipped:
-            raise MeasureError(f"{clipped} output samples at the 18-bit limit, the shift "
-                               "must keep the summed line inside it")
+        unclipped(out, "the shift must keep the summed line inside it")
         error = out - sta_line(capture, name)
         peak = int(np.max(np.abs(out)))
         notes.append(f"{len(capture['shots'])} firings, line at {level(out):.1f} dBFS RMS, peak "
