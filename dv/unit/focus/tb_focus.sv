@@ -427,6 +427,10 @@ module tb_focus;
     expect_start    = 1'b1;
     @(negedge clk);
     fire.valid = 1'b0;
+
+    // The descriptor means nothing outside its strobe
+    fire.sta     = 1'($urandom);
+    fire.tx_ring = RING_W'($urandom);
     repeat (RX_MIN - 1) @(negedge clk);
     rx_start = 1'b1;
     @(negedge clk);
@@ -469,6 +473,10 @@ module tb_focus;
     expect_start    = 1'b1;
     @(negedge clk);
     fire.valid = 1'b0;
+
+    // The descriptor means nothing outside its strobe
+    fire.sta     = 1'($urandom);
+    fire.tx_ring = RING_W'($urandom);
     repeat (rx_delay - 1) @(negedge clk);
     rx_start = 1'b1;
     @(negedge clk);
