@@ -747,7 +747,17 @@ during it are refused and counted.
 **Probe motion.** The probe moves during the line, so each firing sees the
 target from a slightly different place. The lateral shift between the first
 and the last firing is v\ :sub:`sweep` (F - 1) T\ :sub:`F` / 64 MHz, where
-T\ :sub:`F` is the firing time above.
+T\ :sub:`F` is the firing time above. With every ring transmitting, ``make sta``
+measures a loss of the point-target peak of 1 dB at a shift of W / 1.83 (large
+build) and W / 1.94 (small build), where W is the STA line's own -6 dB width,
+and of 3 dB at a shift of about W. To keep the loss below 1 dB the sweep must
+therefore satisfy
+
+   v\ :sub:`sweep` < W / (2 (F - 1) T\ :sub:`F`).
+
+For example, with W = 100 um, eight firings and 4,096-sample lines in the
+large build ((F - 1) T\ :sub:`F` = 123 us) the sweep must stay below
+0.4 m/s.
 
 5. Records
 ==========
