@@ -426,9 +426,17 @@ module tb_top
       real rho = $sqrt(real'(line.cfg.rho_sq[r]) / 256.0);
       real sag_value = real'(line.cfg.sag[r]) / 16.0;
       foreach (scatter_depth[i]) begin
+        real depth = scatter_depth_at(i, elapsed);
+        real position = u_front_end.arrival(depth, rho, sag_value);
         if (!scatter_heard(i, firing)) continue;
-        u_front_end.add_echo(r, firing.t0_cycle, line.cfg.rx_origin[firing.zone],
-                             u_front_end.arrival(scatter_depth_at(i, elapsed), rho, sag_value),
+
+        // the transmit leg of an STA firing runs from its own ring, not from the axis
+        if (firing.sta) begin
+          int t = firing.tx_ring;
+          position += u_front_end.arrival(depth, $sqrt(real'(line.cfg.rho_sq[t]) / 256.0),
+                                          real'(line.cfg.sag[t]) / 16.0) - depth;
+        end
+        u_front_end.add_echo(r, firing.t0_cycle, line.cfg.rx_origin[firing.zone], position,
                              scatter_amp[i]);
       end
     end
@@ -455,7 +463,7 @@ module tb_top
         for (int r = 0; r < NUM_RINGS; r++)
           u_front_end.two_way_ring(r, $sqrt(real'(cfg.rho_sq[r]) / 256.0),
                                    real'(cfg.sag[r]) / 16.0,
-                                   SPC * firing.t0_cycle + cfg.tx_delay[firing.zone][r],
+                                   SPC * firing.t0_cycle + model.transmit_delay(cfg, firing, r),
                                    transmit[r]);
         u_front_end.two_way_end(scatter_amp[i], harmonic);
       end
@@ -486,7 +494,7 @@ module tb_top
     tb_firing firing = line.firings[index];
     int       z = firing.zone;
     int       count = firing.coded ? cfg.code_span(z) : cfg.played_length(cfg.pattern[z]);
-    longint   start = SPC * firing.t0_cycle + cfg.tx_delay[z][ring];
+    longint   start = SPC * firing.t0_cycle + model.transmit_delay(cfg, firing, ring);
     longint   cut = start + count;
     if (index + 1 < line.firings.size()) cut = SPC * line.firings[index+1].t0_cycle;
     transmit = new[count];
@@ -540,6 +548,8 @@ module tb_top
       line.dropped = seen_drop;
     end
     model.expected_record(line, expected, capture_on);
+    if (model.history_lost)
+      check(0, $sformatf("line %0d: STA line older than the pin history", line.number));
     u_cover.code_record(line, model.flag_comp_sat);
     if (capture_on && !line.dropped) write_capture(line, seen);
     if (line.dropped) begin
@@ -595,7 +605,32 @@ module tb_top
     if (mismatches > 0 && (line.cfg.coded_mask() != 0 || line.cfg.inverted_mask() != 0))
       $display("%s", code_summary(line));
     if (mismatches > 0 && line.cfg.doppler) $display("%s", doppler_summary(line));
+    if (mismatches > 0 && line.cfg.sta) $display("%s", sta_summary(line));
   endtask
+
+  // transmit mask, shift and firings of an STA line, printed with a mismatch
+  function automatic string sta_summary(tb_line line);
+    tb_config cfg = line.cfg;
+    string text = $sformatf(
+        "  line %0d: STA mask 0x%02h shift %0d, zone %0d rx_origin %0d, N %0d, dead time %0d",
+        line.number,
+        cfg.sta_mask,
+        cfg.sta_shift,
+        line.firings[0].zone,
+        cfg.rx_origin[line.firings[0].zone],
+        cfg.samples,
+        cfg.dead_time
+    );
+    foreach (line.firings[j])
+      text = {text, $sformatf(
+              "\n  firing %0d: ring %0d, T0 cycle %0d, last word cycle %0d",
+              j,
+              line.firings[j].tx_ring,
+              line.firings[j].t0_cycle,
+              line.firings[j].last_word_cycle
+              )};
+    return text;
+  endfunction
 
   // code set and firings of a line, printed with a mismatch
   function automatic string code_summary(tb_line line);
@@ -909,6 +944,34 @@ module tb_top
     end
   endtask
 
+  // LINE_MODE keeps the shadow's other fields, so call this after bf_line
+  task automatic set_sta(int mask, int shift, bit enable = 1);
+    tb_config shadow = u_apb.shadow;
+    shadow.sta       = enable;
+    shadow.sta_mask  = mask & shadow.ring_mask();
+    shadow.sta_shift = shift & 3;
+    u_apb.write(REG_LINE_MODE, shadow.line_mode_word());
+    u_apb.write(REG_LINE_STA, shadow.line_sta_word());
+  endtask
+
+  // Uncoded zone of an STA line, the only one in the zone mask. Its transmit
+  // delays, start and blend are random, because the line must ignore them.
+  task automatic sta_zone(int zone, int pattern, int rx_origin);
+    int delays[MAX_RINGS];
+    foreach (delays[r]) delays[r] = $urandom_range(160);
+    u_apb.bf_zone(zone, delays, pattern, $urandom_range(400), $urandom_range(400), rx_origin);
+    clear_code(zone);
+  endtask
+
+  // STA line of one zone with the shadow's rings, banks and patterns
+  task automatic sta_line(int samples, int zone, int pattern, int mask, int shift, int rx_origin,
+                          int dead_time = 0, int blank_guard = 0, int mode = 0, int decim = 0,
+                          int nco = 0);
+    sta_zone(zone, pattern, rx_origin);
+    u_apb.bf_line(samples, 1 << zone, 0, dead_time, blank_guard, mode, decim, nco);
+    set_sta(mask, shift);
+  endtask
+
   // commit with scanning disabled, applied once STATUS.BUSY clears
   task automatic commit_now();
     longint armed_cycle;
@@ -1134,6 +1197,7 @@ module tb_top
   `include "tb_tests.svh"
   `include "tb_tests_coded.svh"
   `include "tb_tests_doppler.svh"
+  `include "tb_tests_sta.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1155,7 +1219,7 @@ module tb_top
     u_pulser.model = model;
 
     apply_reset(5);
-    if (known_test(test_name) || known_doppler_test(test_name)) begin
+    if (known_test(test_name) || known_doppler_test(test_name) || known_sta_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
