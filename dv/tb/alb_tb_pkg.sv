@@ -528,12 +528,23 @@ package alb_tb_pkg;
   // ---------------------------------------------------------------------------
   // ADC pin history
   // ---------------------------------------------------------------------------
+  // pins of one cycle, held while a fired line still needs them
+  class tb_adc_row;
+    shortint value [MAX_RINGS][MAX_SPC];
+    bit      over  [MAX_RINGS][MAX_SPC];
+    int      claims;
+  endclass
+
+  // The newest HISTORY_DEPTH cycles stay in a ring for reads after a record.
+  // The cycles that a fired line acquires are also held until its record is
+  // checked, so an ensemble of any length and PRI can be computed.
   class tb_adc_history;
-    int      rings;
-    int      spc;
-    shortint value  [HISTORY_DEPTH][MAX_RINGS][MAX_SPC];
-    bit      over   [HISTORY_DEPTH][MAX_RINGS][MAX_SPC];
-    longint  newest;
+    int        rings;
+    int        spc;
+    shortint   value  [HISTORY_DEPTH][MAX_RINGS][MAX_SPC];
+    bit        over   [HISTORY_DEPTH][MAX_RINGS][MAX_SPC];
+    longint    newest;
+    tb_adc_row held   [longint];
 
     function new(int rings_in, int spc_in);
       rings  = rings_in;
@@ -546,19 +557,69 @@ package alb_tb_pkg;
       value[slot][ring][lane] = shortint'(sample);
       over[slot][ring][lane]  = flag;
       if (cycle > newest) newest = cycle;
+      if (held.exists(cycle)) begin
+        held[cycle].value[ring][lane] = shortint'(sample);
+        held[cycle].over[ring][lane]  = flag;
+      end
+    endfunction
+
+    function bit in_ring(longint cycle);
+      return cycle <= newest && newest - cycle < HISTORY_DEPTH - 1;
+    endfunction
+
+    // times before 0 and cycles not yet sampled read as 0
+    function bit holds(longint t);
+      longint cycle = t / spc;
+      return t < 0 || cycle > newest || in_ring(cycle) || held.exists(cycle);
     endfunction
 
     // sample of ring r at absolute sample time t
     function int sample (int ring, longint t);
       longint cycle = t / spc;
-      if (t < 0 || cycle > newest || newest - cycle >= HISTORY_DEPTH - 1) return 0;
-      return value[int'(cycle%HISTORY_DEPTH)][ring][int'(t%spc)];
+      int lane = int'(t % spc);
+      if (t < 0 || cycle > newest) return 0;
+      if (in_ring(cycle)) return value[int'(cycle%HISTORY_DEPTH)][ring][lane];
+      if (held.exists(cycle)) return held[cycle].value[ring][lane];
+      return 0;
     endfunction
 
     function bit flag(int ring, longint t);
       longint cycle = t / spc;
-      if (t < 0 || cycle > newest || newest - cycle >= HISTORY_DEPTH - 1) return 0;
-      return over[int'(cycle%HISTORY_DEPTH)][ring][int'(t%spc)];
+      int lane = int'(t % spc);
+      if (t < 0 || cycle > newest) return 0;
+      if (in_ring(cycle)) return over[int'(cycle%HISTORY_DEPTH)][ring][lane];
+      if (held.exists(cycle)) return held[cycle].over[ring][lane];
+      return 0;
+    endfunction
+
+    // Claims cycles first .. last. A cycle that has already left the ring is
+    // not created, so that a read of it still shows as lost.
+    function void keep(longint first, longint last);
+      for (longint c = first; c <= last; c++) begin
+        if (!held.exists(c)) begin
+          tb_adc_row row;
+          if (c <= newest && !in_ring(c)) continue;
+          row = new();
+          if (c <= newest) begin
+            row.value = value[int'(c%HISTORY_DEPTH)];
+            row.over  = over[int'(c%HISTORY_DEPTH)];
+          end
+          held[c] = row;
+        end
+        held[c].claims++;
+      end
+    endfunction
+
+    function void forget(longint first, longint last);
+      for (longint c = first; c <= last; c++) begin
+        if (!held.exists(c)) continue;
+        held[c].claims--;
+        if (held[c].claims <= 0) held.delete(c);
+      end
+    endfunction
+
+    function void forget_all();
+      held.delete();
     endfunction
   endclass
 
@@ -596,6 +657,7 @@ package alb_tb_pkg;
     tb_firing firings      [$];
     longint   done_cycle;
     longint   admit_cycle;
+    bit       pins_held;
 
     // Doppler members, fire strobe cycles
     longint   member_start [$];
@@ -627,7 +689,7 @@ package alb_tb_pkg;
     bit            flag_comp_sat;
     bit            flag_pri_late;
 
-    // an STA line read pin history older than the history keeps
+    // the last line read pins that the history no longer holds
     bit            history_lost;
 
     // last Doppler line: IQ pairs of each member, per-cell and gated sums
@@ -855,6 +917,35 @@ package alb_tb_pkg;
       return firing.sta ? 0 : cfg.tx_delay[firing.zone][ring];
     endfunction
 
+    // Pin cycles that a firing acquires, pre-roll and deskew included
+    function void acquisition_cycles(tb_line line, tb_firing firing, output longint first,
+                                     output longint last);
+      longint origin = spc * firing.t0_cycle + line.cfg.rx_origin[firing.zone];
+      longint low = origin + ACQ_FIRST;
+      first = (low < 0) ? 0 : low / spc;
+      last  = (origin + spc * firing.beam_words + ACQ_TAIL - 1 + DESKEW_MAX) / spc;
+    endfunction
+
+    // hold the pins of a fired line until its record is checked
+    function void keep_line(tb_line line);
+      foreach (line.firings[j]) begin
+        longint first, last;
+        acquisition_cycles(line, line.firings[j], first, last);
+        history.keep(first, last);
+      end
+      line.pins_held = 1;
+    endfunction
+
+    function void forget_line(tb_line line);
+      if (!line.pins_held) return;
+      foreach (line.firings[j]) begin
+        longint first, last;
+        acquisition_cycles(line, line.firings[j], first, last);
+        history.forget(first, last);
+      end
+      line.pins_held = 0;
+    endfunction
+
     // acquired sample after blanking, and the overrange flag it contributes
     function void acquire(tb_line line, tb_firing firing, int ring, int index, output int value,
                           output bit flag);
@@ -872,7 +963,7 @@ package alb_tb_pkg;
         value = history.sample(ring, t);
         flag  = history.flag(ring, t);
       end
-      if (firing.sta && t >= 0 && history.newest - t / spc >= HISTORY_DEPTH - 1) history_lost = 1;
+      if (!history.holds(t)) history_lost = 1;
     endfunction
 
     // beam samples of one firing, k = 0 .. SPC W - 1
@@ -1148,7 +1239,10 @@ package alb_tb_pkg;
       beats.delete();
       beats.push_back(header0(line));
       beats.push_back(header1(line));
-      if (line.dropped) return;
+      if (line.dropped) begin
+        forget_line(line);
+        return;
+      end
       if (line.cfg.doppler) doppler_line(line, out, keep_acq);
       else begin
         line_samples(line, out, keep_acq);
@@ -1179,6 +1273,7 @@ package alb_tb_pkg;
       trailer[27:24] = 4'(line.cfg.inverted_mask());
       trailer[63:32] = 32'(line.number);
       beats.push_back(trailer);
+      forget_line(line);
     endfunction
 
     // pulser code of ring r at absolute sample time t for one firing
@@ -1327,6 +1422,7 @@ package alb_tb_pkg;
       count_illegal = 0;
       steps         = 0;
       fifo_room     = FIFO_BEATS;
+      if (model != null && model.history != null) model.history.forget_all();
     endfunction
 
     function bit in_flight(longint cycle);
@@ -1549,6 +1645,7 @@ package alb_tb_pkg;
       line.timestamp    = (cycle + TX_LATENCY - TX_TO_DECODE - FIRE_TO_T0 - reset_cycle) &
           64'hFFFF_FFFF;
       model.schedule(line, cycle + TX_LATENCY - TX_TO_DECODE);
+      model.keep_line(line);
       last_fired  = line;
       frame_ended = 0;
       count_fired++;

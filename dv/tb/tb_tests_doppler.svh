@@ -10,10 +10,6 @@ localparam int DOPPLER_ONE = 1 << WALL_SHIFT;
 localparam int DOPPLER_TAP_MAX = (1 << (WALL_COEF_W - 1)) - 1;
 localparam int DOPPLER_WORD_LIMIT = 1 << (PAYLOAD_W - 1);
 
-// Longest ensemble of the random test. The model reads member 0 from the pin
-// history when the record arrives, which may be a stall later.
-localparam longint DOPPLER_LINE_CYCLES = 20000;
-
 // fixed cycles of one firing, and the compressor lead of a coded one
 function automatic int doppler_firing_fixed();
   return (BUILD == BUILD_LARGE) ? 101 : 172;
@@ -1217,9 +1213,9 @@ task automatic test_doppler_random();
     int taps[WALL_TAPS];
     int samples = random_samples(64, ($urandom_range(3) == 0) ? 1024 : 384);
     int decim = $urandom_range(DECIM_8, DECIM_4);
-    int ensemble = $urandom_range(MEMBERS_MAX, 2);
+    int ensemble = (i == 0) ? MEMBERS_MAX : $urandom_range(MEMBERS_MAX, 2);
     int wall = $urandom_range((ensemble - 2 > 3) ? 3 : ensemble - 2);
-    int zone_count = $urandom_range(ZONES, 1);
+    int zone_count = (i == 0) ? $urandom_range(ZONES, 2) : $urandom_range(ZONES, 1);
     int mask;
     int pick;
     longint duration;
@@ -1239,14 +1235,7 @@ task automatic test_doppler_random();
     end
     u_apb.bf_line(samples, mask, 0, $urandom_range(12), $urandom_range(12), MODE_IQ, decim,
                   $urandom_range(16'hFFFF));
-
-    // the whole ensemble stays inside the pin history
     duration = doppler_member_cycles(u_apb.shadow);
-    while (ensemble > wall + 2 && ensemble * duration > DOPPLER_LINE_CYCLES) ensemble--;
-    if (ensemble * duration > DOPPLER_LINE_CYCLES) begin
-      wall = 0;
-      ensemble = 2;
-    end
     pick = $urandom_range(7);
     pri = (pick == 0) ? 0 : (pick == 1) ? int'(duration) - 1 - $urandom_range(30) :
         int'(duration) + $urandom_range(400);
