@@ -14,6 +14,7 @@ package alb_tb_pkg;
   localparam int ACQ_FIRST = -PRE_ROLL;
   localparam int ACQ_TAIL = L_WIN;
   localparam int TX_TO_DECODE = 16;
+  localparam int STEP_DECISION = 19;
   localparam int DONE_AFTER = IQ_RF_LATENCY + LINE_DONE_LATENCY;
   localparam int DECODER_SETTLE = 32;
   localparam int SCAN_CLEAR_CYCLES = 512;
@@ -1582,6 +1583,10 @@ package alb_tb_pkg;
       int n = active.scan_count;
       int entry = -1;
       bit armed_before;
+
+      // The decoder sees the step in `cycle`, and the block decides it three
+      // cycles later with the line state of that cycle.
+      longint decision = cycle + STEP_DECISION - TX_TO_DECODE;
       count = sign_extend(count + delta, POS_W);
       steps++;
 
@@ -1603,7 +1608,7 @@ package alb_tb_pkg;
       end
 
       // commit, then the crossing with the set now active
-      try_commit(cycle);
+      try_commit(decision);
       n = active.scan_count;
       armed_before = armed;
       check_arm();
@@ -1616,7 +1621,7 @@ package alb_tb_pkg;
           (delta > 0 || active.bidirectional) && !candidate_seen[entry]) begin
         candidate_seen[entry] = 1;
         if (in_flight(
-                cycle
+                decision
             ) || fifo_room < RECORD_HDR ||
                 (last_fired != null && cycle - last_fired.decode_cycle < active.min_period)) begin
           count_refused++;
