@@ -549,7 +549,7 @@ module tb_top
     end
     model.expected_record(line, expected, capture_on);
     if (model.history_lost)
-      check(0, $sformatf("line %0d: STA line older than the pin history", line.number));
+      check(0, $sformatf("line %0d: pins no longer held by the history", line.number));
     u_cover.code_record(line, model.flag_comp_sat);
     if (capture_on && !line.dropped) write_capture(line, seen);
     if (line.dropped) begin
@@ -1198,6 +1198,7 @@ module tb_top
   `include "tb_tests_coded.svh"
   `include "tb_tests_doppler.svh"
   `include "tb_tests_sta.svh"
+  `include "tb_tests_linedone.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1219,7 +1220,8 @@ module tb_top
     u_pulser.model = model;
 
     apply_reset(5);
-    if (known_test(test_name) || known_doppler_test(test_name) || known_sta_test(test_name)) begin
+    if (known_test(test_name) || known_doppler_test(test_name) || known_sta_test(test_name) ||
+        known_linedone_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
