@@ -574,23 +574,34 @@ package alb_tb_pkg;
       return t < 0 || cycle > newest || in_ring(cycle) || held.exists(cycle);
     endfunction
 
-    // sample of ring r at absolute sample time t
-    function int sample (int ring, longint t);
+    // sample and overrange flag of ring r at absolute sample time t
+    function void read(int ring, longint t, output int sample_value, output bit flag_value);
       longint cycle = t / spc;
       int lane = int'(t % spc);
-      if (t < 0 || cycle > newest) return 0;
-      if (in_ring(cycle)) return value[int'(cycle%HISTORY_DEPTH)][ring][lane];
-      if (held.exists(cycle)) return held[cycle].value[ring][lane];
-      return 0;
+      sample_value = 0;
+      flag_value   = 0;
+      if (t < 0 || cycle > newest) return;
+      if (in_ring(cycle)) begin
+        sample_value = value[int'(cycle%HISTORY_DEPTH)][ring][lane];
+        flag_value   = over[int'(cycle%HISTORY_DEPTH)][ring][lane];
+      end else if (held.exists(cycle)) begin
+        sample_value = held[cycle].value[ring][lane];
+        flag_value   = held[cycle].over[ring][lane];
+      end
+    endfunction
+
+    function int sample (int ring, longint t);
+      int sample_value;
+      bit flag_value;
+      read(ring, t, sample_value, flag_value);
+      return sample_value;
     endfunction
 
     function bit flag(int ring, longint t);
-      longint cycle = t / spc;
-      int lane = int'(t % spc);
-      if (t < 0 || cycle > newest) return 0;
-      if (in_ring(cycle)) return over[int'(cycle%HISTORY_DEPTH)][ring][lane];
-      if (held.exists(cycle)) return held[cycle].over[ring][lane];
-      return 0;
+      int sample_value;
+      bit flag_value;
+      read(ring, t, sample_value, flag_value);
+      return flag_value;
     endfunction
 
     // Claims cycles first .. last. A cycle that has already left the ring is
@@ -960,10 +971,7 @@ package alb_tb_pkg;
       if (relative >= blank_low && relative < blank_high) begin
         value = 0;
         flag  = 0;
-      end else begin
-        value = history.sample(ring, t);
-        flag  = history.flag(ring, t);
-      end
+      end else history.read(ring, t, value, flag);
       if (!history.holds(t)) history_lost = 1;
     endfunction
 
