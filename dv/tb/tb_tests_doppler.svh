@@ -1031,9 +1031,7 @@ task automatic test_doppler_reset();
   clear_seen();
 endtask
 
-// Crossings in any member of an ensemble are refused and counted. Steps keep
-// 40 cycles clear of a line done, where the model and the block could
-// decide the same crossing differently.
+// Crossings in any member of an ensemble are refused and counted
 task automatic test_doppler_refused();
   int taps[WALL_TAPS];
   int later = 0;
@@ -1049,11 +1047,6 @@ task automatic test_doppler_refused();
   refused_before = scan.count_refused;
   for (int i = 0; i < 1000 && (scan.count_fired < 3 || i < 300); i++) begin
     int refused_now = scan.count_refused;
-    if (next_step_crosses(1) && scan.last_fired != null) begin
-      while (cycle + TX_TO_DECODE + 3 >= scan.last_fired.done_cycle - 40 &&
-             cycle + TX_TO_DECODE + 3 <= scan.last_fired.done_cycle + 40)
-      @(posedge clk);
-    end
     u_encoder.step(1);
     u_encoder.hold(30 + $urandom_range(30));
     if (scan.count_refused > refused_now && scan.last_fired != null &&
@@ -1241,6 +1234,10 @@ task automatic test_doppler_random();
         int'(duration) + $urandom_range(400);
     set_doppler(ensemble, doppler_gate(doppler_cells(samples, decim)), wall, pri, taps);
     scan_table(8, 4, 32, 0);
+
+    // four lines of M members, with room for the stalls and the travel
+    watchdog_limit = cycle + 1_000_000 +
+        4 * longint'(ensemble) * ((pri > duration) ? pri : duration);
     commit_now();
     if ($urandom_range(2) == 0) source_random();
     else doppler_mixed_echoes(samples, 4.0, pri, real'($urandom_range(4)));
