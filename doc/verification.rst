@@ -191,7 +191,36 @@ requirements and the design review as below.
    * - ``doppler_bmode``
      - frames of Doppler, RF and IQ lines switched by commits at frame ends, with the header bits read from the records
    * - ``doppler_random``
-     - random ensembles of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds
+     - random ensembles of M = 2 to 16 members of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds, the first set always of 16 members of two to four zones
+   * - ``linedone_zoned``, ``linedone_pair``, ``linedone_iq``, ``linedone_doppler``
+     - after an RF line of two to four zones, a coded pair line, an IQ line and a Doppler ensemble, a crossing decided in the cycle of line done, refused with ``CNT_REFUSED``, ``ERROR.REFUSED`` and no record, and in a separate line a crossing decided in the next cycle, fired and checked against the model
+
+The line-done tests predict line done from the counts of section 9 of the
+interface specification and the cycle C\ :sub:`T0` of the line's last firing,
+which they read at the pulser pins. Every ring plays four positive samples from
+T0 with no transmit delay, and a coded zone has non-zero chips of four samples,
+so each firing makes exactly one run of pulser words. The crossing's encoder
+edge is placed 19 cycles before the intended decision. The lines have 64 to
+256 samples, a random encoder filter, ``LINE_MIN_PERIOD`` 0 and a stream that
+is always ready, so only the in-flight rule can refuse. Each test runs two
+rounds unless ``+linedone_rounds`` says otherwise, and also checks the model's
+line done against the prediction.
+
+The reference model decides a step in the cycle that the specification gives,
+19 cycles after the first sampling edge and three cycles after the decoder
+sees the level, and takes the line state and the commit of that cycle.
+
+The model reads the ADC pins from a history that holds the newest 131,072
+cycles. It also holds the cycles that each fired line acquires until the
+line's record is checked, so an ensemble of any length and T is computed
+exactly, and a line that reads a cycle no longer held fails. Simulation time
+is what bounds T. ``doppler_random`` draws T of 0, up to 31 cycles below a
+member's duration or up to 400 cycles above it, so its longest line (16
+members of four coded pair zones at N = 1,024) lasts about 140,000 cycles in
+the small build. The simulator ran ``doppler_random`` at about 10,000 cycles
+per second (300,000 cycles in 32 s in the large build), so one line of 16
+members at the largest T of 2\ :sup:`20` - 1 cycles would take about half an
+hour, and T stays within a few hundred cycles of a member's duration.
 
 4. Measured targets
 ===================
