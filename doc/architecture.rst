@@ -151,11 +151,16 @@ are don't-care.
 -----------------
 
 ``alb_regfile`` drives the active set (``line_cfg_o``, ``ring_cfg_o``,
-``zone_cfg_o``, ``code_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``)
+``zone_cfg_o``, ``code_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``,
+``doppler_cfg_o``)
 and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 ``tp_enable_o``, and the one-cycle strobe ``enc_preset_o`` for
 ``CMD.ENC_PRESET``). The derived fields ``ring_cfg_o[r].ramp_inc`` and
 ``zone_cfg_o[z].blend_inc`` hold floor(32768 / L), and 0 for L = 0.
+``line_cfg_o.sta_mask`` is 0 in the bits of rings the build does not have,
+because the shadow register never stores them. The STA check is computed from
+the frozen shadow and registered with the other register checks, and it adds
+no cycle to the commit check.
 
 The scan sequencer reads the active scan half through ``scan_rd_en_i`` and
 ``scan_rd_addr_i``. The entry is on ``scan_rd_data_o`` in the next cycle,
@@ -216,6 +221,18 @@ counts a line in flight from the cycle after the decision of its firing step,
 so steps decided in the two cycles before the fire strobe already see it.
 ``ev_fired_o`` pulses with the first fire strobe of each line.
 
+An STA line runs a ring sequence in place of the zone sequence. At the line's
+first firing the sequencer takes the transmit mask, limited to the build's
+``NUM_RINGS`` rings, and each firing takes the lowest ring left, found by a
+priority pick over the eight mask bits. Every firing repeats the line's one
+zone with E = N, and a later firing starts by the dead-time rule as in any
+line, so the line stays one line in flight for refusals, the commit wait and
+the record credit. A line without the STA flag has sta, tx_ring and sta_shift
+at 0 in every descriptor and sta_mask at 0 in its metadata. The sequencer
+relies on the commit check for the single zone, the non-empty mask, the zone's
+clear code flags and the absent Doppler flag, and asserts them at the start of
+every STA line.
+
 5.3 Transmit generator
 ----------------------
 
@@ -228,6 +245,12 @@ the positive and negative codes of the cleaned pattern, so it belongs to its
 own firing and never reaches the cut-off tail of an earlier one. It has no other output, because
 the ingest computes the blanking window from the same configuration.
 
+An STA firing latches a transmit delay of 0 for every ring and a ring enable
+that is set for ``tx_ring`` alone. At the load every other ring takes an empty
+pattern and no chips, so it is off from C\ :sub:`T0` on, and a pattern that it
+still plays from the previous firing is cut at the same word as on the
+transmitting ring. A zoned firing enables every ring and is unchanged.
+
 5.4 ADC ingest
 --------------
 
@@ -237,6 +260,11 @@ samples, and from R on presents acquisition words (``acq_tag_o``,
 overrange mask of the current line from its line-first fire strobe until the
 next one, so it gathers every member of a Doppler line. The ramp checker raises ``tp_error_o[r]`` for one cycle for
 each word of ring r with a mismatch. It is driven from the edge after the one that samples the word.
+
+On an STA firing the ingest latches a transmit delay of 0 for every ring in
+place of the zone's delays, because the pulse of the transmitting ring reaches
+every receiver. Every ring then blanks the window of section 4.18 of the
+interface specification with the same comparators as a zoned firing.
 
 5.5 Focus-law engine
 --------------------
@@ -253,6 +281,62 @@ signs of the five candidate compares, and the correction selects one of four
 next states that are built from rows of full adders. The root is resolved
 once per word in the output register. The square-root pipelines retire one
 digit per stage, which keeps each stage to one subtraction.
+
+Besides the delay, each lane registers its leg of the law for the sample it
+outputs (``leg_o``), the rounded root s and the exact residual
+e = Q - s\ :sup:`2`. The lane forms
+e = m + 1 - d + 128 SPC\ :sup:`2` - 2 step\ :sup:`2` + G from its state, where
+m is the margin, d the drift and G the current root. The terms are summed in
+rows of full adders beside the loop and resolved in the output register, so
+the loop gains no carry chain.
+
+``alb_focus_twoway`` follows the lanes and applies the two-way law of section
+4.18 of the interface specification. It latches the sta flag and the
+transmitting ring t at the fire strobe. The receive delay 8 k + s\ :sub:`r`
+passes the same stages, and a firing without the sta flag takes it, so its
+delays are those of the receive law bit for bit. The stages are given below.
+
+.. table:: Two-way stages
+
+   ======= ====================================================================
+   Stage   Work
+   ======= ====================================================================
+   1       leg of ring t for each lane through a NUM_RINGS-way multiplexer, and
+           for each ring and lane the operand e\ :sub:`r` - s\ :sub:`r` when
+           e\ :sub:`r` > 0 and e\ :sub:`r` + s\ :sub:`r` otherwise
+   2       partial products of e\ :sub:`t` s\ :sub:`r` and of s\ :sub:`t` times
+           the operand, split on the low 9 and high 8 bits of the root, and the
+           sum s\ :sub:`t` + s\ :sub:`r`
+   3       sum of the four partial products in 36 bits, its sign and zero,
+           and c
+   4       final add s\ :sub:`t` + s\ :sub:`r` + c and the law select into
+           ``delay_o``
+   ======= ====================================================================
+
+Every ring and lane has two multipliers of 18 by 17 bits, which makes 64 in
+the large build and 20 in the small build. Stage 3 holds the longest path
+of the stages, the sum of the four partial products and its compare with
+zero.
+
+The four stages are taken out of the delay lead. Word 0 enters the lanes
+delay_lead(SPC) - 6 cycles after ``rx_start_i``, and the lane state, the lane
+output register and the four stages make up the rest, so ``delay_tag_o`` and
+``delay_o`` reach the delay memory at the delay lead of section 9 of the
+interface specification. ``focus_error_o`` is delayed by four cycles to stay
+aligned with the words. The slack of the anchors, the number of cycles
+between a complete set and its load into the lanes, is given below for the
+earliest ``rx_start_i`` (rx_origin = 0). A later set is issued at the load of
+the set before it, so its slack does not depend on the lead and holds for
+coded firings up to beam sample 4,351.
+
+.. table:: Anchor slack
+
+   ============ ======= =======
+   Anchor set   LARGE   SMALL
+   ============ ======= =======
+   Set 0        16      99
+   Later sets   8       84
+   ============ ======= =======
 
 5.6 Delay memory
 ----------------
@@ -281,6 +365,12 @@ weights, sums and rounds as section 4.8 of the interface specification gives.
 ``beam_range_o`` is high with a word in which a clamped lane had a non-zero
 weight, and ``beam_sat_o`` with a word in which the FIR or the sum saturated.
 
+The sta and tx_ring fields of the descriptor are latched at the fire strobe.
+On an STA firing a clamped lane raises ``beam_range_o`` only where the weight
+of ring tx_ring for the same sample is non-zero as well. That weight is
+selected from the ring weights the unit already computes, in the stage that
+forms the flag, so the latency is unchanged.
+
 5.9 Pulse compressor
 --------------------
 
@@ -308,17 +398,31 @@ shift, rounding and saturation.
 
 ``alb_zone_blend`` blends as section 4.9 of the interface specification
 gives, with the shot B rule for the second firing of a pair or an inverted
-pair. The line buffer
-holds 21-bit values, one guard bit above release 1.0, and the final rounding
-saturates and raises ``line_sat_o``. On the last firing it delivers the line words on ``line_tag_o`` and
+pair. The line buffer holds 23-bit values, enough for the sum of eight STA
+firings, and the final rounding saturates and raises ``line_sat_o``. A buffer
+word is 92 bits in the large build and 46 bits in the small build, which the
+wrapper maps to three 1024 x 32 macros and to six 1024 x 16 macros. On the
+last firing it delivers the line words on ``line_tag_o`` and
 ``line_data_o``. ``line_range_o`` and ``line_sat_o`` are high with a line word
 if any word of any firing of the line so far had the flag, counted from the
 line-first strobe, so the last word carries the flags of every member.
 ``line_tag_o`` carries the member index and last-member flag latched with the
 firing. The crossfade product is taken as two partial products of the halves
 of the weight, which the rounding stage adds, so no stage holds a whole
-22 by 17-bit multiply. ``firing_done_o`` pulses with the last word of every
+24 by 17-bit multiply. ``firing_done_o`` pulses with the last word of every
 firing.
+
+An STA firing takes its ramp from entry tx_ring of ``ring_cfg_i`` (join_depth,
+ramp_len and the committed ramp_inc) instead of the zone's start, blend and
+blend_inc, selected at the fire strobe. It runs through the shot B path with
+that ramp as its weight, so the same multiplier forms v a\ :sub:`t`, and
+lanes that read nothing take b = 0 at the ramp weight rather than at full
+weight. The first firing therefore stores u, and every later firing reads the
+whole line and stores b + u (section 4.18 of the interface specification).
+The line rounding adds 2\ :sup:`h+1` and shifts by h + 2, with h latched from
+sta_shift at the strobe and forced to 0 on other lines. The shift is a
+four-way select after the rounding sum, in the same stage. A single-firing
+STA line neither reads nor writes the buffer.
 
 5.11 IQ demodulator
 -------------------
@@ -346,6 +450,11 @@ payload and trailer beats into the output FIFO and drives the stream. It reads
 mode, 2 N / D in IQ mode and 4 C / G on a Doppler line. The trailer takes the
 coded, paired and inverted masks from ``meta_i`` and the PRI-late flag from
 ``pri_late_i`` with the last word.
+
+Header beat 0 bit 6 is ``meta_i.sta``. On an STA line header beat 1 bits 31:24
+hold ``meta_i.sta_mask`` in place of the sign of the position, in line and drop
+records alike. The mask is placed as it arrives, since the sequencer clears
+the bits of rings the build does not have.
 
 5.13 Doppler processor
 ----------------------

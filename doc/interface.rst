@@ -155,7 +155,8 @@ sample at the full sample rate. Pattern sample i (0 <= i < ``LENGTH``) is
 driven at absolute sample time SPC C\ :sub:`T0` + ``tx_delay[r]`` + i, and
 every other sample is off. A pattern of length 0 transmits nothing. A firing
 that starts while a pattern of the previous firing is still playing cuts that
-pattern short. A coded zone transmits a chip sequence instead, as section 4.12
+pattern short. From sample SPC C\ :sub:`T0` of the new firing on, every ring
+drives only what the new firing gives it. A coded zone transmits a chip sequence instead, as section 4.12
 gives.
 
 4.4 Acquisition
@@ -653,7 +654,8 @@ section 4.4.
 
    Q\ :sub:`r`\ (k) = R\ :sub:`r` + (8 k - S\ :sub:`r`)\ :sup:`2`,   s\ :sub:`r` = round( sqrt( Q\ :sub:`r`\ (k) ) ),   e\ :sub:`r` = Q\ :sub:`r`\ (k) - s\ :sub:`r`\ :sup:`2`,
 
-with the square root taken exactly, so e\ :sub:`r` lies in -s\ :sub:`r` + 1 .. s\ :sub:`r`.
+with the square root taken exactly, so e\ :sub:`r` lies in -s\ :sub:`r` + 1 .. s\ :sub:`r`
+(e\ :sub:`r` = 0 when Q\ :sub:`r`\ (k) = 0).
 For the firing of ring t the delay of receiving ring r, in units of 1/16
 sample, is
 
