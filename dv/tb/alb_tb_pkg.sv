@@ -983,6 +983,7 @@ package alb_tb_pkg;
       int span = computed + ACQ_TAIL - ACQ_FIRST;
       int acq[MAX_RINGS][];
       longint sum[];
+      longint held[MAX_RINGS];
       sum = new[computed];
       foreach (sum[k]) sum[k] = 0;
       for (int r = 0; r < rings; r++) begin
@@ -1006,17 +1007,21 @@ package alb_tb_pkg;
               focus_delay(cfg.rho_sq[r], cfg.sag[r], k);
           longint index = delay >>> 4;
           int phase = int'(delay & 15);
-          longint clamped = index;
+          longint clamped;
           longint weight = ramp_weight(k, cfg.join_depth[r], cfg.ramp_len[r]);
           longint acc = 0;
           longint focused;
 
+          // The two-way law can fall in the near field, and the window never
+          // moves back, so the index holds its running maximum.
+          if (k == 0 || index > held[r]) held[r] = index;
+          clamped = held[r];
+          if (clamped > k + WIN_HIGH - 4) clamped = k + WIN_HIGH - 4;
+          if (clamped < k - WIN_LOW + 3) clamped = k - WIN_LOW + 3;
+
           // an STA clamp counts only where the transmitting ring weighs too
-          if (index - 3 < k - WIN_LOW || index + 4 > k + WIN_HIGH) begin
-            if (clamped > k + WIN_HIGH - 4) clamped = k + WIN_HIGH - 4;
-            if (clamped < k - WIN_LOW + 3) clamped = k - WIN_LOW + 3;
-            if (weight != 0 && (!firing.sta || transmit_weight != 0)) flag_range = 1;
-          end
+          if (clamped != index && weight != 0 && (!firing.sta || transmit_weight != 0))
+            flag_range = 1;
           for (int t = 0; t < TAPS; t++) begin
             int slot = int'(clamped) + t - 3 - ACQ_FIRST;
             int sample = acq[r][slot];

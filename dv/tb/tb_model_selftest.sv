@@ -1445,9 +1445,12 @@ module tb_model_selftest
     line.cfg.join_depth[2] = 49;
     model.line_samples(line, out, 0);
     check(model.flag_range, "clamp of ring 1 with a_t non-zero from k = 49");
+
+    // Ring 1 falls back inside the window at k = 50, but its index is held at
+    // n(0) = 322, so every later sample still counts as clamped.
     line.cfg.join_depth[2] = 50;
     model.line_samples(line, out, 0);
-    check(!model.flag_range, "clamps of ring 1 end before a_t starts at k = 50");
+    check(model.flag_range, "held index of ring 1 with a_t non-zero from k = 50");
 
     // header beats of a line and a drop record
     line.cfg       = sta_config(8'hA6, 1);
@@ -1465,6 +1468,55 @@ module tb_model_selftest
     expect_value(beats.size(), RECORD_HDR, "STA drop record size");
     expect_value(beats[0], {32'd7, 16'd0, 16'h0442}, "STA drop beat 0");
     expect_value(beats[1], {32'h0102_0304, is_large ? 8'hA6 : 8'h06, 24'hFF_FFFD}, "STA drop beat 1");
+  endtask
+
+  // Ring 1 alone with R = 2^20 and S = 400, so its two-way delay falls while
+  // 8 k < S. The legs give N(0) = 2 * 1099 + 1 = 2199, N(1) = 2 * 1096 + 1 = 2193,
+  // N(2) = 2 * 1094 - 1 = 2187, N(50) = 2048, N(98) = N(2), N(99) = N(1),
+  // N(102) = 2 * 1105 + 1 = 2211 and N(127) = 2 * 1195 = 2390.
+  task automatic sta_held_index();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    longint out[];
+    longint base;
+    int wrong = 0;
+
+    for (longint c = 0; c < 4000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++)
+          history.put(c, r, lane, int'((SPC * c + lane) % 1000) + 1, 0);
+    expect_value(sta_delay(1 << 20, 400, 1 << 20, 400, 0), 2199, "N(0) with S = 400");
+    expect_value(sta_delay(1 << 20, 400, 1 << 20, 400, 2), 2187, "N(2) with S = 400");
+    expect_value(sta_delay(1 << 20, 400, 1 << 20, 400, 50), 2048, "N(50) with S = 400");
+    expect_value(sta_delay(1 << 20, 400, 1 << 20, 400, 99), 2193, "N(99) with S = 400");
+
+    line.cfg = sta_config(1 << 1, 0);
+    line.cfg.samples = 128;
+    for (int r = 0; r < MAX_RINGS; r++) line.cfg.join_depth[r] = (r == 1) ? 0 : 4095;
+    line.cfg.sag[1] = 400;
+    model.schedule(line, 100);
+    base = SPC * line.firings[0].t0_cycle;
+
+    // tap 3 alone at full weight gives out = 8 x[n']
+    model.line_samples(line, out, 0);
+    expect_value(out[0], 8 * (((base + 137) % 1000) + 1), "index 137 at k = 0");
+    expect_value(out[1], 8 * (((base + 137) % 1000) + 1), "index 137 at k = 1");
+    for (int k = 2; k <= 98; k++) if (out[k] != 8 * (((base + 137) % 1000) + 1)) wrong++;
+    expect_value(wrong, 0, "samples 2 to 98 not held at index 137");
+    expect_value(out[50], 8 * (((base + 137) % 1000) + 1), "index held at 137 for n = 128");
+    expect_value(out[99], 8 * (((base + 137) % 1000) + 1), "index 137 at k = 99");
+    expect_value(out[102], 8 * (((base + 138) % 1000) + 1), "index 138 at k = 102");
+    expect_value(out[127], 8 * (((base + 149) % 1000) + 1), "index 149 at k = 127");
+
+    // a held sample inside the window is still a clamp
+    check(model.flag_range, "held samples weighted from k = 0");
+    line.cfg.join_depth[1] = 98;
+    model.line_samples(line, out, 0);
+    check(model.flag_range, "held sample 98 weighted");
+    line.cfg.join_depth[1] = 99;
+    model.line_samples(line, out, 0);
+    check(!model.flag_range, "weights from k = 99, after the last held sample");
   endtask
 
   // every receiving ring hears the transmitting ring along both legs
@@ -1552,6 +1604,7 @@ module tb_model_selftest
     sta_registers();
     sta_law();
     sta_lines();
+    sta_held_index();
     scan_firing();
     #1;
     transmit_echoes();
