@@ -17,13 +17,21 @@ accuracy target on data captured from the top-level testbench.
 For a synthetic transmit aperture (STA) line the model fires the rings of the
 transmit mask in ascending order, each from its own ring alone with no
 transmit delay, and blanks every ring from that pulse. It focuses each firing
-with the two-way law of the specification in exact integer arithmetic, clamps
-the taps to the window and raises the delay-range flag only where the
-transmitting and the receiving ring both have a non-zero weight. Each beam
+with the two-way law of the specification in exact integer arithmetic. Within
+a firing each ring's index is held at its running maximum before it is clamped
+to the window, because the two-way law can fall near the probe. A sample whose
+taps index differs from the law's index raises the delay-range flag, but only
+where the transmitting and the receiving ring both have a non-zero weight. Each beam
 sample is weighted by the transmitting ring's ramp, the firings are summed and
 the output shift h is applied with saturation before the IQ path. The STA
 tests also carry their own evaluation of the law, from which they find the
-clamped samples that the window and far-field cases aim at.
+clamped samples that the window and far-field cases aim at. The point-target
+tests find the focus of each scatterer from the front end's pulse and the paths
+of every ring pair. The law is counted from acquisition index 0 at
+T0 + ``rx_origin``, so with a non-zero origin each pair meets the echo at a
+sample of its own, and the summed peak moves towards the probe and drops. The
+peak must lie within one sample of that focus and reach 0.6 of the estimate
+scaled by the coherence of the pairs there.
 
 Every testbench is module-based SystemVerilog with tasks, runs in the simulator
 and in Verilator, in both builds, with fixed seeds and assertions on, and ends
@@ -96,7 +104,7 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - ``tb_ram``
      - the RAM wrappers mapped onto the kit's macro models against their behavioural form
    * - ``tb_model_selftest``
-     - the reference model of the top-level testbench against hand-worked cases (arithmetic, single and multiple zones, coded and inverted firings, echoes of the transmitted waveform, IQ mode, and Doppler arithmetic, member times, records and register words), with no RTL
+     - the reference model of the top-level testbench against hand-worked cases (arithmetic, single and multiple zones, coded and inverted firings, echoes of the transmitted waveform, IQ mode, Doppler arithmetic, member times, records and register words, and STA lines with a two-way delay that falls and recovers), with no RTL
 
 3. Top-level tests
 ==================
@@ -206,15 +214,15 @@ requirements and the design review as below.
    * - ``linedone_zoned``, ``linedone_pair``, ``linedone_iq``, ``linedone_doppler``
      - after an RF line of two to four zones, a coded pair line, an IQ line and a Doppler ensemble, a crossing decided in the cycle of line done, refused with ``CNT_REFUSED``, ``ERROR.REFUSED`` and no record, and in a separate line a crossing decided in the next cycle, fired and checked against the model
    * - ``sta_point_targets``
-     - every ring transmitting on point scatterers over lines of 4,096 and 2,048 samples, each scatterer peaking on its depth
+     - every ring transmitting on point scatterers over lines of 4,096 and 2,048 samples, each scatterer peaking within a sample of its focus
    * - ``sta_sparse_masks``
-     - each ring alone (the innermost and the outermost among them) and the even and odd rings on point targets, each scatterer peaking within a sample of its depth, with the firing count and the header and transmit mask read from the record bits
+     - each ring alone (the innermost and the outermost among them) and the even and odd rings on point targets, each scatterer peaking within a sample of its focus, with the firing count and the header and transmit mask read from the record bits
    * - ``sta_iq``
      - one STA line in RF and in IQ with D = 2, 4 and 8 on noiseless echoes, each IQ record equal to the demodulated RF record
    * - ``sta_window_edge``
      - two rings focused behind the array whose two-way index passes k + 252 below a sample k1, with no delay-range flag when the transmit weight is 0 up to k1 (a join at k1, or a ramp from k1 - 1) or over the whole line, and the flag with full transmit weight from k1 - 1
    * - ``sta_far_field``
-     - S\ :sub:`t` + S\ :sub:`r` = 3,536 over 2,048 samples without the flag, then S\ :sub:`t` + S\ :sub:`r` between 3,900 and 4,100 on lines that end just before (no flag) and just after (flag, IQ) the first far-field clamp, with ``ERROR.DELAY_RANGE``
+     - S\ :sub:`t` + S\ :sub:`r` = 3,536 over 2,048 samples without the flag, then S\ :sub:`t` + S\ :sub:`r` between 3,800 and 4,000 on lines that end just before (no flag) and just after (flag, IQ) the first far-field clamp, with ``ERROR.DELAY_RANGE``
    * - ``sta_saturation``
      - every ring transmitting on one scatterer of 1,800 ADC counts, at h = 3 without and at h = 0 with the saturation flag and ``ERROR.SATURATION``, every h = 0 word within 4 of eight times the h = 3 word, clipped
    * - ``sta_alternate``

@@ -7,8 +7,9 @@
 // ---------------------------------------------------------------------------
 localparam int STA_PEAK_SPAN = 12;
 localparam int STA_FAR_SUM = 3536;
-localparam int STA_NEAR_SPAN = 300;
+localparam int STA_NEAR_SPAN = 1024;
 localparam int STA_WORD_MAX = (1 << (BEAM_W - 1)) - 1;
+localparam real STA_PI = 3.14159265358979;
 
 // ADC peak of the echo in the saturation test, below the FIR's own limit
 localparam real STA_FULL_ECHO = 1800.0;
@@ -48,6 +49,77 @@ function automatic int sta_peak(longint words[], int centre, output longint peak
   return where;
 endfunction
 
+// echo of the front end's pulse `offset` samples from its centre
+function automatic real sta_pulse(real offset);
+  real ratio = offset / u_front_end.pulse_width;
+  return $exp(-ratio * ratio) * $cos(2.0 * STA_PI * u_front_end.pulse_freq * offset);
+endfunction
+
+// one-way path from a ring to depth `depth` on the axis, in samples
+function automatic real sta_path(tb_config cfg, int ring, real depth);
+  real rho = $sqrt(real'(cfg.rho_sq[ring]) / 256.0);
+  real axial = depth / 2.0 - real'(cfg.sag[ring]) / 16.0;
+  return $sqrt(rho * rho + axial * axial);
+endfunction
+
+// The law is counted from acquisition index 0, at T0 + rx_origin, so the
+// pair (t, r) meets the echo of depth D where its two paths are shorter than
+// at D by the origin. Pairs of rings at different radii meet it at different
+// samples unless the origin is 0, which moves the peak towards the probe and
+// lowers it. This sums the weighted pulses of every pair at each sample near
+// D, and gives the sample of the largest sum and that sum as a fraction of
+// every pair at full weight.
+function automatic int sta_focus(tb_line line, real depth, output real coherence);
+  tb_config cfg = line.cfg;
+  int origin = cfg.rx_origin[line.firings[0].zone];
+  int centre = int'($floor(depth + 0.5));
+  int where = -1;
+  int pairs = $countones(cfg.sta_mask & ((1 << NUM_RINGS) - 1)) * NUM_RINGS;
+  coherence = 0.0;
+  for (int k = centre - 3 * origin - STA_PEAK_SPAN; k <= centre + STA_PEAK_SPAN; k++) begin
+    real sum = 0.0;
+    if (k < 0 || k >= cfg.samples) continue;
+    for (int t = 0; t < NUM_RINGS; t++) begin
+      real transmit_weight = real'(ramp_weight(k, cfg.join_depth[t], cfg.ramp_len[t])) /
+          real'(WEIGHT_ONE);
+      if (!cfg.sta_mask[t]) continue;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        real offset = sta_path(cfg, t, real'(k)) + sta_path(cfg, r, real'(k)) + real'(origin) -
+            sta_path(cfg, t, depth) - sta_path(cfg, r, depth);
+        real receive_weight = real'(ramp_weight(k, cfg.join_depth[r], cfg.ramp_len[r])) /
+            real'(WEIGHT_ONE);
+        sum += transmit_weight * receive_weight * sta_pulse(offset);
+      end
+    end
+    if (where < 0 || sum / real'(pairs) > coherence) begin
+      where     = k;
+      coherence = sum / real'(pairs);
+    end
+  end
+  return where;
+endfunction
+
+// Every scatterer peaks within one sample of its focus, at no less than 0.6
+// of the estimate scaled by the coherence of the pairs
+function automatic void sta_check_peaks(string what, tb_line line, longint words[], real gain,
+                                        real amplitude);
+  tb_config cfg = line.cfg;
+  real estimate = 8.0 * gain * amplitude *
+      real'(NUM_RINGS * $countones(cfg.sta_mask & ((1 << NUM_RINGS) - 1))) /
+      real'(1 << cfg.sta_shift);
+  foreach (scatter_depth[d]) begin
+    real coherence;
+    int expected = sta_focus(line, scatter_depth[d], coherence);
+    longint peak;
+    int where = sta_peak(words, expected, peak);
+    check(where >= expected - 1 && where <= expected + 1 &&
+            real'(peak) >= 0.6 * coherence * estimate,
+          $sformatf("%s: line %0d, scatterer at %0.4f peaks at %0d (%0d), expected %0d near %0.0f",
+                    what, line.number, scatter_depth[d], where, peak, expected,
+                    coherence * estimate));
+  end
+endfunction
+
 // ---------------------------------------------------------------------------
 // Point targets through every ring
 // ---------------------------------------------------------------------------
@@ -77,8 +149,6 @@ task automatic test_sta_point_targets();
   foreach (samples[c]) begin
     int zone = $urandom_range(ZONES - 1);
     int count = samples[c] / 400;
-    real estimate = 8.0 * gain * amplitude * real'(NUM_RINGS * NUM_RINGS) /
-        real'(1 << shift);
 
     sta_line(samples[c], zone, 1, all_rings, shift, origins[c], $urandom_range(8));
     commit_now();
@@ -103,23 +173,9 @@ task automatic test_sta_point_targets();
             "N %0d: line %0d has %0d firings", samples[c], seen_lines[i].number,
             seen_lines[i].firings.size()));
 
-      // focused in transmit and receive, so every scatterer peaks on its depth
-      foreach (scatter_depth[d]) begin
-        int expected = int'($floor(scatter_depth[d] + 0.5)) - origins[c];
-        longint peak;
-        int where = sta_peak(seen_words[i], expected, peak);
-        check(where >= expected - 1 && where <= expected + 1 && real'(peak) >= 0.6 * estimate,
-              $sformatf(
-              "N %0d: line %0d, scatterer at %0.4f peaks at %0d (%0d), expected %0d near %0.0f",
-              samples[c],
-              seen_lines[i].number,
-              scatter_depth[d],
-              where,
-              peak,
-              expected,
-              estimate
-              ));
-      end
+      // focused in transmit and receive, so every scatterer peaks at its focus
+      sta_check_peaks($sformatf("N %0d", samples[c]), seen_lines[i], seen_words[i], gain,
+                      amplitude);
     end
   end
 
@@ -228,29 +284,60 @@ function automatic longint sta_two_way(tb_config cfg, int t, int r, longint k);
   return s_t + s_r;
 endfunction
 
-function automatic bit sta_clamped(tb_config cfg, int t, int r, longint k);
-  longint index = sta_two_way(cfg, t, r, k) >>> 4;
-  return index - 3 < k - WIN_LOW || index + 4 > k + WIN_HIGH;
+// Index n, held index m and taps index n' of pair (t, r) on samples 0 to
+// limit - 1. The index holds its running maximum within the firing before
+// the clamp, and a sample counts as clamped where n' differs from n.
+function automatic void sta_window(tb_config cfg, int t, int r, int limit, output longint index[],
+                                   output longint held[], output longint used[]);
+  index = new[limit];
+  held  = new[limit];
+  used  = new[limit];
+  for (int k = 0; k < limit; k++) begin
+    index[k] = sta_two_way(cfg, t, r, k) >>> 4;
+    held[k]  = index[k];
+    if (k > 0 && held[k-1] > index[k]) held[k] = held[k-1];
+    used[k] = held[k];
+    if (used[k] + 4 > k + WIN_HIGH) used[k] = k + WIN_HIGH - 4;
+    if (used[k] - 3 < k - WIN_LOW) used[k] = k - WIN_LOW + 3;
+  end
+endfunction
+
+function automatic void sta_clamps(tb_config cfg, int t, int r, int limit, output bit clamped[]);
+  longint index[], held[], used[];
+  sta_window(cfg, t, r, limit, index, held, used);
+  clamped = new[limit];
+  foreach (clamped[k]) clamped[k] = used[k] != index[k];
 endfunction
 
 // first sample from `from` on at which a weighted pair clamps, or -1
 function automatic int sta_first_flag(tb_config cfg, int from, int limit);
-  for (int k = from; k < limit; k++) begin
-    for (int t = 0; t < NUM_RINGS; t++) begin
-      if (!cfg.sta_mask[t] || ramp_weight(k, cfg.join_depth[t], cfg.ramp_len[t]) == 0) continue;
-      for (int r = 0; r < NUM_RINGS; r++)
-        if (ramp_weight(k, cfg.join_depth[r], cfg.ramp_len[r]) != 0 && sta_clamped(cfg, t, r, k))
-          return k;
+  int first = -1;
+  for (int t = 0; t < NUM_RINGS; t++) begin
+    if (!cfg.sta_mask[t]) continue;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      bit clamped[];
+      sta_clamps(cfg, t, r, limit, clamped);
+      for (int k = from; k < limit && (first < 0 || k < first); k++)
+        if (clamped[k] && ramp_weight(k, cfg.join_depth[t], cfg.ramp_len[t]) != 0 &&
+            ramp_weight(k, cfg.join_depth[r], cfg.ramp_len[r]) != 0)
+          first = k;
     end
   end
-  return -1;
+  return first;
 endfunction
 
-// one past the last near-field sample at which pair (t, t) or (t, r) clamps
+// One past the last near-field clamp of pair (t, t) or (t, r). Near the
+// probe a sample is held or clamped down to k + 252, and in the far field it
+// is raised to k - 221 above its held index.
 function automatic int sta_near_end(int t, int r);
   int last = -1;
-  for (int k = 0; k < STA_NEAR_SPAN; k++)
-    if (sta_clamped(u_apb.shadow, t, t, k) || sta_clamped(u_apb.shadow, t, r, k)) last = k;
+  int receivers[2] = '{t, r};
+  foreach (receivers[i]) begin
+    longint index[], held[], used[];
+    sta_window(u_apb.shadow, t, receivers[i], STA_NEAR_SPAN, index, held, used);
+    for (int k = 0; k < STA_NEAR_SPAN; k++)
+      if (used[k] != index[k] && used[k] <= held[k] && k > last) last = k;
+  end
   return last + 1;
 endfunction
 
@@ -344,8 +431,6 @@ task automatic test_sta_sparse_masks();
     int zone = $urandom_range(ZONES - 1);
     int origin = $urandom_range(12);
     string what = $sformatf("mask 0x%02h", masks[c]);
-    real estimate = 8.0 * gain * amplitude * real'(NUM_RINGS * $countones(masks[c])) /
-        real'(1 << shifts[c]);
     sta_line(samples, zone, 1, masks[c], shifts[c], origin, $urandom_range(8));
     sta_run(1, what);
     foreach (seen_lines[i]) begin
@@ -353,16 +438,8 @@ task automatic test_sta_sparse_masks();
             "%s: line %0d has %0d firings", what, seen_lines[i].number,
             seen_lines[i].firings.size()));
 
-      // each scatterer peaks on its depth however few rings transmit
-      foreach (scatter_depth[d]) begin
-        int expected = int'($floor(scatter_depth[d] + 0.5)) - origin;
-        longint peak;
-        int where = sta_peak(seen_words[i], expected, peak);
-        check(where >= expected - 1 && where <= expected + 1 && real'(peak) >= 0.6 * estimate,
-              $sformatf("%s: line %0d, scatterer at %0.4f peaks at %0d (%0d), expected %0d near %0.0f",
-                        what, seen_lines[i].number, scatter_depth[d], where, peak, expected,
-                        estimate));
-      end
+      // each scatterer peaks at its focus however few rings transmit
+      sta_check_peaks(what, seen_lines[i], seen_words[i], gain, amplitude);
     end
   end
   clear_seen();
@@ -466,6 +543,8 @@ task automatic test_sta_window_edge();
   int zone = $urandom_range(ZONES - 1);
   int k1 = -1;
   bit prefix = 1;
+  bit own[];
+  bit across[];
   load_banks(1);
   load_patterns();
   random_deskew();
@@ -479,8 +558,10 @@ task automatic test_sta_window_edge();
            $urandom_range(8));
 
   // the clamped samples must be a prefix 0 .. k1 - 1 for both pairs
+  sta_clamps(u_apb.shadow, t, t, samples, own);
+  sta_clamps(u_apb.shadow, t, r, samples, across);
   for (int k = 0; k < samples; k++) begin
-    bit clamp = sta_clamped(u_apb.shadow, t, t, k) || sta_clamped(u_apb.shadow, t, r, k);
+    bit clamp = own[k] || across[k];
     if (clamp && k1 >= 0) prefix = 0;
     if (!clamp && k1 < 0) k1 = k;
   end
@@ -506,6 +587,11 @@ endtask
 // Rings t and r with S_t + S_r well above 3,536 fall behind the window in
 // the far field. Their weights start past the near-field clamp, and the
 // line ends just before and just after the first far-field clamp.
+//
+// The sags are drawn from 1,900 to 2,000. Each leg falls until 8 k = S, and
+// the index is held until the law is back at its value at k = 0, near
+// k = S / 4. Past about S = 2,000 with R near 2^20 the far-field clamp starts
+// before that, so no weighted sample of the pair (t, t) could stay unclamped.
 task automatic test_sta_far_field();
   int t = $urandom_range(NUM_RINGS - 1);
   int r = (t + $urandom_range(NUM_RINGS - 1, 1)) % NUM_RINGS;
@@ -533,8 +619,8 @@ task automatic test_sta_far_field();
   sta_flag_line("S_t + S_r = 3,536 over 2,048 samples", 0);
 
   // outside it
-  u_apb.bf_ring(t, RHO_SQ_MIN + $urandom_range(RHO_SQ_MIN / 2), 1950 + $urandom_range(100), 0, 0);
-  u_apb.bf_ring(r, RHO_SQ_MIN + $urandom_range(RHO_SQ_MIN / 2), 1950 + $urandom_range(100), 0, 0);
+  u_apb.bf_ring(t, RHO_SQ_MIN + $urandom_range(RHO_SQ_MIN / 2), 1900 + $urandom_range(100), 0, 0);
+  u_apb.bf_ring(r, RHO_SQ_MIN + $urandom_range(RHO_SQ_MIN / 2), 1900 + $urandom_range(100), 0, 0);
   join_depth = sta_near_end(t, r);
   u_apb.bf_ring(t, u_apb.shadow.rho_sq[t], u_apb.shadow.sag[t], join_depth, 0);
   u_apb.bf_ring(r, u_apb.shadow.rho_sq[r], u_apb.shadow.sag[r], join_depth, 0);
@@ -542,10 +628,10 @@ task automatic test_sta_far_field();
   below = LINE_STEP * (first / LINE_STEP);
   $display("tb_top sta_far_field %s: S %0d and %0d, weights from %0d, first far-field clamp at %0d",
            build_name, u_apb.shadow.sag[t], u_apb.shadow.sag[r], join_depth, first);
-  check(first >= join_depth && below >= LINE_MIN && below + LINE_STEP <= 2048, $sformatf(
+  check(below > join_depth && below >= LINE_MIN && below + LINE_STEP <= 2048, $sformatf(
         "S %0d and %0d: first far-field clamp at %0d, weights from %0d", u_apb.shadow.sag[t],
         u_apb.shadow.sag[r], first, join_depth));
-  if (first < join_depth || below < LINE_MIN || below + LINE_STEP > 2048) return;
+  if (below <= join_depth || below < LINE_MIN || below + LINE_STEP > 2048) return;
   u_apb.bf_line(below, 1 << zone, 0, u_apb.shadow.dead_time, 0, MODE_RF, DECIM_2, 0);
   sta_flag_line($sformatf("line ending at %0d before the clamp at %0d", below, first), 0);
   u_apb.bf_line(below + LINE_STEP, 1 << zone, 0, u_apb.shadow.dead_time, 0, MODE_IQ, DECIM_4,
