@@ -17,13 +17,21 @@ accuracy target on data captured from the top-level testbench.
 For a synthetic transmit aperture (STA) line the model fires the rings of the
 transmit mask in ascending order, each from its own ring alone with no
 transmit delay, and blanks every ring from that pulse. It focuses each firing
-with the two-way law of the specification in exact integer arithmetic, clamps
-the taps to the window and raises the delay-range flag only where the
-transmitting and the receiving ring both have a non-zero weight. Each beam
+with the two-way law of the specification in exact integer arithmetic. Within
+a firing each ring's index is held at its running maximum before it is clamped
+to the window, because the two-way law can fall near the probe. A sample whose
+taps index differs from the law's index raises the delay-range flag, but only
+where the transmitting and the receiving ring both have a non-zero weight. Each beam
 sample is weighted by the transmitting ring's ramp, the firings are summed and
 the output shift h is applied with saturation before the IQ path. The STA
 tests also carry their own evaluation of the law, from which they find the
-clamped samples that the window and far-field cases aim at.
+clamped samples that the window and far-field cases aim at. The point-target
+tests find the focus of each scatterer from the front end's pulse and the paths
+of every ring pair. The law is counted from acquisition index 0 at
+T0 + ``rx_origin``, so with a non-zero origin each pair meets the echo at a
+sample of its own, and the summed peak moves towards the probe and drops. The
+peak must lie within one sample of that focus and reach 0.6 of the estimate
+scaled by the coherence of the pairs there.
 
 Every testbench is module-based SystemVerilog with tasks, runs in the simulator
 and in Verilator, in both builds, with fixed seeds and assertions on, and ends
@@ -96,7 +104,7 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - ``tb_ram``
      - the RAM wrappers mapped onto the kit's macro models against their behavioural form
    * - ``tb_model_selftest``
-     - the reference model of the top-level testbench against hand-worked cases (arithmetic, single and multiple zones, coded and inverted firings, echoes of the transmitted waveform, IQ mode, and Doppler arithmetic, member times, records and register words), with no RTL
+     - the reference model of the top-level testbench against hand-worked cases (arithmetic, single and multiple zones, coded and inverted firings, echoes of the transmitted waveform, IQ mode, Doppler arithmetic, member times, records and register words, and STA lines with a two-way delay that falls and recovers), with no RTL
 
 3. Top-level tests
 ==================
@@ -202,17 +210,19 @@ requirements and the design review as below.
    * - ``doppler_bmode``
      - frames of Doppler, RF and IQ lines switched by commits at frame ends, with the header bits read from the records
    * - ``doppler_random``
-     - random ensembles of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds
+     - random ensembles of M = 2 to 16 members of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds, the first set always of 16 members of two to four zones
+   * - ``linedone_zoned``, ``linedone_pair``, ``linedone_iq``, ``linedone_doppler``
+     - after an RF line of two to four zones, a coded pair line, an IQ line and a Doppler ensemble, a crossing decided in the cycle of line done, refused with ``CNT_REFUSED``, ``ERROR.REFUSED`` and no record, and in a separate line a crossing decided in the next cycle, fired and checked against the model
    * - ``sta_point_targets``
-     - every ring transmitting on point scatterers over lines of 4,096 and 2,048 samples, each scatterer peaking on its depth
+     - every ring transmitting on point scatterers over lines of 4,096 and 2,048 samples, each scatterer peaking within a sample of its focus
    * - ``sta_sparse_masks``
-     - each ring alone (the innermost and the outermost among them) and the even and odd rings on point targets, each scatterer peaking within a sample of its depth, with the firing count and the header and transmit mask read from the record bits
+     - each ring alone (the innermost and the outermost among them) and the even and odd rings on point targets, each scatterer peaking within a sample of its focus, with the firing count and the header and transmit mask read from the record bits
    * - ``sta_iq``
      - one STA line in RF and in IQ with D = 2, 4 and 8 on noiseless echoes, each IQ record equal to the demodulated RF record
    * - ``sta_window_edge``
      - two rings focused behind the array whose two-way index passes k + 252 below a sample k1, with no delay-range flag when the transmit weight is 0 up to k1 (a join at k1, or a ramp from k1 - 1) or over the whole line, and the flag with full transmit weight from k1 - 1
    * - ``sta_far_field``
-     - S\ :sub:`t` + S\ :sub:`r` = 3,536 over 2,048 samples without the flag, then S\ :sub:`t` + S\ :sub:`r` between 3,900 and 4,100 on lines that end just before (no flag) and just after (flag, IQ) the first far-field clamp, with ``ERROR.DELAY_RANGE``
+     - S\ :sub:`t` + S\ :sub:`r` = 3,536 over 2,048 samples without the flag, then S\ :sub:`t` + S\ :sub:`r` between 3,800 and 4,000 on lines that end just before (no flag) and just after (flag, IQ) the first far-field clamp, with ``ERROR.DELAY_RANGE``
    * - ``sta_saturation``
      - every ring transmitting on one scatterer of 1,800 ADC counts, at h = 3 without and at h = 0 with the saturation flag and ``ERROR.SATURATION``, every h = 0 word within 4 of eight times the h = 3 word, clipped
    * - ``sta_alternate``
@@ -227,6 +237,33 @@ requirements and the design review as below.
      - each refusal of the STA cause (empty mask, rings 5 to 7 alone in the small build, no zone, two and four zones, ``CODED``, ``PAIR`` alone, ``INVERT``, ``DOPPLER``) beside its legal neighbour, with ``EMPTY_MASK``, ``LENGTH``, ``ZONE_ORDER``, ``CODE`` and ``DOPPLER`` beside it, the STA fields unchecked without the flag, and the header of the next line showing the set last applied
    * - ``sta_random``
      - one set for each mask size with random rings, h, geometry inside and past the far-field condition, zone, pattern, receive origin, mode, factor, dead time and blanking guard, under stalls and APB traffic, also on the extra seeds
+
+The line-done tests predict line done from the counts of section 9 of the
+interface specification and the cycle C\ :sub:`T0` of the line's last firing,
+which they read at the pulser pins. Every ring plays four positive samples from
+T0 with no transmit delay, and a coded zone has non-zero chips of four samples,
+so each firing makes exactly one run of pulser words. The crossing's encoder
+edge is placed 19 cycles before the intended decision. The lines have 64 to
+256 samples, a random encoder filter, ``LINE_MIN_PERIOD`` 0 and a stream that
+is always ready, so only the in-flight rule can refuse. Each test runs two
+rounds unless ``+linedone_rounds`` says otherwise, and also checks the model's
+line done against the prediction.
+
+The reference model decides a step in the cycle that the specification gives,
+19 cycles after the first sampling edge and three cycles after the decoder
+sees the level, and takes the line state and the commit of that cycle.
+
+The model reads the ADC pins from a history that holds the newest 131,072
+cycles. It also holds the cycles that each fired line acquires until the
+line's record is checked, so an ensemble of any length and T is computed
+exactly, and a line that reads a cycle no longer held fails. Simulation time
+is what bounds T. ``doppler_random`` draws T of 0, up to 31 cycles below a
+member's duration or up to 400 cycles above it, so its longest line (16
+members of four coded pair zones at N = 1,024) lasts about 140,000 cycles in
+the small build. The simulator ran ``doppler_random`` at about 10,000 cycles
+per second (300,000 cycles in 32 s in the large build), so one line of 16
+members at the largest T of 2\ :sup:`20` - 1 cycles would take about half an
+hour, and T stays within a few hundred cycles of a member's duration.
 
 4. Measured targets
 ===================

@@ -10,10 +10,6 @@ localparam int DOPPLER_ONE = 1 << WALL_SHIFT;
 localparam int DOPPLER_TAP_MAX = (1 << (WALL_COEF_W - 1)) - 1;
 localparam int DOPPLER_WORD_LIMIT = 1 << (PAYLOAD_W - 1);
 
-// Longest ensemble of the random test. The model reads member 0 from the pin
-// history when the record arrives, which may be a stall later.
-localparam longint DOPPLER_LINE_CYCLES = 20000;
-
 // fixed cycles of one firing, and the compressor lead of a coded one
 function automatic int doppler_firing_fixed();
   return (BUILD == BUILD_LARGE) ? 101 : 172;
@@ -1035,9 +1031,7 @@ task automatic test_doppler_reset();
   clear_seen();
 endtask
 
-// Crossings in any member of an ensemble are refused and counted. Steps keep
-// 40 cycles clear of a line done, where the model and the block could
-// decide the same crossing differently.
+// Crossings in any member of an ensemble are refused and counted
 task automatic test_doppler_refused();
   int taps[WALL_TAPS];
   int later = 0;
@@ -1053,11 +1047,6 @@ task automatic test_doppler_refused();
   refused_before = scan.count_refused;
   for (int i = 0; i < 1000 && (scan.count_fired < 3 || i < 300); i++) begin
     int refused_now = scan.count_refused;
-    if (next_step_crosses(1) && scan.last_fired != null) begin
-      while (cycle + TX_TO_DECODE + 3 >= scan.last_fired.done_cycle - 40 &&
-             cycle + TX_TO_DECODE + 3 <= scan.last_fired.done_cycle + 40)
-      @(posedge clk);
-    end
     u_encoder.step(1);
     u_encoder.hold(30 + $urandom_range(30));
     if (scan.count_refused > refused_now && scan.last_fired != null &&
@@ -1217,9 +1206,9 @@ task automatic test_doppler_random();
     int taps[WALL_TAPS];
     int samples = random_samples(64, ($urandom_range(3) == 0) ? 1024 : 384);
     int decim = $urandom_range(DECIM_8, DECIM_4);
-    int ensemble = $urandom_range(MEMBERS_MAX, 2);
+    int ensemble = (i == 0) ? MEMBERS_MAX : $urandom_range(MEMBERS_MAX, 2);
     int wall = $urandom_range((ensemble - 2 > 3) ? 3 : ensemble - 2);
-    int zone_count = $urandom_range(ZONES, 1);
+    int zone_count = (i == 0) ? $urandom_range(ZONES, 2) : $urandom_range(ZONES, 1);
     int mask;
     int pick;
     longint duration;
@@ -1239,19 +1228,16 @@ task automatic test_doppler_random();
     end
     u_apb.bf_line(samples, mask, 0, $urandom_range(12), $urandom_range(12), MODE_IQ, decim,
                   $urandom_range(16'hFFFF));
-
-    // the whole ensemble stays inside the pin history
     duration = doppler_member_cycles(u_apb.shadow);
-    while (ensemble > wall + 2 && ensemble * duration > DOPPLER_LINE_CYCLES) ensemble--;
-    if (ensemble * duration > DOPPLER_LINE_CYCLES) begin
-      wall = 0;
-      ensemble = 2;
-    end
     pick = $urandom_range(7);
     pri = (pick == 0) ? 0 : (pick == 1) ? int'(duration) - 1 - $urandom_range(30) :
         int'(duration) + $urandom_range(400);
     set_doppler(ensemble, doppler_gate(doppler_cells(samples, decim)), wall, pri, taps);
     scan_table(8, 4, 32, 0);
+
+    // four lines of M members, with room for the stalls and the travel
+    watchdog_limit = cycle + 1_000_000 +
+        4 * longint'(ensemble) * ((pri > duration) ? pri : duration);
     commit_now();
     if ($urandom_range(2) == 0) source_random();
     else doppler_mixed_echoes(samples, 4.0, pri, real'($urandom_range(4)));
