@@ -43,10 +43,6 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - Both legs of an off-axis ring see only the share cos theta of the axial motion, so ``make doppler`` measures the estimate about 6 % low (mean cosine 0.934 in the large build and 0.939 in the small) with rings up to 250 samples off axis. The specification states the correction, and the host applies it.
    * - A two-tap wall filter needs a slow sweep
      - ``make doppler`` measures 20 dB of clutter rejection with a two-tap filter only while the probe moves less than W / 22 (large build) or W / 27 (small build) between members, and -17.5 dB at W / 17. Three and four taps reach 20 dB at W / 7 and W / 5. Firmware slows the sweep during Doppler frames.
-   * - Checked Doppler ensembles are limited in length
-     - The reference model keeps 32,768 cycles of ADC samples, so ``doppler_random`` keeps M times the member duration below 20,000 cycles, and longer ensembles are checked only by the directed tests that fit the history.
-   * - Crossings near the end of a Doppler line are not tested
-     - The specification gives no timing count for line done, of any line, so ``doppler_refused`` keeps its crossings at least 40 cycles away from the line done that the model infers, and the refusal of a crossing in the last cycles of an ensemble is not checked.
    * - Harmonic accuracy is measured below full scale
      - The harmonic-band bank gains up to 2.3 at low frequencies, so inputs above about 877 LSB can saturate the FIR bank of an inverted zone. The inverted lines of ``make accuracy`` therefore peak at -19 to -26 dBFS, where the -66 dBFS target is met with a wide margin.
    * - Four of the nineteen lines changed for pulse inversion carry a mutant
