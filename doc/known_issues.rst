@@ -16,7 +16,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Small build misses the 32 kHz line rate with 4,096-sample lines
      - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. ``make line-rate`` measures a line in flight for 2,307 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.7 kHz.
    * - The block is laid out unit by unit
-     - ``make pnr`` lays out each of the twelve units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
+     - ``make pnr`` lays out each of the thirteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at four rings of eight. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
    * - One path from the register file through the sequencer and back stays combinational
      - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +0.95 ns at the slow corner (``make pnr``).
    * - Equivalence of the register file and the large transmit generator allows x in the reference
@@ -47,3 +47,11 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - The harmonic-band bank gains up to 2.3 at low frequencies, so inputs above about 877 LSB can saturate the FIR bank of an inverted zone. The inverted lines of ``make accuracy`` therefore peak at -19 to -26 dBFS, where the -66 dBFS target is met with a wide margin.
    * - Four of the nineteen lines changed for pulse inversion carry a mutant
      - The fixed operator list of the mutant script fits none of the other changed lines (the invert latch, the invert flag, the second-shot set, the commit term, the register bit and the trailer mask). They are covered by the unit tests and the scan and packer proofs, not by a planted fault.
+   * - An STA line runs far below 32 kHz
+     - An STA line fires once per ring of its transmit mask and is one line in flight, so ``make line-rate`` measures a 4,096-sample line of every ring in flight for 9,006 cycles (7.11 kHz) in the large build and 11,106 cycles (5.76 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
+   * - The two-way delay of an STA line is held near the probe
+     - Where the depth is shallower than the sags of the transmitting and receiving rings the two-way delay falls with depth, and the delay memory holds each ring's index at its running maximum (interface specification, section 4.18). The held samples are focused late, and they count as clamped and set the delay-range flag where both weights are non-zero. Firmware sets the join depths of rings of positive sag past the held depths.
+   * - STA accuracy is measured where no index is held
+     - ``make accuracy`` draws STA geometries whose weighted taps stay inside the delay window and are never held at the running maximum, because no delay-and-sum can match a held or clamped sample. Held samples are checked bit for bit against the reference model by the top-level STA tests, not against the float model.
+   * - An STA line needs a slow sweep
+     - The probe moves between the firings of an STA line. With every ring transmitting ``make sta`` measures a peak loss of 1 dB when the shift over the line reaches W / 1.83 (large build) or W / 1.94 (small build) of the line's -6 dB width W, and about 3 dB at W. The specification gives the resulting sweep-speed limit, and firmware slows the sweep during STA frames.

@@ -5,10 +5,11 @@ annular-array skin-imaging probe. It fires lines at encoder positions, drives
 tri-level pulsers per ring, focuses the echoes dynamically at 1/16-sample
 resolution, compresses coded transmissions, sums inverted pulse pairs for tissue harmonic
 imaging, blends up to four transmit zones, fires Doppler ensembles with a
-slow-time wall filter and autocorrelation per depth cell,
-and streams each line as a record on a 64-bit AXI4-Stream. It is written in
+slow-time wall filter and autocorrelation per depth cell, focuses synthetic
+transmit aperture lines in both directions after the fact, and streams each
+line as a record on a 64-bit AXI4-Stream. It is written in
 synthesizable SystemVerilog for one 64 MHz clock and the IHP SG13G2 130 nm kit.
-This revision is release 1.3 of the block, which the BUILD register reports.
+This revision is release 1.4 of the block, which the BUILD register reports.
 
 ## Block diagram
 
@@ -23,12 +24,13 @@ This revision is release 1.3 of the block, which the BUILD register reports.
                  blanking       per ring        16 phases        │
                                    ▲                             ▼
                       focus-law engine                   pulse compressor
-                      (square-root recurrence)           (chip filter, code
-                                                          correlator, bypass)
+                      (square-root recurrence,           (chip filter, code
+                       two-way law of STA firings)        correlator, bypass)
                                                                  │
                                                                  ▼
                                                            zone blender
-                                                           (line buffer)
+                                                           (line buffer,
+                                                            STA accumulation)
                                                                  │
                                  IQ demodulator (RF bypass) ◄────┘
                                           │
@@ -71,6 +73,12 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
   floating point, four words per output cell. Lines without the flag keep the
   samples and timing of release 1.2, apart from the IQ pair latency, which
   grew by one cycle when the mixer product was split over two stages.
+- Synthetic transmit aperture lines: one firing per ring of a transmit mask,
+  ring t alone, each received on every ring and focused at every output
+  sample with the two-way delay of its transmitting and receiving rings,
+  weighted by the transmitting ring's ramp and summed in the line buffer with
+  an output shift of 0 to 3 bits. Lines without the flag keep their samples,
+  and their timing counts are those of release 1.3.
 - Per-ring deskew, transmit blanking and overrange collection.
 - Exact dynamic receive focus on every sample from a square-root recurrence
   with periodic exact anchors.
@@ -155,6 +163,7 @@ installs what they need. Every test starts from a random state drawn from
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
 `make accuracy`, `make latency`, `make line-rate`, `make sidelobes`,
-`make harmonic` and `make doppler`, run outside CI. The
+`make harmonic`, `make doppler` and `make sta` (all of them as
+`make figures`), run outside CI. The
 commands and versions of the team's simulator, synthesis, equivalence and
 layout tools are in `tools/README.rst`.
