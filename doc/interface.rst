@@ -120,7 +120,9 @@ with a crossfade over B\ :sub:`j` samples.
 Zone z\ :sub:`j` ends at E\ :sub:`j`, which is N for the last zone and
 min(S\ :sub:`j+1` + B\ :sub:`j+1`, N) otherwise. A zone is fired once, or
 twice when it fires a complementary pair (section 4.14) or an inverted pair
-(section 4.16), so a line has one to eight firings. Every firing of zone z\ :sub:`j` produces output samples 0 to
+(section 4.16), so a line has one to eight firings. An STA line fires its one
+zone once for each transmitting ring instead (section 4.18). Every firing of
+zone z\ :sub:`j` produces output samples 0 to
 E\ :sub:`j` - 1. It is processed in O\ :sub:`j` = ceil(E\ :sub:`j` / SPC)
 output words of SPC samples, and output word w holds samples SPC w to
 SPC w + SPC - 1. Samples of the last word at or beyond E\ :sub:`j` are
@@ -156,8 +158,9 @@ driven at absolute sample time SPC C\ :sub:`T0` + ``tx_delay[r]`` + i, and
 every other sample is off. A pattern of length 0 transmits nothing. A firing
 that starts while a pattern of the previous firing is still playing cuts that
 pattern short. From sample SPC C\ :sub:`T0` of the new firing on, every ring
-drives only what the new firing gives it. A coded zone transmits a chip sequence instead, as section 4.12
-gives.
+drives only what the new firing gives it. A coded zone transmits a chip
+sequence instead, as section 4.12 gives. A firing of an STA line transmits on
+one ring only, with no delay (section 4.18).
 
 4.4 Acquisition
 ---------------
@@ -180,9 +183,10 @@ A sample is blanked, and acquired as 0, when
 
 with the firing zone's values for ring r and its pattern's ``LENGTH``, limited
 to 64 as in section 8.2. For a coded zone ``LENGTH`` is replaced by the code
-length n L of section 4.12, at most 256. The
-overrange flag of an acquired sample that is not blanked sets the ring's bit in
-the line's overrange mask. A line whose mask is non-zero counts once in
+length n L of section 4.12, at most 256, and on an STA line every
+``tx_delay[r]`` is taken as 0 (section 4.18). The overrange flag of an
+acquired sample that is not blanked sets the ring's bit in the line's
+overrange mask. A line whose mask is non-zero counts once in
 ``CNT_OVERRANGE`` and sets ``ERROR.OVERRANGE``.
 
 4.5 Focus law
@@ -678,11 +682,15 @@ where all values are taken at the same k and
 
    c = 0 otherwise.
 
-The products and sums are exact. This rule is the law, bit for bit. It rounds
-the two-way delay once from e / (2 s), which gives sqrt(Q) - s to within
-1.3 x 10\ :sup:`-4` of a step for every legal geometry, so N\ :sub:`tr`\ (k)
-equals round( sqrt(Q\ :sub:`t`\ (k)) + sqrt(Q\ :sub:`r`\ (k)) ) on all but a
-few samples in 10\ :sup:`4` and is never more than one step off. The index
+The products and sums are exact, and this rule is the law bit for bit. It
+rounds the two-way delay once, taking sqrt(Q) - s as e / (2 s). For every
+legal geometry e / (2 s) is never below sqrt(Q) - s and exceeds it by less
+than 1.3 x 10\ :sup:`-4` of a step. N\ :sub:`tr`\ (k) is therefore never below
+the exact two-way delay rounded once, round( sqrt(Q\ :sub:`t`\ (k)) +
+sqrt(Q\ :sub:`r`\ (k)) ), and exceeds it by one step only where that sum lies
+less than 2.6 x 10\ :sup:`-4` of a step below a rounding boundary. The two
+agree on all but a few samples in 10\ :sup:`4` at most, and ``make
+delay-accuracy`` measures the share against the exact delay. The index
 n = N\ :sub:`tr` >> 4 and the phase p = N\ :sub:`tr` mod 16 are then used as
 in sections 4.6 and 4.7.
 
@@ -695,17 +703,18 @@ about as many samples again as the fall did. For example, with
 R\ :sub:`t` = R\ :sub:`r` = 2\ :sup:`20` and S\ :sub:`t` = S\ :sub:`r` = 1,768,
 n falls from 255 at k = 0 to 128 near k = 210 and is held at 255 up to
 k = 441. A sample whose index the rule changes counts as clamped, so firmware
-sets the join depths of the rings of positive sag past that depth. In the far field each leg of the law
-falls behind k by about its ring's sag, so the taps of a weighted sample stay
-inside the window only while
+sets the join depths of the rings of positive sag past that depth.
+
+In the far field each leg of the law falls behind k by about its ring's sag,
+so the taps of a weighted sample stay inside the window only while
 
    S\ :sub:`t` + S\ :sub:`r` <= 3,536
 
 for every transmitting ring t and every ring r whose ``join_depth`` is below
-N. A geometry outside this condition is accepted, and its samples are clamped
-and flagged. On an STA line a clamp of ring r sets the delay-range flag only
-where both a\ :sub:`r`\ (k) and a\ :sub:`t`\ (k) are non-zero, because the
-sample adds nothing otherwise.
+N. The commit does not check this condition. Outside it the samples whose
+taps leave the window are clamped as section 4.6 gives. A clamp of ring r on
+an STA line sets the delay-range flag only where both a\ :sub:`r`\ (k) and
+a\ :sub:`t`\ (k) are non-zero, because the sample adds nothing otherwise.
 
 **Summation.** The beam sample of each firing is that of section 4.8, with the
 receive weights a\ :sub:`r`. Let x be the firing's beam sample at output
@@ -735,14 +744,22 @@ line's overrange mask, delay-range flag and saturation flag are the OR over
 every firing. IQ mode and every decimation apply to the summed line as to any
 line.
 
-**Line time.** Each firing lasts O + floor(``rx_origin`` / SPC) + 101 +
-``LINE_DEAD_TIME`` cycles in the large build and O + floor(``rx_origin`` / SPC)
-+ 172 + ``LINE_DEAD_TIME`` cycles in the small build, from its start to the
-start of the next (section 4.17 gives the same sum for a member). With
-N = 4,096 and every ring transmitting, a line takes about 9,000 cycles
-(7.1 kHz at most) in the large build and about 11,100 cycles (5.8 kHz) in the
-small build. The whole line is one line in flight (section 4.2), so crossings
-during it are refused and counted.
+**Line time.** Each firing lasts
+
+   T\ :sub:`F` = O + floor(``rx_origin`` / SPC) + 101 + ``LINE_DEAD_TIME`` cycles (large build),
+
+   T\ :sub:`F` = O + floor(``rx_origin`` / SPC) + 172 + ``LINE_DEAD_TIME`` cycles (small build),
+
+from its start to the start of the next, as a member of section 4.17 does.
+For a line fired by a decision in cycle D (section 6.6), C\ :sub:`T0` of
+firing i (i = 0 .. F - 1) falls in cycle D + 7 + i T\ :sub:`F`, and the line
+done follows the last output word of the last firing by the counts of
+section 9. The whole line is one line in flight (section 4.2), so crossings
+during it are refused and counted. For example, an RF line of 4,096 samples
+with every ring transmitting, ``rx_origin`` 0 and no dead time has its line
+done in cycle D + 9,008 in the large build and D + 11,108 in the small build,
+so such lines run at 7.1 kHz and 5.8 kHz at most. ``make line-rate`` measures
+the best rate of this line.
 
 **Probe motion.** The probe moves during the line, so each firing sees the
 target from a slightly different place. The lateral shift between the first
@@ -753,11 +770,19 @@ build) and W / 1.94 (small build), where W is the STA line's own -6 dB width,
 and of 3 dB at a shift of about W. To keep the loss below 1 dB the sweep must
 therefore satisfy
 
-   v\ :sub:`sweep` < W / (2 (F - 1) T\ :sub:`F`).
+   v\ :sub:`sweep` < 64 MHz x W / (2 (F - 1) T\ :sub:`F`).
 
 For example, with W = 100 um, eight firings and 4,096-sample lines in the
 large build ((F - 1) T\ :sub:`F` = 123 us) the sweep must stay below
 0.4 m/s.
+
+**Errors and reset.** An STA line adds no error bit, and a commit that breaks
+its rules is refused under the STA cause (section 7.3). A clamp sets the
+delay-range flag by the rule above, a saturation of the FIR or of the final
+rounding sets the saturation flag, and both set their ``ERROR`` bits as on any
+line. ``LINE_MODE.STA`` and ``LINE_STA`` reset to 0, so the reset set fires no
+STA line. A reset in the middle of an STA line ends it without a record
+(section 3).
 
 5. Records
 ==========
@@ -1247,23 +1272,22 @@ Each error case has one outcome, listed below.
 
 .. table:: Error outcomes
 
-   ============================================== ===============================================
-   Case                                           Outcome
-   ============================================== ===============================================
-   APB access to an unmapped or read-only address PSLVERR, no effect
-   Shadow write while a commit is armed           PSLVERR, no effect, ERROR.LOCKED
-   Crossing too early, during a line or without   refused, CNT_REFUSED, ERROR.REFUSED, no record
-   room for a drop record
-   Consumer too slow for a whole line             drop record, CNT_DROPPED, ERROR.DROPPED
-   ADC overrange                                  trailer mask, CNT_OVERRANGE, ERROR.OVERRANGE
-   Delay out of the memory window, weight not 0   trailer flag, ERROR.DELAY_RANGE
-   Ramp test pattern mismatch                     TP_ERRORS[r], ERROR.TP_MISMATCH
-   Illegal encoder transition                     count unchanged, CNT_ILLEGAL, ERROR.ILLEGAL
-   Invalid configuration at commit                refused, CONFIG_CAUSE, ERROR.CONFIG
-   FIR, sum, compressor or blend overflow         saturation, trailer flag, ERROR.SATURATION
-   Focus-law correction window left               lane held to the anchor, ERROR.FOCUS
-   Doppler member due before the previous ends    member starts late, trailer flag, ERROR.PRI_LATE
-   ============================================== ===============================================
+   =================================================================== ================================================
+   Case                                                                Outcome
+   =================================================================== ================================================
+   APB access to an unmapped or read-only address                      PSLVERR, no effect
+   Shadow write while a commit is armed                                PSLVERR, no effect, ERROR.LOCKED
+   Crossing too early, during a line or without room for a drop record refused, CNT_REFUSED, ERROR.REFUSED, no record
+   Consumer too slow for a whole line                                  drop record, CNT_DROPPED, ERROR.DROPPED
+   ADC overrange                                                       trailer mask, CNT_OVERRANGE, ERROR.OVERRANGE
+   Delay clamped where weighted (section 4.6)                          trailer flag, ERROR.DELAY_RANGE
+   Ramp test pattern mismatch                                          TP_ERRORS[r], ERROR.TP_MISMATCH
+   Illegal encoder transition                                          count unchanged, CNT_ILLEGAL, ERROR.ILLEGAL
+   Invalid configuration at commit                                     refused, CONFIG_CAUSE, ERROR.CONFIG
+   FIR, sum, compressor or blend overflow                              saturation, trailer flag, ERROR.SATURATION
+   Focus-law correction window left                                    lane held to the anchor, ERROR.FOCUS
+   Doppler member due before the previous ends                         member starts late, trailer flag, ERROR.PRI_LATE
+   =================================================================== ================================================
 
 12. Requests that meet
 ======================
