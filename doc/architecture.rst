@@ -11,23 +11,23 @@ the parameters ``NUM_RINGS`` and ``SPC`` of the build.
 
 .. table:: Units
 
-   ==================== ===================== ============================================================
+   ==================== ===================== ====================================================================
    Unit                 Module                Function
-   ==================== ===================== ============================================================
+   ==================== ===================== ====================================================================
    Register file        alb_regfile           APB4 slave, shadow and active tables, commit, counters, irq
-   Scan sequencer       alb_scan_seq          encoder, scan table walk, firing, refusal, zone sequence
-   Transmit generator   alb_tx_gen            pattern playback per ring with transmit delays
+   Scan sequencer       alb_scan_seq          encoder, scan table walk, firing, refusal, zone and ring sequence
+   Transmit generator   alb_tx_gen            pattern playback per ring with transmit delays or from one ring
    ADC ingest           alb_adc_ingest        deskew, acquisition alignment, blanking, overrange, ramp check
-   Focus-law engine     alb_focus_law         SPC delays per ring and clock, square-root recurrence
-   Delay memory         alb_delay_mem         512-sample ring buffer per ring, read window, clamp
+   Focus-law engine     alb_focus_law         SPC delays per ring and clock, square-root recurrence, two-way law
+   Delay memory         alb_delay_mem         512-sample ring buffer per ring, read window, running maximum, clamp
    FIR bank             alb_fir_bank          8 taps by 16 phases, SPC lanes per ring
    Apodization and sum  alb_apod_sum          ramp weights, weighting, ring adder tree, rounding
    Pulse compressor     alb_pulse_comp        chip filter, code correlator, uncoded bypass
-   Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, line streaming
+   Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, STA sums, line streaming
    IQ demodulator       alb_iq_demod          NCO mixer, decimation by 2, 4 or 8, RF bypass
    Doppler processor    alb_doppler           wall filter, lag-0 and lag-1 sums, range gate, exponent
    Line packer          alb_line_packer       records, dense packing, output FIFO, drops, AXI4-Stream
-   ==================== ===================== ============================================================
+   ==================== ===================== ====================================================================
 
 RAMs sit behind ``alb_ram_1p`` and ``alb_ram_2p`` and the encoder inputs
 behind ``alb_sync``. The RAM wrappers read with one cycle of latency, and the
