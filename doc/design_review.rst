@@ -350,22 +350,22 @@ masks. The findings are listed below.
      - The plan summed the two one-way legs, each rounded as the receive law rounds it. With t = r, R = 2\ :sup:`20`, S = 0 and k = 32, sqrt(Q) = 1,055.515 and each leg rounds to 1,056, so the applied delay was 2,112, while the exact two-way delay 2,111.03 rounds to 2,111. For t = r only even phases were ever used, wrong on half the samples, and for t != r on about a quarter. Measuring the delay target on the receive law alone would have eased it.
      - critical
      - The two-way delay is rounded once, s\ :sub:`t` + s\ :sub:`r` + c with c from the residuals e = Q - s\ :sup:`2` by the integer rule of the interface specification, section 4.18, in two products of about 17 by 17 bits per ring and lane, each split over two stages. The delay target applies to STA lines.
-     - focus-law unit test (every STA delay bit for bit against the rule, the case above), ``make delay-accuracy`` (STA line against the exact two-way delay over 20 random geometries per build), model self-test
+     - focus-law unit test (every STA delay bit for bit against the rule, the case above), ``make delay-accuracy`` (STA firings against the exact two-way delay over 24 random geometries per build inside the far-field condition and 6 past it), reference-model self-test (the case above)
    * - DR-45
      - Large build, mask 0xFF, a full-scale coherent tone. Each firing gives beam 131,008 and v = 524,032, the buffer reaches 4,192,256 after eight firings, and sat18((b + 2) >> 2) clips at 131,071. Every sample whose beam exceeds 16,384 in each firing clipped, so a full-scale STA line missed the accuracy target by some 60 dB.
      - major
      - A shadowed output shift h (0 to 3) beside the mask gives out = sat18((b + 2\ :sup:`h+1`) >> (h + 2)). With h = 0 the rule is that of every other line. The buffer holds 23 bits.
-     - top-level test ``sta_saturation`` (h = 3 with no saturation, h = 0 with the flag), ``make accuracy`` (full-scale STA lines)
+     - top-level test ``sta_saturation`` (h = 3 with no saturation, h = 0 with the flag), ``make accuracy`` (coherent STA lines towards full scale with every ring transmitting at h = 3)
    * - DR-46
      - R = 2\ :sup:`24` - 1 and S = 2,400 for t = r at k = 4,000. The receive law gives n - k = -133, inside the window, and the two-way law gives n - k = -265, clamped at k - 221 with both weights at 32,768, from k near 1,900 to the end of the line. The plan claimed that the join depths keep every weighted tap inside the window, which holds only in the near field.
      - major
      - The specification states the far-field condition S\ :sub:`t` + S\ :sub:`r` <= 3,536 for every transmitting ring and every ring that joins before N. Outside it the clamp and flag act as for the receive law. The flag counts only where a\ :sub:`r` and a\ :sub:`t` are both non-zero.
-     - top-level tests ``sta_far_field`` and ``sta_window_edge``, apodization unit test
+     - top-level tests ``sta_far_field`` and ``sta_window_edge``, apodization unit test, ``make accuracy`` (STA geometries drawn inside the condition)
    * - DR-47
      - The header had five free bits, and the large build's transmit mask needs eight, so it could only go in the trailer. A dropped STA line has no trailer, so its drop record would say STA but not which rings fired, while a zoned drop record carries its zone mask.
      - minor
      - Header beat 1 bits 31:24, which repeat the position's sign on other lines, carry the transmit mask of an STA line, in line and drop records.
-     - top-level test ``sta_stall_drop``, line packer unit test and proof
+     - top-level test ``sta_stall_drop``, packer unit test, packer proof ``record_sta`` (``make formal``)
 
 The top-level tests of the built STA line found one more fault of the plan,
 listed below with the review's findings.
