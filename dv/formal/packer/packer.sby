@@ -29,7 +29,8 @@ cover_large: read_slang -D FORMAL -f files.f --top tb_formal_packer -G BUILD=alb
 cover_small: read_slang -D FORMAL -f files.f --top tb_formal_packer -G BUILD=alb_pkg::BUILD_SMALL -G MAX_SAMPLES=64
 prep -top tb_formal_packer
 cutpoint w:u_dut.u_payload_pack.beat_data_o
-done: chformal -assert -remove c:* c:*done_in_line_f c:*done_latency_f c:*_l %u %d
+done: chformal -assert -remove c:* c:*done_in_line_f c:*done_latency_f %u c:*_l %u %d
+done: select -assert-count 2 t:$check r:FLAVOR=assert %i c:*done_in_line_f c:*done_latency_f %u %i
 opt_clean
 
 [files]

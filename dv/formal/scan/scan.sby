@@ -23,6 +23,7 @@ small: read_slang -D FORMAL -f files.f --top tb_formal_scan -G BUILD=alb_pkg::BU
 prep -top tb_formal_scan
 cutpoint w:u_dut.step w:u_dut.step_up w:u_dut.load w:u_dut.count w:u_dut.count_prev w:u_dut.reverse w:u_dut.new_sweep
 prove: chformal -assert -remove c:u_props.member_* c:member_*
+prove: select -assert-count 3 t:$check r:FLAVOR=assert %i c:u_props.sta_* %i
 members: chformal -assert -assert2assume c:* c:u_props.member_* c:member_* %u %d
 opt_clean
 
