@@ -15,35 +15,50 @@ assertion of one expression for the proof (under ``FORMAL``), and as a
 concurrent assertion (``ALB_ASSERT``) for simulation, where a bind file
 attaches it to the unit inside its own testbench.
 
-The proofs are listed below. An unbounded result holds for every reachable
-state. A bounded result holds for the stated number of cycles after reset.
+The proofs are listed below with the results of ``make formal`` on release
+1.4. An unbounded result holds for every reachable state. A bounded result
+holds for the stated number of cycles after reset. The depth of a k-induction
+task is the length of its induction step, and PDR needs none.
 
 .. table:: Proofs
 
-   ======== ================= ====== ============================= =========== ============== =======
-   Proof    Unit              Build  Size                          Engine      Result         Time
-   ======== ================= ====== ============================= =========== ============== =======
-   fifo     alb_out_fifo      (1)    1,024 words, 2,048 beats      k-induction unbounded      8 s
-   packer   alb_line_packer   LARGE  N from 64 to 4,096            k-induction unbounded      2 s
-   packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction unbounded      2 s
-   packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14 cycles      20 s
-   packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18 cycles      28 s
-   scan     alb_scan_seq      LARGE  all but the member properties PDR         unbounded      384 s
-   scan     alb_scan_seq      SMALL  all but the member properties PDR         unbounded      234 s
-   scan     alb_scan_seq      LARGE  member properties             k-induction unbounded      3 s
-   scan     alb_scan_seq      SMALL  member properties             k-induction unbounded      5 s
-   commit   alb_regfile       LARGE  full, four registers used     PDR         unbounded      60 s
-   commit   alb_regfile       SMALL  full, four registers used     PDR         unbounded      50 s
-   ======== ================= ====== ============================= =========== ============== =======
+   ======== ================= ====== ============================= =========== ====== ============== =======
+   Proof    Unit              Build  Size                          Engine      Depth  Result         Time
+   ======== ================= ====== ============================= =========== ====== ============== =======
+   fifo     alb_out_fifo      (1)    1,024 words, 2,048 beats      k-induction 10     unbounded      43 s
+   packer   alb_line_packer   LARGE  N from 64 to 4,096            k-induction 8      unbounded      2 s
+   packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction 8      unbounded      2 s
+   packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14     14 cycles      47 s
+   packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18     18 cycles      99 s
+   scan     alb_scan_seq      LARGE  all but the member properties PDR         none   unbounded      900 s
+   scan     alb_scan_seq      SMALL  all but the member properties PDR         none   unbounded      945 s
+   scan     alb_scan_seq      LARGE  member properties             k-induction 4      unbounded      13 s
+   scan     alb_scan_seq      SMALL  member properties             k-induction 4      unbounded      18 s
+   commit   alb_regfile       LARGE  full, four registers used     PDR         none   unbounded      180 s
+   commit   alb_regfile       SMALL  full, four registers used     PDR         none   unbounded      155 s
+   ======== ================= ====== ============================= =========== ====== ============== =======
 
 (1) The FIFO has no build parameter and no depth parameter, so it is proved at
-its real size. Times are wall-clock times of one task on an idle machine,
-except the scan rows, which were measured with a load average of 5 to 11 on
-eight cores. The member properties of the scan proof are explained in
-section 4.
+its real size. Times are wall-clock times of one task, measured with a load
+average of 20 to 35 on eight cores. The member properties of the scan proof
+are explained in section 4.
 
-The unbounded packer rows cover ``done_in_line`` and ``done_latency``, and the
-bounded rows cover every packer property of section 3.
+The unbounded packer rows prove ``done_in_line`` and ``done_latency`` with the
+induction lemmas, and the bounded rows cover every packer property of section
+3. Every proof also has a cover task, listed below with the depth it searches.
+Every cover property of the harnesses is reached.
+
+.. table:: Cover tasks
+
+   ======== ====== ====== ===========================================================
+   Proof    Build  Depth  Deepest cover reached
+   ======== ====== ====== ===========================================================
+   fifo     (1)    16     ``stall_on_hold_c`` in step 6
+   packer   LARGE  20     ``sta_line_c`` in step 17
+   packer   SMALL  20     ``sta_line_c`` in step 18
+   scan     LARGE  20     ``member_on_due_c`` in step 19
+   commit   LARGE  16     ``locked_c`` in step 10
+   ======== ====== ====== ===========================================================
 
 2. Output FIFO
 ==============
@@ -139,7 +154,12 @@ strobes also have a free member-first flag and open no line, so the member
 strobes of a Doppler ensemble are inside the proof. A cover shows the record
 of a Doppler line with two member strobes before its payload and the PRI-late
 bit set. Two covers show the record of an STA line that fires every ring of
-the build and that of a line with the sparse mask of rings 2 and 4.
+the build and that of a line with the sparse mask of rings 2 and 4. The
+record of the sparse line is complete in step 11 of the large build and step
+15 of the small build, and that of a line that fires every ring in steps 17
+and 18. The bounded depth of 14 cycles of the large build therefore does not
+reach the end of a line that fires all eight rings, while the depth of 18
+cycles of the small build reaches the end of a line that fires all five.
 
 The bounded depth reaches no drop record, because a drop needs a full FIFO.
 The STA fields of drop records are therefore checked by ``record_sta_a`` in
@@ -226,7 +246,9 @@ no Doppler flag, because the commit check refuses other sets (assumptions
 ``code_legal_m``, ``doppler_legal_m`` and ``sta_legal_m``, checked as
 assertions in the sequencer's unit testbench). Together with
 ``later_fire_in_line``, ``sta_order`` shows that an STA line fires each ring
-of its mask once, in ascending order, and nothing else. The proof shows the
+of its mask once, in ascending order, and nothing else. A cover reaches the
+last firing of an STA line that fires three rings and ends on the top ring of
+the build (``sta_third_ring_c``, step 15 of the large build). The proof shows the
 order of the shots and rings, not that a shot B or the next ring eventually
 comes. It holds for every PRI up to 2\ :sup:`20` - 1, and
 the cycle count of a line saturates at 2\ :sup:`24` - 1, above every due time.
@@ -313,7 +335,39 @@ the testbench.
 ``.sby`` file on at most two cores and fails if any task fails or is left
 undecided, and ``formal-sim``, which runs the bound testbenches in the
 simulator for both builds. It is included at the end of the top Makefile,
-after the tool settings. Results go to ``build/formal``.
+after the tool settings. Results go to ``build/formal``. On release 1.4
+``make formal`` ran the 11 proof tasks and the 5 cover tasks of section 1 in
+47 minutes, and every task passed. The packer proof was run again on its own
+(``make formal FORMAL_PROOFS=packer``) after its ``done`` tasks were made to
+keep their assertions, and its times above are from that run.
+
+The packer ``done`` tasks and the scan ``prove`` tasks remove some assertions
+before the proof. Each of them then counts the assertions it keeps by name
+(``done_in_line`` and ``done_latency``, and the three STA properties of the
+sequencer), so a selection that drops one of them fails the task instead of
+proving less.
+
+Faults were planted in copies of the RTL outside the repository to check that
+the STA properties and the packer's done properties can fail. The scan faults
+were run as a bounded check of 24 cycles on the assertions of the ``prove``
+tasks, and the packer faults in the packer tasks named in the table below. In
+the simulator the first scan fault also fails ``sta_order_a`` and the header
+fault fails ``record_sta_a`` in ``make formal-sim``.
+
+.. table:: Planted faults
+
+   ============================================== ===================== =================================================
+   Fault                                          Task                  Result
+   ============================================== ===================== =================================================
+   later STA ring is the previous ring plus one   scan, SMALL           ``sta_order`` fails in step 13
+   transmit mask not trimmed to the build's rings scan, SMALL           ``sta_meta`` and ``sta_order`` fail in step 11
+   the same fault                                 scan, LARGE           no failure, because the build has all eight rings
+   last STA ring never flagged as the last firing scan, SMALL           ``sta_order`` fails in step 13
+   STA shift kept on a line without the STA flag  scan, LARGE           ``sta_plain`` fails in step 11
+   header STA bit held at 0                       packer records, SMALL ``record_sta`` fails in step 4
+   every word of an STA line opens a record       packer records, SMALL ``record_frame`` fails in step 7
+   no ``line_done_o`` for an STA line             packer done, SMALL    ``done_latency`` fails in the induction step
+   ============================================== ===================== =================================================
 
 9. Not covered
 ==============
