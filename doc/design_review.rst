@@ -355,7 +355,7 @@ masks. The findings are listed below.
      - Large build, mask 0xFF, a full-scale coherent tone. Each firing gives beam 131,008 and v = 524,032, the buffer reaches 4,192,256 after eight firings, and sat18((b + 2) >> 2) clips at 131,071. Every sample whose beam exceeds 16,384 in each firing clipped, so a full-scale STA line missed the accuracy target by some 60 dB.
      - major
      - A shadowed output shift h (0 to 3) beside the mask gives out = sat18((b + 2\ :sup:`h+1`) >> (h + 2)). With h = 0 the rule is that of every other line. The buffer holds 23 bits.
-     - top-level test ``sta_saturation`` (h = 3 with no saturation, h = 0 with the flag), ``make accuracy`` (coherent STA lines towards full scale with every ring transmitting at h = 3)
+     - top-level test ``sta_saturation`` (h = 3 with no saturation, h = 0 with the flag), ``make accuracy`` (coherent STA lines towards full scale with every ring transmitting, at h = 3 in the large build and h = 2 in the small)
    * - DR-46
      - R = 2\ :sup:`24` - 1 and S = 2,400 for t = r at k = 4,000. The receive law gives n - k = -133, inside the window, and the two-way law gives n - k = -265, clamped at k - 221 with both weights at 32,768, from k near 1,900 to the end of the line. The plan claimed that the join depths keep every weighted tap inside the window, which holds only in the near field.
      - major

@@ -282,7 +282,7 @@ delay-accuracy``, ``make accuracy``, ``make latency``, ``make line-rate``,
    * - ``make delay-accuracy``
      - share of exact delays and the largest error over random legal geometries, per build, then the share of STA delays equal to the exact two-way delay rounded once and their largest error over 24 random geometries inside the far-field condition with every ring transmitting, with every STA delay also checked bit for bit against the two-way law
    * - ``make accuracy``
-     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets, then STA lines of four random geometries inside the far-field condition and the delay window with six transmit masks each (every ring, alternate rings, the outermost ring alone and a random sparse mask) against the float model of the summed firings, among them a line that gives every ring one geometry and one tone phase so that its firings add towards full scale
+     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets, then STA lines of four random geometries inside the far-field condition and the delay window with six transmit masks each (every ring, alternate rings, the outermost ring alone and a random sparse mask) against the float model of the summed firings, among them a line that gives every ring one geometry and one tone phase so that its firings add towards full scale at the smallest output shift that cannot saturate
    * - ``make latency``
      - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives, then 1,000 lines of Doppler and RF sets in both directions under stalls and register traffic, with every firing against the timing counts, the spacing m T of the members and the Doppler latency of 24 cycles from the last IQ pair of output cell 0 to the first record beat, then 2,000 lines under stalls and register traffic in sets of 25, three sets in four of them STA lines with a random mask and shift and the rest plain lines, with the transmit latency of every line, the T0 of every STA firing against the reference model, the spacing of the firings against the timing counts and the first record beat of an STA line against that of a plain line
    * - ``make line-rate``

@@ -2046,6 +2046,16 @@ task automatic figure_sta_mode(int mask);
   set_sta(mask, figure_sta_shift(mask));
 endtask
 
+// Smallest shift at which F coherent firings of every ring at full scale stay
+// below the rails. The beam sum of R rings peaks at R / 8 of full scale, so the
+// small build takes a shift one lower than ceil(log2 F) to reach full scale.
+function automatic int figure_sta_full_shift(int mask);
+  int load = $countones(mask) * NUM_RINGS;
+  int shift = 0;
+  while ((8 << shift) < load) shift++;
+  return shift;
+endfunction
+
 // one STA line, with its header's STA bit checked as well
 task automatic figure_sta_line(string what, int firings, output tb_line line,
                                output longint words[]);
@@ -2201,6 +2211,7 @@ task automatic test_accuracy_sta();
       int mask = figure_sta_accuracy_mask(v);
       real tone = freqs[(v + g) % freqs.size()];
       bit coherent = v == variants - 1;
+      int shift;
       u_front_end.tone_freq = tone;
       foreach (phases[r]) phases[r] = 2.0 * FIGURE_PI * real'($urandom_range(65535)) / 65536.0;
       if (coherent) begin
@@ -2213,7 +2224,8 @@ task automatic test_accuracy_sta();
           u_apb.bf_ring(r, rho_sq[r], sag[r], join_depth[r], ramp_len[r]);
         end
       end
-      figure_sta_mode(mask);
+      shift = coherent ? figure_sta_full_shift(mask) : figure_sta_shift(mask);
+      set_sta(mask, shift);
       commit_now();
       figure_held_line($sformatf("geometry %0d mask 0x%0h", g, mask), null, phases, line, words,
                        $countones(mask));
@@ -2223,7 +2235,7 @@ task automatic test_accuracy_sta();
       $fwrite(plan, "%s\n    {\"file\": \"%s\", \"geometry\": %0d, \"variant\": %0d,",
               (entries > 0) ? "," : "", file_name, g, v);
       $fwrite(plan, " \"tone\": %0.6f, \"sta_mask\": %0d, \"sta_shift\": %0d, \"coherent\": %0d,",
-              tone, mask, figure_sta_shift(mask), coherent);
+              tone, mask, shift, coherent);
       figure_write_geometry(plan, rho_sq, sag, join_depth, ramp_len);
       entries++;
     end

@@ -95,20 +95,17 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
 
 ## Measured results
 
-The figures below were measured on this revision, each by the make target
-named with it. The targets are the requirements' figures. The accuracy,
-latency, line-rate, harmonic, sidelobe and Doppler figures were measured
-before the last two RTL changes (the blender's split crossfade product and the
-compressor's output tag), which change no output bit, as the bit-true tests of
-the final RTL show. The mutant, coverage and sign-off figures are those of the
-final RTL.
+The figures below were measured on the RTL of this revision, each by the make
+target named with it. The targets are the requirements' figures.
 
 | Figure | Target | LARGE | SMALL | Make target |
 | --- | --- | --- | --- | --- |
-| Applied delay equal to the exact law, 24 random legal geometries with coded firings whose look-ahead reaches sample 4,351 | >= 99.9%, never > 1 phase step off | 100.0000% of 1,135,232 samples (30,048 past sample 4,095), 0 steps | 100.0000% of 702,226 samples (22,302 past sample 4,095), 0 steps | `make delay-accuracy` |
+| Applied delay equal to the exact law, 24 random legal geometries with coded firings whose look-ahead reaches sample 4,351, and the receive firings between STA firings | >= 99.9%, never > 1 phase step off | 100.0000% of 3,219,872 samples (105,504 past sample 4,095), 0 steps | 100.0000% of 1,853,406 samples (69,612 past sample 4,095), 0 steps | `make delay-accuracy` |
+| STA delay equal to the exact two-way delay rounded once, 24 random geometries inside the far-field condition, every ring transmitting | >= 99.9%, never > 1 phase step off | 99.9993% of 5,194,624 samples, at most 1 step (99.9993% of 6,540,864 with 6 geometries past the condition) | 99.9995% of 2,068,400 samples, at most 1 step (99.9991% of 2,583,892) | `make delay-accuracy` |
 | RF error against the float delay-and-sum, 8 random legal geometries with joins and ramps inside 4,096-sample lines, full-scale tones 0.03 to 0.3 fs | < -66 dBFS RMS | worst -105.5 dBFS over 40 lines | worst -106.3 dBFS over 40 lines | `make accuracy` |
 | Compressed RF error against the float model with the same chips and chip filters, 6 geometries x 4 codes (Barker-13, Golay pairs, random codes and pairs), and 12 coded and paired lines peaking within 1 dB of full scale | < -66 dBFS RMS | worst -77.6 dBFS over 36 lines, near-full-scale lines at -0.25 dB peak, none clipped | worst -85.4 dBFS over 36 lines, near-full-scale lines at -0.25 dB peak, none clipped | `make accuracy` |
-| Summed RF error of inverted lines in the harmonic band against the float model of the two shots, harmonic-band bank, 6 geometries x 2 targets (linear, harmonic) | < -66 dBFS RMS | worst -108.7 dBFS, linear residual 0 to 2 LSB (bound 0 to 6) | worst -109.6 dBFS, linear residual 0 to 2 LSB (bound 0 to 4) | `make accuracy` |
+| Summed RF error of inverted lines in the harmonic band against the float model of the two shots, harmonic-band bank, 6 geometries x 2 targets (linear, harmonic) | < -66 dBFS RMS | worst -108.7 dBFS, linear residual 0 to 2 LSB (bound 0 to 5) | worst -109.6 dBFS, linear residual 0 to 2 LSB (bound 0 to 3) | `make accuracy` |
+| RF error of STA lines against the float model of the summed firings, 4 geometries x 6 masks (every ring, alternate rings, the outermost ring, random sparse masks), the last line of each geometry coherent towards full scale at the smallest shift that cannot saturate | < -66 dBFS RMS | worst -97.7 dBFS over 24 lines, coherent lines at -0.30 dB of full scale | worst -98.1 dBFS over 24 lines, coherent lines at -2.47 dB of full scale (h = 2) | `make accuracy` |
 | Encoder edge to T0 over 10,000 lines, both directions, random stalls and APB traffic | one cycle count, zero variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | `make latency` |
 | Encoder edge to T0 and output latency over 10,000 lines with coded and uncoded last zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on all lines, first record beat 103 cycles (uncoded) and 183 cycles (coded) after C_T0 + floor(rx_origin / SPC) of the last firing, 0 variation | T0 26 cycles on all lines, first record beat 174 cycles (uncoded) and 318 cycles (coded), 0 variation | `make latency` |
 | Encoder edge to T0 and output latency over 10,000 lines with inverted zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles, first record beat 103 cycles (plain or inverted last zone) and 183 cycles (coded), 0 variation | T0 26 cycles, first record beat 174 and 318 cycles, 0 variation | `make latency` |
@@ -117,12 +114,16 @@ final RTL.
 | Best line rate of a plain inverted line, 4,096-sample lines, 60% random ready | reported | 2,256 cycles in flight (28.4 kHz), 0 dropped | 4,446 cycles (14.4 kHz), 0 dropped | `make line-rate` |
 | Harmonic-band FIR bank (least squares, Q1.15) against the ideal delay | reported, no figure in the requirements | worst -32.4 dB over 0.23 to 0.39 fs, -4.2 dB over 0.39 to 0.47 fs | same bank | `make harmonic` |
 | Fundamental cancellation of an inverted point target, two-way echo of every ring, still and with lateral motion between shots of W/17, W/8 and W/4 (W the receive beam width) | reported, no figure in the requirements | W 7.63 samples; still -85.2 dB; on axis -40.3 / -27.1 / -15.7 dB; half a beam off axis -16.5 / -10.4 / -5.4 dB (-20 dB at W/18.0); harmonic peak -25.0 dBFS, 0.10 samples from the target | W 7.91 samples; still -80.6 dB; on axis -39.3 / -26.9 / -15.5 dB; half a beam off axis -16.7 / -10.7 / -5.8 dB (-20 dB at W/18.0); harmonic peak -29.2 dBFS, 0.08 samples from the target | `make harmonic` |
-| Point-target peak sidelobe, Golay-16 pair with 4-sample chips at depths 1,000 / 2,000 / 3,000, two-way echo of every ring, transmit focused at each depth | reported, no figure in the requirements | -20.1 / -31.8 / -34.9 dB (unstretched code -44.5 dB), peak within 0.32 samples of the target | -20.5 / -32.3 / -35.0 dB, peak within 0.32 samples | `make sidelobes` |
-| Doppler member timing and latency, 1,000 lines (750 Doppler, 40 configurations), random stalls and APB traffic | each documented count, zero variation | T0 26 cycles; 19,250 firings on their timing counts and 5,500 members at m T, 0 cycles off; Doppler latency 24 cycles on every line | 14,075 firings and 4,600 members, 0 cycles off; Doppler latency 24 cycles | `make latency` |
+| Point-target peak sidelobe, Golay-16 pair with 4-sample chips at depths 1,000 / 2,000 / 3,000, two-way echo of every ring, transmit focused at each depth | reported, no figure in the requirements | -20.1 / -31.8 / -34.9 dB (unstretched code -44.5 dB), peak within 0.32 samples of the target | -20.5 / -32.3 / -35.0 dB, peak within 0.23 samples | `make sidelobes` |
+| Doppler member timing and latency, 1,000 lines (750 Doppler, 40 configurations), random stalls and APB traffic | each documented count, zero variation | T0 26 cycles; 19,900 firings on their timing counts and 5,625 members at m T, 0 cycles off; Doppler latency 24 cycles on every line | 16,300 firings and 5,000 members, 0 cycles off; Doppler latency 24 cycles | `make latency` |
 | Best rate of a Doppler line, M = 8, N = 4,096, D = 8, at the shortest never-late PRI (one cycle less is late) | reported | T = 1,125 cycles, 9,045 cycles in flight (7.08 kHz) | T = 2,220 cycles, 17,814 cycles in flight (3.59 kHz) | `make line-rate` |
-| Doppler velocity error against the true axial velocity, M = 8, D = 4, sweep to 1.5 times the aliasing velocity v_a | reported, no figure in the requirements | 0.066 v_a (K = 0), 0.031 v_a (K = 1); 0.007 v_a for K = 0 after the aperture's mean-cosine correction | 0.063 v_a, 0.028 v_a; 0.008 v_a corrected | `make doppler` |
+| Doppler velocity error against the true axial velocity, M = 8, D = 4, sweep to 1.5 times the aliasing velocity v_a | reported, no figure in the requirements | 0.066 v_a (K = 0), 0.031 v_a (K = 1); 0.007 v_a for K = 0 after the aperture's mean-cosine correction | 0.0625 v_a, 0.028 v_a; 0.0075 v_a corrected | `make doppler` |
 | Clutter rejection of the wall filters, still and with lateral probe motion of W/64, W/17, W/8 and W/4 per PRI | reported, no figure in the requirements | still: R0 exactly 0 for K = 1, 2, 3; K = 1: -31.4 / -17.5 / -11.4 / -5.9 dB; K = 2: -43.0 / -33.9 / -21.8 / -11.7 dB; K = 3: -44.0 / -41.8 / -29.2 / -14.6 dB | still exactly 0; K = 1: -28.3 / -15.7 / -11.8 / -6.0 dB; K = 2: -42.1 / -31.9 / -21.8 / -12.2 dB; K = 3: -43.4 / -40.8 / -27.8 / -15.6 dB | `make doppler` |
-| R0 and R1 against the float model of the same wall filter and autocorrelation on float delay-and-sum IQ | reported, no figure in the requirements | within 4.0e-3 of the unfiltered R0, phase within 0.015 rad (1.2e-4 with the NCO table in the float model) | within 4.0e-3, phase within 0.013 rad | `make doppler` |
+| R0 and R1 against the float model of the same wall filter and autocorrelation on float delay-and-sum IQ | reported, no figure in the requirements | within 4.0e-3 of the unfiltered R0, phase within 0.015 rad | within 4.0e-3, phase within 0.013 rad | `make doppler` |
+| Encoder edge to T0, STA firing times and output latency, 2,000 lines (1,500 STA, 80 configurations), random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on 1,280 forward and 720 reverse lines; 7,725 firings against the reference model and 6,225 firing spacings on the timing count, 0 cycles off; first record beat 103 cycles, 0 variation | 4,650 firings and 3,150 spacings, 0 cycles off; first record beat 174 cycles, 0 variation | `make latency` |
+| Best rate of an STA line of every ring, N = 4,096, 60% random ready | reported | firing spacing 1,125 cycles, 9,006 cycles in flight (7.11 kHz), 0 dropped | 2,220 cycles, 11,106 cycles in flight (5.76 kHz), 0 dropped | `make line-rate` |
+| Lateral -6 dB width (samples) and peak sidelobe of a point target at depths 1,000 / 2,000 / 3,000, STA line of every ring against a single-zone and a four-zone line | reported, no figure in the requirements | STA 9.51 (-31.4 dB) / 16.22 (-33.5 dB) / 24.01 (-33.5 dB); one zone 11.91 (-14.4) / 16.33 (-33.3) / 43.12 (-20.0); four zones 14.42 (-17.5) / 22.50 (-28.4) / 26.03 (-32.4) | STA 11.46 (-22.6) / 17.08 (-26.3) / 25.29 (-26.1); one zone 17.29 (-11.9) / 17.16 (-26.2) / 40.37 (-17.0); four zones 14.13 (-16.1) / 25.16 (-21.5) / 28.37 (-24.8) | `make sta` |
+| Peak loss of an STA line of every ring with probe motion during the line, as a lateral shift over the line in units of the line's -6 dB width W | reported, no figure in the requirements | 1 dB at W / 1.83, 3 dB at W / 0.98 | 1 dB at W / 1.94, 3 dB at W / 1.00 | `make sta` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 58 rows: 28 of release 1.0, 12 of release 1.1, 4 for pulse inversion and 14 on the lines of the Doppler revision (5 in the Doppler processor); 54 killed, 2 waived and proved equivalent, 2 more survivors proved equivalent beyond the waivers (rows 62 and 64, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 946 of 955 line points (99.1%) and 723 of 725 branch points (99.7%) after 12 exclusions, 181 cover points and bins all hit in each build that has them (release 1.3) | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,019,225 cells, 19.25 mm2 with SRAM macros, worst setup slack +0.45 ns (blender rounding stage) | 492,602 cells, 11.93 mm2, worst setup slack +1.33 ns (IQ filter adder tree) | `make synth` |
