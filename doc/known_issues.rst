@@ -45,8 +45,8 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make doppler`` measures 20 dB of clutter rejection with a two-tap filter only while the probe moves less than W / 22 (large build) or W / 27 (small build) between members, and -17.5 dB at W / 17. Three and four taps reach 20 dB at W / 7 and W / 5. Firmware slows the sweep during Doppler frames.
    * - Harmonic accuracy is measured below full scale
      - The harmonic-band bank gains up to 2.3 at low frequencies, so inputs above about 877 LSB can saturate the FIR bank of an inverted zone. The inverted lines of ``make accuracy`` therefore peak at -19 to -26 dBFS, where the -66 dBFS target is met with a wide margin.
-   * - Four of the nineteen lines changed for pulse inversion carry a mutant
-     - The fixed operator list of the mutant script fits none of the other changed lines (the invert latch, the invert flag, the second-shot set, the commit term, the register bit and the trailer mask). They are covered by the unit tests and the scan and packer proofs, not by a planted fault.
+   * - Three of the nineteen lines changed for pulse inversion carry a mutant
+     - The fixed operator list of the mutant script fits none of the other changed lines (the invert latch, the invert flag, the second-shot set, the commit term, the register bit and the trailer mask), and a fourth row left the table when the sequencer line it faulted was rewritten for STA lines. They are covered by the unit tests and the scan and packer proofs, not by a planted fault.
    * - An STA line runs far below 32 kHz
      - An STA line fires once per ring of its transmit mask and is one line in flight, so ``make line-rate`` measures a 4,096-sample line of every ring in flight for 9,006 cycles (7.11 kHz) in the large build and 11,106 cycles (5.76 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
    * - The two-way delay of an STA line is held near the probe
