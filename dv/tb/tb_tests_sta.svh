@@ -158,20 +158,22 @@ task automatic test_sta_point_targets();
 
     clear_seen();
     keep_seen = 1;
+    u_pulser.on_cycles.delete();
     set_scan(1);
     run_lines(2, 4);
     wait_records();
     set_scan(0);
     keep_seen = 0;
 
+    // one pulse per firing at the pins
+    check(u_pulser.on_cycles.size() == 2 * NUM_RINGS, $sformatf(
+          "N %0d: %0d pulses at the pins for two lines of %0d firings", samples[c],
+          u_pulser.on_cycles.size(), NUM_RINGS));
     check(seen_lines.size() == 2, $sformatf(
           "N %0d: %0d STA lines kept, expected 2", samples[c], seen_lines.size()));
     foreach (seen_lines[i]) begin
       check(seen_header[i][6] && seen_header[i][11:8] == 4'(1 << zone), $sformatf(
             "N %0d: line %0d header 0x%016h", samples[c], seen_lines[i].number, seen_header[i]));
-      check(seen_lines[i].firings.size() == NUM_RINGS, $sformatf(
-            "N %0d: line %0d has %0d firings", samples[c], seen_lines[i].number,
-            seen_lines[i].firings.size()));
 
       // focused in transmit and receive, so every scatterer peaks at its focus
       sta_check_peaks($sformatf("N %0d", samples[c]), seen_lines[i], seen_words[i], gain,
@@ -432,12 +434,12 @@ task automatic test_sta_sparse_masks();
     int origin = $urandom_range(12);
     string what = $sformatf("mask 0x%02h", masks[c]);
     sta_line(samples, zone, 1, masks[c], shifts[c], origin, $urandom_range(8));
+    u_pulser.on_cycles.delete();
     sta_run(1, what);
+    check(u_pulser.on_cycles.size() == $countones(masks[c]), $sformatf(
+          "%s: %0d pulses at the pins, expected %0d", what, u_pulser.on_cycles.size(),
+          $countones(masks[c])));
     foreach (seen_lines[i]) begin
-      check(seen_lines[i].firings.size() == $countones(masks[c]), $sformatf(
-            "%s: line %0d has %0d firings", what, seen_lines[i].number,
-            seen_lines[i].firings.size()));
-
       // each scatterer peaks at its focus however few rings transmit
       sta_check_peaks(what, seen_lines[i], seen_words[i], gain, amplitude);
     end
@@ -582,6 +584,20 @@ task automatic test_sta_window_edge();
   // the receive weight alone does not flag either
   u_apb.bf_ring(t, u_apb.shadow.rho_sq[t], u_apb.shadow.sag[t], LINE_MAX - 1, 0);
   sta_flag_line("transmit weight 0 over the line", 0);
+
+  // Ring t now lies flat at the centre, so its own pair never clamps, while
+  // the pair (t, r) sits above k + 252 on every sample. Only the receive
+  // weight of r decides.
+  u_apb.bf_ring(t, 0, 0, 0, 0);
+  u_apb.bf_ring(r, RHO_SQ_MIN, SAG_MIN, LINE_MAX - 1, 0);
+  sta_clamps(u_apb.shadow, t, t, samples, own);
+  sta_clamps(u_apb.shadow, t, r, samples, across);
+  prefix = 1;
+  foreach (own[k]) if (own[k] || !across[k]) prefix = 0;
+  check(prefix, $sformatf("rings %0d and %0d: the flat pair clamps or the far pair does not", t, r));
+  sta_flag_line("receive weight 0 on a clamped pair", 0);
+  u_apb.bf_ring(r, RHO_SQ_MIN, SAG_MIN, samples / 2, 0);
+  sta_flag_line("receive weight full from the middle of a clamped pair", 1);
 endtask
 
 // Rings t and r with S_t + S_r well above 3,536 fall behind the window in
