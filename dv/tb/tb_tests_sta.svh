@@ -655,6 +655,57 @@ task automatic test_sta_far_field();
   sta_flag_line($sformatf("IQ line ending at %0d past the clamp at %0d", below + LINE_STEP, first), 1);
 endtask
 
+// The held index of the worked example: R = 2^20 and S = 1,768 on both
+// rings, so n falls from 255 at k = 0 to 128 near k = 210 and is held at 255
+// up to k = 441. Ring r shares the geometry of t, so the pair (t, r) holds over
+// the same samples, and both rings join together.
+localparam int STA_HOLD_SAG = 1768;
+localparam int STA_HOLD_END = 441;
+
+task automatic test_sta_near_hold();
+  int samples = 1024;
+  int t = $urandom_range(NUM_RINGS - 1);
+  int r = (t + $urandom_range(NUM_RINGS - 1, 1)) % NUM_RINGS;
+  int zone = $urandom_range(ZONES - 1);
+  int lowest = 0;
+  int last = -1;
+  longint index[], held[], used[];
+  int joins[4] = '{STA_HOLD_END + 1, STA_HOLD_END, STA_HOLD_END, 300};
+  int ramps[4] = '{0, 0, 16, 0};
+  bit flags[4] = '{0, 1, 0, 1};
+  load_banks(1);
+  load_patterns();
+  random_deskew();
+  sta_silent_rings();
+  scan_table(8, 4, 16, 0);
+  set_reverse_distance(3);
+  source_random();
+  u_apb.bf_ring(t, RHO_SQ_MIN, STA_HOLD_SAG, 0, 0);
+  u_apb.bf_ring(r, RHO_SQ_MIN, STA_HOLD_SAG, 0, 0);
+  sta_line(samples, zone, $urandom_range(PATTERNS - 1), 1 << t, 0, $urandom_range(40),
+           $urandom_range(8));
+
+  // the example against the law
+  sta_window(u_apb.shadow, t, t, samples, index, held, used);
+  foreach (index[k]) begin
+    if (index[k] < index[lowest]) lowest = k;
+    if (used[k] != index[k]) last = k;
+  end
+  check(index[0] == 255 && index[lowest] == 128 && lowest >= 200 && lowest <= 220 &&
+          held[STA_HOLD_END] == 255 && last == STA_HOLD_END, $sformatf(
+        "worked example: n(0) %0d, lowest %0d at k = %0d, held %0d at k = %0d, last clamp at %0d",
+        index[0], index[lowest], lowest, held[STA_HOLD_END], STA_HOLD_END, last));
+  $display("tb_top sta_near_hold %s: transmit ring %0d, receive ring %0d, lowest n %0d at k = %0d",
+           build_name, t, r, index[lowest], lowest);
+
+  // joins around the end of the hold
+  foreach (joins[c]) begin
+    u_apb.bf_ring(t, RHO_SQ_MIN, STA_HOLD_SAG, joins[c], ramps[c]);
+    u_apb.bf_ring(r, RHO_SQ_MIN, STA_HOLD_SAG, joins[c], ramps[c]);
+    sta_flag_line($sformatf("join %0d, ramp %0d", joins[c], ramps[c]), flags[c]);
+  end
+endtask
+
 // ---------------------------------------------------------------------------
 // Saturation
 // ---------------------------------------------------------------------------
@@ -723,6 +774,84 @@ task automatic test_sta_saturation();
     check(8 * peak > STA_WORD_MAX && clipped > 0, $sformatf(
           "peak %0d at h = 3, %0d samples clipped at h = 0", peak, clipped));
   end
+endtask
+
+// Full-scale DC on every ring with flat rings at the centre, so n = k, the
+// phase is 0 and every tap, ring and firing adds the same value. Tap 3 is
+// 32767 and tap 4 is chosen so that the FIR output sits exactly on its rail
+// (32767 for 2047, -32768 for -2048), which takes eight rings to the beam
+// rails without saturating. Nothing is blanked, because pattern 0 is empty.
+function automatic longint sta_full_word(int value, int extra, int firings, int shift,
+                                         output bit saturated);
+  longint focused = (longint'(value) * (32767 + extra) + (1 << (FIR_SHIFT - 1))) >>> FIR_SHIFT;
+  longint beam, sum, word;
+  saturated = is_sat(focused, FIR_W);
+  focused   = sat(focused, FIR_W);
+  beam      = (longint'(NUM_RINGS) * focused * WEIGHT_ONE + (1 << (SUM_SHIFT - 1))) >>> SUM_SHIFT;
+  if (is_sat(beam, BEAM_W)) saturated = 1;
+  beam = sat(beam, BEAM_W);
+  sum  = longint'(firings) * ((4 * beam * WEIGHT_ONE + (1 << 14)) >>> 15);
+  word = (sum + (longint'(1) << (shift + 1))) >>> (shift + 2);
+  if (is_sat(word, BEAM_W)) saturated = 1;
+  return sat(word, BEAM_W);
+endfunction
+
+task automatic test_sta_full_scale();
+  int all_rings = (1 << NUM_RINGS) - 1;
+  int samples = 256;
+  int none[PATTERN_LEN_MAX];
+  int values[6] = '{2047, -2048, 2047, 2047, -2048, -2048};
+  int sizes[6] = '{NUM_RINGS, NUM_RINGS, 1, 2, 2, 3};
+  int shifts[6] = '{3, 3, 0, 0, 1, 0};
+  foreach (none[i]) none[i] = PULSE_OFF;
+  u_apb.bf_pattern(0, 0, none);
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    u_apb.bf_ring(r, 0, 0, 0, 0);
+    u_front_end.tone_phase[r] = STA_PI / 2.0;
+  end
+  random_deskew();
+  scan_table(8, 4, 16, 0);
+  set_reverse_distance(3);
+  clear_scatterers();
+  echo_transmit           = 0;
+  u_front_end.two_way     = 0;
+  u_front_end.random_data = 0;
+  u_front_end.noise       = 0.0;
+  u_front_end.tone_freq   = 0.0;
+
+  foreach (values[c]) begin
+    int extra = (values[c] > 0) ? 16 : 1;
+    int mask = sta_random_mask(sizes[c]);
+    int coef[PHASES][TAPS];
+    string what = $sformatf("input %0d, %0d firings, h = %0d", values[c], sizes[c], shifts[c]);
+    bit saturates, error_bit;
+    longint expected;
+    int differ = 0;
+    expected = sta_full_word(values[c], extra, sizes[c], shifts[c], saturates);
+    $display("tb_top sta_full_scale %s: %s, mask 0x%02h, every word %0d, saturation %0b",
+             build_name, what, mask, expected, saturates);
+    foreach (coef[p, t]) coef[p][t] = (t == 3) ? 32767 : (t == 4) ? extra : 0;
+    for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+    u_front_end.tone_amplitude = real'(values[c]);
+    u_apb.write(REG_ERROR, 32'(1 << ERR_SATURATION));
+    sta_line(samples, $urandom_range(ZONES - 1), 0, mask, shifts[c], $urandom_range(40),
+             $urandom_range(8));
+    sta_run(1, what);
+    if (seen_lines.size() != 1) continue;
+
+    for (int k = 0; k < seen_words[0].size(); k++) if (seen_words[0][k] != expected) differ++;
+    check(differ == 0, $sformatf("%s: %0d words differ from %0d (first %0d)", what, differ,
+                                 expected, seen_words[0][0]));
+    check(seen_trailer[0][9] == saturates && seen_trailer[0][8] == 1'b0, $sformatf(
+          "%s: trailer 0x%016h, expected saturation %0b and no delay range", what,
+          seen_trailer[0], saturates));
+    sta_error_bit(ERR_SATURATION, error_bit);
+    check(error_bit == saturates, $sformatf("%s: ERROR.SATURATION %0b", what, error_bit));
+    clear_seen();
+  end
+  u_front_end.tone_amplitude = 0.0;
+  for (int r = 0; r < NUM_RINGS; r++) u_front_end.tone_phase[r] = 0.0;
+  source_random();
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1239,7 +1368,9 @@ endtask
 `TB_TEST("sta_iq", test_sta_iq())
 `TB_TEST("sta_window_edge", test_sta_window_edge())
 `TB_TEST("sta_far_field", test_sta_far_field())
+`TB_TEST("sta_near_hold", test_sta_near_hold())
 `TB_TEST("sta_saturation", test_sta_saturation())
+`TB_TEST("sta_full_scale", test_sta_full_scale())
 `TB_TEST("sta_alternate", test_sta_alternate())
 `TB_TEST("sta_stall_drop", test_sta_stall_drop())
 `TB_TEST("sta_reset", test_sta_reset())
@@ -1254,7 +1385,9 @@ function automatic bit known_sta_test(string name);
       "sta_iq",
       "sta_window_edge",
       "sta_far_field",
+      "sta_near_hold",
       "sta_saturation",
+      "sta_full_scale",
       "sta_alternate",
       "sta_stall_drop",
       "sta_reset",
