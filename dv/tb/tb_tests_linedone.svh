@@ -16,6 +16,7 @@ localparam int LINEDONE_ZONED   = 0;
 localparam int LINEDONE_PAIR    = 1;
 localparam int LINEDONE_IQ_LINE = 2;
 localparam int LINEDONE_DOPPLER = 3;
+localparam int LINEDONE_STA     = 4;
 
 // cycle of output word 0 at the blender, from C_T0 + floor(rx_origin / SPC)
 function automatic int linedone_blender(bit coded);
@@ -69,12 +70,15 @@ task automatic linedone_pair_code(int zone);
   set_code(zone, 1, chips, 4, $urandom_range(4, 1), code_a, code_b);
 endtask
 
-// one line of the kind, committed with scanning disabled
-task automatic linedone_configure(int kind);
+// One line of the kind, committed with scanning disabled. An STA line is an
+// RF line in even rounds and an IQ line in odd rounds.
+task automatic linedone_configure(int kind, int round = 0);
   int taps[WALL_TAPS];
   int samples = random_samples(64, 256);
-  int zone_count = (kind == LINEDONE_ZONED) ? $urandom_range(ZONES, 2) : $urandom_range(2, 1);
-  int mode = (kind == LINEDONE_IQ_LINE || kind == LINEDONE_DOPPLER) ? MODE_IQ : MODE_RF;
+  int zone_count = (kind == LINEDONE_ZONED) ? $urandom_range(ZONES, 2) :
+      (kind == LINEDONE_STA) ? 1 : $urandom_range(2, 1);
+  int mode = (kind == LINEDONE_IQ_LINE || kind == LINEDONE_DOPPLER ||
+              (kind == LINEDONE_STA && round % 2 == 1)) ? MODE_IQ : MODE_RF;
   int decim = (kind == LINEDONE_DOPPLER) ? $urandom_range(DECIM_8, DECIM_4) :
       $urandom_range(DECIM_8, DECIM_2);
   int mask;
@@ -92,6 +96,10 @@ task automatic linedone_configure(int kind);
                 $urandom_range(ensemble - 2), (pick == 0) ? 0 : duration + $urandom_range(200),
                 taps);
   end else set_doppler(2, 0, 0, 0, taps, 0);
+  if (kind == LINEDONE_STA) begin
+    int rings = sta_random_mask($urandom_range(NUM_RINGS, 2));
+    set_sta(rings, sta_shift_for(rings));
+  end
   commit_now();
 endtask
 
@@ -105,7 +113,8 @@ endtask
 task automatic linedone_crossing(string what, int entry, int offset);
   tb_config cfg = u_apb.shadow;
   int last_zone = linedone_last_zone(cfg.zone_mask);
-  int firings = doppler_firings(cfg) * (cfg.doppler ? cfg.ensemble : 1);
+  int firings = cfg.sta ? $countones(cfg.sta_mask) :
+      doppler_firings(cfg) * (cfg.doppler ? cfg.ensemble : 1);
   int fired_before = scan.count_fired;
   int model_refused = scan.count_refused;
   logic [31:0] fired_count, refused_count, error;
@@ -186,7 +195,7 @@ task automatic linedone_test(int kind, string name);
   for (int round = 0; round < rounds; round++) begin
     set_scan(0);
     travel(count_offset + 2, LINEDONE_PERIOD);
-    linedone_configure(kind);
+    linedone_configure(kind, round);
     set_scan(1);
     linedone_crossing($sformatf("%s round %0d, at line done", name, round), 0, 0);
     linedone_crossing($sformatf("%s round %0d, one cycle after", name, round), 2, 1);
@@ -203,9 +212,11 @@ endtask
 `TB_TEST("linedone_pair", linedone_test(LINEDONE_PAIR, "coded pair line"))
 `TB_TEST("linedone_iq", linedone_test(LINEDONE_IQ_LINE, "IQ line"))
 `TB_TEST("linedone_doppler", linedone_test(LINEDONE_DOPPLER, "Doppler ensemble"))
+`TB_TEST("linedone_sta", linedone_test(LINEDONE_STA, "STA line"))
 
 function automatic bit known_linedone_test(string name);
-  string names[] = '{"linedone_zoned", "linedone_pair", "linedone_iq", "linedone_doppler"};
+  string names[] = '{"linedone_zoned", "linedone_pair", "linedone_iq", "linedone_doppler",
+                     "linedone_sta"};
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;
 endfunction
