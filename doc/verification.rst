@@ -211,20 +211,24 @@ requirements and the design review as below.
      - frames of Doppler, RF and IQ lines switched by commits at frame ends, with the header bits read from the records
    * - ``doppler_random``
      - random ensembles of M = 2 to 16 members of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds, the first set always of 16 members of two to four zones
-   * - ``linedone_zoned``, ``linedone_pair``, ``linedone_iq``, ``linedone_doppler``
-     - after an RF line of two to four zones, a coded pair line, an IQ line and a Doppler ensemble, a crossing decided in the cycle of line done, refused with ``CNT_REFUSED``, ``ERROR.REFUSED`` and no record, and in a separate line a crossing decided in the next cycle, fired and checked against the model
+   * - ``linedone_zoned``, ``linedone_pair``, ``linedone_iq``, ``linedone_doppler``, ``linedone_sta``
+     - after an RF line of two to four zones, a coded pair line, an IQ line, a Doppler ensemble and an STA line of two or more firings (RF in the first round, IQ in the second), a crossing decided in the cycle of line done, refused with ``CNT_REFUSED``, ``ERROR.REFUSED`` and no record, and in a separate line a crossing decided in the next cycle, fired and checked against the model
    * - ``sta_point_targets``
-     - every ring transmitting on point scatterers over lines of 4,096 and 2,048 samples, each scatterer peaking within a sample of its focus
+     - every ring transmitting on point scatterers over lines of 4,096 and 2,048 samples, one pulse per firing at the pulser pins, each scatterer peaking within a sample of its focus
    * - ``sta_sparse_masks``
-     - each ring alone (the innermost and the outermost among them) and the even and odd rings on point targets, each scatterer peaking within a sample of its focus, with the firing count and the header and transmit mask read from the record bits
+     - each ring alone (the innermost and the outermost among them) and the even and odd rings on point targets, each scatterer peaking within a sample of its focus, with one pulse per mask bit counted at the pulser pins and the header and transmit mask read from the record bits
    * - ``sta_iq``
      - one STA line in RF and in IQ with D = 2, 4 and 8 on noiseless echoes, each IQ record equal to the demodulated RF record
    * - ``sta_window_edge``
-     - two rings focused behind the array whose two-way index passes k + 252 below a sample k1, with no delay-range flag when the transmit weight is 0 up to k1 (a join at k1, or a ramp from k1 - 1) or over the whole line, and the flag with full transmit weight from k1 - 1
+     - two rings focused behind the array whose two-way index passes k + 252 below a sample k1, with no delay-range flag when the transmit weight is 0 up to k1 (a join at k1, or a ramp from k1 - 1) or over the whole line, and the flag with full transmit weight from k1 - 1. Then a flat transmitting ring at the centre with full weight, whose pair with a ring at the lowest sag clamps on every sample, without the flag while that ring's receive weight is 0 and with it once the ring joins
    * - ``sta_far_field``
      - S\ :sub:`t` + S\ :sub:`r` = 3,536 over 2,048 samples without the flag, then S\ :sub:`t` + S\ :sub:`r` between 3,800 and 4,000 on lines that end just before (no flag) and just after (flag, IQ) the first far-field clamp, with ``ERROR.DELAY_RANGE``
+   * - ``sta_near_hold``
+     - the worked example of the specification (R = 2\ :sup:`20` and S = 1,768 on the transmitting and a receiving ring), for which the test's own evaluation of the law must give n = 255 at k = 0, a lowest n of 128 near k = 210 and an index held through k = 441, with both rings joining at 442 (no flag), at 441 (flag), on a ramp from 441 (no flag) and at 300 (flag, the held taps checked through the record)
    * - ``sta_saturation``
      - every ring transmitting on one scatterer of 1,800 ADC counts, at h = 3 without and at h = 0 with the saturation flag and ``ERROR.SATURATION``, every h = 0 word within 4 of eight times the h = 3 word, clipped
+   * - ``sta_full_scale``
+     - full-scale DC (2047 and -2048) on every ring through flat rings and a bank that puts the FIR output exactly on its rail, so every ring and firing adds the same value. Every word must equal the value that the test computes from the rules of the specification, with the saturation flag and ``ERROR.SATURATION`` as in the table below
    * - ``sta_alternate``
      - frames of STA, zoned, coded and Doppler lines in RF and IQ, switched by commits at frame ends, with every header and beat 1 (transmit mask or sign of the position) read from the record bits at negative and positive positions
    * - ``sta_stall_drop``
@@ -238,16 +242,33 @@ requirements and the design review as below.
    * - ``sta_random``
      - one set for each mask size with random rings, h, geometry inside and past the far-field condition, zone, pattern, receive origin, mode, factor, dead time and blanking guard, under stalls and APB traffic, also on the extra seeds
 
+The cases of ``sta_full_scale`` are listed below. The beam of one firing is
+then 131,068 or -131,072 in the large build, the highest and lowest values that
+eight rings can reach, and 81,918 or -81,920 in the small build.
+
+.. table:: Full-scale STA cases
+
+   ============= ============ ===== ===============
+   Input (LSB)   Firings      h     Saturation flag
+   ============= ============ ===== ===============
+   2047          every ring   3     no
+   -2048         every ring   3     no
+   2047          1            0     no
+   2047          2            0     yes
+   -2048         2            1     no
+   -2048         3            0     yes
+   ============= ============ ===== ===============
+
 The line-done tests predict line done from the counts of section 9 of the
 interface specification and the cycle C\ :sub:`T0` of the line's last firing,
-which they read at the pulser pins. Every ring plays four positive samples from
-T0 with no transmit delay, and a coded zone has non-zero chips of four samples,
-so each firing makes exactly one run of pulser words. The crossing's encoder
-edge is placed 19 cycles before the intended decision. The lines have 64 to
-256 samples, a random encoder filter, ``LINE_MIN_PERIOD`` 0 and a stream that
-is always ready, so only the in-flight rule can refuse. Each test runs two
-rounds unless ``+linedone_rounds`` says otherwise, and also checks the model's
-line done against the prediction.
+which they read at the pulser pins. Every ring (the transmitting ring alone on
+an STA line) plays four positive samples from T0 with no transmit delay, and a
+coded zone has non-zero chips of four samples, so each firing makes exactly one
+run of pulser words. The crossing's encoder edge is placed 19 cycles before the
+intended decision. The lines have 64 to 256 samples, a random encoder filter,
+``LINE_MIN_PERIOD`` 0 and a stream that is always ready, so only the in-flight
+rule can refuse. Each test runs two rounds unless ``+linedone_rounds`` says
+otherwise, and also checks the model's line done against the prediction.
 
 The reference model decides a step in the cycle that the specification gives,
 19 cycles after the first sampling edge and three cycles after the decoder
@@ -706,10 +727,10 @@ to 7 or for more than five rings. Bin ``size[i]`` counts masks of i + 1 rings,
      - ``sta_iq``, ``sta_random``
    * - ``cg_sta_line.cp_saturation``
      - a line with the saturation flag
-     - ``sta_saturation``
+     - ``sta_saturation``, ``sta_full_scale``
    * - ``cg_sta_line.cp_delay_range``
      - a line with the delay-range flag
-     - ``sta_window_edge``, ``sta_far_field``
+     - ``sta_window_edge``, ``sta_far_field``, ``sta_near_hold``
    * - ``cg_sta_line.cp_drop``
      - an STA line dropped whole
      - ``sta_stall_drop``
