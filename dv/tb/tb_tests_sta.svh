@@ -779,8 +779,9 @@ endtask
 // Full-scale DC on every ring with flat rings at the centre, so n = k, the
 // phase is 0 and every tap, ring and firing adds the same value. Tap 3 is
 // 32767 and tap 4 is chosen so that the FIR output sits exactly on its rail
-// (32767 for 2047, -32768 for -2048), which takes eight rings to the beam
-// rails without saturating. Nothing is blanked, because pattern 0 is empty.
+// (32767 for 2047, -32768 for -2048). Eight rings then reach the highest and
+// lowest beam values that a sum can give, with no saturation on the way.
+// Nothing is blanked, because pattern 0 is empty.
 function automatic longint sta_full_word(int value, int extra, int firings, int shift,
                                          output bit saturated);
   longint focused = (longint'(value) * (32767 + extra) + (1 << (FIR_SHIFT - 1))) >>> FIR_SHIFT;
@@ -797,7 +798,6 @@ function automatic longint sta_full_word(int value, int extra, int firings, int 
 endfunction
 
 task automatic test_sta_full_scale();
-  int all_rings = (1 << NUM_RINGS) - 1;
   int samples = 256;
   int none[PATTERN_LEN_MAX];
   int values[6] = '{2047, -2048, 2047, 2047, -2048, -2048};
