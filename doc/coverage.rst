@@ -76,8 +76,8 @@ The runs of the measurement are listed below.
    ================================= ====== ====== ====== ======
    Unit testbenches (15)             LARGE  15     15     0
    Unit testbenches (15)             SMALL  15     15     0
-   Top-level tests (65)              LARGE  65     65     0
-   Top-level tests (65)              SMALL  65     65     0
+   Top-level tests (81)              LARGE  81     81     0
+   Top-level tests (81)              SMALL  81     81     0
    ================================= ====== ====== ====== ======
 
 Every run passed. The unit testbenches include ``tb_model_selftest``, which
@@ -87,39 +87,41 @@ The two Verilator builds of the top-level testbench take most of the time.
 With ``JOBS=3`` they took 10 and 14 minutes at a load average near 8. While
 other builds kept the load average between 20 and 40 they took 19 to 35
 minutes, and one of them ran past the 3,000 s limit of ``COMPILE_TIMEOUT``.
-The limit of both targets is therefore 4,800 s. In the CI run of this
-revision both builds took 30 minutes, at a load average between 20 and 32.
+The limit of both targets is therefore 4,800 s. For release 1.4 both builds
+took about 75 minutes with ``JOBS=3``, at a load average between 24 and 41,
+and the 192 runs then took 20 minutes.
 
 4. Figures
 ==========
 
 The figures per unit folder and in total are listed below. They were
-measured on release 1.3 by ``make coverage`` with ``SEED=1`` in both builds,
-over the Verilator runs that ``make test`` left in a CI run on a clean clone
-of the revision that carries this document (``COV_RUNS``), with the
-exclusions of section 5. The 90 % limit is checked on every CI run.
+measured on release 1.4 by ``make coverage`` with ``SEED=1`` in both builds,
+over the Verilator runs of ``make test SIMS=verilator JOBS=3`` (``COV_RUNS``
+set to the test target's ``verilator`` folder, as in CI), with the exclusions
+of section 5. Both targets were run on a working copy of this revision, not
+in a CI run. The 90 % limit is checked on every CI run.
 
 .. table:: Coverage
 
    ========== ========================= ========================= ================
    Unit       Lines reached             Branches reached          Target
    ========== ========================= ========================= ================
-   apod       57 / 57 (100.0 %)         14 / 14 (100.0 %)         ``coverage``
-   blend      29 / 29 (100.0 %)         22 / 22 (100.0 %)         ``coverage``
+   apod       66 / 66 (100.0 %)         18 / 18 (100.0 %)         ``coverage``
+   blend      31 / 31 (100.0 %)         26 / 26 (100.0 %)         ``coverage``
    common     12 / 12 (100.0 %)         20 / 20 (100.0 %)         ``coverage``
    comp       83 / 83 (100.0 %)         28 / 28 (100.0 %)         ``coverage``
-   delay      67 / 67 (100.0 %)         35 / 35 (100.0 %)         ``coverage``
+   delay      79 / 79 (100.0 %)         41 / 41 (100.0 %)         ``coverage``
    doppler    103 / 103 (100.0 %)       50 / 50 (100.0 %)         ``coverage``
    fir        38 / 38 (100.0 %)         12 / 12 (100.0 %)         ``coverage``
-   focus      70 / 70 (100.0 %)         43 / 44 (97.7 %)          ``coverage``
-   ingest     53 / 53 (100.0 %)         30 / 30 (100.0 %)         ``coverage``
+   focus      99 / 99 (100.0 %)         67 / 67 (100.0 %)         ``coverage``
+   ingest     55 / 55 (100.0 %)         34 / 34 (100.0 %)         ``coverage``
    iq         108 / 114 (94.7 %)        66 / 66 (100.0 %)         ``coverage``
-   packer     34 / 34 (100.0 %)         48 / 48 (100.0 %)         ``coverage``
-   regfile    190 / 190 (100.0 %)       180 / 180 (100.0 %)       ``coverage``
-   scan       65 / 65 (100.0 %)         133 / 134 (99.3 %)        ``coverage``
+   packer     36 / 36 (100.0 %)         50 / 50 (100.0 %)         ``coverage``
+   regfile    194 / 194 (100.0 %)       182 / 182 (100.0 %)       ``coverage``
+   scan       66 / 66 (100.0 %)         139 / 140 (99.3 %)        ``coverage``
    top        6 / 6 (100.0 %)           0 / 0                     ``coverage``
-   tx         31 / 34 (91.2 %)          42 / 42 (100.0 %)         ``coverage``
-   total      946 / 955 (99.1 %)        723 / 725 (99.7 %)        ``coverage``
+   tx         33 / 36 (91.7 %)          46 / 46 (100.0 %)         ``coverage``
+   total      1009 / 1018 (99.1 %)      779 / 780 (99.9 %)        ``coverage``
    ========== ========================= ========================= ================
 
 The figures of each build alone are listed below.
@@ -129,8 +131,8 @@ The figures of each build alone are listed below.
    ========== ========================= ========================= ================
    Build      Lines reached             Branches reached          Target
    ========== ========================= ========================= ================
-   LARGE      940 / 949 (99.1 %)        713 / 717 (99.4 %)        ``coverage``
-   SMALL      944 / 953 (99.1 %)        721 / 723 (99.7 %)        ``coverage``
+   LARGE      1003 / 1012 (99.1 %)      769 / 772 (99.6 %)        ``coverage``
+   SMALL      1007 / 1016 (99.1 %)      777 / 778 (99.9 %)        ``coverage``
    ========== ========================= ========================= ================
 
 The large build alone misses two branch points that the small build
@@ -141,17 +143,17 @@ number of samples per clock.
 
 The unit ``top`` is ``rtl/alb_top.sv`` and ``common`` holds the RAM and
 synchronizer wrappers. The package files carry no point. The exclusions of
-section 5 remove 54 points. Six of the nine line points not reached are the
+section 5 remove 55 points. Six of the nine line points not reached are the
 case arms of the two functions of ``alb_iq_decim`` that give the slot and flush
 counts of each decimation factor, which are counted as not reached although
 ``tb_iq`` runs every factor bit-exact. The cause has not been traced. The
 other three are the case arms of the chip-sign function of ``alb_tx_gen``,
 counted as not reached although ``tb_tx`` checks positive, negative and zero
-chips on every sample, which looks like the same effect. Of the two branch
-points not reached, one is an ``else`` arm at line 100 of ``alb_focus_root``.
-The other is the hold at 2\ :sup:`24` - 1 of the cycle count that
-times the members of an ensemble (line 311 of ``alb_scan_seq``), which a
-line reaches only after 0.26 s in flight, far longer than any test runs. The macro path of the RAM
+chips on every sample, which looks like the same effect as in section 5. The
+one branch point not reached is the hold at 2\ :sup:`24` - 1 of the cycle
+count that times the members of an ensemble (line 332 of ``alb_scan_seq``),
+which a line reaches only after 0.26 s in flight, far longer than any test
+runs. The macro path of the RAM
 wrappers is reached only by the RAM unit testbench, which maps the arrays to
 the PDK's macro models.
 
@@ -174,13 +176,14 @@ The exclusions are listed below.
    ``rtl/common/alb_ram_2p.sv``          38-66    13      macro table and tiling search, evaluated only for localparams
    ``rtl/iq/alb_iq_fir.sv``              47-62    8       tap map and factor decode, evaluated only for localparams
    ``rtl/iq/alb_iq_mixer.sv``            138-144  2       quarter-wave table, evaluated only for a localparam
-   ``rtl/delay/alb_delay_mem.sv``        364      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
-   ``rtl/ingest/alb_adc_ingest.sv``      187      1       default of a three-state enum, the fourth encoding is never assigned
-   ``rtl/regfile/alb_regfile_commit.sv`` 347      1       default of a four-state enum in two bits
-   ``rtl/regfile/alb_regfile_decode.sv`` 321      1       ring field default, address bits 1:0 are always zero
-   ``rtl/regfile/alb_regfile_tables.sv`` 191      1       ring field default, address bits 1:0 are always zero
-   ``rtl/apod/alb_apod_sum.sv``          217      1       upper saturation of the ring sum, unreachable
-   ``rtl/apod/alb_apod_sum.sv``          219      1       lower saturation of the ring sum, unreachable
+   ``rtl/delay/alb_delay_mem.sv``        436      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
+   ``rtl/ingest/alb_adc_ingest.sv``      189      1       default of a three-state enum, the fourth encoding is never assigned
+   ``rtl/regfile/alb_regfile_commit.sv`` 372      1       default of a four-state enum in two bits
+   ``rtl/regfile/alb_regfile_decode.sv`` 327      1       ring field default, address bits 1:0 are always zero
+   ``rtl/regfile/alb_regfile_tables.sv`` 200      1       ring field default, address bits 1:0 are always zero
+   ``rtl/focus/alb_focus_root.sv``       100      1       implicit ``else`` of the stage guard, one digit per stage
+   ``rtl/apod/alb_apod_sum.sv``          253      1       upper saturation of the ring sum, unreachable
+   ``rtl/apod/alb_apod_sum.sv``          255      1       lower saturation of the ring sum, unreachable
    ``rtl/iq/alb_iq_demod.sv``            166-167  2       clipping arms of ``sat18``, not counted by Verilator
    ===================================== ======== ======= ==========================================================
 
@@ -190,8 +193,9 @@ eight rings sum to at most 8 (32767 x 32768), which rounds to 131068, and to at
 least 8 (-32768 x 32768), which rounds to -131072. Neither passes the 18-bit
 limits, and both arms are unreachable in either build from legal inputs. In
 the runs of section 3, which start from a random register state, ``tb_apod``
-nevertheless reaches both arms, every top-level run reaches the lower arm two
-or four times, and ``tb_ingest`` reaches the excluded default of
+nevertheless reaches the upper arm in both builds and the lower arm in the
+small build, every top-level run reaches the lower arm four times in the
+large build and twice in the small build, and ``tb_ingest`` reaches the excluded default of
 ``alb_adc_ingest``. The report lists these exclusions as reached. The cause
 has not been traced.
 
@@ -201,6 +205,10 @@ limits, shows the clipped values at the output and a count of 0 on both arms.
 The two arms of ``sat18`` in ``alb_iq_demod`` are therefore excluded. Their
 behavior is checked by ``tb_iq``, which clips 19 IQ lines in each build and
 compares every sample with its model.
+
+The root of ``alb_focus_root`` takes one digit per stage (``DIGITS_PER_STAGE``
+is 1), so the guard at line 100 holds on every stage and its implicit ``else``
+cannot run in either build.
 
 6. Cover points
 ===============
@@ -260,6 +268,14 @@ The classes of the covergroup bins are listed below.
    ``cp_decim``             four, eight                 decimation factor D of a Doppler line
    ``cp_late``              late member                 a Doppler line with a late member
    ``cp_drop``              Doppler drop                a Doppler line dropped whole
+   ``cp_mask_size``         1 to NUM_RINGS              rings in the transmit mask of an STA record
+   ``cp_first_ring``        each ring of the build      lowest ring of the transmit mask
+   ``cp_last_ring``         each ring of the build      highest ring of the transmit mask
+   ``cp_shift``             h = 0 to 3                  output shift of the STA line
+   ``cp_mode``              rf, iq                      output mode of the STA line
+   ``cp_saturation``        saturated                   an STA record with the saturation flag
+   ``cp_delay_range``       out of window               an STA record with the delay-range flag
+   ``cp_drop``              STA drop                    an STA line dropped whole
    ======================== =========================== ==========================================================
 
 The bins of coded, inverted and Doppler lines are sampled by the top-level
@@ -276,7 +292,8 @@ Verilator counts a cover property once for every clock at which it matches,
 and a covergroup bin once for every sample that falls into it. The counts are
 summed over the runs of each build. The report lists every point with its count
 in each build and the runs that hit it. A point that a build does not have
-(the lanes 2 and 3 of the small build) is shown as ``-`` and is not judged
+(the lanes 2 and 3 and the STA bins of rings 5 to 7 in the small build) is
+shown as ``-`` and is not judged
 there. The target fails if a point is not hit in a build that has it, unless
 ``dv/coverage/cover_waivers.txt`` lists it with a reason. Only a point that no
 legal input can reach may be waived, and the list is empty. The report also
@@ -291,8 +308,9 @@ counts from the coverage data.
 6.3 Results
 -----------
 
-Every cover point is hit in each build that has it, and none is waived. The
-counts below were read from the report of section 4, on release 1.3. They
+Every one of the 236 cover points is hit in each build that has it, and none
+is waived. The counts below were read from the report of section 4, on
+release 1.4. They
 are summed over the runs of each build, and ``-`` marks a point that the
 build does not have.
 
@@ -303,118 +321,140 @@ The cover properties are listed below with their counts.
    ================================== ====================== ====== ====== ======
    Point                              Module                 LARGE  SMALL  Status
    ================================== ====================== ====== ====== ======
-   ``cov_reset_in_stalled_line``      ``alb_top``            4      4      hit
-   ``cov_ring_join_lane0``            ``alb_apod_sum``       4999   5773   hit
-   ``cov_ring_join_lane1``            ``alb_apod_sum``       5848   5979   hit
-   ``cov_ring_join_lane2``            ``alb_apod_sum``       3761   -      hit
-   ``cov_ring_join_lane3``            ``alb_apod_sum``       5327   -      hit
-   ``cov_full_weight_past_line``      ``alb_apod_sum``       754    1476   hit
-   ``cov_ramp_weight_past_line``      ``alb_apod_sum``       306    580    hit
-   ``cov_range_past_line``            ``alb_apod_sum``       249    246    hit
+   ``cov_reset_in_stalled_line``      ``alb_top``            5      5      hit
+   ``cov_ring_join_lane0``            ``alb_apod_sum``       6458   6831   hit
+   ``cov_ring_join_lane1``            ``alb_apod_sum``       8633   7997   hit
+   ``cov_ring_join_lane2``            ``alb_apod_sum``       4393   -      hit
+   ``cov_ring_join_lane3``            ``alb_apod_sum``       6837   -      hit
+   ``cov_full_weight_past_line``      ``alb_apod_sum``       707    1495   hit
+   ``cov_ramp_weight_past_line``      ``alb_apod_sum``       259    599    hit
+   ``cov_range_past_line``            ``alb_apod_sum``       210    227    hit
+   ``cov_sta_range``                  ``alb_apod_sum``       15647  11138  hit
+   ``cov_sta_clamp_unweighted``       ``alb_apod_sum``       6209   3000   hit
    ``cov_crossfade_at_line_end``      ``alb_zone_blend``     3      3      hit
-   ``cov_zones_1``                    ``alb_zone_blend``     1890   1943   hit
-   ``cov_zones_2``                    ``alb_zone_blend``     251    280    hit
-   ``cov_zones_3``                    ``alb_zone_blend``     163    88     hit
-   ``cov_zones_4``                    ``alb_zone_blend``     107    93     hit
-   ``cov_shot_b``                     ``alb_zone_blend``     609    532    hit
-   ``cov_shot_b_first_zone``          ``alb_zone_blend``     271    265    hit
-   ``cov_invert_shot_b``              ``alb_zone_blend``     319    253    hit
-   ``cov_invert_first_zone``          ``alb_zone_blend``     156    132    hit
-   ``cov_invert_later_zone``          ``alb_zone_blend``     163    121    hit
-   ``cov_shot_b_past_ramp``           ``alb_zone_blend``     18548  33322  hit
-   ``cov_line_saturation``            ``alb_zone_blend``     24021  38527  hit
-   ``cov_flags_kept_by_member``       ``alb_zone_blend``     280    303    hit
+   ``cov_zones_1``                    ``alb_zone_blend``     1981   2018   hit
+   ``cov_zones_2``                    ``alb_zone_blend``     370    425    hit
+   ``cov_zones_3``                    ``alb_zone_blend``     204    118    hit
+   ``cov_zones_4``                    ``alb_zone_blend``     126    120    hit
+   ``cov_shot_b``                     ``alb_zone_blend``     658    590    hit
+   ``cov_shot_b_first_zone``          ``alb_zone_blend``     299    287    hit
+   ``cov_invert_shot_b``              ``alb_zone_blend``     336    273    hit
+   ``cov_invert_first_zone``          ``alb_zone_blend``     163    132    hit
+   ``cov_invert_later_zone``          ``alb_zone_blend``     173    141    hit
+   ``cov_shot_b_past_ramp``           ``alb_zone_blend``     19982  45785  hit
+   ``cov_line_saturation``            ``alb_zone_blend``     31230  53915  hit
+   ``cov_sta_single_firing``          ``alb_zone_blend``     23     33     hit
+   ``cov_sta_later_firing``           ``alb_zone_blend``     551    287    hit
+   ``cov_sta_shift_3``                ``alb_zone_blend``     276    74     hit
+   ``cov_sta_saturation``             ``alb_zone_blend``     1861   3431   hit
+   ``cov_flags_kept_by_member``       ``alb_zone_blend``     372    333    hit
    ``cov_chips_one``                  ``alb_pulse_comp``     10     61     hit
-   ``cov_chips_short``                ``alb_pulse_comp``     172    213    hit
-   ``cov_chips_mid``                  ``alb_pulse_comp``     246    196    hit
-   ``cov_chips_long``                 ``alb_pulse_comp``     179    138    hit
+   ``cov_chips_short``                ``alb_pulse_comp``     192    277    hit
+   ``cov_chips_mid``                  ``alb_pulse_comp``     246    208    hit
+   ``cov_chips_long``                 ``alb_pulse_comp``     249    152    hit
    ``cov_len_one``                    ``alb_pulse_comp``     22     98     hit
    ``cov_len_max``                    ``alb_pulse_comp``     86     41     hit
-   ``cov_shot_b``                     ``alb_pulse_comp``     224    226    hit
+   ``cov_shot_b``                     ``alb_pulse_comp``     237    239    hit
    ``cov_shot_b_unpaired``            ``alb_pulse_comp``     13     19     hit
    ``cov_invert_bypass``              ``alb_pulse_comp``     266    199    hit
    ``cov_corr_sat``                   ``alb_pulse_comp``     415    477    hit
-   ``cov_word_cross_lane0``           ``alb_delay_mem``      267885 591513 hit
-   ``cov_word_cross_lane1``           ``alb_delay_mem``      283030 592081 hit
-   ``cov_word_cross_lane2``           ``alb_delay_mem``      298137 -      hit
-   ``cov_word_cross_lane3``           ``alb_delay_mem``      302049 -      hit
-   ``cov_index_step_mid_word``        ``alb_delay_mem``      344113 634965 hit
-   ``cov_clamp_high_past_line``       ``alb_delay_mem``      64     256    hit
-   ``cov_clamp_low_past_line``        ``alb_delay_mem``      128    256    hit
-   ``cov_wall_0``                     ``alb_doppler``        55     62     hit
-   ``cov_wall_1``                     ``alb_doppler``        118    111    hit
+   ``cov_word_cross_lane0``           ``alb_delay_mem``      343087 706392 hit
+   ``cov_word_cross_lane1``           ``alb_delay_mem``      353524 700786 hit
+   ``cov_word_cross_lane2``           ``alb_delay_mem``      372851 -      hit
+   ``cov_word_cross_lane3``           ``alb_delay_mem``      376544 -      hit
+   ``cov_index_step_mid_word``        ``alb_delay_mem``      447023 762706 hit
+   ``cov_index_held``                 ``alb_delay_mem``      26774  21904  hit
+   ``cov_held_at_high``               ``alb_delay_mem``      297    34     hit
+   ``cov_held_below``                 ``alb_delay_mem``      6225   5984   hit
+   ``cov_clamp_high_past_line``       ``alb_delay_mem``      128    256    hit
+   ``cov_clamp_low_past_line``        ``alb_delay_mem``      384    512    hit
+   ``cov_wall_0``                     ``alb_doppler``        54     61     hit
+   ``cov_wall_1``                     ``alb_doppler``        134    127    hit
    ``cov_wall_2``                     ``alb_doppler``        71     87     hit
    ``cov_wall_3``                     ``alb_doppler``        49     33     hit
-   ``cov_gate_1``                     ``alb_doppler``        82     84     hit
-   ``cov_gate_2``                     ``alb_doppler``        144    102    hit
-   ``cov_gate_4``                     ``alb_doppler``        34     75     hit
-   ``cov_gate_8``                     ``alb_doppler``        33     32     hit
-   ``cov_ensemble_2``                 ``alb_doppler``        22     26     hit
-   ``cov_ensemble_16``                ``alb_doppler``        64     59     hit
-   ``cov_exp_zero``                   ``alb_doppler_norm``   8111   7424   hit
+   ``cov_gate_1``                     ``alb_doppler``        91     96     hit
+   ``cov_gate_2``                     ``alb_doppler``        147    102    hit
+   ``cov_gate_4``                     ``alb_doppler``        34     78     hit
+   ``cov_gate_8``                     ``alb_doppler``        36     32     hit
+   ``cov_ensemble_2``                 ``alb_doppler``        18     25     hit
+   ``cov_ensemble_16``                ``alb_doppler``        68     63     hit
+   ``cov_exp_zero``                   ``alb_doppler_norm``   8012   7354   hit
    ``cov_exp_max``                    ``alb_doppler_norm``   1      1      hit
    ``cov_round_carry``                ``alb_doppler_norm``   163    129    hit
    ``cov_word_past_line``             ``alb_fir_bank``       576    1152   hit
-   ``cov_anchor_past_line``           ``alb_focus_law``      768    270    hit
-   ``cov_delay_past_line``            ``alb_focus_law``      23     26     hit
-   ``cov_overrange_seen``             ``alb_adc_ingest``     118    129    hit
-   ``cov_overrange_blanked``          ``alb_adc_ingest``     22     9      hit
-   ``cov_test_pattern_mismatch``      ``alb_adc_ingest``     805    544    hit
-   ``cov_coded_blank_beyond_pattern`` ``alb_adc_ingest``     267    185    hit
-   ``cov_overrange_kept_by_member``   ``alb_adc_ingest``     43     46     hit
-   ``cov_decim_2``                    ``alb_iq_demod``       86     90     hit
-   ``cov_decim_4``                    ``alb_iq_demod``       1105   1079   hit
-   ``cov_decim_8``                    ``alb_iq_demod``       713    738    hit
+   ``cov_anchor_past_line``           ``alb_focus_law``      1952   640    hit
+   ``cov_delay_past_line``            ``alb_focus_law``      60     63     hit
+   ``cov_sta_round_up``               ``alb_focus_twoway``   174292 141853 hit
+   ``cov_sta_round_down``             ``alb_focus_twoway``   174429 141142 hit
+   ``cov_overrange_seen``             ``alb_adc_ingest``     161    137    hit
+   ``cov_overrange_blanked``          ``alb_adc_ingest``     26     16     hit
+   ``cov_test_pattern_mismatch``      ``alb_adc_ingest``     744    595    hit
+   ``cov_coded_blank_beyond_pattern`` ``alb_adc_ingest``     323    241    hit
+   ``cov_sta_blank_late_ring``        ``alb_adc_ingest``     1804   1575   hit
+   ``cov_sta_overrange_blanked``      ``alb_adc_ingest``     3      5      hit
+   ``cov_overrange_kept_by_member``   ``alb_adc_ingest``     47     47     hit
+   ``cov_decim_2``                    ``alb_iq_demod``       96     93     hit
+   ``cov_decim_4``                    ``alb_iq_demod``       1212   1185   hit
+   ``cov_decim_8``                    ``alb_iq_demod``       741    768    hit
    ``cov_sat_kept_by_member``         ``alb_iq_demod``       63     60     hit
    ``cov_fifo_full``                  ``alb_line_packer``    222    237    hit
-   ``cov_fifo_no_credit``             ``alb_line_packer``    2205   3249   hit
-   ``cov_fifo_within_record``         ``alb_line_packer``    57     43     hit
-   ``cov_admit_while_stalled``        ``alb_line_packer``    103    95     hit
-   ``cov_drop_while_stalled``         ``alb_line_packer``    23     25     hit
-   ``cov_inverted_record``            ``alb_line_packer``    169    145    hit
-   ``cov_inverted_drop``              ``alb_line_packer``    8      4      hit
-   ``cov_doppler_record``             ``alb_line_packer``    224    226    hit
+   ``cov_fifo_no_credit``             ``alb_line_packer``    2205   3248   hit
+   ``cov_fifo_within_record``         ``alb_line_packer``    58     54     hit
+   ``cov_admit_while_stalled``        ``alb_line_packer``    130    99     hit
+   ``cov_drop_while_stalled``         ``alb_line_packer``    25     25     hit
+   ``cov_inverted_record``            ``alb_line_packer``    159    149    hit
+   ``cov_inverted_drop``              ``alb_line_packer``    4      5      hit
+   ``cov_doppler_record``             ``alb_line_packer``    240    238    hit
    ``cov_doppler_drop``               ``alb_line_packer``    2      2      hit
-   ``cov_pri_late_trailer``           ``alb_line_packer``    15     20     hit
-   ``cov_locked_write``               ``alb_regfile``        703    726    hit
-   ``cov_commit_applied``             ``alb_regfile_commit`` 422    417    hit
-   ``cov_refused_empty_mask``         ``alb_regfile_commit`` 5      5      hit
-   ``cov_refused_zone_order``         ``alb_regfile_commit`` 6      6      hit
+   ``cov_pri_late_trailer``           ``alb_line_packer``    22     20     hit
+   ``cov_sta_record``                 ``alb_line_packer``    154    135    hit
+   ``cov_sta_drop``                   ``alb_line_packer``    3      2      hit
+   ``cov_locked_write``               ``alb_regfile``        723    756    hit
+   ``cov_commit_applied``             ``alb_regfile_commit`` 524    527    hit
+   ``cov_refused_empty_mask``         ``alb_regfile_commit`` 10     10     hit
+   ``cov_refused_zone_order``         ``alb_regfile_commit`` 7      7      hit
    ``cov_refused_overlap``            ``alb_regfile_commit`` 2      2      hit
-   ``cov_refused_length``             ``alb_regfile_commit`` 16     17     hit
-   ``cov_refused_mode``               ``alb_regfile_commit`` 14     20     hit
+   ``cov_refused_length``             ``alb_regfile_commit`` 15     23     hit
+   ``cov_refused_mode``               ``alb_regfile_commit`` 36     32     hit
    ``cov_refused_scan``               ``alb_regfile_commit`` 4      4      hit
    ``cov_refused_geometry``           ``alb_regfile_commit`` 6      6      hit
-   ``cov_refused_code``               ``alb_regfile_commit`` 83     80     hit
-   ``cov_refused_doppler``            ``alb_regfile_commit`` 76     67     hit
-   ``cov_refused_code_invert``        ``alb_regfile_commit`` 34     34     hit
-   ``cov_applied_invert_loose_chips`` ``alb_regfile_commit`` 42     48     hit
-   ``cov_dither_in_distance``         ``alb_scan_encoder``   743    718    hit
+   ``cov_refused_code``               ``alb_regfile_commit`` 90     84     hit
+   ``cov_refused_doppler``            ``alb_regfile_commit`` 85     78     hit
+   ``cov_refused_sta``                ``alb_regfile_commit`` 78     76     hit
+   ``cov_refused_sta_beside_other``   ``alb_regfile_commit`` 32     28     hit
+   ``cov_applied_sta``                ``alb_regfile_commit`` 72     68     hit
+   ``cov_refused_code_invert``        ``alb_regfile_commit`` 35     31     hit
+   ``cov_applied_invert_loose_chips`` ``alb_regfile_commit`` 41     50     hit
+   ``cov_dither_in_distance``         ``alb_scan_encoder``   1042   993    hit
    ``cov_invert_eighth_shot``         ``alb_scan_seq``       7      6      hit
-   ``cov_pair_first_zone``            ``alb_scan_seq``       255    244    hit
-   ``cov_pair_later_zone``            ``alb_scan_seq``       342    258    hit
-   ``cov_invert_first_zone``          ``alb_scan_seq``       172    143    hit
-   ``cov_invert_later_zone``          ``alb_scan_seq``       154    111    hit
-   ``cov_invert_last_zone``           ``alb_scan_seq``       104    57     hit
-   ``cov_coded_last_zone``            ``alb_scan_seq``       207    236    hit
-   ``cov_invert_with_pair``           ``alb_scan_seq``       117    72     hit
-   ``cov_member_late``                ``alb_scan_seq``       106    53     hit
-   ``cov_member_waits_due``           ``alb_scan_seq``       1051   1094   hit
-   ``cov_ensemble_2``                 ``alb_scan_seq``       24     23     hit
-   ``cov_ensemble_16``                ``alb_scan_seq``       28     28     hit
-   ``cov_doppler_paired``             ``alb_scan_seq``       198    162    hit
-   ``cov_doppler_inverted``           ``alb_scan_seq``       129    60     hit
-   ``cov_doppler_coded``              ``alb_scan_seq``       257    232    hit
-   ``cov_doppler_zones``              ``alb_scan_seq``       514    291    hit
-   ``cov_refused_in_flight``          ``alb_scan_walk``      499    504    hit
-   ``cov_refused_period``             ``alb_scan_walk``      38     29     hit
-   ``cov_refused_credit``             ``alb_scan_walk``      160    135    hit
-   ``cov_frame_end_reversal``         ``alb_scan_walk``      835    823    hit
-   ``cov_frame_end_table``            ``alb_scan_walk``      417    407    hit
-   ``cov_chip_len_1``                 ``alb_tx_gen``         128    205    hit
-   ``cov_chip_len_16``                ``alb_tx_gen``         203    161    hit
-   ``cov_invert_latched``             ``alb_tx_gen``         358    290    hit
-   ``cov_invert_cuts_pattern``        ``alb_tx_gen``         19     32     hit
+   ``cov_pair_first_zone``            ``alb_scan_seq``       287    278    hit
+   ``cov_pair_later_zone``            ``alb_scan_seq``       377    300    hit
+   ``cov_invert_first_zone``          ``alb_scan_seq``       190    165    hit
+   ``cov_invert_later_zone``          ``alb_scan_seq``       163    117    hit
+   ``cov_invert_last_zone``           ``alb_scan_seq``       106    57     hit
+   ``cov_coded_last_zone``            ``alb_scan_seq``       286    264    hit
+   ``cov_invert_with_pair``           ``alb_scan_seq``       134    95     hit
+   ``cov_member_late``                ``alb_scan_seq``       124    87     hit
+   ``cov_member_waits_due``           ``alb_scan_seq``       1143   1176   hit
+   ``cov_ensemble_2``                 ``alb_scan_seq``       21     25     hit
+   ``cov_ensemble_16``                ``alb_scan_seq``       32     32     hit
+   ``cov_doppler_paired``             ``alb_scan_seq``       210    198    hit
+   ``cov_doppler_inverted``           ``alb_scan_seq``       143    75     hit
+   ``cov_doppler_coded``              ``alb_scan_seq``       332    338    hit
+   ``cov_doppler_zones``              ``alb_scan_seq``       617    419    hit
+   ``cov_sta_one_ring``               ``alb_scan_seq``       25     32     hit
+   ``cov_sta_every_ring``             ``alb_scan_seq``       19     40     hit
+   ``cov_sta_outer_ring``             ``alb_scan_seq``       103    73     hit
+   ``cov_refused_in_flight``          ``alb_scan_walk``      912    974    hit
+   ``cov_refused_period``             ``alb_scan_walk``      112    74     hit
+   ``cov_refused_credit``             ``alb_scan_walk``      283    303    hit
+   ``cov_frame_end_reversal``         ``alb_scan_walk``      1015   979    hit
+   ``cov_frame_end_table``            ``alb_scan_walk``      532    523    hit
+   ``cov_chip_len_1``                 ``alb_tx_gen``         137    213    hit
+   ``cov_chip_len_16``                ``alb_tx_gen``         209    169    hit
+   ``cov_invert_latched``             ``alb_tx_gen``         366    298    hit
+   ``cov_invert_cuts_pattern``        ``alb_tx_gen``         22     33     hit
+   ``cov_sta_cuts_pattern``           ``alb_tx_gen``         49     58     hit
    ================================== ====================== ====== ====== ======
 
 The covergroup bins are listed below with their counts.
@@ -424,73 +464,106 @@ The covergroup bins are listed below with their counts.
    =================================================== ===== ===== ======
    Point                                               LARGE SMALL Status
    =================================================== ===== ===== ======
-   ``cg_line.cp_zones.four``                           58    60    hit
-   ``cg_line.cp_zones.one``                            462   459   hit
-   ``cg_line.cp_zones.three``                          33    35    hit
-   ``cg_line.cp_zones.two``                            130   134   hit
-   ``cg_line.cp_format.rf``                            548   537   hit
-   ``cg_line.cp_format.iq_decim_2``                    66    70    hit
-   ``cg_line.cp_format.iq_decim_4``                    32    45    hit
-   ``cg_line.cp_format.iq_decim_8``                    37    36    hit
+   ``cg_line.cp_zones.four``                           58    63    hit
+   ``cg_line.cp_zones.one``                            603   577   hit
+   ``cg_line.cp_zones.three``                          36    38    hit
+   ``cg_line.cp_zones.two``                            157   161   hit
+   ``cg_line.cp_format.rf``                            687   656   hit
+   ``cg_line.cp_format.iq_decim_2``                    75    71    hit
+   ``cg_line.cp_format.iq_decim_4``                    40    59    hit
+   ``cg_line.cp_format.iq_decim_8``                    52    53    hit
    ``cg_line.cr_zones_format.four_x_iq_decim_2``       5     5     hit
    ``cg_line.cr_zones_format.four_x_iq_decim_4``       5     5     hit
    ``cg_line.cr_zones_format.four_x_iq_decim_8``       9     9     hit
-   ``cg_line.cr_zones_format.four_x_rf``               39    41    hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_2``        53    53    hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_4``        11    28    hit
-   ``cg_line.cr_zones_format.one_x_iq_decim_8``        20    19    hit
-   ``cg_line.cr_zones_format.one_x_rf``                378   359   hit
+   ``cg_line.cr_zones_format.four_x_rf``               39    44    hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_2``        62    54    hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_4``        19    42    hit
+   ``cg_line.cr_zones_format.one_x_iq_decim_8``        35    36    hit
+   ``cg_line.cr_zones_format.one_x_rf``                487   445   hit
    ``cg_line.cr_zones_format.three_x_iq_decim_2``      3     3     hit
    ``cg_line.cr_zones_format.three_x_iq_decim_4``      7     3     hit
    ``cg_line.cr_zones_format.three_x_iq_decim_8``      3     3     hit
-   ``cg_line.cr_zones_format.three_x_rf``              20    26    hit
+   ``cg_line.cr_zones_format.three_x_rf``              23    29    hit
    ``cg_line.cr_zones_format.two_x_iq_decim_2``        5     9     hit
    ``cg_line.cr_zones_format.two_x_iq_decim_4``        9     9     hit
    ``cg_line.cr_zones_format.two_x_iq_decim_8``        5     5     hit
-   ``cg_line.cr_zones_format.two_x_rf``                111   111   hit
-   ``cg_line.cp_length.short_line``                    417   433   hit
-   ``cg_line.cp_length.mid_line``                      242   239   hit
-   ``cg_line.cp_length.full_line``                     24    16    hit
-   ``cg_record.cp_type.drop``                          13    13    hit
-   ``cg_record.cp_type.line``                          902   891   hit
-   ``cg_record.cp_direction.forward``                  872   861   hit
+   ``cg_line.cr_zones_format.two_x_rf``                138   138   hit
+   ``cg_line.cp_length.short_line``                    520   512   hit
+   ``cg_line.cp_length.mid_line``                      308   309   hit
+   ``cg_line.cp_length.full_line``                     26    18    hit
+   ``cg_record.cp_type.drop``                          14    14    hit
+   ``cg_record.cp_type.line``                          1088  1057  hit
+   ``cg_record.cp_direction.forward``                  1059  1028  hit
    ``cg_record.cp_direction.reverse``                  43    43    hit
-   ``cg_record.cp_ready.always_ready``                 695   686   hit
-   ``cg_record.cp_ready.random_high``                  141   127   hit
-   ``cg_record.cp_ready.random_low``                   53    73    hit
-   ``cg_record.cp_ready.long_stall``                   26    18    hit
+   ``cg_record.cp_ready.always_ready``                 843   826   hit
+   ``cg_record.cp_ready.random_high``                  160   140   hit
+   ``cg_record.cp_ready.random_low``                   66    83    hit
+   ``cg_record.cp_ready.long_stall``                   33    22    hit
    ``cg_code.cp_chips.one``                            5     24    hit
-   ``cg_code.cp_chips.two_to_seven``                   80    93    hit
-   ``cg_code.cp_chips.eight_to_twelve``                60    50    hit
-   ``cg_code.cp_chips.thirteen_to_sixteen``            94    66    hit
+   ``cg_code.cp_chips.two_to_seven``                   94    101   hit
+   ``cg_code.cp_chips.eight_to_twelve``                60    56    hit
+   ``cg_code.cp_chips.thirteen_to_sixteen``            101   73    hit
    ``cg_code.cp_chip_len.one``                         10    28    hit
    ``cg_code.cp_chip_len.sixteen``                     35    22    hit
-   ``cg_code.cp_pair.first_zone``                      60    62    hit
-   ``cg_code.cp_pair.later_zone``                      69    67    hit
+   ``cg_code.cp_pair.first_zone``                      66    65    hit
+   ``cg_code.cp_pair.later_zone``                      76    77    hit
    ``cg_coded_line.cp_pair_drop.shot_b_drop``          4     4     hit
    ``cg_coded_line.cp_comp_sat.saturated``             7     3     hit
-   ``cg_coded_line.cp_coded_last.coded_last_zone``     129   135   hit
+   ``cg_coded_line.cp_coded_last.coded_last_zone``     150   156   hit
    ``cg_invert_line.cp_invert_first.first_zone``       87    79    hit
    ``cg_invert_line.cp_invert_later.later_zone``       21    29    hit
    ``cg_invert_line.cp_invert_last.last_zone``         91    83    hit
    ``cg_invert_line.cp_invert_by_pair.next_to_pair``   18    18    hit
    ``cg_invert_line.cp_invert_reserved.reserved_code`` 62    60    hit
-   ``cg_invert_line.cp_eight_firings.eight``           55    56    hit
+   ``cg_invert_line.cp_eight_firings.eight``           66    56    hit
    ``cg_invert_line.cp_invert_drop.inverted_drop``     1     1     hit
-   ``cg_doppler_line.cp_members.two``                  20    20    hit
-   ``cg_doppler_line.cp_members.three_to_eight``       137   139   hit
+   ``cg_doppler_line.cp_members.two``                  16    19    hit
+   ``cg_doppler_line.cp_members.three_to_eight``       152   151   hit
    ``cg_doppler_line.cp_members.nine_to_fifteen``      20    18    hit
-   ``cg_doppler_line.cp_members.sixteen``              27    27    hit
-   ``cg_doppler_line.cp_wall.none``                    39    36    hit
-   ``cg_doppler_line.cp_wall.one``                     94    92    hit
+   ``cg_doppler_line.cp_members.sixteen``              31    31    hit
+   ``cg_doppler_line.cp_wall.none``                    38    35    hit
+   ``cg_doppler_line.cp_wall.one``                     110   108   hit
    ``cg_doppler_line.cp_wall.two``                     52    64    hit
    ``cg_doppler_line.cp_wall.three``                   19    12    hit
-   ``cg_doppler_line.cp_gate.one``                     57    61    hit
-   ``cg_doppler_line.cp_gate.two``                     121   87    hit
-   ``cg_doppler_line.cp_gate.four``                    15    51    hit
-   ``cg_doppler_line.cp_gate.eight``                   11    5     hit
-   ``cg_doppler_line.cp_decim.eight``                  71    73    hit
-   ``cg_doppler_line.cp_decim.four``                   133   131   hit
-   ``cg_doppler_line.cp_late.late_member``             8     8     hit
+   ``cg_doppler_line.cp_gate.one``                     66    73    hit
+   ``cg_doppler_line.cp_gate.two``                     124   87    hit
+   ``cg_doppler_line.cp_gate.four``                    15    54    hit
+   ``cg_doppler_line.cp_gate.eight``                   14    5     hit
+   ``cg_doppler_line.cp_decim.eight``                  74    76    hit
+   ``cg_doppler_line.cp_decim.four``                   145   143   hit
+   ``cg_doppler_line.cp_late.late_member``             9     12    hit
    ``cg_doppler_line.cp_drop.doppler_drop``            1     1     hit
+   ``cg_sta_line.cp_mask_size.size[0]``                19    24    hit
+   ``cg_sta_line.cp_mask_size.size[1]``                20    24    hit
+   ``cg_sta_line.cp_mask_size.size[2]``                20    14    hit
+   ``cg_sta_line.cp_mask_size.size[3]``                14    16    hit
+   ``cg_sta_line.cp_mask_size.size[4]``                4     32    hit
+   ``cg_sta_line.cp_mask_size.size[5]``                18    -     hit
+   ``cg_sta_line.cp_mask_size.size[6]``                24    -     hit
+   ``cg_sta_line.cp_mask_size.size[7]``                11    -     hit
+   ``cg_sta_line.cp_first_ring.ring[0]``               73    66    hit
+   ``cg_sta_line.cp_first_ring.ring[1]``               14    22    hit
+   ``cg_sta_line.cp_first_ring.ring[2]``               9     13    hit
+   ``cg_sta_line.cp_first_ring.ring[3]``               14    4     hit
+   ``cg_sta_line.cp_first_ring.ring[4]``               6     5     hit
+   ``cg_sta_line.cp_first_ring.ring[5]``               5     -     hit
+   ``cg_sta_line.cp_first_ring.ring[6]``               8     -     hit
+   ``cg_sta_line.cp_first_ring.ring[7]``               1     -     hit
+   ``cg_sta_line.cp_last_ring.ring[0]``                1     8     hit
+   ``cg_sta_line.cp_last_ring.ring[1]``                1     1     hit
+   ``cg_sta_line.cp_last_ring.ring[2]``                1     9     hit
+   ``cg_sta_line.cp_last_ring.ring[3]``                9     33    hit
+   ``cg_sta_line.cp_last_ring.ring[4]``                9     59    hit
+   ``cg_sta_line.cp_last_ring.ring[5]``                9     -     hit
+   ``cg_sta_line.cp_last_ring.ring[6]``                21    -     hit
+   ``cg_sta_line.cp_last_ring.ring[7]``                79    -     hit
+   ``cg_sta_line.cp_shift.h[0]``                       26    26    hit
+   ``cg_sta_line.cp_shift.h[1]``                       20    26    hit
+   ``cg_sta_line.cp_shift.h[2]``                       48    47    hit
+   ``cg_sta_line.cp_shift.h[3]``                       36    11    hit
+   ``cg_sta_line.cp_mode.iq``                          26    26    hit
+   ``cg_sta_line.cp_mode.rf``                          104   84    hit
+   ``cg_sta_line.cp_saturation.saturated``             108   92    hit
+   ``cg_sta_line.cp_delay_range.out_of_window``        98    66    hit
+   ``cg_sta_line.cp_drop.sta_drop``                    1     1     hit
    =================================================== ===== ===== ======
