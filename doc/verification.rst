@@ -645,6 +645,70 @@ The cover properties are listed below with the tests that hit them.
      - ``alb_doppler_norm``
      - an output cell leaves with exponent 0 or 31, or R0 rounds up to 2\ :sup:`17` and takes the next exponent
      - ``tb_doppler`` (all three), ``doppler_exponent`` (0 and the carry), most Doppler tests (0)
+   * - ``cov_sta_round_up``, ``cov_sta_round_down``
+     - ``alb_focus_twoway``
+     - an STA sample of some lane takes the two-way correction c = +1 or c = -1
+     - ``tb_focus``, ``sta_point_targets``, ``sta_window_edge`` and most STA tests
+   * - ``cov_index_held``
+     - ``alb_delay_mem``
+     - a lane's index is held at the running maximum of its ring
+     - ``tb_delay``, ``sta_point_targets``, ``sta_iq`` and most STA tests
+   * - ``cov_held_at_high``
+     - ``alb_delay_mem``
+     - a held lane is also clamped at the top of the window
+     - ``tb_delay``, ``sta_far_field``, ``sta_random``
+   * - ``cov_held_below``
+     - ``alb_delay_mem``
+     - a held lane is also clamped at the bottom of the window
+     - ``tb_delay``, ``sta_random`` (large build)
+   * - ``cov_sta_blank_late_ring``
+     - ``alb_adc_ingest``
+     - the outermost ring is blanked over the window of an STA firing
+     - ``tb_ingest``, ``sta_point_targets``, ``sta_sparse_masks``, ``sta_window_edge``
+   * - ``cov_sta_overrange_blanked``
+     - ``alb_adc_ingest``
+     - an overrange sample falls inside the blanked window of an STA firing
+     - ``tb_ingest``
+   * - ``cov_sta_cuts_pattern``
+     - ``alb_tx_gen``
+     - an STA firing starts while the pattern of other rings is still playing and cuts it off
+     - ``tb_tx``
+   * - ``cov_sta_range``
+     - ``alb_apod_sum``
+     - an STA sample sets the delay-range flag
+     - ``tb_apod``, ``sta_window_edge``, ``sta_far_field``, ``sta_saturation``
+   * - ``cov_sta_clamp_unweighted``
+     - ``alb_apod_sum``
+     - a ring of an STA sample is clamped where a weight is zero, and sets no flag
+     - ``tb_apod``, ``sta_window_edge``, ``sta_point_targets`` (large build)
+   * - ``cov_sta_single_firing``, ``cov_sta_later_firing``
+     - ``alb_zone_blend``
+     - an STA line of one firing, or a later firing of an STA line, starts
+     - ``tb_blend``, ``sta_sparse_masks``, ``sta_window_edge``, ``sta_point_targets``
+   * - ``cov_sta_shift_3``
+     - ``alb_zone_blend``
+     - an STA firing with h = 3 starts
+     - ``tb_blend``, ``sta_point_targets``, ``sta_saturation``
+   * - ``cov_sta_saturation``
+     - ``alb_zone_blend``
+     - a sample of an STA line saturates at the output rounding
+     - ``tb_blend``, ``sta_saturation``
+   * - ``cov_sta_record``, ``cov_sta_drop``
+     - ``alb_line_packer``
+     - the record of an STA line is admitted, or an STA line is dropped
+     - ``tb_packer``, ``sta_stall_drop`` (both), every STA test (records)
+   * - ``cov_refused_sta``, ``cov_refused_sta_beside_other``
+     - ``alb_regfile_commit``
+     - a commit is refused under the STA cause, alone or with another cause
+     - ``tb_regfile``, ``sta_commit``
+   * - ``cov_applied_sta``
+     - ``alb_regfile_commit``
+     - a commit that sets LINE_MODE.STA is applied
+     - ``tb_regfile`` and every STA test
+   * - ``cov_sta_one_ring``, ``cov_sta_every_ring``, ``cov_sta_outer_ring``
+     - ``alb_scan_seq``
+     - an STA line of one firing, the last firing of a line of every ring, or a later firing on the outermost ring is sent
+     - ``tb_scan``, ``sta_sparse_masks``, ``sta_point_targets``, ``sta_random``
 
 The covergroup ``cg_record`` is sampled on every record and ``cg_line`` on
 every line record except those of Doppler lines, whose word count gives no
