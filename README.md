@@ -125,7 +125,7 @@ target named with it. The targets are the requirements' figures.
 | Lateral -6 dB width (samples) and peak sidelobe of a point target at depths 1,000 / 2,000 / 3,000, STA line of every ring against a single-zone and a four-zone line | reported, no figure in the requirements | STA 9.51 (-31.4 dB) / 16.22 (-33.5 dB) / 24.01 (-33.5 dB); one zone 11.91 (-14.4) / 16.33 (-33.3) / 43.12 (-20.0); four zones 14.42 (-17.5) / 22.50 (-28.4) / 26.03 (-32.4) | STA 11.46 (-22.6) / 17.08 (-26.3) / 25.29 (-26.1); one zone 17.29 (-11.9) / 17.16 (-26.2) / 40.37 (-17.0); four zones 14.13 (-16.1) / 25.16 (-21.5) / 28.37 (-24.8) | `make sta` |
 | Peak loss of an STA line of every ring with probe motion during the line, as a lateral shift over the line in units of the line's -6 dB width W | reported, no figure in the requirements | 1 dB at W / 1.83, 3 dB at W / 0.98 | 1 dB at W / 1.94, 3 dB at W / 1.00 | `make sta` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 73 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor) and 16 on the lines of the STA revision; 69 killed, 2 waived and proved equivalent, 2 more survivors proved equivalent beyond the waivers (rows 62 and 64, a known issue) | | `make mutants`, `make mutant-proofs` |
-| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 946 of 955 line points (99.1%) and 723 of 725 branch points (99.7%) after 12 exclusions, 181 cover points and bins all hit in each build that has them (release 1.3) | | `make coverage` |
+| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,009 of 1,018 line points (99.1%) and 779 of 780 branch points (99.9%) after 13 exclusions, 236 cover points and bins all hit in each build that has them | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,019,225 cells, 19.25 mm2 with SRAM macros, worst setup slack +0.45 ns (blender rounding stage) | 492,602 cells, 11.93 mm2, worst setup slack +1.33 ns (IQ filter adder tree) | `make synth` |
 | Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.20 ns (sequencer), worst hold +0.08 ns (delay memory) | 13 of 13 units pass, worst setup +1.04 ns (sequencer), worst hold +0.07 ns (line packer) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 13 of 13 equal | 13 of 13 equal | `make equiv` |
