@@ -5,19 +5,19 @@ Alaotra-BF Layout and Equivalence Sign-off
 1. Design
 =========
 
-Full-size synthesis of ``alb_top`` gives about 1,020,000 cells in the large
-build and 490,000 in the small build (``make synth``), far past the 40,000
+Full-size synthesis of ``alb_top`` gives about 1,170,000 cells in the large
+build and 535,000 in the small build (``make synth``), far past the 40,000
 cells above which the block is laid out at reduced sizes or unit by unit. It
 is therefore laid out unit by unit. Each of the thirteen unit instances of
 ``alb_top`` is synthesized on its own with the parameters that ``alb_top``
 gives it for the build, placed and routed by the router under the stock
 OpenROAD-flow-scripts on IHP SG13G2, and its routed netlist is proved equal to
 the unit's RTL by the equivalence checker. Units of up to about 160,000
-cells, which one run takes in minutes, are laid out whole, and the FIR bank of
-the large build, which is larger, is laid out at one ring. ``make pnr`` runs
-synthesis and layout of every unit and checks the reports, and ``make equiv``
-runs the equivalence checks. The tools behind each step are named in
-Alaotra-BF Tool Bindings, section 1.
+cells, which one run takes in minutes, are laid out whole. The FIR bank and
+the focus-law engine of the large build are larger, and they are laid out at
+one ring and at four rings. ``make pnr`` runs synthesis and layout of every
+unit and checks the reports, and ``make equiv`` runs the equivalence checks.
+The tools behind each step are named in Alaotra-BF Tool Bindings, section 1.
 
 Every unit is laid out from one flow configuration, ``syn/pnr/config.mk``,
 with the unit and its ring and sample counts given as make variables, and
@@ -81,9 +81,9 @@ gives it in that build.
    alb_scan_seq     large  8 x 4          whole
    alb_tx_gen       large  8 x 4          whole
    alb_adc_ingest   large  8 x 4          whole
-   alb_focus_law    large  8 x 4          whole
+   alb_focus_law    large  4 x 4          4 rings, 301,112 cells at 8 rings
    alb_delay_mem    large  8 x 4          whole
-   alb_fir_bank     large  1 x 4          1 ring, 360,065 cells at 8 rings
+   alb_fir_bank     large  1 x 4          1 ring, 360,239 cells at 8 rings
    alb_apod_sum     large  8 x 4          whole
    alb_pulse_comp   large  8 x 4          whole
    alb_zone_blend   large  8 x 4          whole
@@ -107,15 +107,31 @@ gives it in that build.
 
 The FIR bank holds one lane of eight taps for each ring and sample, so one
 ring keeps every structure of the unit, the mid-word advance of the integer
-delay among them. The register file, the focus law, the summation, the pulse
-compressor, the IQ demodulator and the small FIR bank are past 40,000 cells,
-but one run takes each of them whole.
+delay among them.
+
+The focus-law engine gained the two-way law stages in this release, one set
+for each ring and sample, and grew past what one run takes. It is laid out
+at four rings, which keep the anchor lanes, the two-way stages and the firing
+control. The number of square-root pipelines follows the ring count,
+however, because every set of anchors must be finished in half an interval
+of 64 clocks. Eight rings of four samples give 64 roots a set and take two
+pipelines, while four rings give 32 and take one. The second root pipeline
+and the pairing of two roots in one clock (``g_pipe[1]``, ``g_pair_wide``)
+are therefore in no layout and no equivalence run of this release, and the
+one-pipeline pairing (``g_pair_serial``) is laid out in their place. The
+transmit ring multiplexer of the two-way stages is also four ways wide
+instead of eight. At gate level these structures are timed only by full-size
+synthesis and simulated only by ``make gls`` on the large netlist.
+
+The register file, the pulse compressor and the IQ demodulator of both
+builds, the large summation, and the small focus-law engine and FIR bank are
+past 40,000 cells, but one run takes each of them whole.
 
 4. Layout Results
 =================
 
 The results of every run are listed below. Cells and area are measured by
-``make pnr``: the cells are those of the unit's synthesis, and the area is
+``make pnr``. The cells are those of the unit's synthesis, and the area is
 that of the placed cells and SRAM macros after layout. The slacks are the
 worst setup and hold slacks at each corner after detailed routing and
 extraction, the DRC count is that of the router's last iteration, and an
@@ -129,32 +145,32 @@ equivalence checker in parentheses.
    Unit             Build  Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
                                     mm2    slow ns fast ns slow ns fast ns
    ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   alb_regfile      large  99,460   2.78   +2.68   +6.76   +0.31   +0.17   0    0    equal (0)
-   alb_scan_seq     large  4,616    0.11   +1.20   +2.43   +0.41   +0.17   0    0    equal (0)
-   alb_tx_gen       large  18,626   0.32   +6.68   +8.18   +0.39   +0.16   0    0    equal (0)
-   alb_adc_ingest   large  25,159   0.67   +5.62   +7.80   +0.31   +0.15   0    0    equal (0)
-   alb_focus_law    large  159,893  2.20   +6.54   +8.11   +0.36   +0.13   0    0    equal (0)
-   alb_delay_mem    large  11,014   1.86   +6.24   +7.98   +0.21   +0.08   0    0    equal (0)
-   alb_fir_bank     large  49,803   0.70   +5.99   +7.95   +0.39   +0.15   0    0    equal (0)
-   alb_apod_sum     large  60,374   0.84   +4.48   +7.33   +0.35   +0.14   0    0    equal (0)
-   alb_pulse_comp   large  141,865  2.26   +2.16   +2.80   +0.41   +0.15   0    0    equal (0)
-   alb_zone_blend   large  12,080   0.97   +5.79   +7.91   +0.42   +0.12   0    0    equal (0)
-   alb_iq_demod     large  67,440   1.07   +5.91   +7.89   +0.38   +0.14   0    0    equal (0)
-   alb_doppler      large  31,555   2.15   +2.00   +2.74   +0.35   +0.13   0    0    equal (0)
-   alb_line_packer  large  3,407    1.64   +5.26   +7.63   +0.35   +0.12   0    0    equal (0)
-   alb_regfile      small  96,519   2.70   +2.89   +6.83   +0.43   +0.09   0    0    equal (0)
-   alb_scan_seq     small  4,615    0.11   +1.04   +2.35   +0.39   +0.18   0    0    equal (0)
-   alb_tx_gen       small  8,262    0.18   +6.33   +8.05   +0.47   +0.16   0    0    equal (0)
-   alb_adc_ingest   small  9,377    0.31   +5.84   +7.88   +0.28   +0.19   0    0    equal (0)
-   alb_focus_law    small  52,731   0.75   +6.87   +8.24   +0.35   +0.14   0    0    equal (0)
-   alb_delay_mem    small  4,983    0.67   +6.46   +8.09   +0.14   +0.09   0    0    equal (0)
-   alb_fir_bank     small  113,726  1.56   +4.19   +7.22   +0.44   +0.13   0    0    equal (0)
-   alb_apod_sum     small  19,136   0.28   +4.82   +7.46   +0.28   +0.16   0    0    equal (0)
-   alb_pulse_comp   small  74,427   1.42   +2.20   +2.83   +0.28   +0.15   0    0    equal (0)
-   alb_zone_blend   small  6,505    1.03   +6.30   +8.03   +0.26   +0.13   0    0    equal (0)
-   alb_iq_demod     small  58,331   0.93   +5.88   +7.87   +0.38   +0.13   0    0    equal (0)
-   alb_doppler      small  31,493   2.15   +1.39   +2.48   +0.43   +0.12   0    0    equal (0)
-   alb_line_packer  small  2,926    1.63   +5.26   +7.67   +0.34   +0.07   0    0    equal (0)
+   alb_regfile      large  99,459   2.78   +3.04   +6.91   +0.23   +0.18   0    0    equal (0)
+   alb_scan_seq     large  4,725    0.11   +1.12   +2.39   +0.40   +0.17   0    0    equal (0)
+   alb_tx_gen       large  18,847   0.32   +6.74   +8.22   +0.31   +0.16   0    0    equal (0)
+   alb_adc_ingest   large  25,079   0.67   +5.50   +7.75   +0.37   +0.17   0    0    equal (0)
+   alb_focus_law    large  151,584  2.13   +5.64   +7.93   +0.55   +0.14   0    0    equal (0)
+   alb_delay_mem    large  17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
+   alb_fir_bank     large  49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
+   alb_apod_sum     large  60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
+   alb_pulse_comp   large  141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
+   alb_zone_blend   large  13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
+   alb_iq_demod     large  67,617   1.07   +5.42   +7.68   +0.39   +0.15   0    0    equal (0)
+   alb_doppler      large  31,227   2.15   +1.37   +2.47   +0.46   +0.08   0    0    equal (0)
+   alb_line_packer  large  3,422    1.64   +5.34   +7.69   +0.42   +0.12   0    0    equal (0)
+   alb_regfile      small  96,488   2.71   +2.79   +6.77   +0.38   +0.07   0    0    equal (0)
+   alb_scan_seq     small  4,687    0.11   +1.20   +2.43   +0.40   +0.17   0    0    equal (0)
+   alb_tx_gen       small  8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
+   alb_adc_ingest   small  9,403    0.31   +5.53   +7.76   +0.29   +0.17   0    0    equal (0)
+   alb_focus_law    small  96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
+   alb_delay_mem    small  6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
+   alb_fir_bank     small  113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
+   alb_apod_sum     small  19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
+   alb_pulse_comp   small  74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
+   alb_zone_blend   small  7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
+   alb_iq_demod     small  58,396   0.92   +5.40   +7.68   +0.43   +0.14   0    0    equal (0)
+   alb_doppler      small  31,701   2.15   +1.45   +2.50   +0.42   +0.12   0    0    equal (0)
+   alb_line_packer  small  2,964    1.64   +5.91   +7.92   +0.35   +0.09   0    0    equal (0)
    ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
 
 Every run ends with every net routed and no DRC violation of the router, and
@@ -162,16 +178,17 @@ meets setup and hold at both corners. Setup slack is large at both corners
 because the unit ports carry the block's external delays of 6 ns, which leave
 most of the period inside the unit, and the synthesis target of 12 ns.
 
-The Doppler ensemble added fields to the firing descriptor, the line
-configuration and the word tag, which every unit takes or gives at its ports.
-It also changed the logic of the register file, the scan sequencer, the ADC
-ingest, the zone blender, the IQ demodulator and the line packer, and added
-the Doppler processor between the IQ demodulator and the line packer. Every
-unit of both builds was therefore laid out and proved again for this revision
-from its final RTL, and no result is kept from an earlier release. With one
-to three runs of two threads at a time on a shared machine, synthesis and
-layout of one unit took from 1.2 to 19 minutes, and its equivalence check
-from 4 s to 17 minutes (the large IQ demodulator).
+The synthetic transmit aperture added the two-way law stages to the
+focus-law engine and changed the logic of the zone blender, the summation,
+the scan sequencer, the transmit generator, the ADC ingest, the line packer,
+the register file and the delay memory. The firing descriptor and the line
+metadata gained fields, which the FIR bank, the pulse compressor, the IQ
+demodulator and the Doppler processor carry at their ports. Every unit of
+both builds was therefore laid out and proved again from the final RTL of
+release 1.4, and no result is kept from an earlier release. With two runs of
+two threads at a time on a shared machine, synthesis and layout of one unit
+took from 1 to 24 minutes, and its equivalence check from 1 s to
+15 minutes (the small IQ demodulator).
 
 5. Equivalence Results
 ======================
@@ -183,35 +200,20 @@ one, and the mode is ``replace``, in which every power-up of the netlist must
 act as one of the RTL. A run passes only on exit code 0.
 
 The reference of the register file holds x in both builds, because the
-commit logic leaves the next scan index and the refusal cause open for
-selects that never occur. Its job therefore sets ``golden_x: dont_care``,
-under which an x may take any value, and both builds pass with it. The
+``unique case`` statements of its commit logic leave values open for selects
+that never occur. Its job therefore sets ``golden_x: dont_care``, under which
+an x may take any value, and both builds pass with it. The
 reference of the transmit generator holds x in the large build too. There the
 chip code of the third sample of a word is read from the three chips that the
 sample can reach, by an index of two bits whose fourth value never occurs,
-and that value is written as x. Its job sets ``dont_care`` as well, and the
-same routed netlist was also proved with ``golden_x: free`` in a job of its
-own, with exit code 0, so the x hides no difference. Every other run is
-proved with ``golden_x: free``.
+and that value is written as x. Its job sets ``dont_care`` as well. The same
+routed netlist of this release was also proved with ``golden_x: free``, by
+the job of ``make equiv`` with that one setting changed and run on its own,
+and it passed with exit code 0, so the x hides no difference. Every other run
+is proved with ``golden_x: free``.
 
-6. Failing Paths
-================
-
-No check of this revision fails. The first full-size synthesis of the large
-build missed 64 MHz on the crossfade product of the zone blender, which was
-fixed in the RTL as described at the end of this section.
-
-No unit layout fails a timing check. The smallest setup slack, +1.20 ns at
-the slow corner in the large scan sequencer and +1.04 ns in the small one, is
-on the combinational paths from ``commit_scan_cfg_i`` to ``scan_rd_addr_o``,
-which carry the 6 ns input and output delays at both ends. The Doppler
-processor follows with +2.00 ns (large, ``line_cfg_i[66]`` to
-``out_tag_o[19]``) and +1.39 ns (small, ``in_data_i[34]`` to
-``out_data_o[34]``), on the unregistered pass of lines without the Doppler
-flag, which carries both port delays too. The smallest hold slack is +0.07 ns
-at the fast corner in the small line packer, from ``u_out_fifo.wr_ptr_q[1]``
-to an SRAM macro of the output FIFO, and +0.08 ns in the large delay memory,
-from ``last_q[4][97]`` to an SRAM macro of ring 7.
+6. Full-Size Synthesis
+======================
 
 Full-size synthesis times ``alb_top`` at 64 MHz before any buffering or
 sizing, with ideal clocks. The figures of ``make synth`` are listed below.
@@ -222,38 +224,61 @@ sizing, with ideal clocks. The figures of ``make synth`` are listed below.
    Build  Cells      Area   Setup    Worst path
                      mm2    ns
    ====== ========== ====== ======== ============================================================
-   large  1,019,225  19.25  +0.45    ``u_zone_blend.s4_part_high_q`` to ``sat_q`` (blender rounding and saturation)
-   small  492,602    11.93  +1.33    ``u_iq_demod.u_decim.u_q_fir.level_2_q`` to ``level_4_q`` (IQ filter adder tree)
+   large  1,169,512  21.09  +0.37    ``u_focus_law.u_twoway.g_ring[4].g_lane[1].cross_low_q[0]`` to ``round_up_q`` (two-way partial product sum and compare)
+   small  534,935    12.45  +1.03    ``u_iq_demod.u_decim.u_q_fir.pre_q[77]`` to ``product_q[170]`` (IQ filter tap product)
    ====== ========== ====== ======== ============================================================
 
-The first run of this revision missed 64 MHz in the large build by 0.20 ns
-on the crossfade product of the zone blender (total negative slack
--0.40 ns), one multiply of the 22-bit difference by the 17-bit weight in a
-single stage. The product is now taken as two partial products, of the
-signed high and the unsigned low half of the weight, in that stage, and
-their sum is folded into the rounding addition of the next stage, so the
-blender keeps its latency. The large build then meets with +0.45 ns on the
-blender's rounding and saturation stage, and the small build with +1.33 ns.
-The IQ mixer product, the worst path of release 1.2 at +0.02 ns, is no longer
-among the worst paths of either build, because its product also takes two
-stages now. The zone blender was laid out and proved again in both builds
-after the change (the table of section 4 gives those runs), and
-``make gls`` and ``make gls-reset`` were run again on the new netlists.
+Both builds meet 64 MHz, and the total negative slack is 0 ns in each. The
+large build grew by about 150,000 cells over release 1.3, most of them in
+the two-way stages of the focus-law engine, which alone grew from 159,893 to
+301,112 cells at eight rings. Its worst path is now the third two-way stage,
+which sums the four partial products and takes the sign and zero of the
+36-bit total in one clock. The worst path of the small build is a tap
+product of the IQ filter.
 
-The first runs of the pulse compressor on this revision inferred a latch on
-the ``member`` and ``last_member`` fields of ``comp_tag_o``, which the coded
-branch of its output block left unassigned. The equivalence checker counted
-the latch enable as a second clock and stopped with no answer (exit code 2)
-in both builds. The branch now drives both fields to zero, and the results
-above are those of the fixed RTL. The fix did not change the full-size
-netlist of either build.
+7. Gate-Level Runs
+==================
 
-The first layout of the large delay memory, in release 1.2, missed hold by
-0.051 ns at the fast corner, because hold repair stopped at the flow's buffer
-cap with 4,383 paths short of the margin. The second hold repair of section
-2 removed it, and no RTL change was needed.
+The gate-level targets simulate the netlists of ``make synth`` with the kit's
+cell and SRAM models, from unknown values and without timing. Their results
+are listed below.
 
-7. Not Run
+.. table:: Gate-level runs
+
+   ==================== ====== ============== ====== ========
+   Target               Build  Checks passed  Failed Result
+   ==================== ====== ============== ====== ========
+   ``make gls``         large  3,914          0      pass
+   ``make gls``         small  3,585          0      pass
+   ``make gls-reset``   large  35,535         0      pass
+   ``make gls-reset``   small  12,875         0      pass
+   ==================== ====== ============== ====== ========
+
+``make gls`` runs ``rf_single_zone`` against the reference model, and
+``make gls-reset`` checks the control outputs in reset and after it
+(Alaotra-BF Verification, section 4).
+
+8. Failing Paths
+================
+
+No check of this release fails, and no unit layout fails a timing check. The
+smallest setup slack, +1.12 ns at the slow corner in the large scan sequencer
+and +1.20 ns in the small one, is on the combinational paths from
+``commit_scan_cfg_i`` and ``scan_cfg_i`` to ``scan_rd_addr_o``, which carry
+the 6 ns input and output delays at both ends. The Doppler processor follows
+with +1.37 ns (large, ``in_tag_i[14]`` to ``out_tag_o[14]``) and +1.45 ns
+(small, ``in_data_i[7]`` to ``out_data_o[7]``), on the unregistered pass of
+lines without the Doppler flag, which carries both port delays too.
+
+The smallest hold slack is +0.06 ns at the fast corner in the small FIR bank,
+from ``g_ring[1].g_lane[0].u_lane.coef_q[32]`` to ``low_q[2][0]`` of the same
+lane. The small register file follows with +0.07 ns, from
+``u_tables.fir_active_q[905]`` to the port ``fir_coef_o[905]``, which carries
+the -0.5 ns minimum output delay. In the large build the smallest is +0.08 ns
+in the Doppler processor, from ``u_acc.new_sums_q[21]`` to an SRAM macro of
+its state memory.
+
+9. Not Run
 ==========
 
 The steps below were not run, for the reasons given.
@@ -263,16 +288,19 @@ The steps below were not run, for the reasons given.
    ========================================== =====================================================
    Step                                       Reason
    ========================================== =====================================================
-   Layout of ``alb_top`` whole                1,019,225 cells (large) and 492,602 (small) in
+   Layout of ``alb_top`` whole                1,169,512 cells (large) and 534,935 (small) in
                                               ``make synth``, far past the size of one run
    Paths between units                        each unit port carries the block's 6 ns external
                                               delays, not the delays of the neighbouring unit
-   FIR bank at 8 rings (large)                360,065 cells, laid out at one ring
+   FIR bank at 8 rings (large)                360,239 cells, laid out at one ring
+   Focus-law engine at 8 rings (large)        301,112 cells, laid out at four rings, so the
+                                              second root pipeline is not laid out or proved
    GDS merge, kit DRC and LVS                 the flow stops at its final report, and the
                                               router's DRC is the check of ``make pnr``
-   Gate-level test and start from X           run by ``make gls`` and ``make gls-reset``
-                                              instead (Alaotra-BF Verification, section 4)
+   Gate-level test of the routed units        the full-size netlists of ``make synth`` are
+                                              simulated instead (section 7)
    ========================================== =====================================================
 
-The cell count of the FIR bank at 8 rings comes from the same unit synthesis
-as ``make pnr``, run once with the ring count of the build.
+The cell counts of the FIR bank and the focus-law engine at 8 rings come
+from the same unit synthesis as ``make pnr``, run once on this release with
+the ring count of the build.
