@@ -16,9 +16,10 @@ PNR_UNITS  ?= alb_tx_gen alb_adc_ingest alb_delay_mem alb_fir_bank alb_apod_sum 
 # =============================================================================
 
 # Rings of the units that are too large for one run. Units up to about
-# 160,000 cells are laid out whole.
+# 160,000 cells are laid out whole. The large focus law keeps five rings,
+# the fewest at which it still has both root pipelines of the full build.
 PNR_RINGS.large.alb_fir_bank := 1
-PNR_RINGS.large.alb_focus_law := 4
+PNR_RINGS.large.alb_focus_law := 5
 
 pnr_rings = $(or $(PNR_RINGS.$(1).$(2)),$(if $(filter small,$(1)),5,8))
 pnr_spc   = $(if $(filter small,$(1)),2,4)
