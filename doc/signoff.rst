@@ -15,7 +15,7 @@ OpenROAD-flow-scripts on IHP SG13G2, and its routed netlist is proved equal to
 the unit's RTL by the equivalence checker. Units of up to about 160,000
 cells, which one run takes in minutes, are laid out whole. The FIR bank and
 the focus-law engine of the large build are larger, and they are laid out at
-one ring and at four rings. ``make pnr`` runs synthesis and layout of every
+one ring and at five rings. ``make pnr`` runs synthesis and layout of every
 unit and checks the reports, and ``make equiv`` runs the equivalence checks.
 The tools behind each step are named in Alaotra-BF Tool Bindings, section 1.
 
@@ -81,7 +81,7 @@ gives it in that build.
    alb_scan_seq     large  8 x 4          whole
    alb_tx_gen       large  8 x 4          whole
    alb_adc_ingest   large  8 x 4          whole
-   alb_focus_law    large  4 x 4          4 rings, 301,112 cells at 8 rings
+   alb_focus_law    large  5 x 4          5 rings, 301,112 cells at 8 rings
    alb_delay_mem    large  8 x 4          whole
    alb_fir_bank     large  1 x 4          1 ring, 360,239 cells at 8 rings
    alb_apod_sum     large  8 x 4          whole
@@ -111,17 +111,15 @@ delay among them.
 
 The focus-law engine gained the two-way law stages in this release, one set
 for each ring and sample, and grew past what one run takes. It is laid out
-at four rings, which keep the anchor lanes, the two-way stages and the firing
-control. The number of square-root pipelines follows the ring count,
-however, because every set of anchors must be finished in half an interval
-of 64 clocks. Eight rings of four samples give 64 roots a set and take two
-pipelines, while four rings give 32 and take one. The second root pipeline
-and the pairing of two roots in one clock (``g_pipe[1]``, ``g_pair_wide``)
-are therefore in no layout and no equivalence run of this release, and the
-one-pipeline pairing (``g_pair_serial``) is laid out in their place. The
-transmit ring multiplexer of the two-way stages is also four ways wide
-instead of eight. At gate level these structures are timed only by full-size
-synthesis and simulated only by ``make gls`` on the large netlist.
+at five rings, which keep the anchor lanes, the two-way stages and the firing
+control. The number of square-root pipelines follows the ring count, because
+every set of anchors must be finished in half an interval of 64 clocks.
+Eight rings of four samples take two pipelines and four rings only one, so
+five rings is the fewest at which the second root pipeline and the pairing
+of two roots in one clock (``g_pipe[1]``, ``g_pair_wide``) are laid out and
+proved. The transmit ring multiplexer of the two-way stages is five ways wide
+instead of eight, so its full width is timed only by full-size synthesis and
+simulated only by ``make gls`` on the large netlist.
 
 The register file, the pulse compressor and the IQ demodulator of both
 builds, the large summation, and the small focus-law engine and FIR bank are
@@ -149,7 +147,7 @@ equivalence checker in parentheses.
    alb_scan_seq     large  4,725    0.11   +1.12   +2.39   +0.40   +0.17   0    0    equal (0)
    alb_tx_gen       large  18,847   0.32   +6.74   +8.22   +0.31   +0.16   0    0    equal (0)
    alb_adc_ingest   large  25,079   0.67   +5.50   +7.75   +0.37   +0.17   0    0    equal (0)
-   alb_focus_law    large  151,584  2.13   +5.64   +7.93   +0.55   +0.14   0    0    equal (0)
+   alb_focus_law    large  191,260  2.36   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
    alb_delay_mem    large  17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
    alb_fir_bank     large  49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
    alb_apod_sum     large  60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
@@ -276,7 +274,8 @@ lane. The small register file follows with +0.07 ns, from
 ``u_tables.fir_active_q[905]`` to the port ``fir_coef_o[905]``, which carries
 the -0.5 ns minimum output delay. In the large build the smallest is +0.08 ns
 in the Doppler processor, from ``u_acc.new_sums_q[21]`` to an SRAM macro of
-its state memory.
+its state memory. The focus-law engine at five rings is as close, with +0.083 ns at the
+fast corner.
 
 9. Not Run
 ==========
@@ -293,8 +292,8 @@ The steps below were not run, for the reasons given.
    Paths between units                        each unit port carries the block's 6 ns external
                                               delays, not the delays of the neighbouring unit
    FIR bank at 8 rings (large)                360,239 cells, laid out at one ring
-   Focus-law engine at 8 rings (large)        301,112 cells, laid out at four rings, so the
-                                              second root pipeline is not laid out or proved
+   Focus-law engine at 8 rings (large)        301,112 cells, laid out at five rings, so the
+                                              transmit ring multiplexer is five ways wide
    GDS merge, kit DRC and LVS                 the flow stops at its final report, and the
                                               router's DRC is the check of ``make pnr``
    Gate-level test of the routed units        the full-size netlists of ``make synth`` are

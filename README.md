@@ -126,22 +126,23 @@ target named with it. The targets are the requirements' figures.
 | Peak loss of an STA line of every ring with probe motion during the line, as a lateral shift over the line in units of the line's -6 dB width W | reported, no figure in the requirements | 1 dB at W / 1.83, 3 dB at W / 0.98 | 1 dB at W / 1.94, 3 dB at W / 1.00 | `make sta` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 73 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor) and 16 on the lines of the STA revision; 69 killed, 2 waived and proved equivalent, 2 more survivors proved equivalent beyond the waivers (rows 62 and 64, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,009 of 1,018 line points (99.1%) and 779 of 780 branch points (99.9%) after 13 exclusions, 236 cover points and bins all hit in each build that has them | | `make coverage` |
-| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,019,225 cells, 19.25 mm2 with SRAM macros, worst setup slack +0.45 ns (blender rounding stage) | 492,602 cells, 11.93 mm2, worst setup slack +1.33 ns (IQ filter adder tree) | `make synth` |
-| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.20 ns (sequencer), worst hold +0.08 ns (delay memory) | 13 of 13 units pass, worst setup +1.04 ns (sequencer), worst hold +0.07 ns (line packer) | `make pnr` |
+| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,169,512 cells, 21.09 mm2 with SRAM macros, worst setup slack +0.37 ns (compare stage of the two-way law) | 534,935 cells, 12.45 mm2, worst setup slack +1.03 ns (IQ filter product) | `make synth` |
+| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.12 ns (sequencer), worst hold +0.08 ns (Doppler processor) | 13 of 13 units pass, worst setup +1.20 ns (sequencer), worst hold +0.06 ns (FIR bank) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 13 of 13 equal | 13 of 13 equal | `make equiv` |
 | Synthesized full-size netlist, top-level test `rf_single_zone` | pass | pass, 3,914 checks against the reference model | pass, 3,585 checks against the reference model | `make gls` |
 | Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after (35,535 checks) | pass (12,875 checks) | `make gls-reset` |
 
 The layout is made unit by unit, because the full-size netlists (about
-1,020,000 cells in the large build and 490,000 in the small) are far past the
+1,170,000 cells in the large build and 535,000 in the small) are far past the
 size of one run. Every unit of both builds is laid out whole from one flow
 configuration and one set of constraints, except the large build's FIR bank,
-which is laid out at one ring of eight (360,000 cells at eight rings). The
-runs, their sizes and what was not run are given in `doc/signoff.rst`. The
-open items, the small build's line rate among them, are listed in
-`doc/known_issues.rst`. For this revision every unit of both builds, the new
-Doppler processor among them, was laid out and proved again, because the
-firing descriptor and the word tag that every unit takes gained fields.
+which is laid out at one ring of eight (360,000 cells at eight rings), and its
+focus-law engine, which is laid out at five rings (301,000 cells at eight
+rings). The runs, their sizes and what was not run are given in
+`doc/signoff.rst`. The open items, the small build's line rate among them,
+are listed in `doc/known_issues.rst`. For this revision every unit of both
+builds was laid out and proved again, because the firing descriptor and the
+line metadata that the units take gained the STA fields.
 
 ## Layout
 
