@@ -158,8 +158,9 @@ line metadata that the units take gained the STA fields.
 ## Use
 
 `make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
-`make mutants` and `make coverage` are what CI runs through `.ci/run` (27
-minutes on a clean clone on an 8-core machine shared with other work), which
+`make mutants` and `make coverage` are what CI runs through `.ci/run` (42
+minutes on a clean clone on an 8-core machine shared with layout runs, 40
+minutes of them in `make test` and its two top-level Verilator builds), which
 installs what they need. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
