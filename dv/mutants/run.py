@@ -83,9 +83,19 @@ def plant(source, target, row):
 
 
 def run_mutant(root, out, row, simulator, timeout):
+    # Each copy builds a whole top in both simulators, so only its log and
+    # result are kept once the run ends, or a full table fills the disk.
     work = out / row["id"]
     tree = work / "tree"
-    log = work / "run.log"
+    try:
+        return run_copy(root, tree, work / "run.log", row, simulator, timeout)
+    finally:
+        for result in (tree / "build" / "test").rglob("*.result"):
+            shutil.copy(result, work / result.name)
+        shutil.rmtree(tree, ignore_errors=True)
+
+
+def run_copy(root, tree, log, row, simulator, timeout):
     copy_tree(root, tree)
 
     source = tree / row["file"]
