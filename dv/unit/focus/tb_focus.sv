@@ -11,6 +11,7 @@ module tb_focus;
   parameter build_e BUILD = BUILD_LARGE;
 
   // verilog_format: off
+  localparam int    MAX_ERRORS       = 50;
   localparam int    NUM_RINGS        = rings_of(BUILD);
   localparam int    SPC              = spc_of(BUILD);
   localparam int    LEAD             = delay_lead(SPC);
@@ -102,6 +103,10 @@ module tb_focus;
       failed++;
       $error("tb_focus: %s (BUILD=%s, firing %0d, cycle %0d)", what, BUILD.name(), firing_index,
              cycle);
+      if (failed >= MAX_ERRORS) begin
+        $display("tb_focus: %0d passed, %0d failed", passed, failed);
+        $fatal(1, "tb_focus: stopped after %0d failures", failed);
+      end
     end
   endtask
 
