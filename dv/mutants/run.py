@@ -83,8 +83,8 @@ def plant(source, target, row):
 
 
 def run_mutant(root, out, row, simulator, timeout):
-    # Each copy builds a whole top in both simulators, so only its log and
-    # result are kept once the run ends, or a full table fills the disk.
+    # A killed row's test can log millions of failed checks, so only the log
+    # and result of each copy are kept, or a full table fills the disk.
     work = out / row["id"]
     tree = work / "tree"
     try:
