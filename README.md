@@ -11,7 +11,7 @@ line as a record on a 64-bit AXI4-Stream. It is written in
 synthesizable SystemVerilog for one 64 MHz clock and the IHP SG13G2 130 nm kit.
 This revision is release 1.4 of the block, which the BUILD register reports.
 
-## Block diagram
+## 1. Block diagram
 
 ```
  encoder A/B/I ──► scan sequencer ──► firing descriptor ───────────────┐
@@ -42,7 +42,9 @@ This revision is release 1.4 of the block, which the BUILD register reports.
                                  line packer, output FIFO ──► AXI4-Stream
 ```
 
-## Builds
+## 2. Builds
+
+The two builds are given below.
 
 | Build | Rings | Samples per clock | Sample rate |
 | --- | --- | --- | --- |
@@ -51,7 +53,7 @@ This revision is release 1.4 of the block, which the BUILD register reports.
 
 The build is chosen by the `BUILD` parameter of `alb_top`.
 
-## Features
+## 3. Features
 
 - Position-triggered line firing from a 512-entry scan table, forward or
   bidirectional, with quadrature decoding, a padded glitch filter, reversal
@@ -93,7 +95,7 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
   type, and registered commit handshake between the register file and the
   sequencer.
 
-## Measured results
+## 4. Measured results
 
 The figures below were measured on the RTL of this revision, each by the make
 target named with it. The targets are the requirements' figures.
@@ -138,24 +140,28 @@ size of one run. Every unit of both builds is laid out whole from one flow
 configuration and one set of constraints, except the large build's FIR bank,
 which is laid out at one ring of eight (360,000 cells at eight rings), and its
 focus-law engine, which is laid out at five rings (301,000 cells at eight
-rings). The runs, their sizes and what was not run are given in
-`doc/signoff.rst`. The open items, the small build's line rate among them,
-are listed in `doc/known_issues.rst`. For this revision every unit of both
+rings). The runs and their sizes are given in Alaotra-BF Layout and
+Equivalence Sign-off, section 3, and the steps that were not run in
+section 9. The open items, the small build's line rate among them, are
+listed in Alaotra-BF Known Issues, section 1. For this revision every unit of both
 builds was laid out and proved again, because the firing descriptor and the
 line metadata that the units take gained the STA fields.
 
-## Layout
+## 5. Folders
+
+The repository holds the folders below.
 
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, one folder per unit, file list `rtl/alb.f` |
 | `dv/` | unit and top-level testbenches, reference and float models, mutants |
-| `doc/` | specification, microarchitecture, design review, verification, known issues |
-| `syn/` | timing constraints and synthesis settings |
+| `doc/` | specification, microarchitecture, design review, verification, code coverage, formal verification, layout sign-off, known issues |
+| `syn/` | timing constraints and the layout flow's settings and scripts |
 | `sw/` | C register header |
-| `tools/` | the tool-specific make include and scripts, see `tools/README.rst` |
+| `lint/` | lint waivers and settings |
+| `tools/` | the tool-specific make include and scripts, described in Alaotra-BF Tool Bindings |
 
-## Use
+## 6. Use
 
 `make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
 `make mutants` and `make coverage` are what CI runs through `.ci/run` (42
@@ -169,4 +175,4 @@ sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make harmonic`, `make doppler` and `make sta` (all of them as
 `make figures`), run outside CI. The
 commands and versions of the team's simulator, synthesis, equivalence and
-layout tools are in `tools/README.rst`.
+layout tools are given in Alaotra-BF Tool Bindings, in `tools/`.
