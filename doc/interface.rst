@@ -19,7 +19,8 @@ of a transmit mask and focuses every firing with its two-way law
 
 Two builds share one RTL and are selected by the top-level parameter
 ``BUILD``. No other build exists, and an elaboration check refuses any other
-combination of ring count and samples per clock (SPC).
+combination of ring count and samples per clock (SPC). The builds are given
+below.
 
 .. table:: Builds
 
@@ -97,7 +98,7 @@ table to the value of section 10, empties the output FIFO, ends any line in
 flight without a record and clears every counter and flag. The RAM contents are
 not reset, and no result depends on them.
 
-While ``rst_ni`` is low no port accepts a transfer: ``pready_o``,
+While ``rst_ni`` is low no port accepts a transfer. ``pready_o``,
 ``pslverr_o``, ``m_axis_tvalid_o`` and ``irq_o`` are low, ``tx_pulse_o`` is
 all off, and the encoder and ADC inputs are ignored. The first APB access may
 start in the first cycle after reset is released and completes normally. A
@@ -501,7 +502,8 @@ variance. A Doppler line is always an IQ line with D = 4 or 8 (section 7.3).
 Lines without the flag are unchanged, so B-mode and Doppler frames can
 alternate, switched by a commit at a frame boundary.
 
-The ensemble is set by ``DOPPLER_CONFIG`` and ``DOPPLER_PRI`` (section 8.2).
+The ensemble is set by ``DOPPLER_CONFIG`` and ``DOPPLER_PRI`` (section 8.2),
+whose fields are given below.
 
 .. table:: Ensemble parameters
 
@@ -990,9 +992,9 @@ floor(32768 / L) of the rings and zones) are computed. The check starts in the
 cycle after ``STATUS.ARMED`` is set, or in the cycle after ``STATUS.REFILL``
 clears if a refill runs, and it ends at most 1,024 cycles later. APB accesses
 to the scan table take precedence over the reads of the check, so they keep
-their wait states of section 8.1. An invalid set is refused: ``ERROR.CONFIG``
-is set, ``CONFIG_CAUSE`` shows every failed check, the commit is disarmed and
-the active set is unchanged. A valid set is ready.
+their wait states of section 8.1. An invalid set is refused. ``ERROR.CONFIG``
+is then set, ``CONFIG_CAUSE`` shows every failed check, the commit is disarmed
+and the active set is unchanged. A valid set is ready.
 
 A ready set is applied by a decision in cycle D, the first cycle in which the
 set is ready, no line is in flight and, with scanning enabled, a frame has
