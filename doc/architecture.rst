@@ -505,7 +505,7 @@ bits. It maps to ten 512 x 32 two-port macros. Each member reads a cell's word
 once and writes it 8 cycles later, and the next member reads it about a member
 duration later, so a read never meets a write of the same cell. An assertion
 checks this per cell. The field rule masks what a member reads before any
-arithmetic: a member below K takes no history slot that no earlier member of
+arithmetic. A member below K takes no history slot that no earlier member of
 the line wrote, and member K ignores the sums and y it reads. The memory is
 never cleared.
 
