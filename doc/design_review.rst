@@ -5,10 +5,10 @@ Alaotra-BF Design Review
 1. Method
 =========
 
-The architecture was reviewed before design work by readers who had no part in
-it and who had only the requirements and the plan. They worked concrete cases
-through it step by step, recomputed its budgets, and reported only faults they
-could show with a failing case. The plan was then fixed. A second reading of the
+The architecture was reviewed before design work, independently of its design
+and with only the requirements and the plan. Concrete cases were worked
+through it step by step, its budgets were recomputed, and only faults that
+could be shown with a failing case were reported. The plan was then fixed. A second reading of the
 plan against the requirements found the cases of section 3. Each fault, its
 severity, the fix and the test or run that covers it are listed below.
 
@@ -140,15 +140,15 @@ specification before the affected unit was written.
 ======================================================
 
 The APB decode and the commit handshake were moved behind registers to meet
-64 MHz, which changed the architecture, so the changed plan was read again by
-a reviewer who had no part in the change and who had only the requirements
-and the documents. Every finding was then worked through the RTL in a
+64 MHz, which changed the architecture, so the changed plan was read again
+independently of the change, with only the requirements and the documents.
+Every finding was then worked through the RTL in a
 directed unit test. None showed a fault of the RTL. Each showed a case that
 the documents left open or stated wrongly, and the documents now give the
 outcome cycle by cycle. D is the cycle in which a step or a commit is
-decided, and A1 is the first access cycle of an APB transfer. The reviewer's
-severity is given first where the case, once specified, turned out to be
-less serious.
+decided, and A1 is the first access cycle of an APB transfer. Where a case
+turned out to be less serious once specified, the severity first found is
+given before the final one. The findings are listed below.
 
 .. list-table:: Review of the registered handshakes
    :header-rows: 1
@@ -208,9 +208,9 @@ less serious.
 =============================================
 
 The addition of coded excitation, pulse compression and complementary pairs
-was reviewed before its design by a reader who had no part in it and who had
-the requirements, the plan and the specification of the built block. The
-reader worked cases of ordinary operation, limits, mode changes and budgets.
+was reviewed before its design, independently of it and with the
+requirements, the plan and the specification of the built block. Cases of
+ordinary operation, limits, mode changes and budgets were worked through.
 The findings are listed below.
 
 .. list-table:: Review of coded excitation
@@ -256,10 +256,10 @@ The findings are listed below.
 ============================================
 
 The addition of pulse-inversion harmonic imaging was reviewed before its
-design by a reader who had no part in it and who had the requirements, the
-plan, the specification of the built block and the units that carried pairs.
-The reader worked cases of ordinary operation, limits, mode changes and
-budgets. The findings are listed below.
+design, independently of it and with the requirements, the plan, the
+specification of the built block and the units that carried pairs. Cases of
+ordinary operation, limits, mode changes and budgets were worked through.
+The findings are listed below.
 
 .. list-table:: Review of pulse inversion
    :header-rows: 1
@@ -282,7 +282,7 @@ budgets. The findings are listed below.
    * - DR-37
      - The plan gave a plain inverted 4,096-sample line about 2,200 clocks and a small probe motion between shots. It takes at least 2,259 + 2 floor(rx_origin / 4) + dead clocks, and with lines half a beam width apart fired back to back the second shot lands a quarter beam width away, so the fundamental cancels by only about 8 dB.
      - minor
-     - The figures were corrected. The specification states the time between the shots and the sweep-speed limit that keeps the shift below about 1/17 of the beam width. The front-end model can move scatterers between shots.
+     - The figures were corrected. The specification states the time between the shots and the sweep-speed limit that keeps the residual fundamental 20 dB below a still target. The front-end model can move scatterers between shots.
      - ``make line-rate`` (inverted line), ``make harmonic`` (cancellation still and with motion)
    * - DR-38
      - With zone 0 inverted, zone 1 plain, IQ by 4 and the NCO at 80 MHz for f0 = 40 MHz, the whole blended line is mixed at 2 f0, so zone 1 delivered its weak harmonic and the part of its fundamental in the filter's transition band. The plan's claim that plain zones are unchanged failed in IQ mode.
@@ -295,10 +295,13 @@ budgets. The findings are listed below.
      - The sequencer has a second-shot set, (CODED and PAIR) or INVERT, apart from the paired mask. Code B is selected only for shot B of a PAIR zone. The assertions follow the second-shot set, and the invert flag is latched with the play state of the firing.
      - top-level test ``invert_alone``, sequencer, transmitter and compressor unit tests
 
-The addition of the Doppler ensemble was reviewed before its design by a reader
-who had no part in it and who had the requirements, the plan and the
-specification of the built block. The reader worked cases of ordinary
-operation, limits, mode changes and budgets. The findings are listed below.
+7. Findings of the review of the Doppler ensemble
+=================================================
+
+The addition of the Doppler ensemble was reviewed before its design,
+independently of it and with the requirements, the plan and the
+specification of the built block. Cases of ordinary operation, limits, mode
+changes and budgets were worked through. The findings are listed below.
 
 .. list-table:: Review of the Doppler ensemble
    :header-rows: 1
@@ -329,14 +332,13 @@ operation, limits, mode changes and budgets. The findings are listed below.
      - The member duration is given from the timing counts, summed over the member's firings with the compressor's lead of coded firings. The figures were corrected and y is 22 bits.
      - top-level test ``doppler_pri`` (PRI equal to the duration and one cycle shorter), ``make latency``
 
-7. Findings of the review of the synthetic transmit aperture
+8. Findings of the review of the synthetic transmit aperture
 ============================================================
 
-The addition of the synthetic transmit aperture was reviewed before its design
-by a reader who had no part in it and who had the requirements, the plan and
-the specification of the built block. The reader worked the delay law, the
-window, the line buffer and the records through concrete geometries and
-masks. The findings are listed below.
+The addition of the synthetic transmit aperture was reviewed before its
+design, independently of it and with the requirements, the plan and the
+specification of the built block. The delay law, the window, the line buffer
+and the records were worked through concrete geometries and masks. The findings are listed below.
 
 .. list-table:: Review of the synthetic transmit aperture
    :header-rows: 1
