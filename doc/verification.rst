@@ -290,10 +290,9 @@ hour, and T stays within a few hundred cycles of a member's duration.
 ===================
 
 The requirements' targets are measured by the make targets below. Their
-figures are reported in the README. The simulator runs of ``make
-delay-accuracy``, ``make accuracy``, ``make latency``, ``make line-rate``,
-``make doppler`` and ``make mutants`` start from the random state of
-``SEED``, as the tests do.
+figures are reported in the README. The simulator runs of the
+targets that ``make figures`` collects and of ``make mutants`` start from the
+random state of ``SEED``, as the tests do.
 
 .. list-table:: Measured targets
    :header-rows: 1
