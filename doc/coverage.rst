@@ -22,19 +22,24 @@ no data.
 The make fragment ``dv/coverage/coverage.mk`` defines the target and is
 included by the top-level Makefile. Its own settings are listed below. It
 also takes ``BUILD_DIR``, ``BUILDS``, ``SEED``, ``JOBS``, ``VERILATOR``,
-``VL_BUILD_JOBS``, ``VL_OPT``, ``COMPILE_TIMEOUT``, ``TEST_TIMEOUT``,
-``KNOWN_FAILURES``, ``TOP_LIST``, ``RUNNER`` and ``PDK_ROOT`` from the
-Makefile, and gives them the Makefile's defaults when it is run alone.
+``VL_DIR``, ``COMPILE_TIMEOUT``, ``TEST_TIMEOUT``, ``KNOWN_FAILURES``,
+``TOP_LIST``, ``RUNNER`` and ``PDK_ROOT`` from the Makefile, and gives them
+the Makefile's defaults when it is run alone.
 
 .. table:: Settings
 
    ================ ================================= ================================================
    Variable         Default                           Meaning
    ================ ================================= ================================================
-   COV_DIR          ``build/coverage``                builds, runs, merged data and report
+   COV_DIR          ``build/coverage``                runs, merged data and report
+   COV_RUNS         ``COV_DIR``                       runs to measure, laid out as <build>/<kind>/<name>
    COV_MIN          90                                minimum total line and branch figure in percent
    COV_EXCLUSIONS   ``dv/coverage/exclusions.txt``    excluded points with their reasons
    COV_WAIVERS      ``dv/coverage/cover_waivers.txt`` waived cover points with their reasons
+   VL_OPT           ``OPT_FAST=-O1 OPT_SLOW=-O0``     C++ optimization of the Verilator builds
+                    ``OPT_GLOBAL=-O1``
+   VL_XFLAGS        ``--x-assign unique``             X handling of the Verilator builds
+                    ``--x-initial unique``
    ================ ================================= ================================================
 
 The target writes the data of all runs merged to ``merged.dat`` and the data of
