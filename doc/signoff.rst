@@ -125,7 +125,7 @@ The register file, the pulse compressor and the IQ demodulator of both
 builds, the large summation, and the small focus-law engine and FIR bank are
 past 40,000 cells, but one run takes each of them whole.
 
-4. Layout Results
+4. Layout results
 =================
 
 The results of every run are listed below. Cells and area are measured by
@@ -188,29 +188,29 @@ two threads at a time on a shared machine, synthesis and layout of one unit
 took from 1 to 24 minutes, and its equivalence check from 1 s to
 15 minutes (the small IQ demodulator).
 
-5. Equivalence Results
+5. Equivalence results
 ======================
 
 The equivalence checker compares the routed netlist of each unit with a
 reference written from the same copy of the RTL that synthesis read, with
 the SRAM macros compared at their pins. Registers are free, not paired one to
-one, and the mode is ``replace``, in which every power-up of the netlist must
-act as one of the RTL. A run passes only on exit code 0.
+one, and every power-up state of the netlist must act as one of the RTL. A
+run passes only on exit code 0.
 
 The reference of the register file holds x in both builds, because the
 ``unique case`` statements of its commit logic leave values open for selects
-that never occur. Its job therefore sets ``golden_x: dont_care``, under which
-an x may take any value, and both builds pass with it. The
-reference of the transmit generator holds x in the large build too. There the
-chip code of the third sample of a word is read from the three chips that the
-sample can reach, by an index of two bits whose fourth value never occurs,
-and that value is written as x. Its job sets ``dont_care`` as well. The same
-routed netlist of this release was also proved with ``golden_x: free``, by
-the job of ``make equiv`` with that one setting changed and run on its own,
-and it passed with exit code 0, so the x hides no difference. Every other run
-is proved with ``golden_x: free``.
+that never occur. Its job therefore lets an x of the reference take any
+value, and both builds pass with it. The reference of the transmit generator
+holds x in the large build too. There the chip code of the third sample of a
+word is read from the three chips that the sample can reach, by an index of
+two bits whose fourth value never occurs, and that value is written as x. Its
+job lets that x take any value as well. The same routed netlist of this
+release was also proved with every x of the reference kept free, by the job
+of ``make equiv`` with that one setting changed and run on its own, and it
+passed with exit code 0, so the x hides no difference. Every other run is
+proved with every x kept free.
 
-6. Full-Size Synthesis
+6. Full-size synthesis
 ======================
 
 Full-size synthesis times ``alb_top`` at 64 MHz before any buffering or
@@ -234,7 +234,7 @@ which sums the four partial products and takes the sign and zero of the
 36-bit total in one clock. The worst path of the small build is a tap
 product of the IQ filter.
 
-7. Gate-Level Runs
+7. Gate-level runs
 ==================
 
 The gate-level targets simulate the netlists of ``make synth`` with the kit's
@@ -256,7 +256,7 @@ are listed below.
 ``make gls-reset`` checks the control outputs in reset and after it
 (Alaotra-BF Verification, section 4).
 
-8. Failing Paths
+8. Failing paths
 ================
 
 No check of this release fails, and no unit layout fails a timing check. The
@@ -277,8 +277,8 @@ in the Doppler processor, from ``u_acc.new_sums_q[21]`` to an SRAM macro of
 its state memory. The focus-law engine at five rings is as close, with +0.083 ns at the
 fast corner.
 
-9. Not Run
-==========
+9. Steps not run
+================
 
 The steps below were not run, for the reasons given.
 
