@@ -30,7 +30,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Pair sidelobes do not cancel on wide apertures at shallow depth
      - Compression after dynamic focus stretches the code on outer rings (section 4.15 of the interface specification). With a ring 250 samples off axis, ``make sidelobes`` measures the peak sidelobe of a Golay-16 pair of 16-sample chips at -13.6 dB at depth 1,000 and -28.3 dB at depth 3,000 in the large build, against -44.5 dB for the unstretched code. Firmware must narrow the aperture of a coded zone through the join depths.
    * - Mutant proof 27 rests on an assumption checked by simulation
-     - The k-induction proof of mutant row 27 assumes that the scan count changes only in a table-change cycle or in the end-entry reload after it. Nine top-level runs check that assumption with a bounded check, not a proof.
+     - The k-induction proof of mutant row 27 assumes that the scan count changes only in a table-change cycle or in the end-entry reload after it. The scan walk asserts the part of that assumption that holds while the scan is armed (``count_change_seen_a``) in every simulation that contains it, which checks the simulated cases only, and the part for a disarmed scan is not checked.
    * - A plain inverted line runs below 32 kHz
      - An inverted pair fires twice, so ``make line-rate`` measures a plain inverted 4,096-sample line in flight for 2,256 cycles (28.4 kHz) in the large build and 4,446 cycles (14.4 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
    * - The blender's split crossfade product carries no mutant row
