@@ -201,8 +201,10 @@ the runs of section 3, which start from a random register state, ``tb_apod``
 nevertheless reaches the upper arm in both builds and the lower arm in the
 small build, every top-level run reaches the lower arm four times in the
 large build and twice in the small build, and ``tb_ingest`` reaches the excluded default of
-``alb_adc_ingest``. The report lists these exclusions as reached. The cause
-has not been traced.
+``alb_adc_ingest``. The report lists these exclusions as reached. Each of them
+is reached from the random start of registers that are not reset (the sum
+registers of ``alb_apod_sum`` and the state of ``alb_adc_ingest`` before the
+first reset), not from legal inputs.
 
 Verilator 5.052 does not count an ``if`` arm that holds only a ``return``
 inside a function. A reduced case with one such function, driven past both
