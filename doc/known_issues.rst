@@ -18,7 +18,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - The block is laid out unit by unit
      - ``make pnr`` lays out each of the thirteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
    * - One path from the register file through the sequencer and back stays combinational
-     - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +0.95 ns at the slow corner (``make pnr``).
+     - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +1.12 ns (large build) or +1.20 ns (small build) at the slow corner (``make pnr``).
    * - Equivalence of the register file and the large transmit generator allows x in the reference
      - The reference of ``alb_regfile`` holds x from the ``unique case`` of the commit state machine, and that of the large build's ``alb_tx_gen`` holds x in a 2-bit chip index whose fourth value never occurs, so their equivalence jobs let an x take any value (``make equiv``). The routed transmit generator was also proved with x kept free, outside the target. The other units are proved without that allowance.
    * - Packer record proof is bounded
@@ -33,8 +33,8 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - The k-induction proof of mutant row 27 assumes that the scan count changes only in a table-change cycle or in the end-entry reload after it. The scan walk asserts the part of that assumption that holds while the scan is armed (``count_change_seen_a``) in every simulation that contains it, which checks the simulated cases only, and the part for a disarmed scan is not checked.
    * - A plain inverted line runs below 32 kHz
      - An inverted pair fires twice, so ``make line-rate`` measures a plain inverted 4,096-sample line in flight for 2,256 cycles (28.4 kHz) in the large build and 4,446 cycles (14.4 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
-   * - The blender's split crossfade product carries no mutant row
-     - The crossfade product of the zone blender was split into two partial products after the rows of this revision were drawn, to meet 64 MHz in the large build. A later draw on the changed lines found no line that an operator of the fixed list fits, so the split is covered by the blender's unit test and the top-level tests, not by a planted fault.
+   * - The partial products of the blender's split crossfade carry no mutant row
+     - The crossfade product of the zone blender was split into two partial products to meet 64 MHz in the large build. The draw on those lines found no line that an operator of the fixed list fits, so the two partial products are covered by the blender's unit test and the top-level tests, not by a planted fault. Their sum carries row 78 (killed).
    * - Two bit-true tests keep the simplified echo model
      - The figure targets (``make harmonic``, ``make sidelobes``, ``make doppler``) use the two-way echo, in which every receive ring hears every ring's transmit along its own paths and the harmonic comes from the transmit field at the scatterer. The top-level tests ``coded_point_targets`` and ``invert_harmonic`` fire unfocused random transmit delays and check peak positions that rest on the older model, in which each ring hears only its own transmit, so they keep it. Their records are still checked bit for bit against the reference model.
    * - Two mutant survivors beyond the two waivers
@@ -55,5 +55,13 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make accuracy`` draws STA geometries whose weighted taps stay inside the delay window and are never held at the running maximum, because no delay-and-sum can match a held or clamped sample. Held samples are checked bit for bit against the reference model by the top-level STA tests, not against the float model.
    * - An STA line needs a slow sweep
      - The probe moves between the firings of an STA line. With every ring transmitting ``make sta`` measures a peak loss of 1 dB when the shift over the line reaches W / 1.83 (large build) or W / 1.94 (small build) of the line's -6 dB width W, and about 3 dB at W. The specification gives the resulting sweep-speed limit, and firmware slows the sweep during STA frames.
+   * - The commit and scan proofs leave parts to simulation
+     - The commit proof covers the zone mask only, and no commit is applied within a bounded cover, so the apply path rests on the unbounded proof and the register file's unit test. The scan proof shows the order of shots and rings, not that a shot B or the next ring of an STA line eventually comes, so progress is checked by simulation only.
+   * - Gate-level runs are untimed and use the synthesized netlists
+     - ``make gls`` and ``make gls-reset`` simulate the netlists of ``make synth`` without timing. The routed units of ``make pnr`` are proved equal to their RTL but not simulated, and the full width of the large build's transmit ring multiplexer is timed only by full-size synthesis.
+   * - Simulation keeps the Doppler PRI near a member's duration
+     - The specification allows a PRI up to 2\ :sup:`20` - 1 cycles. ``doppler_random`` draws it no more than 400 cycles above a member's duration, because one 16-member line at the largest PRI would take about half an hour in the simulator. Longer PRIs are covered only by the sequencer's proof.
+   * - Nine line points are counted as not reached for reasons not traced
+     - ``make coverage`` counts six case arms of the slot and flush functions of ``alb_iq_decim`` and three of the chip-sign function of ``alb_tx_gen`` as not reached, although ``tb_iq`` runs every decimation factor bit for bit and ``tb_tx`` checks positive, negative and zero chips.
    * - CI runs past half an hour on a shared machine
      - ``.ci/run`` took 42 minutes on a clean clone of this revision on an 8-core machine that was also running unit layouts, 40 of them in ``make test``, whose two top-level Verilator builds are the longest steps. It has not been timed on an idle machine for this revision.
