@@ -134,6 +134,8 @@ target named with it. The targets are the requirements' figures.
 | Synthesized full-size netlist, top-level test `rf_single_zone` | pass | pass, 3,914 checks against the reference model | pass, 3,585 checks against the reference model | `make gls` |
 | Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after (35,535 checks) | pass (12,875 checks) | `make gls-reset` |
 
+The cycles in flight of the line-rate rows are the time for which the in-flight bit of STATUS reads high when it is polled over APB, so each is exact only to the length of one APB read. The timing counts of the interface specification (section 9) give an STA line of every ring 9,008 cycles (large) and 11,108 cycles (small) from its decision to its line done.
+
 The layout is made unit by unit, because the full-size netlists (about
 1,170,000 cells in the large build and 535,000 in the small) are far past the
 size of one run. Every unit of both builds is laid out whole from one flow
