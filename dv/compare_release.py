@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+# =============================================================================
+# compare_release.py : top-level outputs of two releases, beat by beat
+# =============================================================================
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+# =============================================================================
+# Testbench additions
+# =============================================================================
+
+CAPTURE = """\
+module alb_capture
+  import alb_pkg::*;
+  import alb_reg_pkg::*;
+#(
+    parameter int NUM_RINGS = 8,
+    parameter int SPC       = 4
+) (
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input longint                                       cycle_i,
+    input logic   [            APB_ADDR_W-1:0]          paddr_i,
+    input logic                                         psel_i,
+    input logic                                         penable_i,
+    input logic                                         pwrite_i,
+    input logic   [            APB_DATA_W-1:0]          pwdata_i,
+    input logic                                         pready_i,
+    input logic   [            APB_DATA_W-1:0]          prdata_i,
+    input logic                                         pslverr_i,
+    input logic   [NUM_RINGS-1:0][SPC-1:0][PULSE_W-1:0] tx_pulse_i,
+    input logic   [                AXIS_W-1:0]          tdata_i,
+    input logic                                         tvalid_i,
+    input logic                                         tready_i,
+    input logic                                         tlast_i,
+    input logic                                         irq_i
+);
+
+  int   file;
+  logic irq_last;
+
+  initial begin
+    file = $fopen("capture.txt", "w");
+    if (file == 0) $fatal(1, "capture: cannot open capture.txt");
+    irq_last = 1'bx;
+  end
+
+  always @(negedge clk_i) begin
+    if (tvalid_i === 1'b1 && tready_i === 1'b1)
+      $fdisplay(file, "%0d S %h %b %b", cycle_i, tdata_i, tlast_i, rst_ni);
+    if (tx_pulse_i !== '0) $fdisplay(file, "%0d P %h %b", cycle_i, tx_pulse_i, rst_ni);
+    if (irq_i !== irq_last) $fdisplay(file, "%0d I %b", cycle_i, irq_i);
+    irq_last = irq_i;
+  end
+
+  always @(posedge clk_i) begin
+    if (psel_i === 1'b1 && penable_i === 1'b1 && pready_i === 1'b1) begin
+      if (pwrite_i) $fdisplay(file, "%0d W %h %h %b", cycle_i, paddr_i, pwdata_i, pslverr_i);
+      else $fdisplay(file, "%0d R %h %h %b", cycle_i, paddr_i, prdata_i, pslverr_i);
+    end
+  end
+
+  final $fclose(file);
+
+endmodule
+
+bind tb_top alb_capture #(
+    .NUM_RINGS(NUM_RINGS),
+    .SPC      (SPC)
+) u_capture (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .cycle_i   (cycle),
+    .paddr_i   (paddr),
+    .psel_i    (psel),
+    .penable_i (penable),
+    .pwrite_i  (pwrite),
+    .pwdata_i  (pwdata),
+    .pready_i  (pready),
+    .prdata_i  (prdata),
+    .pslverr_i (pslverr),
+    .tx_pulse_i(tx_pulse),
+    .tdata_i   (tdata),
+    .tvalid_i  (tvalid),
+    .tready_i  (tready),
+    .tlast_i   (tlast),
+    .irq_i     (irq)
+);
+"""
+
+# The current testbench names the STA registers, which a release before 1.4
+# lacks. They are given to it from a package of the testbench copy, so the
+# release's own packages are left as they were.
+STA_NAMES = [
+    "logic [15:0] REG_LINE_STA = 16'h0138",
+    "int          STA_BIT      = 12",
+    "int          STA_MASK     = 0",
+    "int          STA_SHIFT    = 8",
+    "int          STA_SHIFT_W  = 2",
+    "int          CAUSE_STA    = 9",
+]
+
+KINDS = {"S": "stream beat", "P": "pulser word", "R": "APB read", "W": "APB write", "I": "irq edge"}
+BUILD_ADDRESS = "0004"
+VERSION_MASK = 0x00FF0000
+
+# =============================================================================
+# Trees
+# =============================================================================
+
+
+def git(*args):
+    return subprocess.run(["git", "-C", str(ROOT), *args], check=True, capture_output=True).stdout
+
+
+def extract(revision, paths, target):
+    archive = git("archive", revision, *paths)
+    subprocess.run(["tar", "-x", "-C", str(target)], input=archive, check=True)
+
+
+def make_tree(target, rtl_revision):
+    subprocess.run(["rm", "-rf", str(target)], check=True)
+    target.mkdir(parents=True)
+    extract("HEAD", [], target)
+    if rtl_revision != "HEAD":
+        subprocess.run(["rm", "-rf", str(target / "rtl")], check=True)
+        extract(rtl_revision, ["rtl"], target)
+
+    testbench = target / "dv" / "tb"
+    (testbench / "alb_capture.sv").write_text(CAPTURE)
+    files = (testbench / "files.f").read_text() + "${ALB_ROOT}/dv/tb/alb_capture.sv\n"
+
+    if "REG_LINE_STA" not in (target / "rtl" / "pkg" / "alb_reg_pkg.sv").read_text():
+        body = "".join(f"  localparam {value};\n" for value in STA_NAMES)
+        (testbench / "alb_sta_compat_pkg.sv").write_text(
+            f"package alb_sta_compat_pkg;\n{body}endpackage\n")
+        files = files.replace("${ALB_ROOT}/dv/tb/alb_tb_pkg.sv",
+                              "${ALB_ROOT}/dv/tb/alb_sta_compat_pkg.sv\n${ALB_ROOT}/dv/tb/alb_tb_pkg.sv")
+        package = testbench / "alb_tb_pkg.sv"
+        text = re.sub(r"alb_reg_pkg::(STA_BIT|STA_MASK|STA_SHIFT|REG_LINE_STA)\b",
+                      r"alb_sta_compat_pkg::\1", package.read_text())
+        package.write_text(re.sub(r"(?<!::)\bSTA_SHIFT_W\b", "alb_sta_compat_pkg::STA_SHIFT_W", text))
+        top = testbench / "tb_top.sv"
+        top.write_text(top.read_text().replace("  import alb_tb_pkg::*;\n",
+                                               "  import alb_tb_pkg::*;\n  import alb_sta_compat_pkg::*;\n", 1))
+    (testbench / "files.f").write_text(files)
+
+
+def run_tests(tree, out, tests, builds, seeds, jobs):
+    command = ["make", "-C", str(tree), "--no-print-directory", f"BUILD_DIR={out}", "SIMS=sim",
+               f"BUILDS={builds}", f"TESTS={' '.join('top/' + t for t in tests)}", f"SEEDS={seeds}",
+               f"JOBS={jobs}", "test"]
+    out.parent.mkdir(parents=True, exist_ok=True)
+    log = open(out.parent / f"{out.name}.log", "w")
+    return subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+
+# =============================================================================
+# Comparison
+# =============================================================================
+
+
+def load(path):
+    streams = {kind: [] for kind in KINDS}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if len(fields) < 3 or fields[1] not in KINDS:
+            raise SystemExit(f"{path}:{number}: unparsed line: {line!r}")
+        streams[fields[1]].append(fields)
+    return streams
+
+
+# Only the version field of the BUILD register may differ
+def same(kind, old, new):
+    if old == new:
+        return True
+    if kind != "R" or old[2] != BUILD_ADDRESS or old[:3] != new[:3] or old[4:] != new[4:]:
+        return False
+    return (int(old[3], 16) & ~VERSION_MASK) == (int(new[3], 16) & ~VERSION_MASK)
+
+
+def compare(old_root, new_root):
+    old_runs = {path.relative_to(old_root).parent for path in old_root.rglob("*/top/*/run.log")}
+    new_runs = {path.relative_to(new_root).parent for path in new_root.rglob("*/top/*/run.log")}
+    passed = 0
+    failed = 0
+    for run in sorted(old_runs ^ new_runs):
+        print(f"MISSING {run}")
+        failed += 1
+    for run in sorted(old_runs & new_runs):
+        captures = [root / run / "capture.txt" for root in (old_root, new_root)]
+        if not all(path.exists() for path in captures):
+            print(f"NO CAPTURE {run}")
+            failed += 1
+            continue
+        results = [root / run.parent / f"{run.name}.result" for root in (old_root, new_root)]
+        if not all(path.exists() for path in results):
+            print(f"NO RESULT {run}")
+            failed += 1
+            continue
+        results = [path.read_text().split()[0] for path in results]
+        old, new = load(captures[0]), load(captures[1])
+        report = []
+        for kind, name in KINDS.items():
+            first, second = old[kind], new[kind]
+            for i in range(max(len(first), len(second))):
+                if i >= len(first) or i >= len(second) or not same(kind, first[i], second[i]):
+                    before = " ".join(first[i]) if i < len(first) else "none"
+                    after = " ".join(second[i]) if i < len(second) else "none"
+                    report.append(f"  {name} {i}: old [{before}] new [{after}]")
+                    break
+        counts = " ".join(f"{kind}={len(new[kind])}" for kind in KINDS)
+        print(f"{'DIFF' if report else 'SAME'} {run} {counts} tests {'/'.join(results)}")
+        for line in report:
+            print(line)
+        failed += bool(report)
+        passed += not report
+    print(f"{passed} passed, {failed} failed")
+    return failed == 0 and passed > 0
+
+# =============================================================================
+# Main
+# =============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--old", required=True, help="revision of the older RTL")
+    parser.add_argument("--build-dir", required=True, type=Path)
+    parser.add_argument("--tests", required=True, nargs="+")
+    parser.add_argument("--builds", default="large small")
+    parser.add_argument("--seeds", default="")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--compare-only", action="store_true")
+    args = parser.parse_args()
+
+    build = args.build_dir.resolve()
+    trees = {"old": args.old, "new": "HEAD"}
+    if not args.compare_only:
+        jobs = max(1, args.jobs // 2)
+        runs = []
+        for name, revision in trees.items():
+            make_tree(build / name, revision)
+            runs.append(run_tests(build / name, build / "runs" / name, args.tests, args.builds,
+                                  args.seeds, jobs))
+        for run in runs:
+            run.wait()
+    sys.exit(0 if compare(build / "runs" / "old" / "test", build / "runs" / "new" / "test") else 1)
+
+
+main()
