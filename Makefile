@@ -72,7 +72,7 @@ DUT_MODULES := $(filter-out none,$(sort $(foreach v,$(filter DUT_tb_%,$(.VARIABL
 build_param = $(if $(filter small,$(1)),1,0)
 slang_param = alb_pkg::BUILD_$(if $(filter small,$(1)),SMALL,LARGE)
 
-.PHONY: all lint elab test test-jobs check-dut sim-elab mutants mutant-proofs synth versions \
+.PHONY: all lint elab test test-jobs check-dut sim-elab mutants mutant-proofs synth versions release-compare \
   check-tools clean FORCE delay-accuracy accuracy latency line-rate sidelobes figures
 
 all: lint elab test
@@ -285,6 +285,13 @@ delay-accuracy:
 	exit $$status
 
 figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler sta
+
+# Outputs of the older release against this one, same tests and seeds
+OLD_RELEASE ?= 95991e9
+
+release-compare:
+	python3 $(ALB_ROOT)/dv/compare_release.py --old $(OLD_RELEASE) \
+	  --build-dir $(BUILD_DIR)/release-compare --builds "$(BUILDS)" --jobs $(JOBS)
 
 # =============================================================================
 # Mutants

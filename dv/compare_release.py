@@ -232,12 +232,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--old", required=True, help="revision of the older RTL")
     parser.add_argument("--build-dir", required=True, type=Path)
-    parser.add_argument("--tests", required=True, nargs="+")
+    parser.add_argument("--tests", nargs="+",
+                        help="top-level tests, by default every short test of the older release")
     parser.add_argument("--builds", default="large small")
     parser.add_argument("--seeds", default="")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--compare-only", action="store_true")
     args = parser.parse_args()
+
+    if not args.tests:
+        listed = git("show", f"{args.old}:dv/tests/top_tests.txt").decode().splitlines()
+        entries = [re.split(r"[\s,]+", line.strip()) for line in listed
+                   if line.strip() and not line.lstrip().startswith("#")]
+        args.tests = [entry[0] for entry in entries if "long" not in entry[1:]]
 
     build = args.build_dir.resolve()
     trees = {"old": args.old, "new": "HEAD"}
