@@ -1048,7 +1048,9 @@ that fails.
 ----------------
 
 Registers are 32 bits wide at word addresses. ``pstrb_i`` selects the bytes
-that a write changes, and unused bits read as 0. An access to an unmapped
+that a write changes, and unused bits read as 0. Software must write unused
+bits as 0, because a later release can give them a function (bit 12 of
+LINE_MODE, unused before release 1.4, selects an STA line). An access to an unmapped
 address, a write to a read-only register and a shadow write while a commit is
 armed complete with PSLVERR and no effect. Reads of write-only registers
 return 0. Ring, deskew and ``TP_ERRORS`` entries of rings the build does not

@@ -63,6 +63,23 @@ this revision on a clean clone, the whole run took 27 minutes on the 8-core
 machine, which other work shared, and the longest lane was ``make test``
 (1,517 s with 380 tests passed) followed by ``make coverage`` (66 s).
 
+A new line mode must leave the older modes as they were. ``make
+release-compare`` runs every short top-level test of an older release
+(``OLD_RELEASE``, by default the last revision of release 1.3) in the
+simulator, in both builds and with the same seeds, once on that release's RTL
+and once on this one, with the testbench of this revision. A capture module
+bound into the testbench of both copies records every accepted stream beat,
+every non-idle pulser word and every APB transfer with its cycle, and the
+script compares the two records in order. Only the version field of the BUILD
+register may differ. The script was run on the RTL of this revision for the 65 short tests of
+release 1.3 at seed 1, the random tests on seeds 11, 23 and 37, the four
+line-done tests of the earlier modes and, with ``LONG=1``, ``latency_long``.
+Of 240 test and build pairs, 238 were the same beat for beat and cycle for
+cycle. The two others are ``apb_waits`` in both builds, which writes a random
+word to LINE_MODE and reads back bit 12, unused in release 1.3 and the STA bit
+now. No line fires in that test. The comparison was checked by planting a
+one-cycle pulser delay and a flipped stream bit in a copy, which it reported.
+
 2. Unit testbenches
 ===================
 
