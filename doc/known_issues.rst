@@ -55,5 +55,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make accuracy`` draws STA geometries whose weighted taps stay inside the delay window and are never held at the running maximum, because no delay-and-sum can match a held or clamped sample. Held samples are checked bit for bit against the reference model by the top-level STA tests, not against the float model.
    * - An STA line needs a slow sweep
      - The probe moves between the firings of an STA line. With every ring transmitting ``make sta`` measures a peak loss of 1 dB when the shift over the line reaches W / 1.83 (large build) or W / 1.94 (small build) of the line's -6 dB width W, and about 3 dB at W. The specification gives the resulting sweep-speed limit, and firmware slows the sweep during STA frames.
+   * - The encoder decoder counts a step that it must still adopt after a reset
+     - A step first sampled 15 or 16 cycles after the reset is released reaches the decoder 31 or 32 cycles after the release, inside the 32 cycles in which the decoder adopts levels without counting (interface specification, section 6.1), and the reference model adopts it. The block counts it, while a step first sampled 14 cycles after the release is adopted. ``sta_reset_encoder`` therefore fails in both builds and is listed in ``dv/known_failures.txt``.
    * - CI runs past half an hour on a shared machine
      - ``.ci/run`` took 42 minutes on a clean clone of this revision on an 8-core machine that was also running unit layouts, 40 of them in ``make test``, whose two top-level Verilator builds are the longest steps. It has not been timed on an idle machine for this revision.

@@ -241,6 +241,16 @@ requirements and the design review as below.
      - each refusal of the STA cause (empty mask, rings 5 to 7 alone in the small build, no zone, two and four zones, ``CODED``, ``PAIR`` alone, ``INVERT``, ``DOPPLER``) beside its legal neighbour, with ``EMPTY_MASK``, ``LENGTH``, ``ZONE_ORDER``, ``CODE`` and ``DOPPLER`` beside it, the STA fields unchecked without the flag, and the header of the next line showing the set last applied
    * - ``sta_random``
      - one set for each mask size with random rings, h, geometry inside and past the far-field condition, zone, pattern, receive origin, mode, factor, dead time and blanking guard, under stalls and APB traffic, also on the extra seeds
+   * - ``sta_reset_firings``
+     - reset in the firing of every ring of an STA line of every ring, once with the stream stalled behind the record of the line before and once with it free, under APB traffic, encoder steps and overrange flags. Every port is sampled in reset, the first access after the release reads a reset value, reads ``TIMESTAMP`` as 1, writes ``LINE_STA`` or writes scan entry 0 (held through the 512-cycle clear), and the written value must show in the next line. The registers and counters are at their reset values, no beat leaves the stream, and the next two lines, of another mask (one ring in a third of the rounds), equal the model beat for beat, with the counters equal to the model's counts since the reset
+   * - ``sta_reset_line_done``
+     - the same, with the reset 0 to 5 cycles after the last output word of the last firing leaves the blender (from the timing counts), each offset with the stream stalled and free
+   * - ``sta_reset_ports``
+     - a reset while the pattern plays, with a record held on the stream and the interrupt raised by test-pattern mismatches, each of which must drop at once, and a transfer driven at the pins whose setup phase falls in reset. A register read, a register write and an unmapped read must complete with two wait states, 3 cycles after the release, and a scan-table write must be held through the clear
+   * - ``sta_reset_encoder``
+     - steps, an illegal change and an index pulse first sampled 2 to 13 cycles after the release, then one step at 15 cycles, or steps at 16, 17 and 25 cycles, of which those at 15 and 16 must be adopted and the others counted, against ``ENC_POSITION``, ``CNT_ILLEGAL``, ``ENC_INDEX_POSITION`` and the model, then STA lines against the model
+   * - ``sta_reset_counters``
+     - fired, refused, dropped, overrange, illegal and test-pattern counts raised by STA lines of 4,096 samples, a reset in a middle firing of the next line, every counter at 0 and ``TIMESTAMP`` restarted, then the same traffic counted from 0 against the model
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
