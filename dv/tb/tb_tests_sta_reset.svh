@@ -10,8 +10,8 @@ localparam int STA_RESET_FIRING_TO_T0   = 4;
 localparam int STA_RESET_SETTLE         = 32;
 localparam int STA_RESET_ENC_LATENCY    = 16;
 localparam int STA_RESET_CLEAR          = 512;
-localparam int STA_RESET_UNMAPPED       = 16'h003C;
-localparam int STA_RESET_BUILD_VERSION  = 8'h14;
+localparam int STA_RESET_UNMAPPED       = 'h3C;
+localparam int STA_RESET_BUILD_VERSION  = 'h14;
 
 // first accesses after a release
 localparam int STA_RESET_READ_VALUE     = 0;
