@@ -787,8 +787,14 @@ module tb_top
   // Asserted at a random point inside the period and released one unit after
   // a rising edge, which is the synchronous release the block asks for.
   task automatic apply_reset(int cycles, bit keep_aligned = 1);
+    int offset;
+
+    // Never on the falling edge, where the monitors sample the pins that the
+    // reset is about to clear
+    offset = $urandom_range(2 * HALF_PERIOD - 3) + 1;
+    if (offset >= HALF_PERIOD) offset++;
     @(posedge clk);
-    #($urandom_range(2 * HALF_PERIOD - 2) + 1);
+    #(offset);
     rst_n = 1'b0;
     expected_lines.delete();
     admit_pending.delete();
