@@ -268,6 +268,16 @@ requirements and the design review as below.
      - steps, an illegal change and an index pulse first sampled 2 to 13 cycles after the release, then one step at 15 cycles, or steps at 16, 17 and 25 cycles, of which those at 15 and 16 must be adopted and the others counted, against ``ENC_POSITION``, ``CNT_ILLEGAL``, ``ENC_INDEX_POSITION`` and the model, then STA lines against the model
    * - ``sta_reset_counters``
      - fired, refused, dropped, overrange, illegal and test-pattern counts raised by STA lines of 4,096 samples, a reset in a middle firing of the next line, every counter at 0 and ``TIMESTAMP`` restarted, then the same traffic counted from 0 against the model
+   * - ``sta_scan_reversal``
+     - STA lines over random encoder legs with reversals, dither and short steps back, on a forward table and then on a bidirectional one, with the fired crossings predicted from the scan rules and the direction and position of every header, ``STATUS.REVERSE`` and ``STATUS.SCAN_ARMED`` checked after every leg
+   * - ``sta_scan_commit``
+     - a commit armed between the firings of an STA line in the middle of a frame, in the line of the last entry and in a line whose frame a reversal ends, with ``STATUS.ARMED`` read in exact cycles up to its clear at line done + 3, every firing on the pins at D + 7 + i T\ :sub:`F` and every header from the set active before or after the commit
+   * - ``sta_scan_rate``
+     - three frames of back-to-back STA lines, bound by line done, by ``LINE_MIN_PERIOD`` equal to an IQ line and by a longer ``LINE_MIN_PERIOD``, with the first crossing decided in the last refused cycle and the next one fired, and the firing times, line done and counters checked
+   * - ``sta_scan_stream``
+     - STA lines of every ring (RF of 4,096 samples and IQ of 2,048) and of each ring alone, each fired in the cycle after the last line done, at 60 % random ready, with no drop, every record whole and every beat equal to the model
+   * - ``sta_scan_counters``
+     - STA lines of every ring with the stream stopped until seven records are held and two lines drop, one crossing refused in each line, then the counters, line number, error bits, ``STATUS`` and the interrupt, and a counter clear that leaves the line number counting
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
