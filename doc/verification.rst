@@ -444,6 +444,20 @@ part on a valid pair only when members are 6 idle cycles apart or fewer,
 which no legal ensemble reaches, so no test written from the specification
 can kill the row.
 
+Beside the drawn rows, 24 faults aimed at the STA rules of the interface
+specification (section 4.18) and at the review rows DR-44 to DR-48 were
+planted by hand, each in a copy of the RTL. These are deliberate test bugs,
+and none of them is in the table. Each copy ran the 15 STA top-level tests,
+``linedone_sta`` and the extra seeds of ``sta_random`` in both builds in the
+simulator, and the unit test of the changed unit. The top-level tests caught
+22 of them. A fault that drops the build's ring mask from a LINE_STA write was
+caught only by the register file's unit test in the small build, because the
+testbench masks the value before it writes it. A fault that clears the
+overrange mask at each firing of an STA line was caught only by the ingest
+unit test, because no STA test raises an ADC overrange. A fault in the upper
+limit of the delay memory's hold was caught only by the assertion
+``clamp_exact_a``, with the records equal to the model's.
+
 5. Invariants
 =============
 
