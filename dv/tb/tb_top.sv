@@ -1199,6 +1199,7 @@ module tb_top
   `include "tb_tests_doppler.svh"
   `include "tb_tests_sta.svh"
   `include "tb_tests_linedone.svh"
+  `include "tb_tests_sta_data.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1221,7 +1222,7 @@ module tb_top
 
     apply_reset(5);
     if (known_test(test_name) || known_doppler_test(test_name) || known_sta_test(test_name) ||
-        known_linedone_test(test_name)) begin
+        known_linedone_test(test_name) || known_sta_data_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
