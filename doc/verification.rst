@@ -241,6 +241,18 @@ requirements and the design review as below.
      - each refusal of the STA cause (empty mask, rings 5 to 7 alone in the small build, no zone, two and four zones, ``CODED``, ``PAIR`` alone, ``INVERT``, ``DOPPLER``) beside its legal neighbour, with ``EMPTY_MASK``, ``LENGTH``, ``ZONE_ORDER``, ``CODE`` and ``DOPPLER`` beside it, the STA fields unchecked without the flag, and the header of the next line showing the set last applied
    * - ``sta_random``
      - one set for each mask size with random rings, h, geometry inside and past the far-field condition, zone, pattern, receive origin, mode, factor, dead time and blanking guard, under stalls and APB traffic, also on the extra seeds
+   * - ``sta_data_mask_bits``
+     - ``LINE_STA`` written with every unused bit set, read back with the mask bits of the build's rings only and with a byte strobe, then lines whose written mask holds every bit, one ring or a random subset beside the bits of rings the build does not have. One pulse run per existing mask bit is seen at the pulser pins, one firing time apart, and a second line fires in the cycle after line done
+   * - ``sta_data_shift``
+     - every ring transmitting on noiseless echoes with h = 0 to 3 in RF and in IQ with D = 2, 4 and 8. Every unsaturated RF word of h differs from twice the word of h + 1 by at most 1, and each IQ record equals the demodulated RF record of the same h
+   * - ``sta_data_length``
+     - lines of 64 samples (RF and IQ with D = 8), 80 samples (IQ with D = 4) and 4,096 samples (RF with every ring and no receive origin or dead time, and IQ with D = 2), with the firing time read at the pulser pins. Then N = 72 (whole words but not a multiple of 16) and N = 4,112, each refused for the length alone beside a legal set
+   * - ``sta_data_join_ramp``
+     - a transmitting ring with its join beyond N, or at N - 1 with a ramp of 1, gives a line of zeros alone and leaves the line of the other rings unchanged, and a join at N - 1 without a ramp weighs the last sample only. Ramps of length 1 on every ring must equal steps one sample later, and ramps of 4,095 from 0 run in IQ
+   * - ``sta_data_word_corners``
+     - every ring joining inside a word, with random geometry whose two-way index moves its taps across a word boundary inside a word on a weighted pair of every transmitting ring, on lines of 64, 128 and 192 samples in RF and IQ
+   * - ``sta_data_edge_echoes``
+     - scatterers at depth 0 and N - 1 with every ring at full weight from 0, for every ring, the centre ring alone and the outermost ring alone, each peaking at its focus in RF, and the IQ records with D = 2 and 8 equal to the demodulated RF record
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
