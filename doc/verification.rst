@@ -464,9 +464,12 @@ and none of them is in the table. Each copy ran the 15 STA top-level tests,
 simulator, and the unit test of the changed unit. The top-level tests caught
 22 of them. A fault that drops the build's ring mask from a LINE_STA write was
 caught only by the register file's unit test in the small build, because the
-testbench masks the value before it writes it. A fault that clears the
-overrange mask at each firing of an STA line was caught only by the ingest
-unit test, because no STA test raises an ADC overrange. A fault in the upper
+testbench masks the value before it writes it. ``sta_data_mask_bits``, added
+since, writes the unused bits as they are, and its read-back checks caught the
+same fault in a copy. A fault that clears the overrange mask at each firing of
+an STA line was caught only by the ingest unit test, and it also passed the
+STA reset tests added since, which raise overrange flags at random in every
+firing. A fault in the upper
 limit of the delay memory's hold was caught only by the assertion
 ``clamp_exact_a``, with the records equal to the model's.
 
