@@ -167,7 +167,7 @@ The repository holds the folders below.
 
 `make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
 `make mutants` and `make coverage` are what CI runs through `.ci/run` (42
-minutes on a clean clone on an 8-core machine shared with layout runs, 40
+minutes on a clean clone on an 8-core machine with little other work, 39
 minutes of them in `make test` and its two top-level Verilator builds), which
 installs what they need. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
