@@ -72,7 +72,7 @@ column ``verilator`` still contributes no data but does not fail the target.
 3. Runs
 =======
 
-The runs of the measurement are listed below.
+The runs of the CI run of this revision on a clean clone are listed below.
 
 .. table:: Runs
 
@@ -81,12 +81,14 @@ The runs of the measurement are listed below.
    ================================= ====== ====== ====== ======
    Unit testbenches (15)             LARGE  15     15     0
    Unit testbenches (15)             SMALL  15     15     0
-   Top-level tests (81)              LARGE  81     81     0
-   Top-level tests (81)              SMALL  81     81     0
+   Top-level tests (100)             LARGE  100    99     1
+   Top-level tests (100)             SMALL  100    99     1
    ================================= ====== ====== ====== ======
 
-Every run passed. The unit testbenches include ``tb_model_selftest``, which
-runs no RTL and adds no point.
+Every run passed but ``sta_reset_encoder`` in each build, a known failure
+(Alaotra-BF Known Issues, section 1), whose points count as any run's. The
+unit testbenches include ``tb_model_selftest``, which runs no RTL and adds no
+point.
 
 The two Verilator builds of the top-level testbench take most of the time.
 With ``JOBS=3`` they took 10 and 14 minutes at a load average near 8. While
@@ -94,7 +96,9 @@ other builds kept the load average between 20 and 40 they took 19 to 35
 minutes, and one of them ran past the 3,000 s limit of ``COMPILE_TIMEOUT``.
 The limit of both targets is therefore 4,800 s. For release 1.4 both builds
 took about 75 minutes with ``JOBS=3``, at a load average between 24 and 41,
-and the 192 runs then took 20 minutes.
+and the 192 runs then took 20 minutes. In the CI run that measured the
+figures below, on a clean clone of this revision with little other work, both
+builds took 32 minutes side by side, and the 230 runs took 8 minutes.
 
 4. Figures
 ==========
@@ -104,7 +108,10 @@ measured on release 1.4 by ``make coverage`` with ``SEED=1`` in both builds,
 over the Verilator runs of ``make test SIMS=verilator JOBS=3`` (``COV_RUNS``
 set to the test target's ``verilator`` folder, as in CI), with the exclusions
 of section 5. Both targets were run on a working copy of this revision, not
-in a CI run. The 90 % limit is checked on every CI run.
+in a CI run, with 81 top-level tests in each build. The CI run of section 3,
+with 100, gave the same figures for every unit and build and hit all 236
+cover points, and the hit counts of section 6 are those of the working copy.
+The 90 % limit is checked on every CI run.
 
 .. table:: Coverage
 
