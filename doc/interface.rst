@@ -15,7 +15,9 @@ line leaves on a 64-bit AXI4-Stream as a record. A Doppler line repeats its
 firings as an ensemble and carries autocorrelations per depth cell instead
 (section 4.17). A synthetic transmit aperture line fires once from each ring
 of a transmit mask and focuses every firing with its two-way law
-(section 4.18).
+(section 4.18). A compound line fires several looks, estimates
+the phase drift between them and sums them coherently after rotating each
+onto the first (section 4.19).
 
 Two builds share one RTL and are selected by the top-level parameter
 ``BUILD``. No other build exists, and an elaboration check refuses any other
@@ -786,6 +788,178 @@ line. ``LINE_MODE.STA`` and ``LINE_STA`` reset to 0, so the reset set fires no
 STA line. A reset in the middle of an STA line ends it without a record
 (section 3).
 
+4.19 Compound line
+------------------
+
+A line with ``LINE_MODE.COMPOUND`` set is a compound line. It fires M looks
+at one encoder position and sums them coherently into one IQ line. The probe
+and the tissue move between looks, and an axial shift of a quarter wavelength
+turns the echo phase by pi, so a plain sum of looks loses gain and can cancel.
+The processor therefore estimates the phase drift between consecutive looks
+over a window of depth cells, from the line's own data, rotates every look
+back onto look 0 and sums. A still or compensated target gains M in
+amplitude, while uncorrelated noise gains the square root of M. Lines
+without the flag are unchanged, and compound, Doppler, STA and zoned lines can
+alternate, switched by a commit at a frame boundary.
+
+The compound line is set by the fields below. M and T are those of the
+Doppler ensemble (section 4.17), whose ``GATE``, ``WALL`` and ``DOPPLER_TAP``
+fields a compound line does not use.
+
+.. table:: Compound parameters
+
+   ============== ================================ ==================================
+   Symbol         Field                            Range
+   ============== ================================ ==================================
+   M              ``DOPPLER_CONFIG.ENSEMBLE``      2 .. 16 looks
+   T              ``DOPPLER_PRI``                  0 .. 2\ :sup:`20` - 1 cycles
+   W\ :sub:`0`    ``COMPOUND.W0``                  0 .. C - 1, first cell of the window
+   W\ :sub:`1`    ``COMPOUND.W1``                  W\ :sub:`0` + 1 .. C, end of the window
+   h              ``COMPOUND.SHIFT``               0 .. 5
+   \              ``COMPOUND.ROTATE_OFF``          1 applies no rotation
+   ============== ================================ ==================================
+
+A compound line is an IQ line with D = 4 or 8, so it has C = N / D cells, at
+most 1,024, and C is even (section 7.3).
+
+**Looks.** Every look is a member of section 4.17: a complete line that fires
+every zone and shot of the line, with the member times, the late rule and the
+PRI-late flag given there. Look m is member m, and x\ :sub:`m`\ (c) =
+(I, Q) is its IQ pair c, for c = 0 .. C - 1. A still target gives the same
+pairs in every look, bit for bit. The line is one line in flight from its
+first firing through the line done of its record, which follows the flush
+below. Crossings during it are refused and counted, an armed commit waits for
+its line done, and its line number, position and timestamp are those of
+look 0. The overrange mask, delay-range flag and saturation flag of the record
+are the OR over every look and the flush, and the PRI-late flag is set when a
+look started late.
+
+**Estimate.** For every look m >= 1 the processor sums, exactly,
+
+   P\ :sub:`m` = sum over c = W\ :sub:`0` .. W\ :sub:`1` - 1 of x\ :sub:`m`\ (c) conj(x\ :sub:`m-1`\ (c)),
+
+that is Re P\ :sub:`m` = sum of (I\ :sub:`m` I\ :sub:`m-1` + Q\ :sub:`m` Q\ :sub:`m-1`)
+and Im P\ :sub:`m` = sum of (Q\ :sub:`m` I\ :sub:`m-1` - I\ :sub:`m` Q\ :sub:`m-1`).
+Both parts are two's complement and never exceed 2\ :sup:`45` in magnitude.
+
+**Angle.** The angle theta\ :sub:`m` of P\ :sub:`m`, in units of
+2 pi / 65,536, is given by the integer steps below, in which >> is an
+arithmetic shift to the right (rounding toward minus infinity) and A\ :sub:`i`
+is the table that follows.
+
+1. Let u = max(abs(Re P), abs(Im P)). If u = 0, theta = 0 and the steps end.
+2. Let L be the bit length of u (the position of its leading one plus 1) and
+   s = L - 18. If s > 0, a = Re P >> s and b = Im P >> s. Otherwise
+   a = Re P x 2\ :sup:`-s` and b = Im P x 2\ :sup:`-s`.
+3. If a < 0, then x = -a, y = -b and z = 2\ :sup:`19`. Otherwise x = a, y = b
+   and z = 0.
+4. For i = 0 .. 15, in order: if y > 0, then x, y, z become x + (y >> i),
+   y - (x >> i), z + A\ :sub:`i`. If y < 0, they become x - (y >> i),
+   y + (x >> i), z - A\ :sub:`i`. If y = 0 they are kept. The right-hand
+   sides use the values before the step.
+5. theta = ((z mod 2\ :sup:`20`) + 8) >> 4, taken modulo 2\ :sup:`16`.
+
+A P\ :sub:`m` with zero imaginary part and non-negative real part, P = 0
+included, therefore gives theta = 0, and one with zero imaginary part and a
+negative real part gives 32,768. The table holds
+A\ :sub:`i` = round(2\ :sup:`20` atan(2\ :sup:`-i`) / (2 pi)).
+
+.. table:: Angle table
+
+   ====== ======== ====== ======== ====== ======== ====== ========
+   i      A        i      A        i      A        i      A
+   ====== ======== ====== ======== ====== ======== ====== ========
+   0      131072   4      10417    8      652      12     41
+   1      77376    5      5213     9      326      13     20
+   2      40884    6      2607     10     163      14     10
+   3      20753    7      1304     11     81       15     5
+   ====== ======== ====== ======== ====== ======== ====== ========
+
+The applied phase is Theta\ :sub:`0` = 0 and
+Theta\ :sub:`m` = (Theta\ :sub:`m-1` + theta\ :sub:`m`) mod 2\ :sup:`16`.
+
+**Phasor.** The phasor of look m is w\ :sub:`m` = (wc, ws), which stands for
+wc + j ws in units of 2\ :sup:`-16` and approximates exp(-j 2 pi
+Theta\ :sub:`m` / 65,536). With ``COMPOUND.ROTATE_OFF`` set every phasor is
+(65,536, 0). Otherwise it is given by the steps below, with q = Theta >> 14
+and r = Theta mod 2\ :sup:`14`.
+
+1. If r = 0, then c = 65,536 and s = 0.
+2. Otherwise x = 636,751, y = 0 and z = 16 r. For i = 0 .. 15, in order: if
+   z >= 0, then x, y, z become x - (y >> i), y + (x >> i), z - A\ :sub:`i`,
+   and otherwise x + (y >> i), y - (x >> i), z + A\ :sub:`i`. Then
+   c = (x + 8) >> 4 and s = (y + 8) >> 4.
+3. By q = 0, 1, 2, 3 the pair (C, S) is (c, s), (-s, c), (-c, -s) or (s, -c),
+   and w = (C, -S).
+
+w\ :sub:`0` is therefore (65,536, 0), and every part of a phasor lies within
+plus or minus 65,540.
+
+**Rotation and sum.** A look x = (I, Q) is rotated by w = (wc, ws) and rounded
+once, half up, to two fraction bits:
+
+   rot(x, w) = ( (I wc - Q ws + 2\ :sup:`13`) >> 14, (I ws + Q wc + 2\ :sup:`13`) >> 14 ),
+
+so rot(x, w\ :sub:`0`) = (4 I, 4 Q) exactly. For every cell the processor
+forms the sum
+
+   S(c) = sum over m = 0 .. M - 1 of rot(x\ :sub:`m`\ (c), w\ :sub:`m`),
+
+exactly, in 25-bit parts, and the output pair of cell c is
+
+   out(c) = sat18( (S(c) + 2\ :sup:`h+1`) >> (h + 2) ),
+
+for I and Q alike, where sat18 limits a value to -131,072 .. 131,071 and sets
+the line's saturation flag where it acts. With h = log2 M and a still target,
+out(c) equals x\ :sub:`0`\ (c) bit for bit. The output of M looks can reach
+M sqrt(2) / 2\ :sup:`h` of full scale, so with 16 looks only h = 5 can never
+saturate.
+
+**Order of work.** The estimate of a look is complete only after the look has
+passed, so each look is rotated and added one look late. Each cell has a
+state word with the previous look's pair and the sum so far. Look 0 writes its
+pair. Look m (m >= 1) reads the word, adds rot(x\ :sub:`m-1`, w\ :sub:`m-1`)
+to the sum (look 1 ignores the sum that it reads), accumulates P\ :sub:`m` and
+writes the sum and its own pair. After the last look, its angle and its
+phasor, a flush pass reads every cell once more in depth order, adds
+rot(x\ :sub:`M-1`, w\ :sub:`M-1`) and streams out(c). The state memory is never
+cleared, and nothing left by an earlier line or before a reset can reach an
+output.
+
+**Record.** The record has the compound bit of header beat 0 set, and header
+beat 1 bits 31:24 carry M instead of the position's sign, in line and drop
+records alike (section 5.1). The payload is 2 C + M - 1 words: the pairs
+I\ :sub:`c`, Q\ :sub:`c` of out(c) for c = 0 .. C - 1, then the phase words
+Theta\ :sub:`1` .. Theta\ :sub:`M-1`, each in bits 15:0 of its word with bits
+17:16 zero. The phase words are the estimates even when the rotation is off.
+A record of 2,063 words is 581 beats and fits the output FIFO.
+
+**Timing.** Let P be the cycle in which the last IQ pair of the last look
+reaches the processor. Cell c of the flush reaches the line packer in cycle
+P + 64 + c, both of its words in the one cycle, and the phase words follow two
+a cycle, Theta\ :sub:`2j+1` and Theta\ :sub:`2j+2` in cycle P + 64 + C + j
+(Theta\ :sub:`M-1` alone in the last cycle when M is even). Line done follows
+by the count of section 9, in cycle P + 67 + C + ceil((M - 1) / 2). A compound
+line of N = 4,096 samples, D = 4 and M = 4 in the large build, with a PRI of
+1,125 cycles that is never late, lasts about 5,600 cycles and runs at about
+11 kHz at most.
+``make line-rate`` measures the best rate of a compound line of 4 and of 16
+looks.
+
+**Velocity.** An axial velocity v moves the echo by 2 v T / (c 64 MHz)
+seconds between looks, which turns its phase by
+4 pi f\ :sub:`0` v T / (c 64 MHz). The estimate aliases beyond a quarter
+wavelength per look, so v must stay below c PRF / (4 f\ :sub:`0`), with
+PRF = 64 MHz / T. The rotation corrects the phase only, and the envelope of
+the echo still walks by (M - 1) 2 v T / (c 64 MHz) seconds over the line.
+That walk, not the aliasing velocity, is the tighter limit.
+
+**Errors and reset.** A compound line adds no error bit. A commit that breaks
+its rules is refused under the COMPOUND cause (section 7.3). ``LINE_MODE``
+bit 16 and ``COMPOUND`` reset to 0, so the reset set fires no compound line.
+A reset during a compound line, its flush included, ends it without a record
+(section 3).
+
 5. Records
 ==========
 
@@ -809,17 +983,18 @@ The header and trailer fields are listed below. Unlisted bits are 0.
    0      4       mode, 0 RF, 1 IQ
    0      5       Doppler line (section 4.17)
    0      6       STA line (section 4.18)
+   0      7       compound line (section 4.19)
    0      11:8    zone mask of the line
    0      12      direction of the crossing, 1 reverse
-   0      31:16   payload word count (N in RF mode, 2 N / D in IQ mode, 4 C / G for a Doppler line)
+   0      31:16   payload word count (N in RF mode, 2 N / D in IQ mode, 4 C / G for a Doppler line, 2 C + M - 1 for a compound line)
    0      63:32   line number
    1      23:0    encoder position of the crossing (the scan entry value)
-   1      31:24   sign extension of the position, or the transmit mask of an STA line
+   1      31:24   sign extension of the position, the transmit mask of an STA line, or M of a compound line
    1      63:32   timestamp
    last   7:0     overrange ring mask, bit r for ring r
    last   8       delay-range flag
    last   9       saturation flag
-   last   10      PRI-late flag, a member of a Doppler line started late
+   last   10      PRI-late flag, a member of a Doppler line or a look of a compound line started late
    last   19:16   coded mask, bit z for a fired zone with ``CODE.CODED``
    last   23:20   paired mask, bit z for a fired zone with ``CODE.CODED`` and ``CODE.PAIR``
    last   27:24   inverted mask, bit z for a fired zone with ``CODE.INVERT``
@@ -831,7 +1006,9 @@ words. Word i occupies stream bits 18 i to 18 i + 17, and payload beat b
 carries stream bits 64 b to 64 b + 63, so 32 words fill 9 beats. The last
 payload beat is padded with zeros. In RF mode word i is output sample i, and in
 IQ mode words 2 m and 2 m + 1 are I\ :sub:`m` and Q\ :sub:`m`. In a Doppler
-record words 4 q to 4 q + 3 are e, R0, Re R1 and Im R1 of output cell q.
+record words 4 q to 4 q + 3 are e, R0, Re R1 and Im R1 of output cell q. In a
+compound record words 2 c and 2 c + 1 are I and Q of out(c), and word
+2 C + m - 1 is Theta\ :sub:`m` for m = 1 .. M - 1.
 
 The line number counts fired lines from 0 after reset and is used by line and
 drop records alike. Refused crossings take no number. The timestamp is the
@@ -1039,6 +1216,7 @@ that fails.
    CODE         a fired zone with ``CODE.CODED`` has ``CHIPS`` or ``CHIP_LEN`` outside 1 .. 16, or chip code 10 among chips 0 .. n - 1 of ``CODE_A``, or of ``CODE_B`` when ``CODE.PAIR`` is set, or has ``CODE.INVERT`` set as well
    DOPPLER      ``LINE_MODE.DOPPLER`` is set and the mode is RF, or D = 2, or C = N / D > 512, or C is not a multiple of G, or M < K + 2, or M > 16 (with decimation code 3 the MODE cause applies and the rules on C are not checked)
    STA          ``LINE_MODE.STA`` is set and ``LINE_STA.MASK`` is 0, or ``LINE_ZONE_MASK`` has other than one bit set, or a zone of the mask has ``CODE.CODED``, ``CODE.PAIR`` or ``CODE.INVERT`` set, or ``LINE_MODE.DOPPLER`` is set
+   COMPOUND     ``LINE_MODE.COMPOUND`` is set and the mode is RF, or D = 2, or M < 2, or M > 16, or W\ :sub:`1` <= W\ :sub:`0`, or W\ :sub:`1` > C = N / D, or h > 5, or ``LINE_MODE.DOPPLER`` or ``LINE_MODE.STA`` is set (with decimation code 3 the MODE cause applies and the rule on C is not checked)
    ============ ====================================================================================
 
 8. Registers
@@ -1092,7 +1270,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    Offset     Name                Access Fields
    ========== =================== ====== ============================================================
    0x0000     ID                  RO     0x414C4246
-   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.4)
+   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.5)
    0x0008     CTRL                RW     0 SCAN_ENABLE, 1 INDEX_PRESET, 2 TP_ENABLE
    0x000C     CMD                 WO     0 COMMIT, 1 ENC_PRESET
    0x0010     STATUS              RO     0 BUSY, 1 ARMED, 2 REFILL, 3 IN_FLIGHT, 4 SCAN_ARMED, 5 REVERSE
@@ -1101,7 +1279,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
                                          9 FOCUS, 10 PRI_LATE
    0x0018     IRQ_ENABLE          RW     10:0, one bit for each ERROR bit
    0x001C     CONFIG_CAUSE        RO     0 EMPTY_MASK, 1 ZONE_ORDER, 2 OVERLAP, 3 LENGTH, 4 MODE,
-                                         5 SCAN, 6 GEOMETRY, 7 CODE, 8 DOPPLER, 9 STA
+                                         5 SCAN, 6 GEOMETRY, 7 CODE, 8 DOPPLER, 9 STA, 10 COMPOUND
    0x0020     ENC_POSITION        RO     31:0 count, sign-extended
    0x0024     ENC_PRESET          RW     23:0
    0x0028     ENC_INDEX_POSITION  RO     31:0 count at the last index edge, sign-extended
@@ -1117,7 +1295,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0054     CNT_CLEAR           WO     0 FIRED, 1 REFUSED, 2 DROPPED, 3 OVERRANGE, 4 ILLEGAL, 5 TP
    0x0060+4r  TP_ERRORS[r]        RO     15:0
    0x0100     LINE_SAMPLES        SH     12:0 N
-   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8), 8 DOPPLER, 12 STA
+   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8), 8 DOPPLER, 12 STA, 16 COMPOUND
    0x0108     LINE_NCO            SH     15:0
    0x010C     LINE_ZONE_MASK      SH     3:0
    0x0110     LINE_MIN_PERIOD     SH     19:0 cycles
@@ -1128,6 +1306,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0124     DOPPLER_PRI         SH     19:0 T, cycles
    0x0128+4j  DOPPLER_TAP[j]      SH     15:0 h\ :sub:`j`, two's complement Q2.14, j = 0 .. 3
    0x0138     LINE_STA            SH     7:0 MASK, bit t for ring t of the build, 9:8 SHIFT (h)
+   0x013C     COMPOUND            SH     9:0 W0, 26:16 W1, 30:28 SHIFT (h), 31 ROTATE_OFF
    0x0140+4r  DESKEW[r]           SH     4:0 samples
    0x0200+16r RING[r].RHO_SQ      SH     23:0
    +0x4       RING[r].SAG         SH     15:0, two's complement
@@ -1219,6 +1398,9 @@ edges of ``clk_i``.
    IQ tail                  last line word at the blender output, to the last IQ    14 + floor((3 D - 1) / SPC)
                             pair at the line packer (at the Doppler processor for a
                             Doppler line)
+   Compound latency         last IQ pair of the last look of a compound line at     64
+                            the Doppler processor, to the first payload word at
+                            the line packer
    Line done                last payload word of a record at the line packer, to    4
                             line done
    ======================== ======================================================= ===================
@@ -1243,7 +1425,9 @@ leaves the blender. Line done then falls in cycle L + 6 for an RF line and in
 cycle L + 18 + floor((3 D - 1) / SPC) for an IQ line. For a Doppler line it
 falls in cycle P + 28 in the large build and P + 29 in the small build, where
 P is the cycle in which the last IQ pair of the last member reaches the Doppler
-processor. A line is in flight through the cycle of its line done
+processor. For a compound line it falls in cycle
+P + 67 + C + ceil((M - 1) / 2), with P the same cycle for its last look
+(section 4.19). A line is in flight through the cycle of its line done
 (section 4.2), so a crossing whose step is decided in that cycle is refused,
 and one decided in the next cycle can fire.
 

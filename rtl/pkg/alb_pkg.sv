@@ -247,6 +247,32 @@ package alb_pkg;
   localparam int STA_E_W      = 18;  // residual e = Q - s^2, signed
 
   // ---------------------------------------------------------------------------
+  // Compound lines
+  // ---------------------------------------------------------------------------
+  localparam int COMPOUND_CELLS     = 1024;
+  localparam int CCELL_W            = 10;  // cell index 0 .. 1023
+  localparam int CCELL_COUNT_W      = 11;  // C and W1, up to 1024
+  localparam int COMPOUND_SHIFT_W   = 3;   // output shift h, 0 .. 5 legal
+  localparam int COMPOUND_SHIFT_MAX = 5;
+  localparam int ESTIMATE_W         = 47;  // Re and Im of P_m, abs(P_m) <= 2^45
+  localparam int ANGLE_W            = 16;  // theta and Theta, 2 pi / 2^16 units
+  localparam int PHASOR_W           = 18;  // w_m, 16 fraction bits
+  localparam int PHASOR_FRAC        = 16;
+  localparam int ROT_FRAC           = 2;   // fraction bits of a rotated look
+  localparam int COMPOUND_SUM_W     = 25;  // S(c), one component, 16 looks
+
+  // last IQ pair of the last look at the Doppler processor, to the first
+  // payload word of the record at the line packer
+  localparam int COMPOUND_LATENCY = 64;
+
+  typedef struct packed {
+    logic                        rotate_off;
+    logic [COMPOUND_SHIFT_W-1:0] shift;
+    logic [CCELL_W-1:0]          win_start;
+    logic [CCELL_COUNT_W-1:0]    win_end;
+  } compound_cfg_t;
+
+  // ---------------------------------------------------------------------------
   // Stream and records
   // ---------------------------------------------------------------------------
   localparam int AXIS_W      = 64;
@@ -287,6 +313,7 @@ package alb_pkg;
     logic                sta;
     logic [MAX_RINGS-1:0] sta_mask;
     logic [STA_SHIFT_W-1:0] sta_shift;
+    logic                compound;
   } line_cfg_t;
 
   // ramp_inc is derived at commit, it is no register field
@@ -370,6 +397,8 @@ package alb_pkg;
     logic [ZONES-1:0]        inverted_mask;
     logic                    sta;
     logic [MAX_RINGS-1:0]    sta_mask;
+    logic                    compound;
+    logic [ENSEMBLE_W-1:0]   ensemble;
   } line_meta_t;
 
   // member and last_member are set from the blender on, zero before it

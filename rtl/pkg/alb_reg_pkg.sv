@@ -8,7 +8,7 @@ package alb_reg_pkg;
   localparam int APB_DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE      = 32'h414C_4246;
-  localparam int          BLOCK_VERSION = 'h14;
+  localparam int          BLOCK_VERSION = 'h15;
 
   // ---------------------------------------------------------------------------
   // Control, status and counters
@@ -51,6 +51,7 @@ package alb_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DOPPLER_PRI     = 16'h0124;
   localparam logic [APB_ADDR_W-1:0] REG_DOPPLER_TAP     = 16'h0128;  // + 4 j
   localparam logic [APB_ADDR_W-1:0] REG_LINE_STA        = 16'h0138;
+  localparam logic [APB_ADDR_W-1:0] REG_COMPOUND        = 16'h013C;
   localparam logic [APB_ADDR_W-1:0] REG_DESKEW          = 16'h0140;  // + 4 r
 
   // ---------------------------------------------------------------------------
@@ -80,7 +81,7 @@ package alb_reg_pkg;
   localparam int ZONE_BLEND     = 'h08;
   localparam int ZONE_RX_ORIGIN = 'h0C;
   localparam int ZONE_CODE      = 'h10;
-  localparam int ZONE_CODE_A    = 'h14;
+  localparam int ZONE_CODE_A    = 'h15;
   localparam int ZONE_CODE_B    = 'h18;
   localparam int ZONE_TX_DELAY  = 'h20;  // + 4 r
 
@@ -128,7 +129,8 @@ package alb_reg_pkg;
   localparam int CAUSE_CODE       = 7;
   localparam int CAUSE_DOPPLER    = 8;
   localparam int CAUSE_STA        = 9;
-  localparam int CAUSE_BITS       = 10;
+  localparam int CAUSE_COMPOUND   = 10;
+  localparam int CAUSE_BITS       = 11;
 
   localparam int CLEAR_FIRED     = 0;
   localparam int CLEAR_REFUSED   = 1;
@@ -148,9 +150,15 @@ package alb_reg_pkg;
   localparam int DECIM_LSB   = 4;
   localparam int DOPPLER_BIT = 8;
   localparam int STA_BIT     = 12;
+  localparam int COMPOUND_BIT = 16;
 
   localparam int STA_MASK  = 0;  // 7:0, one bit per ring of the build
   localparam int STA_SHIFT = 8;  // 9:8 output shift h
+
+  localparam int COMPOUND_W0         = 0;   // 9:0 first cell of the window
+  localparam int COMPOUND_W1         = 16;  // 26:16 end of the window
+  localparam int COMPOUND_SHIFT      = 28;  // 30:28 output shift h
+  localparam int COMPOUND_ROTATE_OFF = 31;
 
   localparam int DOPPLER_ENSEMBLE = 0;   // 4:0 M
   localparam int DOPPLER_GATE     = 8;   // 9:8, G = 1 << GATE

@@ -83,7 +83,8 @@ module alb_regfile_tables
       blank_guard: '0,
       sta: 1'b0,
       sta_mask: '0,
-      sta_shift: '0
+      sta_shift: '0,
+      compound: 1'b0
   };
 
   typedef logic [APB_ADDR_W-1:0] addr_t;

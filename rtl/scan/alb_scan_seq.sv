@@ -479,7 +479,9 @@ module alb_scan_seq
             paired_mask: line_cfg_i.zone_mask & paired_set,
             inverted_mask: line_cfg_i.zone_mask & inverted_set,
             sta: line_cfg_i.sta,
-            sta_mask: sta_mask
+            sta_mask: sta_mask,
+            compound: line_cfg_i.compound,
+            ensemble: line_cfg_i.compound ? doppler_cfg_i.ensemble : '0
         };
         line_number_q <= line_number_q + 1'b1;
       end
