@@ -48,6 +48,7 @@ module alb_top
   // ---------------------------------------------------------------------------
   line_cfg_t                                line_cfg;
   doppler_cfg_t                             doppler_cfg;
+  compound_cfg_t                            compound_cfg;
   ring_cfg_t [NUM_RINGS-1:0]                ring_cfg;
   zone_cfg_t [ZONES-1:0]                    zone_cfg;
   code_cfg_t [ZONES-1:0]                    code_cfg;
@@ -177,6 +178,7 @@ module alb_top
       .irq_o           (irq_o),
       .line_cfg_o      (line_cfg),
       .doppler_cfg_o   (doppler_cfg),
+      .compound_cfg_o  (compound_cfg),
       .ring_cfg_o      (ring_cfg),
       .zone_cfg_o      (zone_cfg),
       .code_cfg_o      (code_cfg),
@@ -460,20 +462,21 @@ module alb_top
       .NUM_RINGS(NUM_RINGS),
       .SPC      (SPC)
   ) u_doppler (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .line_cfg_i   (line_cfg),
-      .doppler_cfg_i(doppler_cfg),
-      .in_tag_i     (out_tag),
-      .in_data_i    (out_data),
-      .in_count_i   (out_count),
-      .in_range_i   (out_range),
-      .in_sat_i     (out_sat),
-      .out_tag_o    (dop_tag),
-      .out_data_o   (dop_data),
-      .out_count_o  (dop_count),
-      .out_range_o  (dop_range),
-      .out_sat_o    (dop_sat)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .line_cfg_i    (line_cfg),
+      .doppler_cfg_i (doppler_cfg),
+      .compound_cfg_i(compound_cfg),
+      .in_tag_i      (out_tag),
+      .in_data_i     (out_data),
+      .in_count_i    (out_count),
+      .in_range_i    (out_range),
+      .in_sat_i      (out_sat),
+      .out_tag_o     (dop_tag),
+      .out_data_o    (dop_data),
+      .out_count_o   (dop_count),
+      .out_range_o   (dop_range),
+      .out_sat_o     (dop_sat)
   );
 
   // ---------------------------------------------------------------------------

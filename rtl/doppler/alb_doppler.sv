@@ -21,6 +21,7 @@ module alb_doppler
     /* verilator lint_off UNUSEDSIGNAL */
     input  line_cfg_t                          line_cfg_i,
     input  doppler_cfg_t                       doppler_cfg_i,
+    input  compound_cfg_t                      compound_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  word_tag_t                          in_tag_i,
     input  logic signed  [SPC-1:0][BEAM_W-1:0] in_data_i,

@@ -38,6 +38,7 @@ module alb_regfile
     output logic         [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_o,
     output scan_cfg_t                                               scan_cfg_o,
     output doppler_cfg_t                                            doppler_cfg_o,
+    output compound_cfg_t                                           compound_cfg_o,
     // Immediate controls
     output enc_cfg_t                                                enc_cfg_o,
     output logic                                                    scan_enable_o,
@@ -393,6 +394,7 @@ module alb_regfile
   assign deskew_o = deskew_active;
   assign scan_cfg_o = scan_cfg_active;
   assign doppler_cfg_o = doppler_active;
+  assign compound_cfg_o = '0;
 
   assign enc_cfg_o = '{
           filter: enc_filter_q,
