@@ -53,7 +53,7 @@ DUT_tb_blend   := alb_zone_blend alb_iq_demod
 DUT_tb_comp    := alb_pulse_comp
 DUT_tb_delay   := alb_delay_mem
 DUT_tb_doppler := alb_doppler alb_doppler_state alb_doppler_wall alb_doppler_acc alb_doppler_norm \
-                  alb_doppler_out alb_ram_2p
+                  alb_doppler_out alb_compound alb_compound_cordic alb_compound_flush alb_ram_2p
 DUT_tb_fir     := alb_fir_bank
 DUT_tb_focus   := alb_focus_law
 DUT_tb_ingest  := alb_adc_ingest

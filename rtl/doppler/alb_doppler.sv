@@ -11,28 +11,29 @@ module alb_doppler
     parameter int NUM_RINGS = 8,
     parameter int SPC       = 4
 ) (
-    input  logic                               clk_i,
+    input  logic                                clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a sync use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                               rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the Doppler flag selects the path. The pulse repetition interval
-    // belongs to the sequencer, and the size fields are read by the checks.
+    // Only the Doppler and compound flags select the path. The pulse
+    // repetition interval belongs to the sequencer, and the size fields are
+    // read by the checks.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  line_cfg_t                          line_cfg_i,
-    input  doppler_cfg_t                       doppler_cfg_i,
-    input  compound_cfg_t                      compound_cfg_i,
+    input  line_cfg_t                           line_cfg_i,
+    input  doppler_cfg_t                        doppler_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  word_tag_t                          in_tag_i,
-    input  logic signed  [SPC-1:0][BEAM_W-1:0] in_data_i,
-    input  logic         [    2:0]             in_count_i,
-    input  logic                               in_range_i,
-    input  logic                               in_sat_i,
-    output word_tag_t                          out_tag_o,
-    output logic signed  [SPC-1:0][BEAM_W-1:0] out_data_o,
-    output logic         [    2:0]             out_count_o,
-    output logic                               out_range_o,
-    output logic                               out_sat_o
+    input  compound_cfg_t                       compound_cfg_i,
+    input  word_tag_t                           in_tag_i,
+    input  logic signed   [SPC-1:0][BEAM_W-1:0] in_data_i,
+    input  logic          [    2:0]             in_count_i,
+    input  logic                                in_range_i,
+    input  logic                                in_sat_i,
+    output word_tag_t                           out_tag_o,
+    output logic signed   [SPC-1:0][BEAM_W-1:0] out_data_o,
+    output logic          [    2:0]             out_count_o,
+    output logic                                out_range_o,
+    output logic                                out_sat_o
 );
 
   // verilog_format: off
@@ -126,13 +127,28 @@ module alb_doppler
   logic        [   CELL_W-1:0]                norm_group;
   logic        [DOP_WORDS-1:0][PAYLOAD_W-1:0] norm_words;
 
+  // compound lines take the memory ports, and the Doppler flag wins over the
+  // compound flag
+  logic                                       compound_line;
+  assign compound_line = line_cfg_i.compound && !line_cfg_i.doppler;
+
+  cmp_access_t                  cmp_rd;
+  cmp_access_t                  cmp_wr;
+  logic        [CMP_WORD_W-1:0] cmp_rd_word;
+  logic        [CMP_WORD_W-1:0] cmp_wr_word;
+
   alb_doppler_state u_state (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .rd_ctl_i  (read_ctl),
-      .wr_ctl_i  (acc_ctl),
-      .wr_state_i(acc_state),
-      .rd_state_o(read_state)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_ctl_i     (read_ctl),
+      .wr_ctl_i     (acc_ctl),
+      .wr_state_i   (acc_state),
+      .rd_state_o   (read_state),
+      .compound_i   (compound_line),
+      .cmp_rd_i     (cmp_rd),
+      .cmp_wr_i     (cmp_wr),
+      .cmp_wr_word_i(cmp_wr_word),
+      .cmp_rd_word_o(cmp_rd_word)
   );
 
   alb_doppler_wall u_wall (
@@ -198,6 +214,94 @@ module alb_doppler
   );
 
   // ===========================================================================
+  // Compound lines
+  // ===========================================================================
+  logic                                     cmp_line_start;
+  logic                                     cmp_estimate_valid;
+  logic          [MEMBER_W-1:0]             cmp_estimate_look;
+  cmp_estimate_t                            cmp_estimate;
+  cmp_ctl_t                                 cmp_sum_ctl;
+  cmp_sum_t                                 cmp_sum;
+  logic                                     cmp_looks_range;
+  logic                                     cmp_looks_sat;
+  logic                                     cmp_busy;
+  logic                                     cmp_angle_valid;
+  logic          [MEMBER_W-1:0]             cmp_angle_look;
+  logic          [ ANGLE_W-1:0]             cmp_angle;
+  logic                                     cmp_phasor_done;
+  cmp_phasor_t                              cmp_phasor;
+  word_tag_t                                cmp_tag;
+  logic signed   [     SPC-1:0][BEAM_W-1:0] cmp_data;
+  logic          [ COUNT_W-1:0]             cmp_count;
+  logic                                     cmp_range;
+  logic                                     cmp_sat;
+
+  alb_compound u_compound (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .line_cfg_i      (line_cfg_i),
+      .compound_i      (compound_line),
+      .compound_cfg_i  (compound_cfg_i),
+      .ensemble_i      (doppler_cfg_i.ensemble),
+      .in_tag_i        (in_tag_i),
+      .in_pair_i       (in_sample),
+      .in_count_i      (in_count_i),
+      .in_range_i      (in_range_i),
+      .in_sat_i        (in_sat_i),
+      .phasor_i        (cmp_phasor),
+      .phasor_busy_i   (cmp_busy),
+      .phasor_done_i   (cmp_phasor_done),
+      .rd_o            (cmp_rd),
+      .rd_word_i       (cmp_rd_word),
+      .wr_o            (cmp_wr),
+      .wr_word_o       (cmp_wr_word),
+      .line_start_o    (cmp_line_start),
+      .estimate_valid_o(cmp_estimate_valid),
+      .estimate_look_o (cmp_estimate_look),
+      .estimate_o      (cmp_estimate),
+      .sum_ctl_o       (cmp_sum_ctl),
+      .sum_o           (cmp_sum),
+      .looks_range_o   (cmp_looks_range),
+      .looks_sat_o     (cmp_looks_sat)
+  );
+
+  alb_compound_cordic u_compound_cordic (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rotate_off_i (compound_cfg_i.rotate_off),
+      .line_start_i (cmp_line_start),
+      .start_i      (cmp_estimate_valid),
+      .look_i       (cmp_estimate_look),
+      .estimate_i   (cmp_estimate),
+      .busy_o       (cmp_busy),
+      .angle_valid_o(cmp_angle_valid),
+      .angle_look_o (cmp_angle_look),
+      .angle_o      (cmp_angle),
+      .phasor_done_o(cmp_phasor_done),
+      .phasor_o     (cmp_phasor)
+  );
+
+  alb_compound_flush #(
+      .SPC(SPC)
+  ) u_compound_flush (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .shift_i      (compound_cfg_i.shift),
+      .ctl_i        (cmp_sum_ctl),
+      .sum_i        (cmp_sum),
+      .range_i      (cmp_looks_range),
+      .sat_i        (cmp_looks_sat),
+      .angle_valid_i(cmp_angle_valid),
+      .angle_look_i (cmp_angle_look),
+      .angle_i      (cmp_angle),
+      .tag_o        (cmp_tag),
+      .data_o       (cmp_data),
+      .count_o      (cmp_count),
+      .range_o      (cmp_range),
+      .sat_o        (cmp_sat)
+  );
+
+  // ===========================================================================
   // Output select
   // ===========================================================================
   // Other lines pass with no register, so their timing counts stay as they were
@@ -208,6 +312,12 @@ module alb_doppler
       out_count_o = dop_count;
       out_range_o = dop_range;
       out_sat_o   = dop_sat;
+    end else if (compound_line) begin
+      out_tag_o   = cmp_tag;
+      out_data_o  = cmp_data;
+      out_count_o = cmp_count;
+      out_range_o = cmp_range;
+      out_sat_o   = cmp_sat;
     end else begin
       out_tag_o   = in_tag_i;
       out_data_o  = in_data_i;
@@ -330,5 +440,26 @@ module alb_doppler
   `ALB_COVER(cov_gate_8, line_end && doppler_cfg_i.gate == 2'd3)
   `ALB_COVER(cov_ensemble_2, line_end && doppler_cfg_i.ensemble == 5'd2)
   `ALB_COVER(cov_ensemble_16, line_end && doppler_cfg_i.ensemble == 5'd16)
+
+  logic                     cmp_line_end;
+  logic [CCELL_COUNT_W-1:0] cmp_cells;
+
+  assign cmp_line_end = compound_line && cmp_tag.valid && cmp_tag.last;
+  assign cmp_cells    = CCELL_COUNT_W'(line_cfg_i.samples >> (line_cfg_i.decim + 1));
+
+  `ALB_COVER(cov_looks_2, cmp_line_end && doppler_cfg_i.ensemble == 5'd2)
+  `ALB_COVER(cov_looks_16, cmp_line_end && doppler_cfg_i.ensemble == 5'd16)
+  `ALB_COVER(cov_shift_0, cmp_line_end && compound_cfg_i.shift == 3'd0)
+  `ALB_COVER(cov_shift_1, cmp_line_end && compound_cfg_i.shift == 3'd1)
+  `ALB_COVER(cov_shift_2, cmp_line_end && compound_cfg_i.shift == 3'd2)
+  `ALB_COVER(cov_shift_3, cmp_line_end && compound_cfg_i.shift == 3'd3)
+  `ALB_COVER(cov_shift_4, cmp_line_end && compound_cfg_i.shift == 3'd4)
+  `ALB_COVER(cov_shift_5, cmp_line_end && compound_cfg_i.shift == 3'd5)
+  `ALB_COVER(cov_rotate_off, cmp_line_end && compound_cfg_i.rotate_off)
+  `ALB_COVER(cov_window_start, cmp_line_end && compound_cfg_i.win_start == '0)
+  `ALB_COVER(cov_window_end, cmp_line_end && compound_cfg_i.win_end == cmp_cells)
+  `ALB_COVER(
+      cov_window_one,
+      cmp_line_end && compound_cfg_i.win_end == CCELL_COUNT_W'(compound_cfg_i.win_start) + 1'b1)
 
 endmodule

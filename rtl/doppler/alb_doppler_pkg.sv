@@ -74,4 +74,68 @@ package alb_doppler_pkg;
     logic                sat;
   } dop_ctl_t;
 
+  // ---------------------------------------------------------------------------
+  // Compound lines
+  // ---------------------------------------------------------------------------
+  // Two cells share a state word, cell 2w in the low half of word w. Every
+  // 18 x 18 product is cut at PRODUCT_LOW bits of its second factor.
+  // verilog_format: off
+  localparam int PRODUCT_LOW    = 9;
+  localparam int PRODUCT_W      = 2 * BEAM_W + 2;   // sum of two full products
+  localparam int ESTIMATE_LOW   = 24;               // carry split of P_m
+  localparam int ROT_SHIFT      = PHASOR_FRAC - ROT_FRAC;
+  localparam int CORDIC_W       = 22;               // x, y and z of either CORDIC
+  localparam int CORDIC_STEPS   = 16;
+  localparam int NORMAL_W       = BEAM_W + 1;       // a and b after the shift
+  localparam int MEMBERS_W      = MEMBER_W + 1;     // M and look plus one
+  // verilog_format: on
+
+  // Pair to state write, flush sum to output beat, estimate to phasor
+  localparam int CELL_STAGES = 7;
+  localparam int FLUSH_STAGES = 3;
+  localparam int CORDIC_STAGES = 2 * CORDIC_STEPS + 11;
+  localparam int FLUSH_START = COMPOUND_LATENCY - CELL_STAGES - FLUSH_STAGES;
+
+  typedef struct packed {
+    logic signed [COMPOUND_SUM_W-1:0] i;
+    logic signed [COMPOUND_SUM_W-1:0] q;
+  } cmp_sum_t;
+
+  typedef struct packed {
+    cmp_sum_t    sum;
+    dop_sample_t x;
+  } cmp_cell_t;
+
+  localparam int CMP_WORD_W = 2 * $bits(cmp_cell_t);
+
+  typedef struct packed {
+    logic signed [ESTIMATE_W-1:0] re;
+    logic signed [ESTIMATE_W-1:0] im;
+  } cmp_estimate_t;
+
+  typedef struct packed {
+    logic signed [PHASOR_W-1:0] c;
+    logic signed [PHASOR_W-1:0] s;
+  } cmp_phasor_t;
+
+  // A flush cell carries the last look's index
+  typedef struct packed {
+    logic                valid;
+    logic                flush;
+    logic [CCELL_W-1:0]  index;
+    logic [MEMBER_W-1:0] look;
+    logic                first_cell;
+    logic                last_cell;
+    logic                window;
+  } cmp_ctl_t;
+
+  // State memory access. look is the look that writes the word, or for a read
+  // the look whose write it expects.
+  typedef struct packed {
+    logic                en;
+    logic [CELL_W-1:0]   word;
+    logic [MEMBER_W-1:0] look;
+    logic                flush;
+  } cmp_access_t;
+
 endpackage
