@@ -423,6 +423,56 @@ module alb_doppler
       dop_tag.valid |-> dop_tag.last_member && ENSEMBLE_W'(dop_tag.member) == ensemble - 1'b1)
   `ALB_ASSERT(out_words_a, dop_tag.valid && dop_tag.last |-> out_words == line_words)
   `ALB_ASSERT(out_latency_a, first_beat == group_end_q[DOPPLER_LATENCY-1])
+
+  // ---------------------------------------------------------------------------
+  // Compound records
+  // ---------------------------------------------------------------------------
+  localparam int SINCE_W = $clog2(COMPOUND_LATENCY + 1);
+
+  logic                     cmp_last_pair;
+  logic [      SINCE_W-1:0] cmp_since_q;
+  logic                     cmp_counting_q;
+  logic [      DEPTH_W-1:0] cmp_words_q;
+  logic [      DEPTH_W-1:0] cmp_words;
+  logic [      DEPTH_W-1:0] cmp_line_words;
+  logic [CCELL_COUNT_W-1:0] cmp_cell_count;
+
+  assign cmp_last_pair  = compound_line && in_tag_i.valid && in_tag_i.last && in_tag_i.last_member;
+  assign cmp_words      = (cmp_tag.first ? '0 : cmp_words_q) + DEPTH_W'(cmp_count);
+  assign cmp_cell_count = CCELL_COUNT_W'(line_cfg_i.samples >> (line_cfg_i.decim + 1));
+  assign cmp_line_words = DEPTH_W'(2) * DEPTH_W'(cmp_cell_count) + DEPTH_W'(ensemble) - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_since_q    <= '0;
+      cmp_counting_q <= 1'b0;
+      cmp_words_q    <= '0;
+    end else begin
+      if (cmp_last_pair) begin
+        cmp_since_q    <= SINCE_W'(1);
+        cmp_counting_q <= 1'b1;
+      end else if (cmp_counting_q) begin
+        cmp_since_q    <= cmp_since_q + 1'b1;
+        cmp_counting_q <= cmp_since_q != SINCE_W'(COMPOUND_LATENCY);
+      end
+      if (cmp_tag.valid) begin
+        cmp_words_q <= cmp_words;
+      end
+    end
+  end
+
+  `ALB_ASSERT(
+      cmp_latency_a,
+      compound_line && cmp_tag.valid && cmp_tag.first |-> cmp_counting_q && cmp_since_q == SINCE_W'(COMPOUND_LATENCY))
+  `ALB_ASSERT(
+      cmp_first_due_a,
+      compound_line && cmp_counting_q && cmp_since_q == SINCE_W'(COMPOUND_LATENCY) |-> cmp_tag.valid && cmp_tag.first)
+  `ALB_ASSERT(cmp_words_a,
+              compound_line && cmp_tag.valid && cmp_tag.last |-> cmp_words == cmp_line_words)
+  `ALB_ASSERT(
+      cmp_member_a,
+      compound_line && cmp_tag.valid |-> cmp_tag.last_member && ENSEMBLE_W'(cmp_tag.member) == ensemble - 1'b1)
+  `ALB_ASSERT(cmp_quiet_a, !compound_line |-> !cmp_tag.valid)
 `endif
 
   // Cover points
