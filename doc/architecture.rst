@@ -25,7 +25,7 @@ the parameters ``NUM_RINGS`` and ``SPC`` of the build.
    Pulse compressor     alb_pulse_comp        chip filter, code correlator, uncoded bypass
    Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, STA sums, line streaming
    IQ demodulator       alb_iq_demod          NCO mixer, decimation by 2, 4 or 8, RF bypass
-   Doppler processor    alb_doppler           wall filter, lag-0 and lag-1 sums, range gate, exponent
+   Doppler processor    alb_doppler           wall filter, lag-0 and lag-1 sums, range gate, exponent, compound looks
    Line packer          alb_line_packer       records, dense packing, output FIFO, drops, AXI4-Stream
    ==================== ===================== ====================================================================
 
@@ -475,7 +475,9 @@ the bits of rings the build does not have.
 ----------------------
 
 ``alb_doppler`` sits between ``alb_iq_demod`` and ``alb_line_packer``. A line
-without the Doppler flag passes through it with no register. On a Doppler line
+with neither the Doppler nor the compound flag passes through it with no
+register. A compound line takes the path of section 5.14, and the Doppler flag
+wins if both are set. On a Doppler line
 it counts the cells of each member from the word tag's first flag and computes
 section 4.17 of the interface specification in a fixed pipeline, so the first
 word of an output cell leaves exactly ``DOPPLER_LATENCY`` cycles after the
@@ -512,3 +514,113 @@ never cleared.
 The wall taps and K are registered inside the unit, one cycle behind the
 configuration, which keeps the configuration ports off the multipliers. The
 widest adder of the unit is 28 bits.
+
+5.14 Compound mode
+------------------
+
+A compound line (section 4.19 of the interface specification) runs through
+three modules inside ``alb_doppler``, which share the Doppler state memory,
+the input pairs and the output select with the Doppler path. The modules are
+listed below.
+
+.. table:: Compound modules
+
+   ===================== ================================================================
+   Module                Function
+   ===================== ================================================================
+   alb_compound          cell and look control, state words, estimate sums, rotation and
+                         sum, flush cell sequence
+   alb_compound_cordic   magnitudes, normalisation, vectoring and rotation CORDIC,
+                         applied phase, phasor
+   alb_compound_flush    output shift, rounding and saturation, phase words, output beats
+   ===================== ================================================================
+
+**State memory.** The cell state is 86 bits, the sum S of 2 x 25 bits and the
+look's pair of 2 x 18 bits. Word w of the 512 x 290-bit memory holds cell 2 w
+in bits 85:0 and cell 2 w + 1 in bits 171:86, and the upper bits are written as
+zero. ``alb_doppler_state`` gives both ports to the compound path while the
+line's compound flag is set. A look reads a word when its even cell arrives,
+the odd cell takes its half from the memory output, which holds until the
+next read, and the word is written once, after the odd cell. Look 0 reads
+nothing and look 1 ignores the sum it reads. A look writes a word 7 or more
+cycles after reading it, and the next look reads it at least 88 cycles later, so no
+read meets a write of the same word. An assertion checks per word that the
+look before wrote it.
+
+**Cell pipeline.** The pipeline takes one cell a cycle and serves the looks
+and the flush alike. A flush cell rotates the last look's pair by its phasor
+and adds the sum it reads, exactly as a look does, but writes nothing and adds
+no estimate term. Every 18 x 18 product is formed as two partial products of
+the full first factor and a 9-bit part of the second. The stages are given
+below, counted from the input pair in cycle t.
+
+.. table:: Compound cell pipeline
+
+   ============ ================================================================
+   Cycles       Step
+   ============ ================================================================
+   t            cell index, window compare
+   t + 1        state-memory read at the even cell
+   t + 2        memory output
+   t + 3        half of the word, field rule of the look
+   t + 4        16 partial products, eight for the rotation and eight for the
+                estimate
+   t + 5        partial-product sums
+   t + 6        full products of 38 bits
+   t + 7        rounded rotation added to the sum, estimate low half, state write
+                after the odd cell
+   t + 8        estimate high half takes the last carry
+   ============ ================================================================
+
+The estimate P\ :sub:`m` is summed in halves of 24 and 23 bits with the low
+half's carry registered. The widest adder of the pipeline is 29 bits, with
+the low 9 bits of the full product passing through.
+
+**Angle and phasor.** ``alb_compound_cordic`` starts 8 cycles after the last
+pair P of every look m >= 1, whatever the window, and keeps one iteration
+datapath for both passes. Its steps are given below.
+
+.. table:: Angle and phasor steps
+
+   ============= ================================================================
+   Cycles        Step
+   ============= ================================================================
+   P + 8         estimate taken
+   P + 9, P + 10 magnitudes, negation split at bit 24
+   P + 11        bit length of the OR of both magnitudes
+   P + 12        shift to 19 bits
+   P + 13        start vector, half turn for a negative real part
+   P + 14 .. 29  16 vectoring iterations
+   P + 30, 31    theta\ :sub:`m` rounded, Theta\ :sub:`m` summed
+   P + 32 .. 48  rotation start and 16 rotation iterations
+   P + 49, 50    c and s rounded, quadrant and conjugate
+   ============= ================================================================
+
+The phasor is in use from P + 51, and a look's first cell needs it 3 cycles
+after it arrives. The next look therefore needs a gap of at least 48 cycles
+after the last pair, against the 88 (large build) and 174 (small build) that
+the member timing gives. An assertion checks at every rotation that the
+phasor is that of the look before and that no CORDIC pass is running. The
+applied phase and the phasor are control state, set to 0 and (65,536, 0) by
+the first pair of look 0. With ``COMPOUND.ROTATE_OFF`` the phasor stays
+(65,536, 0) and the phase is still computed.
+
+**Flush.** The flush cells enter the cell pipeline from cycle P + 54, one a
+cycle, P being the last pair of the last look. ``alb_compound_flush`` shifts
+each sum by h + 1, rounds, saturates to 18 bits and registers the beat, so cell
+c leaves in cycle P + 64 + c. The phase words wait in 15 registers of 16 bits
+and follow the last cell two a beat. The compound beats are listed below.
+
+.. table:: Compound output beats
+
+   ============= ========= ============================================ ======================
+   Beat          Count     Lanes 0 and 1                                Tag
+   ============= ========= ============================================ ======================
+   c < C         2         I and Q of out(c)                            first on cell 0
+   C + j         2 or 1    Theta\ :sub:`2j+1` and Theta\ :sub:`2j+2`     last on the last beat
+   ============= ========= ============================================ ======================
+
+Every beat carries member M - 1, last_member and the beat index as its word
+index. The delay-range and saturation flags of the input pairs are held from
+look 0 on, and the flush adds its own saturation, so the last beat carries the
+OR over every look and the flush.
