@@ -543,9 +543,9 @@ line's compound flag is set. A look reads a word when its even cell arrives,
 the odd cell takes its half from the memory output, which holds until the
 next read, and the word is written once, after the odd cell. Look 0 reads
 nothing and look 1 ignores the sum it reads. A look writes a word 7 or more
-cycles after reading it, and the next look reads it at least 88 cycles later, so no
-read meets a write of the same word. An assertion checks per word that the
-look before wrote it.
+cycles after reading it, and the next look reads it at least 88 cycles later,
+so no read meets a write of the same word. An assertion checks per word that
+the look before wrote it.
 
 **Cell pipeline.** The pipeline takes one cell a cycle and serves the looks
 and the flush alike. A flush cell rotates the last look's pair by its phasor
