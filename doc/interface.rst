@@ -1385,9 +1385,10 @@ edges of ``clk_i``.
                             against an uncoded firing (256 / SPC + 16)
    IQ pair latency          line word that holds sample m D + 4 D - 1, to pair m    13
                             at the line packer (at the Doppler processor for a
-                            Doppler line)
-   Member spacing           first firing of member 0 of a Doppler line, to the      m T
-                            first firing of member m, unless a member is late
+                            Doppler or compound line)
+   Member spacing           first firing of member 0 of a Doppler or compound       m T
+                            line, to the first firing of member m, unless a
+                            member is late
    Doppler latency          last IQ pair of output cell q at the Doppler            24
                             processor, to the first payload word of cell q at the
                             line packer
@@ -1397,7 +1398,7 @@ edges of ``clk_i``.
                             line packer (RF line)
    IQ tail                  last line word at the blender output, to the last IQ    14 + floor((3 D - 1) / SPC)
                             pair at the line packer (at the Doppler processor for a
-                            Doppler line)
+                            Doppler or compound line)
    Compound latency         last IQ pair of the last look of a compound line at     64
                             the Doppler processor, to the first payload word at
                             the line packer
