@@ -57,34 +57,43 @@ module tb_doppler
     GAPS_TIMED
   } gaps_e;
 
+  typedef enum int {
+    EVENT_DOPPLER,
+    EVENT_CELL,
+    EVENT_PHASE
+  } event_e;
+
   typedef struct {
-    int due;
-    int index;
-    int part;
-    int words[GROUP];
-    bit first;
-    bit last;
-    bit range;
-    bit sat;
+    int     due;
+    event_e kind;
+    int     count;
+    int     index;
+    int     part;
+    int     words[GROUP];
+    bit     first;
+    bit     last;
+    bit     range;
+    bit     sat;
   } event_t;
 
   // ===========================================================================
   // Clock, reset and device
   // ===========================================================================
-  logic                               clk_i = 1'b0;
-  logic                               rst_ni;
-  line_cfg_t                          line_cfg_i;
-  doppler_cfg_t                       doppler_cfg_i;
-  word_tag_t                          in_tag_i;
-  logic signed  [SPC-1:0][BEAM_W-1:0] in_data_i;
-  logic         [    2:0]             in_count_i;
-  logic                               in_range_i;
-  logic                               in_sat_i;
-  word_tag_t                          out_tag_o;
-  logic signed  [SPC-1:0][BEAM_W-1:0] out_data_o;
-  logic         [    2:0]             out_count_o;
-  logic                               out_range_o;
-  logic                               out_sat_o;
+  logic                                clk_i = 1'b0;
+  logic                                rst_ni;
+  line_cfg_t                           line_cfg_i;
+  doppler_cfg_t                        doppler_cfg_i;
+  compound_cfg_t                       compound_cfg_i;
+  word_tag_t                           in_tag_i;
+  logic signed   [SPC-1:0][BEAM_W-1:0] in_data_i;
+  logic          [    2:0]             in_count_i;
+  logic                                in_range_i;
+  logic                                in_sat_i;
+  word_tag_t                           out_tag_o;
+  logic signed   [SPC-1:0][BEAM_W-1:0] out_data_o;
+  logic          [    2:0]             out_count_o;
+  logic                                out_range_o;
+  logic                                out_sat_o;
 
   always #5 clk_i = ~clk_i;
 
@@ -92,20 +101,21 @@ module tb_doppler
       .NUM_RINGS(NUM_RINGS),
       .SPC      (SPC)
   ) dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .line_cfg_i   (line_cfg_i),
-      .doppler_cfg_i(doppler_cfg_i),
-      .in_tag_i     (in_tag_i),
-      .in_data_i    (in_data_i),
-      .in_count_i   (in_count_i),
-      .in_range_i   (in_range_i),
-      .in_sat_i     (in_sat_i),
-      .out_tag_o    (out_tag_o),
-      .out_data_o   (out_data_o),
-      .out_count_o  (out_count_o),
-      .out_range_o  (out_range_o),
-      .out_sat_o    (out_sat_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .line_cfg_i    (line_cfg_i),
+      .doppler_cfg_i (doppler_cfg_i),
+      .compound_cfg_i(compound_cfg_i),
+      .in_tag_i      (in_tag_i),
+      .in_data_i     (in_data_i),
+      .in_count_i    (in_count_i),
+      .in_range_i    (in_range_i),
+      .in_sat_i      (in_sat_i),
+      .out_tag_o     (out_tag_o),
+      .out_data_o    (out_data_o),
+      .out_count_o   (out_count_o),
+      .out_range_o   (out_range_o),
+      .out_sat_o     (out_sat_o)
   );
 
   // ===========================================================================
@@ -300,10 +310,11 @@ module tb_doppler
   int     passed = 0;
   int     failed = 0;
   int     settle = 0;
-  event_t expected             [            $];
+  event_t expected                   [            $];
 
   int     lines_done = 0;
   int     cells_checked = 0;
+  int     compound_cells_checked = 0;
   int     pass_words = 0;
   int     resets = 0;
   int     timed_lines = 0;
@@ -314,9 +325,9 @@ module tb_doppler
   int     close_cells = 0;
   int     top_exponent = 0;
   longint peak_y = 0;
-  bit     exponents_seen       [           64];
-  int     shape_lines          [            4] [4];
-  bit     members_seen         [MEMBERS_MAX+1];
+  bit     exponents_seen             [           64];
+  int     shape_lines                [            4] [4];
+  bit     members_seen               [MEMBERS_MAX+1];
   bit     smallest_line = 1'b0;
   bit     largest_line = 1'b0;
 
@@ -348,34 +359,37 @@ module tb_doppler
     return text;
   endfunction
 
+  function automatic string event_text(event_t entry);
+    case (entry.kind)
+      EVENT_CELL:  return $sformatf("compound cell %0d", entry.index);
+      EVENT_PHASE: return $sformatf("phase word %0d", entry.index);
+      default:     return $sformatf("output cell %0d part %0d", entry.index, entry.part);
+    endcase
+  endfunction
+
   function automatic void check_event(event_t entry);
     string want = "";
     bit    same = 1'b1;
-    for (int l = 0; l < GROUP; l++) begin
+    for (int l = 0; l < entry.count; l++) begin
       want = {want, $sformatf(" %0d", entry.words[l])};
       if (out_data_o[l] !== BEAM_W'(entry.words[l])) same = 1'b0;
     end
-    check(out_tag_o.valid && out_count_o == 3'(GROUP), $sformatf(
-          "output cell %0d part %0d: valid %0b count %0d, expected a group of %0d words",
-          entry.index,
-          entry.part,
+    check(out_tag_o.valid && out_count_o == 3'(entry.count), $sformatf(
+          "%s: valid %0b count %0d, expected a group of %0d words",
+          event_text(
+              entry
+          ),
           out_tag_o.valid,
           out_count_o,
-          GROUP
+          entry.count
           ));
-    check(same, $sformatf(
-          "output cell %0d part %0d: expected%s, seen%s",
-          entry.index,
-          entry.part,
-          want,
-          group_text(
-              GROUP
-          )
+    check(same, $sformatf("%s: expected%s, seen%s", event_text(entry), want, group_text(entry.count)
           ));
     check(out_tag_o.first == entry.first && out_tag_o.last == entry.last, $sformatf(
-          "output cell %0d part %0d: first %0b last %0b, expected %0b %0b",
-          entry.index,
-          entry.part,
+          "%s: first %0b last %0b, expected %0b %0b",
+          event_text(
+              entry
+          ),
           out_tag_o.first,
           out_tag_o.last,
           entry.first,
@@ -390,20 +404,20 @@ module tb_doppler
             entry.sat
             ));
     end
-    cells_checked += (entry.part == PARTS - 1);
+    if (entry.kind == EVENT_DOPPLER) cells_checked += (entry.part == PARTS - 1);
+    if (entry.kind == EVENT_CELL) compound_cells_checked++;
   endfunction
 
   always @(posedge clk_i) begin : output_monitor
     if (rst_ni === 1'b1) begin
       while (expected.size() != 0 && expected[0].due < cycle) begin
-        check(1'b0, $sformatf(
-              "output cell %0d part %0d passed unchecked", expected[0].index, expected[0].part));
+        check(1'b0, $sformatf("%s passed unchecked", event_text(expected[0])));
         void'(expected.pop_front());
       end
       if (settle > 0) begin
         check(!out_tag_o.valid, "output word while the configuration settles");
         settle <= settle - 1;
-      end else if (!line_cfg_i.doppler) begin
+      end else if (!line_cfg_i.doppler && !line_cfg_i.compound) begin
         check(
             out_tag_o == in_tag_i && out_count_o == in_count_i && out_data_o == in_data_i &&
                   out_range_o == in_range_i && out_sat_o == in_sat_i,
@@ -470,10 +484,12 @@ module tb_doppler
 
   // The bypass is left unchecked for a few cycles after a change, because the
   // processor may register the Doppler flag of the line.
-  task automatic apply_config(line_cfg_t line_cfg, doppler_cfg_t doppler_cfg);
-    line_cfg_i    = line_cfg;
-    doppler_cfg_i = doppler_cfg;
-    settle        = SETTLE;
+  task automatic apply_config(line_cfg_t line_cfg, doppler_cfg_t doppler_cfg,
+                              compound_cfg_t compound_cfg);
+    line_cfg_i     = line_cfg;
+    doppler_cfg_i  = doppler_cfg;
+    compound_cfg_i = compound_cfg;
+    settle         = SETTLE;
     idle(SETTLE + 1);
   endtask
 
@@ -641,13 +657,14 @@ module tb_doppler
   // A reset_point below the pair count resets the block before that pair, a
   // larger one that many cycles after the last pair.
   task automatic drive_line(int reset_point = -1);
-    int           total = members * cells;
-    int           out_cells = cells / gate_cells;
-    bit           range_seen = 1'b0;
-    bit           sat_seen = 1'b0;
-    int           waited = 0;
-    line_cfg_t    line_cfg;
-    doppler_cfg_t doppler_cfg;
+    int            total = members * cells;
+    int            out_cells = cells / gate_cells;
+    bit            range_seen = 1'b0;
+    bit            sat_seen = 1'b0;
+    int            waited = 0;
+    line_cfg_t     line_cfg;
+    doppler_cfg_t  doppler_cfg;
+    compound_cfg_t compound_cfg;
 
     line_text = $sformatf(
         "line %0d, N %0d, D %0d, C %0d, G %0d, K %0d, M %0d, taps %0d %0d %0d %0d",
@@ -670,8 +687,9 @@ module tb_doppler
       line_cfg = (line_cfg << 32) | $bits(line_cfg_t)'(rnd());
     line_cfg.samples = DEPTH_W'(samples);
     line_cfg.mode    = MODE_IQ;
-    line_cfg.doppler = 1'b1;
-    line_cfg.decim   = (factor == 4) ? DECIM_4 : DECIM_8;
+    line_cfg.doppler  = 1'b1;
+    line_cfg.compound = 1'b0;
+    line_cfg.decim    = (factor == 4) ? DECIM_4 : DECIM_8;
     doppler_cfg = '0;
     for (int i = 0; i < $bits(doppler_cfg_t); i += 32)
       doppler_cfg = (doppler_cfg << 32) | $bits(doppler_cfg_t)'(rnd());
@@ -679,7 +697,8 @@ module tb_doppler
     doppler_cfg.gate     = GATE_W'($clog2(gate_cells));
     doppler_cfg.wall     = WALL_W'(wall);
     for (int j = 0; j < WALL_TAPS; j++) doppler_cfg.taps[j] = WALL_COEF_W'(tap[j]);
-    apply_config(line_cfg, doppler_cfg);
+    compound_cfg = $bits(compound_cfg_t)'(rnd());
+    apply_config(line_cfg, doppler_cfg, compound_cfg);
 
     for (int p = 0; p < total; p++) begin
       int m = p / cells;
@@ -710,6 +729,8 @@ module tb_doppler
         for (int k = 0; k < PARTS; k++) begin
           event_t entry;
           entry.due   = cycle + DOPPLER_LATENCY + k;
+          entry.kind  = EVENT_DOPPLER;
+          entry.count = GROUP;
           entry.index = q;
           entry.part  = k;
           entry.first = (q == 0 && k == 0);
@@ -766,15 +787,17 @@ module tb_doppler
 
   // Line without the Doppler flag
   task automatic run_plain_line(int words);
-    line_cfg_t    line_cfg;
-    doppler_cfg_t doppler_cfg;
+    line_cfg_t     line_cfg;
+    doppler_cfg_t  doppler_cfg;
+    compound_cfg_t compound_cfg = $bits(compound_cfg_t)'(rnd());
     for (int i = 0; i < $bits(line_cfg_t); i += 32)
       line_cfg = (line_cfg << 32) | $bits(line_cfg_t)'(rnd());
     for (int i = 0; i < $bits(doppler_cfg_t); i += 32)
       doppler_cfg = (doppler_cfg << 32) | $bits(doppler_cfg_t)'(rnd());
     line_cfg.doppler = 1'b0;
+    line_cfg.compound = 1'b0;
     line_text = $sformatf("plain line of %0d words, mode %0d", words, line_cfg.mode);
-    apply_config(line_cfg, doppler_cfg);
+    apply_config(line_cfg, doppler_cfg, compound_cfg);
     for (int w = 0; w < words; w++) begin
       in_tag_i       = $bits(word_tag_t)'(rnd());
       in_tag_i.valid = (rnd() % 4 != 0);
@@ -981,6 +1004,8 @@ module tb_doppler
     endcase
   endfunction
 
+  `include "tb_doppler_compound.svh"
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1003,8 +1028,12 @@ module tb_doppler
     foreach (exponents_seen[e]) exponents_seen[e] = 1'b0;
     foreach (members_seen[m]) members_seen[m] = 1'b0;
     foreach (shape_lines[k, g]) shape_lines[k][g] = 0;
-    line_cfg_i    = '0;
-    doppler_cfg_i = '0;
+    line_cfg_i     = '0;
+    doppler_cfg_i  = '0;
+    compound_cfg_i = '0;
+    foreach (shifts_seen[h]) shifts_seen[h] = 1'b0;
+    foreach (looks_seen[m]) looks_seen[m] = 1'b0;
+    foreach (quadrants_seen[k]) quadrants_seen[k] = 1'b0;
     idle_inputs();
 
     rst_ni = 1'b1;
@@ -1014,6 +1043,10 @@ module tb_doppler
     idle(2);
 
     check_exponent_rule();
+    check_compound_rules();
+
+    // Compound still target on the random state memory
+    run_still(LINE_MIN + LINE_STEP * rnd_range(0, 16), 4, 2, 1, PACE_EVERY);
 
     // Still cell, taps 1, -2, 1, random state memory
     set_line(LINE_MIN, 4, 0, 2, 4);
@@ -1123,6 +1156,8 @@ module tb_doppler
                TAPS_DIFFERENCE, GAPS_NONE);
     end
 
+    run_compound_directed();
+
     // Random lines
     for (int n = 0; n < RANDOM_LINES; n++) begin
       line_factor  = (rnd() % 2 == 0) ? 4 : 8;
@@ -1137,9 +1172,11 @@ module tb_doppler
                line_members, data, taps, gaps);
       if (rnd() % 4 == 0) run_plain_line(rnd_range(1, 80));
     end
+    run_compound_random();
     idle(DOPPLER_LATENCY + 8);
 
     check(expected.size() == 0, "every expected output group was seen");
+    check_compound_coverage();
     for (int k = 0; k < WALL_TAPS; k++) begin
       for (int g = 0; g < 4; g++) begin
         check(shape_lines[k][g] > 0, $sformatf(
@@ -1160,7 +1197,7 @@ module tb_doppler
       check(exponents_seen[e], $sformatf("coverage: exponent %0d never produced", e));
     end
     check(
-        resets == 8 && timed_lines >= 6 && pass_words > 0 && flag_lines > 0 && early_flag_lines > 0,
+        resets == 8 + compound_resets && timed_lines >= 6 && pass_words > 0 && flag_lines > 0 && early_flag_lines > 0,
         $sformatf(
         "coverage: %0d resets, %0d timed lines, %0d bypass words, %0d lines with both flags, %0d with an early flag",
         resets,
