@@ -16,8 +16,9 @@ localparam int     COMPOUND_LINES = 40;
 localparam real    TWO_PI         = 6.283185307179586;
 // verilog_format: on
 
-// The brief of this test asks for these figures, below the 102 and 174
-// cycles that the timing counts give for one uncoded firing with D = 4.
+// Shortest gap from a look's last pair to the next look's first pair. The
+// large build runs shorter than the 102 cycles that the timing counts give
+// for one uncoded firing with D = 4, which leaves margin.
 localparam int LOOK_GAP = (BUILD == BUILD_LARGE) ? 88 : 174;
 
 typedef enum int {
