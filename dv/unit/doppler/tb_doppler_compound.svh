@@ -716,7 +716,7 @@ endtask
 
 // Drift of step plus a few angle units near an axis
 task automatic run_axis(int quarter, int offset, int line_samples, int looks);
-  set_compound(line_samples, 4, looks, 0, 0, rnd_range(0, COMPOUND_SHIFT_MAX));
+  set_compound(line_samples, 4, looks, 0, 0, rnd_range($clog2(looks), COMPOUND_SHIFT_MAX));
   set_window(rnd_range(0, 2));
   drift_step   = TWO_PI * (real'(quarter) / 4.0 + real'(offset) / real'(ANGLE_WORD));
   drift_jitter = 0.0;
