@@ -31,7 +31,8 @@ typedef enum int {
   LOOKS_QUARTER,
   LOOKS_FLIP,
   LOOKS_DIAGONAL,
-  LOOKS_SPARSE
+  LOOKS_SPARSE,
+  LOOKS_CORNER
 } looks_e;
 
 typedef enum int {
@@ -400,6 +401,13 @@ function automatic void set_window(int kind);
 endfunction
 
 function automatic void fill_looks(looks_e kind);
+  int corner_i[MEMBERS_MAX];
+  int corner_q[MEMBERS_MAX];
+  for (int m = 0; m < members; m++) begin
+    corner_i[m] = (rnd() % 2 == 0) ? SAMPLE_MIN : SAMPLE_MAX;
+    corner_q[m] = (rnd() % 2 == 0) ? SAMPLE_MIN : SAMPLE_MAX;
+  end
+
   for (int c = 0; c < cells; c++) begin
     real amplitude = real'(rnd_range(0, SAMPLE_MAX)) * ((rnd() % 4 == 0) ? 1.0 : 0.3);
     real phase = TWO_PI * real'(rnd() % 1000) / 1000.0;
@@ -457,6 +465,10 @@ function automatic void fill_looks(looks_e kind);
         LOOKS_SPARSE: begin
           pair_i[p] = (rnd() % 8 == 0) ? rnd_sample() : 0;
           pair_q[p] = (rnd() % 8 == 0) ? rnd_sample() : 0;
+        end
+        LOOKS_CORNER: begin
+          pair_i[p] = corner_i[m];
+          pair_q[p] = corner_q[m];
         end
         default: begin
           pair_i[p] = rnd_sample();
@@ -731,7 +743,8 @@ endtask
 // Directed compound lines
 // ===========================================================================
 task automatic run_compound_directed();
-  int line_factor;
+  int     line_factor;
+  longint corner_peak;
 
   // Still target after old data, M = 2^h
   for (int h = 1; h <= 4; h++) begin
@@ -760,6 +773,10 @@ task automatic run_compound_directed();
   fill_looks(LOOKS_RANDOM);
   set_pace(PACE_SECOND);
   drive_compound();
+  set_compound(LINE_MAX, 8, 3, 511, 512, 1);
+  fill_looks(LOOKS_RANDOM);
+  set_pace(PACE_RANDOM);
+  drive_compound();
   for (int k = 0; k < 2; k++) begin
     set_compound(1024, 8, 7, 0, 0, rnd_range(0, 5));
     set_window(2 * k);
@@ -786,6 +803,16 @@ task automatic run_compound_directed();
   drive_compound();
   check(estimate_re[1] == ESTIMATE_LIMIT && estimate_im[1] == 0, "model: P of 2^45");
   check_still_output();
+
+  // Estimates near 2^45 of either sign on both axes
+  corner_peak = 0;
+  for (int k = 0; k < 4; k++) begin
+    run_compound(LINE_MAX, 4, MEMBERS_MAX, 0, rnd_range(0, COMPOUND_SHIFT_MAX), LOOKS_CORNER,
+                 pace_e'(k % 3));
+    if (model_peak_estimate > corner_peak) corner_peak = model_peak_estimate;
+  end
+  check(corner_peak > ESTIMATE_LIMIT - (64'sd1 <<< 30), $sformatf(
+        "coverage: largest estimate part %0d of corner looks", corner_peak));
 
   // Full scale with 16 looks
   set_compound(256, 4, MEMBERS_MAX, 0, 64, 0);
@@ -869,7 +896,7 @@ task automatic run_compound_random();
     int     line_factor = (rnd() % 2 == 0) ? 4 : 8;
     int     line_samples = LINE_STEP * rnd_range(LINE_MIN / LINE_STEP, LINE_MAX / LINE_STEP);
     int     looks = (rnd() % 4 == 0) ? MEMBERS_MAX : rnd_range(2, MEMBERS_MAX);
-    looks_e kind = looks_e'(rnd_range(0, 9));
+    looks_e kind = looks_e'(rnd_range(0, 10));
     if (rnd() % 4 == 0) line_samples = LINE_STEP * rnd_range(LINE_MIN / LINE_STEP, 32);
     run_compound(line_samples, line_factor, looks, rnd_range(0, 2), rnd_range(0, COMPOUND_SHIFT_MAX
                  ), kind, pace_e'(rnd_range(0, 3)), (rnd() % 8 == 0));
