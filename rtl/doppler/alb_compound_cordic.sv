@@ -215,6 +215,9 @@ module alb_compound_cordic
   cordic_t x_q;
   cordic_t y_q;
   cordic_t z_q;
+  cordic_t x_d;
+  cordic_t y_d;
+  cordic_t z_d;
   cordic_t x_step;
   cordic_t y_step;
   cordic_t arc;
@@ -242,36 +245,52 @@ module alb_compound_cordic
   logic signed [  PHASOR_W-1:0] cosine_q;
   logic signed [  PHASOR_W-1:0] sine_q;
 
-  always_ff @(posedge clk_i) begin
+  // The held value is the default of the next value, so no step leaves the
+  // datapath registers open in the equivalence reference
+  always_comb begin
+    x_d = x_q;
+    y_d = y_q;
+    z_d = z_q;
     unique case (step_q)
       STEP_START: begin
-        x_q <= CORDIC_W'(normal_q[0]);
-        y_q <= CORDIC_W'(normal_q[1]);
-        z_q <= '0;
+        x_d = CORDIC_W'(normal_q[0]);
+        y_d = CORDIC_W'(normal_q[1]);
+        z_d = '0;
         if (normal_q[0] < 0) begin
-          x_q <= -CORDIC_W'(normal_q[0]);
-          y_q <= -CORDIC_W'(normal_q[1]);
-          z_q <= CORDIC_W'(ANGLE_HALF);
+          x_d = -CORDIC_W'(normal_q[0]);
+          y_d = -CORDIC_W'(normal_q[1]);
+          z_d = CORDIC_W'(ANGLE_HALF);
         end
       end
       STEP_VECTOR, STEP_ROTATE: begin
         if (turn_up) begin
-          x_q <= x_q - y_step;
-          y_q <= y_q + x_step;
-          z_q <= z_q - arc;
+          x_d = x_q - y_step;
+          y_d = y_q + x_step;
+          z_d = z_q - arc;
         end else if (turn_down) begin
-          x_q <= x_q + y_step;
-          y_q <= y_q - x_step;
-          z_q <= z_q + arc;
+          x_d = x_q + y_step;
+          y_d = y_q - x_step;
+          z_d = z_q + arc;
         end
       end
+      STEP_TURN: begin
+        x_d = CORDIC_W'(ROTATE_X);
+        y_d = '0;
+        z_d = CORDIC_W'({phase_q[RESIDUE_W-1:0], 4'b0000});
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    x_q <= x_d;
+    y_q <= y_d;
+    z_q <= z_d;
+    unique case (step_q)
       STEP_ANGLE: begin
         theta_q <= z_q[ANGLE_W+3:4] + ANGLE_W'(z_q[3]);
       end
       STEP_TURN: begin
-        x_q        <= CORDIC_W'(ROTATE_X);
-        y_q        <= '0;
-        z_q        <= CORDIC_W'({phase_q[RESIDUE_W-1:0], 4'b0000});
         quadrant_q <= phase_q[ANGLE_W-1:RESIDUE_W];
         exact_q    <= phase_q[RESIDUE_W-1:0] == '0;
       end
