@@ -81,7 +81,7 @@ package alb_reg_pkg;
   localparam int ZONE_BLEND     = 'h08;
   localparam int ZONE_RX_ORIGIN = 'h0C;
   localparam int ZONE_CODE      = 'h10;
-  localparam int ZONE_CODE_A    = 'h15;
+  localparam int ZONE_CODE_A    = 'h14;
   localparam int ZONE_CODE_B    = 'h18;
   localparam int ZONE_TX_DELAY  = 'h20;  // + 4 r
 
@@ -146,10 +146,10 @@ package alb_reg_pkg;
   localparam int CODE_CHIP_LEN = 12;  // 16:12
   localparam int CODE_SHIFT    = 24;  // 27:24
 
-  localparam int MODE_BIT    = 0;
-  localparam int DECIM_LSB   = 4;
-  localparam int DOPPLER_BIT = 8;
-  localparam int STA_BIT     = 12;
+  localparam int MODE_BIT     = 0;
+  localparam int DECIM_LSB    = 4;
+  localparam int DOPPLER_BIT  = 8;
+  localparam int STA_BIT      = 12;
   localparam int COMPOUND_BIT = 16;
 
   localparam int STA_MASK  = 0;  // 7:0, one bit per ring of the build
