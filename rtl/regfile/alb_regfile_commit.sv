@@ -222,11 +222,13 @@ module alb_regfile_commit
   logic                           scan_issue;
   logic                           scan_skip;
   logic                           scan_done;
+  logic        [SCAN_COUNT_W-1:0] scan_index_d;
 
   assign scan_skip    = static_cause_q[CAUSE_SCAN];
   assign check_req_o  = checking && !scan_skip && (scan_index_q < scan_cfg_i.count);
   assign check_addr_o = scan_index_q[SCAN_ADDR_W-1:0];
   assign scan_issue   = check_req_o && check_gnt_i;
+  assign scan_index_d = check_start ? '0 : (scan_issue ? scan_index_q + 1'b1 : scan_index_q);
   assign scan_done    = !scan_pending_q && (scan_skip || (scan_index_q >= scan_cfg_i.count));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,11 +240,10 @@ module alb_regfile_commit
       scan_bad_q     <= 1'b0;
     end else begin
       scan_pending_q <= scan_issue;
+      scan_index_q   <= scan_index_d;
       if (check_start) begin
-        scan_index_q <= '0;
-        scan_bad_q   <= 1'b0;
+        scan_bad_q <= 1'b0;
       end else if (scan_issue) begin
-        scan_index_q <= scan_index_q + 1'b1;
         scan_first_q <= (scan_index_q == '0);
       end
       if (scan_pending_q) begin
@@ -317,17 +318,65 @@ module alb_regfile_commit
   // ---------------------------------------------------------------------------
   // Commit sequence
   // ---------------------------------------------------------------------------
-  logic [CAUSE_BITS-1:0] cause_q;
-  logic [CAUSE_BITS-1:0] final_cause;
-  logic                  check_end;
-  logic                  refused_q;
-  logic                  done_q;
-  logic                  ready_q;
+  state_e                  state_d;
+  logic   [CAUSE_BITS-1:0] cause_q;
+  logic   [CAUSE_BITS-1:0] cause_d;
+  logic   [CAUSE_BITS-1:0] final_cause;
+  logic                    check_end;
+  logic                    refused_q;
+  logic                    refused_d;
+  logic                    done_q;
+  logic                    ready_q;
+  logic                    ready_d;
 
   assign check_start = (state_q == ST_WAIT) && !refill_i;
   assign check_end   = checking && div_all_done && scan_done;
   assign final_cause = static_cause_q | (CAUSE_BITS'(scan_bad_q) << CAUSE_SCAN);
   assign apply_o     = commit_apply_i && (state_q == ST_READY);
+
+  // Every arm gives each next value, so that no select of the state leaves a
+  // value open for synthesis.
+  always_comb begin
+    refused_d = 1'b0;
+    unique case (state_q)
+      ST_IDLE: begin
+        state_d = commit_req_i ? ST_WAIT : ST_IDLE;
+        cause_d = commit_req_i ? '0 : cause_q;
+        ready_d = 1'b0;
+      end
+      ST_WAIT: begin
+        state_d = check_start ? ST_CHECK : ST_WAIT;
+        cause_d = cause_q;
+        ready_d = 1'b0;
+      end
+      ST_CHECK: begin
+        if (check_end && (final_cause != '0)) begin
+          state_d   = ST_IDLE;
+          cause_d   = final_cause;
+          refused_d = 1'b1;
+          ready_d   = 1'b0;
+        end else if (check_end) begin
+          state_d = ST_READY;
+          cause_d = cause_q;
+          ready_d = 1'b1;
+        end else begin
+          state_d = ST_CHECK;
+          cause_d = cause_q;
+          ready_d = 1'b0;
+        end
+      end
+      ST_READY: begin
+        state_d = apply_o ? ST_IDLE : ST_READY;
+        cause_d = cause_q;
+        ready_d = !apply_o;
+      end
+      default: begin
+        state_d = ST_IDLE;
+        cause_d = cause_q;
+        ready_d = 1'b0;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,43 +386,11 @@ module alb_regfile_commit
       done_q    <= 1'b0;
       ready_q   <= 1'b0;
     end else begin
-      refused_q <= 1'b0;
+      state_q   <= state_d;
+      cause_q   <= cause_d;
+      refused_q <= refused_d;
       done_q    <= apply_o;
-      unique case (state_q)
-        ST_IDLE: begin
-          if (commit_req_i) begin
-            state_q <= ST_WAIT;
-            cause_q <= '0;
-          end
-        end
-        ST_WAIT: begin
-          if (check_start) begin
-            state_q <= ST_CHECK;
-          end
-        end
-        ST_CHECK: begin
-          if (check_end) begin
-            if (final_cause != '0) begin
-              state_q   <= ST_IDLE;
-              cause_q   <= final_cause;
-              refused_q <= 1'b1;
-            end else begin
-              state_q <= ST_READY;
-              ready_q <= 1'b1;
-            end
-          end
-        end
-        ST_READY: begin
-          if (apply_o) begin
-            state_q <= ST_IDLE;
-            ready_q <= 1'b0;
-          end
-        end
-        default: begin
-          state_q <= ST_IDLE;
-          ready_q <= 1'b0;
-        end
-      endcase
+      ready_q   <= ready_d;
     end
   end
 
