@@ -11,70 +11,70 @@ module alb_regfile
     parameter int NUM_RINGS = 8,
     parameter int SPC       = 4
 ) (
-    input  logic                                                    clk_i,
+    input  logic                                                     clk_i,
     // The assertion macros read rst_ni in disable iff, beside the async reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                    rst_ni,
+    input  logic                                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // APB4 slave
-    input  logic         [  APB_ADDR_W-1:0]                         paddr_i,
-    input  logic                                                    psel_i,
-    input  logic                                                    penable_i,
-    input  logic                                                    pwrite_i,
-    input  logic         [  APB_DATA_W-1:0]                         pwdata_i,
-    input  logic         [APB_DATA_W/8-1:0]                         pstrb_i,
-    input  logic         [             2:0]                         pprot_i,
-    output logic                                                    pready_o,
-    output logic         [  APB_DATA_W-1:0]                         prdata_o,
-    output logic                                                    pslverr_o,
-    output logic                                                    irq_o,
+    input  logic          [  APB_ADDR_W-1:0]                         paddr_i,
+    input  logic                                                     psel_i,
+    input  logic                                                     penable_i,
+    input  logic                                                     pwrite_i,
+    input  logic          [  APB_DATA_W-1:0]                         pwdata_i,
+    input  logic          [APB_DATA_W/8-1:0]                         pstrb_i,
+    input  logic          [             2:0]                         pprot_i,
+    output logic                                                     pready_o,
+    output logic          [  APB_DATA_W-1:0]                         prdata_o,
+    output logic                                                     pslverr_o,
+    output logic                                                     irq_o,
     // Active set
-    output line_cfg_t                                               line_cfg_o,
-    output ring_cfg_t    [   NUM_RINGS-1:0]                         ring_cfg_o,
-    output zone_cfg_t    [       ZONES-1:0]                         zone_cfg_o,
-    output code_cfg_t    [       ZONES-1:0]                         code_cfg_o,
-    output pattern_t     [    PATTERNS-1:0]                         pattern_o,
-    output coef_t        [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef_o,
-    output logic         [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_o,
-    output scan_cfg_t                                               scan_cfg_o,
-    output doppler_cfg_t                                            doppler_cfg_o,
-    output compound_cfg_t                                           compound_cfg_o,
+    output line_cfg_t                                                line_cfg_o,
+    output ring_cfg_t     [   NUM_RINGS-1:0]                         ring_cfg_o,
+    output zone_cfg_t     [       ZONES-1:0]                         zone_cfg_o,
+    output code_cfg_t     [       ZONES-1:0]                         code_cfg_o,
+    output pattern_t      [    PATTERNS-1:0]                         pattern_o,
+    output coef_t         [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef_o,
+    output logic          [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_o,
+    output scan_cfg_t                                                scan_cfg_o,
+    output doppler_cfg_t                                             doppler_cfg_o,
+    output compound_cfg_t                                            compound_cfg_o,
     // Immediate controls
-    output enc_cfg_t                                                enc_cfg_o,
-    output logic                                                    scan_enable_o,
-    output logic                                                    enc_preset_o,
-    output logic                                                    tp_enable_o,
+    output enc_cfg_t                                                 enc_cfg_o,
+    output logic                                                     scan_enable_o,
+    output logic                                                     enc_preset_o,
+    output logic                                                     tp_enable_o,
     // Scan table read port
-    input  logic                                                    scan_rd_en_i,
-    input  logic         [ SCAN_ADDR_W-1:0]                         scan_rd_addr_i,
-    output logic signed  [       POS_W-1:0]                         scan_rd_data_o,
+    input  logic                                                     scan_rd_en_i,
+    input  logic          [ SCAN_ADDR_W-1:0]                         scan_rd_addr_i,
+    output logic signed   [       POS_W-1:0]                         scan_rd_data_o,
     // Commit handshake
-    output logic                                                    commit_ready_o,
-    input  logic                                                    commit_apply_i,
-    output logic                                                    commit_done_o,
-    output logic                                                    commit_scan_o,
-    output line_cfg_t                                               commit_line_o,
-    output zone_cfg_t    [       ZONES-1:0]                         commit_zone_o,
-    output scan_cfg_t                                               commit_scan_cfg_o,
-    output logic                                                    commit_swap_o,
+    output logic                                                     commit_ready_o,
+    input  logic                                                     commit_apply_i,
+    output logic                                                     commit_done_o,
+    output logic                                                     commit_scan_o,
+    output line_cfg_t                                                commit_line_o,
+    output zone_cfg_t     [       ZONES-1:0]                         commit_zone_o,
+    output scan_cfg_t                                                commit_scan_cfg_o,
+    output logic                                                     commit_swap_o,
     // Events
-    input  logic                                                    ev_fired_i,
-    input  logic                                                    ev_refused_i,
-    input  logic                                                    ev_illegal_i,
-    input  logic                                                    ev_focus_i,
-    input  logic                                                    ev_pri_late_i,
-    input  logic         [   NUM_RINGS-1:0]                         ev_tp_error_i,
-    input  logic                                                    line_done_i,
-    input  logic                                                    line_dropped_i,
-    input  line_flags_t                                             line_flags_i,
+    input  logic                                                     ev_fired_i,
+    input  logic                                                     ev_refused_i,
+    input  logic                                                     ev_illegal_i,
+    input  logic                                                     ev_focus_i,
+    input  logic                                                     ev_pri_late_i,
+    input  logic          [   NUM_RINGS-1:0]                         ev_tp_error_i,
+    input  logic                                                     line_done_i,
+    input  logic                                                     line_dropped_i,
+    input  line_flags_t                                              line_flags_i,
     // Status
-    input  logic signed  [       POS_W-1:0]                         enc_position_i,
-    input  logic signed  [       POS_W-1:0]                         index_position_i,
-    input  logic         [            31:0]                         line_number_i,
-    input  logic         [            31:0]                         timestamp_i,
-    input  logic                                                    line_in_flight_i,
-    input  logic                                                    scan_armed_i,
-    input  logic                                                    reverse_i
+    input  logic signed   [       POS_W-1:0]                         enc_position_i,
+    input  logic signed   [       POS_W-1:0]                         index_position_i,
+    input  logic          [            31:0]                         line_number_i,
+    input  logic          [            31:0]                         timestamp_i,
+    input  logic                                                     line_in_flight_i,
+    input  logic                                                     scan_armed_i,
+    input  logic                                                     reverse_i
 );
 
   // ===========================================================================
@@ -102,63 +102,65 @@ module alb_regfile
   // Storage
   // ===========================================================================
   // Immediate registers
-  logic         [ CTRL_BITS-1:0]                           ctrl_q;
-  logic         [  ERR_BITS-1:0]                           irq_enable_q;
-  logic         [  ERR_BITS-1:0]                           irq_enable_d;
-  logic         [     POS_W-1:0]                           enc_preset_value_q;
-  logic         [  FILTER_W-1:0]                           enc_filter_q;
-  logic         [REV_DIST_W-1:0]                           enc_reverse_q;
-  logic                                                    enc_preset_q;
+  logic          [ CTRL_BITS-1:0]                           ctrl_q;
+  logic          [  ERR_BITS-1:0]                           irq_enable_q;
+  logic          [  ERR_BITS-1:0]                           irq_enable_d;
+  logic          [     POS_W-1:0]                           enc_preset_value_q;
+  logic          [  FILTER_W-1:0]                           enc_filter_q;
+  logic          [REV_DIST_W-1:0]                           enc_reverse_q;
+  logic                                                     enc_preset_q;
 
   // Shadow set
-  line_cfg_t                                               line_shadow;
-  ring_cfg_t    [ NUM_RINGS-1:0]                           ring_shadow;
-  zone_cfg_t    [     ZONES-1:0]                           zone_shadow;
-  code_cfg_t    [     ZONES-1:0]                           code_shadow;
-  pattern_t     [  PATTERNS-1:0]                           pattern_shadow;
-  coef_t        [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_shadow;
-  logic         [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_shadow;
-  scan_cfg_t                                               scan_cfg_shadow;
-  doppler_cfg_t                                            doppler_shadow;
+  line_cfg_t                                                line_shadow;
+  ring_cfg_t     [ NUM_RINGS-1:0]                           ring_shadow;
+  zone_cfg_t     [     ZONES-1:0]                           zone_shadow;
+  code_cfg_t     [     ZONES-1:0]                           code_shadow;
+  pattern_t      [  PATTERNS-1:0]                           pattern_shadow;
+  coef_t         [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_shadow;
+  logic          [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_shadow;
+  scan_cfg_t                                                scan_cfg_shadow;
+  doppler_cfg_t                                             doppler_shadow;
+  compound_cfg_t                                            compound_shadow;
 
   // Active set
-  line_cfg_t                                               line_active;
-  ring_cfg_t    [ NUM_RINGS-1:0]                           ring_active;
-  zone_cfg_t    [     ZONES-1:0]                           zone_active;
-  code_cfg_t    [     ZONES-1:0]                           code_active;
-  pattern_t     [  PATTERNS-1:0]                           pattern_active;
-  coef_t        [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_active;
-  logic         [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_active;
-  scan_cfg_t                                               scan_cfg_active;
-  doppler_cfg_t                                            doppler_active;
+  line_cfg_t                                                line_active;
+  ring_cfg_t     [ NUM_RINGS-1:0]                           ring_active;
+  zone_cfg_t     [     ZONES-1:0]                           zone_active;
+  code_cfg_t     [     ZONES-1:0]                           code_active;
+  pattern_t      [  PATTERNS-1:0]                           pattern_active;
+  coef_t         [     BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_active;
+  logic          [ NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_active;
+  scan_cfg_t                                                scan_cfg_active;
+  doppler_cfg_t                                             doppler_active;
+  compound_cfg_t                                            compound_active;
 
   // Commit, scan table and event state
-  logic                                                    armed;
-  logic                                                    apply;
-  logic                                                    refill;
-  logic         [CAUSE_BITS-1:0]                           config_cause;
-  logic                                                    commit_refused;
-  logic         [ NUM_RINGS-1:0][  WEIGHT_W-1:0]           ramp_inc;
-  logic         [     ZONES-1:0][  WEIGHT_W-1:0]           blend_inc;
-  logic         [          31:0]                           cnt_fired;
-  logic         [          31:0]                           cnt_refused;
-  logic         [          31:0]                           cnt_dropped;
-  logic         [          31:0]                           cnt_overrange;
-  logic         [          31:0]                           cnt_illegal;
-  logic         [ NUM_RINGS-1:0][TP_COUNT_W-1:0]           tp_errors;
-  logic         [  ERR_BITS-1:0]                           error_flags;
+  logic                                                     armed;
+  logic                                                     apply;
+  logic                                                     refill;
+  logic          [CAUSE_BITS-1:0]                           config_cause;
+  logic                                                     commit_refused;
+  logic          [ NUM_RINGS-1:0][  WEIGHT_W-1:0]           ramp_inc;
+  logic          [     ZONES-1:0][  WEIGHT_W-1:0]           blend_inc;
+  logic          [          31:0]                           cnt_fired;
+  logic          [          31:0]                           cnt_refused;
+  logic          [          31:0]                           cnt_dropped;
+  logic          [          31:0]                           cnt_overrange;
+  logic          [          31:0]                           cnt_illegal;
+  logic          [ NUM_RINGS-1:0][TP_COUNT_W-1:0]           tp_errors;
+  logic          [  ERR_BITS-1:0]                           error_flags;
 
   // ===========================================================================
   // Address decode and read data
   // ===========================================================================
-  addr_t                                                   bus_addr;
-  logic                                                    dec_mapped;
-  logic                                                    dec_read_only;
-  logic                                                    dec_shadow;
-  logic                                                    dec_scan;
-  logic         [APB_DATA_W-1:0]                           dec_rdata;
-  logic         [APB_DATA_W-1:0]                           status_word;
-  addr_t                                                   addr_q;
+  addr_t                                                    bus_addr;
+  logic                                                     dec_mapped;
+  logic                                                     dec_read_only;
+  logic                                                     dec_shadow;
+  logic                                                     dec_scan;
+  logic          [APB_DATA_W-1:0]                           dec_rdata;
+  logic          [APB_DATA_W-1:0]                           status_word;
+  addr_t                                                    addr_q;
 
   assign bus_addr = addr_q;
 
@@ -206,6 +208,7 @@ module alb_regfile
       .deskew_shadow_i  (deskew_shadow),
       .scan_cfg_shadow_i(scan_cfg_shadow),
       .doppler_shadow_i (doppler_shadow),
+      .compound_shadow_i(compound_shadow),
       .mapped_o         (dec_mapped),
       .read_only_o      (dec_read_only),
       .shadow_o         (dec_shadow),
@@ -374,6 +377,7 @@ module alb_regfile
       .deskew_shadow_o  (deskew_shadow),
       .scan_cfg_shadow_o(scan_cfg_shadow),
       .doppler_shadow_o (doppler_shadow),
+      .compound_shadow_o(compound_shadow),
       .line_active_o    (line_active),
       .ring_active_o    (ring_active),
       .zone_active_o    (zone_active),
@@ -382,7 +386,8 @@ module alb_regfile
       .fir_active_o     (fir_active),
       .deskew_active_o  (deskew_active),
       .scan_cfg_active_o(scan_cfg_active),
-      .doppler_active_o (doppler_active)
+      .doppler_active_o (doppler_active),
+      .compound_active_o(compound_active)
   );
 
   assign line_cfg_o = line_active;
@@ -394,7 +399,7 @@ module alb_regfile
   assign deskew_o = deskew_active;
   assign scan_cfg_o = scan_cfg_active;
   assign doppler_cfg_o = doppler_active;
-  assign compound_cfg_o = '0;
+  assign compound_cfg_o = compound_active;
 
   assign enc_cfg_o = '{
           filter: enc_filter_q,
@@ -454,6 +459,7 @@ module alb_regfile
       .code_cfg_i      (code_shadow),
       .scan_cfg_i      (scan_cfg_shadow),
       .doppler_cfg_i   (doppler_shadow),
+      .compound_cfg_i  (compound_shadow),
       .check_req_o     (check_req),
       .check_addr_o    (check_addr),
       .check_gnt_i     (check_gnt),

@@ -10,36 +10,37 @@ module alb_regfile_commit
 #(
     parameter int NUM_RINGS = 8
 ) (
-    input  logic                                         clk_i,
+    input  logic                                          clk_i,
     // The assertion macros read rst_ni in disable iff, beside the async reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                         rst_ni,
+    input  logic                                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                         commit_req_i,
-    input  logic                                         refill_i,
+    input  logic                                          commit_req_i,
+    input  logic                                          refill_i,
     // Frozen shadow set
-    input  line_cfg_t                                    line_cfg_i,
-    input  ring_cfg_t    [  NUM_RINGS-1:0]               ring_cfg_i,
-    input  zone_cfg_t    [      ZONES-1:0]               zone_cfg_i,
-    input  code_cfg_t    [      ZONES-1:0]               code_cfg_i,
-    input  scan_cfg_t                                    scan_cfg_i,
-    input  doppler_cfg_t                                 doppler_cfg_i,
+    input  line_cfg_t                                     line_cfg_i,
+    input  ring_cfg_t     [  NUM_RINGS-1:0]               ring_cfg_i,
+    input  zone_cfg_t     [      ZONES-1:0]               zone_cfg_i,
+    input  code_cfg_t     [      ZONES-1:0]               code_cfg_i,
+    input  scan_cfg_t                                     scan_cfg_i,
+    input  doppler_cfg_t                                  doppler_cfg_i,
+    input  compound_cfg_t                                 compound_cfg_i,
     // Scan entries of the shadow half
-    output logic                                         check_req_o,
-    output logic         [SCAN_ADDR_W-1:0]               check_addr_o,
-    input  logic                                         check_gnt_i,
-    input  logic signed  [      POS_W-1:0]               check_data_i,
+    output logic                                          check_req_o,
+    output logic          [SCAN_ADDR_W-1:0]               check_addr_o,
+    input  logic                                          check_gnt_i,
+    input  logic signed   [      POS_W-1:0]               check_data_i,
     // Handshake with the sequencer
-    input  logic                                         commit_apply_i,
-    input  logic                                         line_in_flight_i,
-    output logic                                         apply_o,
-    output logic                                         ready_o,
-    output logic                                         done_o,
-    output logic                                         armed_o,
-    output logic                                         refused_o,
-    output logic         [ CAUSE_BITS-1:0]               cause_o,
-    output logic         [  NUM_RINGS-1:0][WEIGHT_W-1:0] ramp_inc_o,
-    output logic         [      ZONES-1:0][WEIGHT_W-1:0] blend_inc_o
+    input  logic                                          commit_apply_i,
+    input  logic                                          line_in_flight_i,
+    output logic                                          apply_o,
+    output logic                                          ready_o,
+    output logic                                          done_o,
+    output logic                                          armed_o,
+    output logic                                          refused_o,
+    output logic          [ CAUSE_BITS-1:0]               cause_o,
+    output logic          [  NUM_RINGS-1:0][WEIGHT_W-1:0] ramp_inc_o,
+    output logic          [      ZONES-1:0][WEIGHT_W-1:0] blend_inc_o
 );
 
   localparam int ITEMS = NUM_RINGS + ZONES;
@@ -65,6 +66,7 @@ module alb_regfile_commit
   logic [CAUSE_BITS-1:0] static_cause_q;
   logic                  doppler_bad;
   logic                  sta_bad;
+  logic                  compound_bad;
 
   // The first fired zone starts at depth 0 whatever its start_depth holds.
   always_comb begin
@@ -144,6 +146,8 @@ module alb_regfile_commit
     static_cause[CAUSE_DOPPLER] = line_cfg_i.doppler && doppler_bad;
 
     static_cause[CAUSE_STA] = line_cfg_i.sta && sta_bad;
+
+    static_cause[CAUSE_COMPOUND] = line_cfg_i.compound && compound_bad;
   end
 
   // ---------------------------------------------------------------------------
@@ -202,6 +206,22 @@ module alb_regfile_commit
   assign doppler_bad = (line_cfg_i.mode == MODE_RF) || (line_cfg_i.decim == DECIM_2) ||
       cells_bad || (doppler_cfg_i.ensemble < ENSEMBLE_W'(doppler_cfg_i.wall) + ENSEMBLE_W'(2)) ||
       (doppler_cfg_i.ensemble > ENSEMBLE_W'(MEMBERS_MAX));
+
+  // ---------------------------------------------------------------------------
+  // Compound line
+  // ---------------------------------------------------------------------------
+  // The window end is compared with C = N / D only when D is defined, as for
+  // the Doppler cell rules.
+  logic window_bad;
+
+  assign window_bad = (CCELL_COUNT_W'(compound_cfg_i.win_start) >= compound_cfg_i.win_end) ||
+      ((line_cfg_i.decim != DECIM_RSVD) && (DEPTH_W'(compound_cfg_i.win_end) > cells));
+
+  assign compound_bad = (line_cfg_i.mode == MODE_RF) || (line_cfg_i.decim == DECIM_2) ||
+      (doppler_cfg_i.ensemble < ENSEMBLE_W'(2)) ||
+      (doppler_cfg_i.ensemble > ENSEMBLE_W'(MEMBERS_MAX)) || window_bad ||
+      (compound_cfg_i.shift > COMPOUND_SHIFT_W'(COMPOUND_SHIFT_MAX)) || line_cfg_i.doppler ||
+      line_cfg_i.sta;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,7 +424,7 @@ module alb_regfile_commit
   always_comb begin
     unused_cfg = ^{line_cfg_i.nco, line_cfg_i.min_period, line_cfg_i.dead_time,
                    line_cfg_i.blank_guard, line_cfg_i.sta_shift, scan_cfg_i.bidirectional,
-                   doppler_cfg_i.pri, doppler_cfg_i.taps};
+                   doppler_cfg_i.pri, doppler_cfg_i.taps, compound_cfg_i.rotate_off};
     for (int z = 0; z < ZONES; z++) begin
       unused_cfg ^= ^{code_cfg_i[z].shift, code_cfg_i[z].filter};
     end
@@ -423,6 +443,7 @@ module alb_regfile_commit
   `ALB_ASSERT(scan_read_in_range_a, check_req_o |-> scan_index_q < SCAN_COUNT_W'(SCAN_ENTRIES))
   `ALB_ASSERT(ready_in_state_a, ready_q == (state_q == ST_READY))
   `ALB_ASSERT(sta_applied_legal_a, apply_o && line_cfg_i.sta |-> !sta_bad)
+  `ALB_ASSERT(compound_applied_legal_a, apply_o && line_cfg_i.compound |-> !compound_bad)
 
   `ALB_COVER(cov_commit_applied, apply_o)
   `ALB_COVER(cov_refused_empty_mask, refused_q && cause_q[CAUSE_EMPTY_MASK])
@@ -438,6 +459,10 @@ module alb_regfile_commit
   `ALB_COVER(cov_refused_sta_beside_other,
              refused_q && cause_q[CAUSE_STA] && (cause_q[CAUSE_STA-1:0] != '0))
   `ALB_COVER(cov_applied_sta, apply_o && line_cfg_i.sta)
+  `ALB_COVER(cov_refused_compound, refused_q && cause_q[CAUSE_COMPOUND])
+  `ALB_COVER(cov_refused_compound_beside_other,
+             refused_q && cause_q[CAUSE_COMPOUND] && (cause_q[CAUSE_COMPOUND-1:0] != '0))
+  `ALB_COVER(cov_applied_compound, apply_o && line_cfg_i.compound)
 
 `ifndef SYNTHESIS
   // fired zones that are coded and inverted, or inverted with chip fields

@@ -11,48 +11,49 @@ module alb_regfile_decode
     parameter int NUM_RINGS = 8,
     parameter int SPC       = 4
 ) (
-    input  logic                                                      clk_i,
+    input  logic                                                       clk_i,
     // The assertion macros read rst_ni in disable iff, beside the async reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                      rst_ni,
+    input  logic                                                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic         [  APB_ADDR_W-1:0]                           addr_i,
+    input  logic          [  APB_ADDR_W-1:0]                           addr_i,
     // Immediate registers and status
-    input  logic         [CTRL_TP_ENABLE:0]                           ctrl_i,
-    input  logic         [    ERR_BITS-1:0]                           irq_enable_i,
-    input  logic         [       POS_W-1:0]                           enc_preset_i,
-    input  logic         [    FILTER_W-1:0]                           enc_filter_i,
-    input  logic         [  REV_DIST_W-1:0]                           enc_reverse_i,
-    input  logic         [  APB_DATA_W-1:0]                           status_i,
-    input  logic         [    ERR_BITS-1:0]                           error_i,
-    input  logic         [  CAUSE_BITS-1:0]                           cause_i,
-    input  logic signed  [       POS_W-1:0]                           enc_position_i,
-    input  logic signed  [       POS_W-1:0]                           index_position_i,
-    input  logic         [            31:0]                           line_number_i,
-    input  logic         [            31:0]                           timestamp_i,
+    input  logic          [CTRL_TP_ENABLE:0]                           ctrl_i,
+    input  logic          [    ERR_BITS-1:0]                           irq_enable_i,
+    input  logic          [       POS_W-1:0]                           enc_preset_i,
+    input  logic          [    FILTER_W-1:0]                           enc_filter_i,
+    input  logic          [  REV_DIST_W-1:0]                           enc_reverse_i,
+    input  logic          [  APB_DATA_W-1:0]                           status_i,
+    input  logic          [    ERR_BITS-1:0]                           error_i,
+    input  logic          [  CAUSE_BITS-1:0]                           cause_i,
+    input  logic signed   [       POS_W-1:0]                           enc_position_i,
+    input  logic signed   [       POS_W-1:0]                           index_position_i,
+    input  logic          [            31:0]                           line_number_i,
+    input  logic          [            31:0]                           timestamp_i,
     // Counters
-    input  logic         [            31:0]                           cnt_fired_i,
-    input  logic         [            31:0]                           cnt_refused_i,
-    input  logic         [            31:0]                           cnt_dropped_i,
-    input  logic         [            31:0]                           cnt_overrange_i,
-    input  logic         [            31:0]                           cnt_illegal_i,
-    input  logic         [   NUM_RINGS-1:0][TP_COUNT_W-1:0]           tp_errors_i,
+    input  logic          [            31:0]                           cnt_fired_i,
+    input  logic          [            31:0]                           cnt_refused_i,
+    input  logic          [            31:0]                           cnt_dropped_i,
+    input  logic          [            31:0]                           cnt_overrange_i,
+    input  logic          [            31:0]                           cnt_illegal_i,
+    input  logic          [   NUM_RINGS-1:0][TP_COUNT_W-1:0]           tp_errors_i,
     // Shadow set
-    input  line_cfg_t                                                 line_shadow_i,
-    input  ring_cfg_t    [   NUM_RINGS-1:0]                           ring_shadow_i,
-    input  zone_cfg_t    [       ZONES-1:0]                           zone_shadow_i,
-    input  code_cfg_t    [       ZONES-1:0]                           code_shadow_i,
-    input  pattern_t     [    PATTERNS-1:0]                           pattern_shadow_i,
-    input  coef_t        [       BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_shadow_i,
-    input  logic         [   NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_shadow_i,
-    input  scan_cfg_t                                                 scan_cfg_shadow_i,
-    input  doppler_cfg_t                                              doppler_shadow_i,
+    input  line_cfg_t                                                  line_shadow_i,
+    input  ring_cfg_t     [   NUM_RINGS-1:0]                           ring_shadow_i,
+    input  zone_cfg_t     [       ZONES-1:0]                           zone_shadow_i,
+    input  code_cfg_t     [       ZONES-1:0]                           code_shadow_i,
+    input  pattern_t      [    PATTERNS-1:0]                           pattern_shadow_i,
+    input  coef_t         [       BANKS-1:0][    PHASES-1:0][TAPS-1:0] fir_shadow_i,
+    input  logic          [   NUM_RINGS-1:0][  DESKEW_W-1:0]           deskew_shadow_i,
+    input  scan_cfg_t                                                  scan_cfg_shadow_i,
+    input  doppler_cfg_t                                               doppler_shadow_i,
+    input  compound_cfg_t                                              compound_shadow_i,
     // Decode
-    output logic                                                      mapped_o,
-    output logic                                                      read_only_o,
-    output logic                                                      shadow_o,
-    output logic                                                      scan_o,
-    output logic         [  APB_DATA_W-1:0]                           rdata_o
+    output logic                                                       mapped_o,
+    output logic                                                       read_only_o,
+    output logic                                                       shadow_o,
+    output logic                                                       scan_o,
+    output logic          [  APB_DATA_W-1:0]                           rdata_o
 );
 
   // ===========================================================================
@@ -243,6 +244,7 @@ module alb_regfile_decode
         rdata_o[DECIM_LSB+:$bits(decim_e)] = line_shadow_i.decim;
         rdata_o[DOPPLER_BIT]               = line_shadow_i.doppler;
         rdata_o[STA_BIT]                   = line_shadow_i.sta;
+        rdata_o[COMPOUND_BIT]              = line_shadow_i.compound;
       end
       REG_LINE_NCO: begin
         shadow_o = 1'b1;
@@ -283,6 +285,13 @@ module alb_regfile_decode
         shadow_o                        = 1'b1;
         rdata_o[STA_MASK+:MAX_RINGS]    = line_shadow_i.sta_mask;
         rdata_o[STA_SHIFT+:STA_SHIFT_W] = line_shadow_i.sta_shift;
+      end
+      REG_COMPOUND: begin
+        shadow_o                                  = 1'b1;
+        rdata_o[COMPOUND_W0+:CCELL_W]             = compound_shadow_i.win_start;
+        rdata_o[COMPOUND_W1+:CCELL_COUNT_W]       = compound_shadow_i.win_end;
+        rdata_o[COMPOUND_SHIFT+:COMPOUND_SHIFT_W] = compound_shadow_i.shift;
+        rdata_o[COMPOUND_ROTATE_OFF]              = compound_shadow_i.rotate_off;
       end
 
       default: begin
@@ -431,6 +440,9 @@ module alb_regfile_decode
   `ALB_ASSERT_INIT(
       wall_taps_fit_a,
       (REG_DOPPLER_PRI < REG_DOPPLER_TAP) && (int'(REG_DOPPLER_TAP) + WALL_TAPS * WORD_BYTES <= int'(REG_LINE_STA)))
+  `ALB_ASSERT_INIT(
+      compound_fields_fit_a,
+      (COMPOUND_W0 + CCELL_W <= COMPOUND_W1) && (COMPOUND_W1 + CCELL_COUNT_W <= COMPOUND_SHIFT) && (COMPOUND_SHIFT + COMPOUND_SHIFT_W <= COMPOUND_ROTATE_OFF) && (COMPOUND_ROTATE_OFF < APB_DATA_W))
 
   `ALB_ASSERT(scan_is_shadow_a, scan_o |-> mapped_o && shadow_o)
   `ALB_ASSERT(shadow_writable_a, shadow_o |-> !read_only_o)

@@ -10,38 +10,40 @@ module alb_regfile_tables
 #(
     parameter int NUM_RINGS = 8
 ) (
-    input  logic                                                  clk_i,
+    input  logic                                                   clk_i,
     // The assertion macros read rst_ni in disable iff, beside the async reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                  rst_ni,
+    input  logic                                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Register write, strobes already merged
-    input  logic                                                  write_i,
-    input  logic         [APB_ADDR_W-1:0]                         addr_i,
-    input  logic         [APB_DATA_W-1:0]                         wdata_i,
-    input  logic                                                  apply_i,
-    input  logic         [ NUM_RINGS-1:0][WEIGHT_W-1:0]           ramp_inc_i,
-    input  logic         [     ZONES-1:0][WEIGHT_W-1:0]           blend_inc_i,
+    input  logic                                                   write_i,
+    input  logic          [APB_ADDR_W-1:0]                         addr_i,
+    input  logic          [APB_DATA_W-1:0]                         wdata_i,
+    input  logic                                                   apply_i,
+    input  logic          [ NUM_RINGS-1:0][WEIGHT_W-1:0]           ramp_inc_i,
+    input  logic          [     ZONES-1:0][WEIGHT_W-1:0]           blend_inc_i,
     // Shadow set
-    output line_cfg_t                                             line_shadow_o,
-    output ring_cfg_t    [ NUM_RINGS-1:0]                         ring_shadow_o,
-    output zone_cfg_t    [     ZONES-1:0]                         zone_shadow_o,
-    output code_cfg_t    [     ZONES-1:0]                         code_shadow_o,
-    output pattern_t     [  PATTERNS-1:0]                         pattern_shadow_o,
-    output coef_t        [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_o,
-    output logic         [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_o,
-    output scan_cfg_t                                             scan_cfg_shadow_o,
-    output doppler_cfg_t                                          doppler_shadow_o,
+    output line_cfg_t                                              line_shadow_o,
+    output ring_cfg_t     [ NUM_RINGS-1:0]                         ring_shadow_o,
+    output zone_cfg_t     [     ZONES-1:0]                         zone_shadow_o,
+    output code_cfg_t     [     ZONES-1:0]                         code_shadow_o,
+    output pattern_t      [  PATTERNS-1:0]                         pattern_shadow_o,
+    output coef_t         [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_o,
+    output logic          [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_o,
+    output scan_cfg_t                                              scan_cfg_shadow_o,
+    output doppler_cfg_t                                           doppler_shadow_o,
+    output compound_cfg_t                                          compound_shadow_o,
     // Active set
-    output line_cfg_t                                             line_active_o,
-    output ring_cfg_t    [ NUM_RINGS-1:0]                         ring_active_o,
-    output zone_cfg_t    [     ZONES-1:0]                         zone_active_o,
-    output code_cfg_t    [     ZONES-1:0]                         code_active_o,
-    output pattern_t     [  PATTERNS-1:0]                         pattern_active_o,
-    output coef_t        [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_o,
-    output logic         [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_o,
-    output scan_cfg_t                                             scan_cfg_active_o,
-    output doppler_cfg_t                                          doppler_active_o
+    output line_cfg_t                                              line_active_o,
+    output ring_cfg_t     [ NUM_RINGS-1:0]                         ring_active_o,
+    output zone_cfg_t     [     ZONES-1:0]                         zone_active_o,
+    output code_cfg_t     [     ZONES-1:0]                         code_active_o,
+    output pattern_t      [  PATTERNS-1:0]                         pattern_active_o,
+    output coef_t         [     BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_o,
+    output logic          [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_o,
+    output scan_cfg_t                                              scan_cfg_active_o,
+    output doppler_cfg_t                                           doppler_active_o,
+    output compound_cfg_t                                          compound_active_o
 );
 
   localparam int WORD_LSB = 2;
@@ -136,24 +138,26 @@ module alb_regfile_tables
   // ---------------------------------------------------------------------------
   // Shadow set
   // ---------------------------------------------------------------------------
-  line_cfg_t                                            line_shadow_q;
-  ring_cfg_t    [NUM_RINGS-1:0]                         ring_shadow_q;
-  zone_cfg_t    [    ZONES-1:0]                         zone_shadow_q;
-  code_cfg_t    [    ZONES-1:0]                         code_shadow_q;
-  pattern_t     [ PATTERNS-1:0]                         pattern_shadow_q;
-  coef_t        [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_q;
-  logic         [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_q;
-  scan_cfg_t                                            scan_cfg_shadow_q;
-  doppler_cfg_t                                         doppler_shadow_q;
-  line_cfg_t                                            line_active_q;
-  ring_cfg_t    [NUM_RINGS-1:0]                         ring_active_q;
-  zone_cfg_t    [    ZONES-1:0]                         zone_active_q;
-  code_cfg_t    [    ZONES-1:0]                         code_active_q;
-  pattern_t     [ PATTERNS-1:0]                         pattern_active_q;
-  coef_t        [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_q;
-  logic         [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_q;
-  scan_cfg_t                                            scan_cfg_active_q;
-  doppler_cfg_t                                         doppler_active_q;
+  line_cfg_t                                             line_shadow_q;
+  ring_cfg_t     [NUM_RINGS-1:0]                         ring_shadow_q;
+  zone_cfg_t     [    ZONES-1:0]                         zone_shadow_q;
+  code_cfg_t     [    ZONES-1:0]                         code_shadow_q;
+  pattern_t      [ PATTERNS-1:0]                         pattern_shadow_q;
+  coef_t         [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_shadow_q;
+  logic          [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_shadow_q;
+  scan_cfg_t                                             scan_cfg_shadow_q;
+  doppler_cfg_t                                          doppler_shadow_q;
+  compound_cfg_t                                         compound_shadow_q;
+  line_cfg_t                                             line_active_q;
+  ring_cfg_t     [NUM_RINGS-1:0]                         ring_active_q;
+  zone_cfg_t     [    ZONES-1:0]                         zone_active_q;
+  code_cfg_t     [    ZONES-1:0]                         code_active_q;
+  pattern_t      [ PATTERNS-1:0]                         pattern_active_q;
+  coef_t         [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_active_q;
+  logic          [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_q;
+  scan_cfg_t                                             scan_cfg_active_q;
+  doppler_cfg_t                                          doppler_active_q;
+  compound_cfg_t                                         compound_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,10 +171,11 @@ module alb_regfile_tables
       case (addr_i)
         REG_LINE_SAMPLES:    line_shadow_q.samples <= wdata_i[DEPTH_W-1:0];
         REG_LINE_MODE: begin
-          line_shadow_q.mode    <= mode_e'(wdata_i[MODE_BIT]);
-          line_shadow_q.doppler <= wdata_i[DOPPLER_BIT];
-          line_shadow_q.decim   <= decim_e'(wdata_i[DECIM_LSB+:$bits(decim_e)]);
-          line_shadow_q.sta     <= wdata_i[STA_BIT];
+          line_shadow_q.mode     <= mode_e'(wdata_i[MODE_BIT]);
+          line_shadow_q.doppler  <= wdata_i[DOPPLER_BIT];
+          line_shadow_q.decim    <= decim_e'(wdata_i[DECIM_LSB+:$bits(decim_e)]);
+          line_shadow_q.sta      <= wdata_i[STA_BIT];
+          line_shadow_q.compound <= wdata_i[COMPOUND_BIT];
         end
         REG_LINE_NCO:        line_shadow_q.nco <= wdata_i[NCO_W-1:0];
         REG_LINE_ZONE_MASK:  line_shadow_q.zone_mask <= wdata_i[ZONES-1:0];
@@ -289,6 +294,18 @@ module alb_regfile_tables
     end
   end
 
+  // Compound line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compound_shadow_q <= '0;
+    end else if (write_i && (addr_i == REG_COMPOUND)) begin
+      compound_shadow_q.win_start  <= wdata_i[COMPOUND_W0+:CCELL_W];
+      compound_shadow_q.win_end    <= wdata_i[COMPOUND_W1+:CCELL_COUNT_W];
+      compound_shadow_q.shift      <= wdata_i[COMPOUND_SHIFT+:COMPOUND_SHIFT_W];
+      compound_shadow_q.rotate_off <= wdata_i[COMPOUND_ROTATE_OFF];
+    end
+  end
+
   // The coefficient flops are written entry by entry to avoid a write mux.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,6 +337,7 @@ module alb_regfile_tables
       deskew_active_q   <= '0;
       scan_cfg_active_q <= '0;
       doppler_active_q  <= '0;
+      compound_active_q <= '0;
     end else if (apply_i) begin
       line_active_q     <= line_shadow_q;
       code_active_q     <= code_shadow_q;
@@ -328,6 +346,7 @@ module alb_regfile_tables
       deskew_active_q   <= deskew_shadow_q;
       scan_cfg_active_q <= scan_cfg_shadow_q;
       doppler_active_q  <= doppler_shadow_q;
+      compound_active_q <= compound_shadow_q;
       for (int r = 0; r < NUM_RINGS; r++) begin
         ring_active_q[r]          <= ring_shadow_q[r];
         ring_active_q[r].ramp_inc <= ramp_inc_i[r];
@@ -348,6 +367,7 @@ module alb_regfile_tables
   assign deskew_shadow_o   = deskew_shadow_q;
   assign scan_cfg_shadow_o = scan_cfg_shadow_q;
   assign doppler_shadow_o  = doppler_shadow_q;
+  assign compound_shadow_o = compound_shadow_q;
   assign line_active_o     = line_active_q;
   assign ring_active_o     = ring_active_q;
   assign zone_active_o     = zone_active_q;
@@ -357,6 +377,7 @@ module alb_regfile_tables
   assign deskew_active_o   = deskew_active_q;
   assign scan_cfg_active_o = scan_cfg_active_q;
   assign doppler_active_o  = doppler_active_q;
+  assign compound_active_o = compound_active_q;
 
   // Bits that carry no function here
   logic unused_bits;
@@ -369,7 +390,7 @@ module alb_regfile_tables
                                && $stable(zone_active_q) && $stable(code_active_q) && $stable
                                (pattern_active_q) && $stable(fir_active_q) && $stable
                                (deskew_active_q) && $stable(scan_cfg_active_q) && $stable
-                               (doppler_active_q))
+                               (doppler_active_q) && $stable(compound_active_q))
   `ALB_ASSERT(sta_mask_in_build_a, (line_shadow_q.sta_mask & ~BUILD_RINGS) == '0)
 
 endmodule
