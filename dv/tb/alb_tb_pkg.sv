@@ -19,6 +19,9 @@ package alb_tb_pkg;
   localparam int DECODER_SETTLE = 32;
   localparam int SCAN_CLEAR_CYCLES = 512;
 
+  // major and minor version that BUILD shows, release 1.5
+  localparam int SPEC_VERSION = 'h15;
+
   // IQ path
   localparam int NCO_STEPS = 1024;
   localparam int NCO_SHIFT = NCO_W - $clog2(NCO_STEPS);

@@ -1132,7 +1132,7 @@ task automatic test_regs();
 
   // reset values
   u_apb.read_check(REG_ID, ID_VALUE);
-  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'h1 << 20) | (32'h4 << 16));
+  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'(SPEC_VERSION) << 16));
   u_apb.read_check(REG_LINE_SAMPLES, 32'd1024);
   u_apb.read_check(REG_LINE_ZONE_MASK, 32'h1);
   u_apb.read_check(REG_ENC_REVERSE, 32'h1);
@@ -3207,7 +3207,7 @@ task automatic test_reset_invert_shot_b();
   u_apb.write(TBL_ZONE + ZONE_CODE, 32'h0);
   for (int z = 0; z < ZONES; z++)
     u_apb.read_check(TBL_ZONE + 16'(ZONE_STRIDE * z) + ZONE_CODE, 32'h0);
-  u_apb.read_check(REG_BUILD, 32'h0014_0000, 32'h00FF_0000);
+  u_apb.read_check(REG_BUILD, 32'(SPEC_VERSION) << 16, 32'h00FF_0000);
   u_apb.read_check(REG_LINE_NUMBER, 32'd0);
   u_apb.read_check(REG_CNT_FIRED, 32'd0);
   u_apb.read_check(REG_CNT_DROPPED, 32'd0);
