@@ -35,6 +35,8 @@
 #define ALB_DOPPLER_MEMBERS_MAX    16u
 #define ALB_DOPPLER_CELLS_MAX      512u
 #define ALB_DOPPLER_TAPS           4u
+#define ALB_COMPOUND_CELLS_MAX     1024u
+#define ALB_COMPOUND_SHIFT_MAX     5u
 
 // =============================================================================
 // Control, status and counters
@@ -54,7 +56,7 @@
 #define ALB_BUILD_MAJOR_MASK          0x00F00000u
 #define ALB_BUILD_MINOR_SHIFT         16u
 #define ALB_BUILD_MINOR_MASK          0x000F0000u
-#define ALB_BLOCK_VERSION             0x14u
+#define ALB_BLOCK_VERSION             0x15u
 
 #define ALB_CTRL_OFFSET               0x0008u
 #define ALB_CTRL_SCAN_ENABLE_SHIFT    0u
@@ -134,6 +136,8 @@
 #define ALB_CAUSE_DOPPLER_MASK        0x00000100u
 #define ALB_CAUSE_STA_SHIFT           9u
 #define ALB_CAUSE_STA_MASK            0x00000200u
+#define ALB_CAUSE_COMPOUND_SHIFT      10u
+#define ALB_CAUSE_COMPOUND_MASK       0x00000400u
 
 #define ALB_ENC_POSITION_OFFSET       0x0020u
 #define ALB_ENC_PRESET_OFFSET         0x0024u
@@ -179,6 +183,8 @@
 #define ALB_LINE_MODE_DOPPLER_MASK    0x00000100u
 #define ALB_LINE_MODE_STA_SHIFT       12u
 #define ALB_LINE_MODE_STA_MASK        0x00001000u
+#define ALB_LINE_MODE_COMPOUND_SHIFT  16u
+#define ALB_LINE_MODE_COMPOUND_MASK   0x00010000u
 #define ALB_DECIM_BY_2                0u
 #define ALB_DECIM_BY_4                1u
 #define ALB_DECIM_BY_8                2u
@@ -219,6 +225,17 @@
 #define ALB_LINE_STA_RINGS_MASK       ((1u << ALB_NUM_RINGS) - 1u)
 #define ALB_LINE_STA_SHIFT_SHIFT      8u
 #define ALB_LINE_STA_SHIFT_MASK       0x00000300u
+
+// M and the PRI of a compound line are those of DOPPLER_CONFIG and DOPPLER_PRI
+#define ALB_COMPOUND_OFFSET           0x013Cu
+#define ALB_COMPOUND_W0_SHIFT         0u
+#define ALB_COMPOUND_W0_MASK          0x000003FFu
+#define ALB_COMPOUND_W1_SHIFT         16u
+#define ALB_COMPOUND_W1_MASK          0x07FF0000u
+#define ALB_COMPOUND_SHIFT_SHIFT      28u
+#define ALB_COMPOUND_SHIFT_MASK       0x70000000u
+#define ALB_COMPOUND_ROTATE_OFF_SHIFT 31u
+#define ALB_COMPOUND_ROTATE_OFF_MASK  0x80000000u
 
 #define ALB_DESKEW_OFFSET(r)          (0x0140u + 4u * (r))
 #define ALB_DESKEW_MASK               0x0000001Fu
