@@ -128,6 +128,7 @@ module alb_scan_seq
   rings_t                   rings_left;
   logic        [RING_W-1:0] ring;
 
+  logic                     ensemble_line;
   member_t                  final_member;
   member_t                  final_member_q;
   member_t                  member_next;
@@ -269,7 +270,7 @@ module alb_scan_seq
   // A paired or inverted zone fires shot A from the zone mask and then shot B
   // from shot_b_q, which repeats the zone, its end and its word counts. An STA
   // line repeats its one zone for every ring left in rings_q. A Doppler line
-  // runs the whole sequence once per member.
+  // runs the whole sequence once per member, and a compound line once per look.
   assign in_member = (remain_q != '0) || shot_b_q || (rings_q != '0);
   assign more_members = !fire_q.last_member;
   assign pending = in_member || more_members;
@@ -326,7 +327,8 @@ module alb_scan_seq
   // member m. A member decided in cycle t strobes in t + 1, so the decision
   // compares the count of t + 1. Both registers move on the strobes, because
   // no member is decided in the cycle of a strobe.
-  assign final_member = line_cfg_i.doppler ? MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0;
+  assign ensemble_line = line_cfg_i.doppler || line_cfg_i.compound;
+  assign final_member = ensemble_line ? MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0;
   assign member_next = fire_q.member + 1'b1;
 
   assign elapsed_next = (elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1;
@@ -548,9 +550,18 @@ module alb_scan_seq
   `ALB_ASSERT(line_first_is_first_a, fire_q.valid && fire_q.line_first |-> fire_q.first)
   `ALB_ASSERT(
       last_member_a,
-      fire_q.valid |-> fire_q.last_member == (fire_q.member == (meta_q.doppler ? MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0)))
+      fire_q.valid |-> fire_q.last_member == (fire_q.member == ((meta_q.doppler || meta_q.compound) ? MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0)))
   `ALB_ASSERT(hold_for_due_a, holding_q |-> more_members && !in_member && !firing_q && !waiting_q)
   `ALB_ASSERT(no_member_owed_a, !in_flight_q && !fire_q.valid |-> fire_q.last_member)
+
+  // compound lines, whose set the commit check has passed
+  `ALB_ASSERT(compound_alone_a,
+              start && line_cfg_i.compound |-> !line_cfg_i.doppler && !line_cfg_i.sta)
+  `ALB_ASSERT(compound_looks_a,
+              start && line_cfg_i.compound |-> doppler_cfg_i.ensemble inside {[2 : MEMBERS_MAX]})
+  `ALB_ASSERT(
+      compound_meta_a,
+      fire_q.valid && fire_q.line_first |-> meta_q.ensemble == (meta_q.compound ? doppler_cfg_i.ensemble : '0))
 
   // STA lines, whose set the commit check has passed
   `ALB_ASSERT(sta_one_zone_a, start && line_cfg_i.sta |-> zones == zone_bit)
@@ -687,6 +698,13 @@ module alb_scan_seq
              fire_q.valid && meta_q.doppler && fire_q.coded && fire_q.member != '0)
   `ALB_COVER(cov_doppler_zones,
              fire_q.valid && meta_q.doppler && !fire_q.first_zone && fire_q.member != '0)
+  `ALB_COVER(cov_compound_late, ev_pri_late_q && meta_q.compound)
+  `ALB_COVER(cov_compound_waits_due, advance && holding_q && meta_q.compound)
+  `ALB_COVER(
+      cov_compound_16,
+      fire_q.valid && fire_q.first && fire_q.last_member && meta_q.compound && fire_q.member == MEMBER_W'(15))
+  `ALB_COVER(cov_compound_zones,
+             fire_q.valid && meta_q.compound && !fire_q.first_zone && fire_q.member != '0)
   `ALB_COVER(cov_sta_one_ring, fire_q.valid && fire_q.sta && fire_q.first && fire_q.last)
   `ALB_COVER(cov_sta_every_ring,
              fire_q.valid && fire_q.sta && fire_q.last && meta_q.sta_mask == BUILD_RINGS)
