@@ -88,6 +88,7 @@ module alb_line_packer
 
   // An IQ line carries 2N/D words and a Doppler line 4C/G words, both N shifted
   // right. A Doppler line has D of 4 or 8, so its shift never goes below zero.
+  // A compound line adds its M - 1 phase words to the 2C words of its cells.
   always_comb begin
     payload_shift = '0;
     if (meta_i.mode == MODE_IQ) begin
@@ -97,6 +98,9 @@ module alb_line_packer
       payload_shift = SHIFT_W'(meta_i.decim) + SHIFT_W'(meta_i.gate) - SHIFT_W'(1);
     end
     payload_words = meta_i.samples >> payload_shift;
+    if (meta_i.compound) begin
+      payload_words = payload_words + DEPTH_W'(meta_i.ensemble) - DEPTH_W'(1);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -226,6 +230,7 @@ module alb_line_packer
     header_type[4] = meta_q.mode;
     header_type[5] = meta_q.doppler;
     header_type[6] = meta_q.sta;
+    header_type[7] = meta_q.compound;
     header_type[8+:ZONES] = meta_q.zone_mask;
     header_type[12] = meta_q.reverse;
     header_type[FIELD_W+:FIELD_W] = admit ? FIELD_W'(payload_words_q) : '0;
@@ -235,6 +240,9 @@ module alb_line_packer
     header_place[HALF_W-1:0] = HALF_W'(meta_q.position);
     if (meta_q.sta) begin
       header_place[POS_W+:MAX_RINGS] = meta_q.sta_mask;
+    end
+    if (meta_q.compound) begin
+      header_place[POS_W+:MAX_RINGS] = MAX_RINGS'(meta_q.ensemble);
     end
     header_place[HALF_W+:HALF_W] = meta_q.timestamp;
 
@@ -390,8 +398,42 @@ module alb_line_packer
   `ALB_ASSERT(doppler_last_word_a,
               doppler_word && in_tag_i.last |-> words_through == 32'(payload_words_q))
   `ALB_ASSERT(doppler_last_member_a, doppler_word |-> in_tag_i.last_member)
-  `ALB_ASSERT(pri_late_doppler_only_a, last_word && !meta_q.doppler |-> !pri_late_i)
+  `ALB_ASSERT(pri_late_ensemble_only_a,
+              last_word && !meta_q.doppler && !meta_q.compound |-> !pri_late_i)
   `ALB_ASSERT(pri_late_held_a, tail_busy |-> $stable(pri_late_i))
+
+  // Compound records, two words a cycle and one in the last cycle when M is even
+`ifndef SYNTHESIS
+  logic        compound_word;
+  logic        compound_decim;
+  logic [31:0] compound_words_q;
+  logic [31:0] compound_words;
+
+  assign compound_word  = in_tag_i.valid && meta_q.compound;
+  assign compound_decim = meta_i.decim == DECIM_4 || meta_i.decim == DECIM_8;
+  assign compound_words = compound_words_q + 32'(in_count_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compound_words_q <= '0;
+    end else if (line_fire) begin
+      compound_words_q <= '0;
+    end else if (compound_word) begin
+      compound_words_q <= compound_words;
+    end
+  end
+`endif
+
+  `ALB_ASSERT(
+      compound_line_legal_a,
+      line_fire && meta_i.compound |-> meta_i.mode == MODE_IQ && compound_decim && !meta_i.doppler && !meta_i.sta && meta_i.ensemble inside {[2 : MEMBERS_MAX]})
+  `ALB_ASSERT(
+      compound_word_count_a,
+      compound_word |-> in_count_i == COUNT_W'(2) || (in_count_i == COUNT_W'(1) && in_tag_i.last))
+  `ALB_ASSERT(compound_within_record_a, compound_word |-> compound_words <= 32'(payload_words_q))
+  `ALB_ASSERT(compound_last_word_a,
+              compound_word && in_tag_i.last |-> compound_words == 32'(payload_words_q))
+  `ALB_ASSERT(compound_last_member_a, compound_word |-> in_tag_i.last_member)
 
   // Level, promised beats and free space add up to the FIFO size
   `ALB_ASSERT(space_accounting_a, 32'(level_q) + 32'(pending_q) + 32'(free_q) == FIFO_BEATS)
@@ -413,5 +455,9 @@ module alb_line_packer
   `ALB_COVER(cov_pri_late_trailer, end_flush_admitted && tail_pri_late_q)
   `ALB_COVER(cov_sta_record, end_flush_admitted && meta_q.sta)
   `ALB_COVER(cov_sta_drop, first_word && !admit && meta_q.sta)
+  `ALB_COVER(cov_compound_record, end_flush_admitted && meta_q.compound)
+  `ALB_COVER(cov_compound_drop, first_word && !admit && meta_q.compound)
+  `ALB_COVER(cov_compound_pri_late, end_flush_admitted && meta_q.compound && tail_pri_late_q)
+  `ALB_COVER(cov_compound_odd_end, compound_word && in_tag_i.last && in_count_i == COUNT_W'(1))
 
 endmodule
