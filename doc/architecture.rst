@@ -54,11 +54,11 @@ The scan sequencer starts every firing with a one-cycle strobe on ``fire_o``
    ============ ==================================================================
    valid        one-cycle strobe at the start of the firing (cycle F)
    zone         zone index z of the firing
-   line_first   first firing of the line (of member 0 of a Doppler line)
-   first        first firing of a member, equal to line_first outside a Doppler line
+   line_first   first firing of the line (of member 0 of a Doppler or compound line)
+   first        first firing of a member, equal to line_first outside a Doppler or compound line
    last         last firing of a member
-   member       member index m of a Doppler line, 0 otherwise
-   last_member  the firing belongs to the last member (set on every firing of a line without the Doppler flag)
+   member       member index m of a Doppler line or look m of a compound line, 0 otherwise
+   last_member  the firing belongs to the last member (set on every firing of a line with neither flag)
    shot         SHOT_A, or SHOT_B for the second firing of a pair or an inverted pair
    coded        the zone is coded
    paired       the zone is coded and paired
@@ -84,7 +84,9 @@ The line metadata (``line_meta_t``) is valid with the strobe of the first
 firing and is held until the next first firing. On an STA line it carries the
 sta flag and the transmit mask of the build's rings for the header. A Doppler line fires the
 firing sequence of the line once per member, and each member's first firing
-restarts the datapath as a line's first firing does. Only line_first clears
+restarts the datapath as a line's first firing does. A compound line fires its
+looks in the same way, look m as member m, and its metadata carries the
+compound flag and M (``ensemble``), which are 0 on every other line. Only line_first clears
 the per-line flags of the ingest and the blender and opens the line in the
 packer, so the flags of every member reach the trailer. Lines never overlap, and a
 later firing of a line starts only after the previous firing's last word has
@@ -152,7 +154,7 @@ are don't-care.
 
 ``alb_regfile`` drives the active set (``line_cfg_o``, ``ring_cfg_o``,
 ``zone_cfg_o``, ``code_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``,
-``doppler_cfg_o``)
+``doppler_cfg_o``, ``compound_cfg_o``)
 and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 ``tp_enable_o``, and the one-cycle strobe ``enc_preset_o`` for
 ``CMD.ENC_PRESET``). The derived fields ``ring_cfg_o[r].ramp_inc`` and
@@ -160,7 +162,14 @@ and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 ``line_cfg_o.sta_mask`` is 0 in the bits of rings the build does not have,
 because the shadow register never stores them. The STA check is computed from
 the frozen shadow and registered with the other register checks, and it adds
-no cycle to the commit check.
+no cycle to the commit check. The COMPOUND check is built the same way. It
+shares the cell count C = N / D of the Doppler check and compares the window
+end with it only for a defined decimation code.
+
+The commit state machine computes its next state, cause, ready and refused
+values in one combinational block in which every arm and the default assign
+each of them, and the scan index of the check has a next value of its own. The
+reference written for equivalence therefore holds no x.
 
 The scan sequencer reads the active scan half through ``scan_rd_en_i`` and
 ``scan_rd_addr_i``. The entry is on ``scan_rd_data_o`` in the next cycle,
@@ -232,6 +241,15 @@ at 0 in every descriptor and sta_mask at 0 in its metadata. The sequencer
 relies on the commit check for the single zone, the non-empty mask, the zone's
 clear code flags and the absent Doppler flag, and asserts them at the start of
 every STA line.
+
+A compound line runs the member loop of a Doppler line with its looks. The
+last member is M - 1 with M from ``doppler_cfg_i.ensemble``, look m is due
+m T cycles after the first strobe, and a late look raises ``ev_pri_late_o``
+and holds ``pri_late_o`` to the trailer as a late member does. The line stays
+in flight until ``line_done_i``, which the packer gives after the flush of the
+Doppler processor, so the sequencer makes no assumption on the delay from the
+last look to the line done. At the start of every compound line it asserts
+what the commit check guarantees, no Doppler or STA flag and M from 2 to 16.
 
 5.3 Transmit generator
 ----------------------
@@ -462,14 +480,22 @@ payload and trailer beats into the output FIFO and drives the stream. It reads
 ``line_overrange_i`` and the last word's flags for the trailer.
 ``line_done_o`` pulses once per line with ``line_dropped_o`` and
 ``line_flags_o``. The payload word count and the admission size are N in RF
-mode, 2 N / D in IQ mode and 4 C / G on a Doppler line. The trailer takes the
-coded, paired and inverted masks from ``meta_i`` and the PRI-late flag from
-``pri_late_i`` with the last word.
+mode, 2 N / D in IQ mode, 4 C / G on a Doppler line and 2 C + M - 1 on a
+compound line. The trailer takes the coded, paired and inverted masks from
+``meta_i`` and the PRI-late flag from ``pri_late_i`` with the last word, on
+Doppler and compound lines alike.
 
 Header beat 0 bit 6 is ``meta_i.sta``. On an STA line header beat 1 bits 31:24
 hold ``meta_i.sta_mask`` in place of the sign of the position, in line and drop
 records alike. The mask is placed as it arrives, since the sequencer clears
 the bits of rings the build does not have.
+
+Header beat 0 bit 7 is ``meta_i.compound``, and on a compound line header
+beat 1 bits 31:24 hold M (``meta_i.ensemble``), in line and drop records
+alike. The payload of a compound line comes from the Doppler processor two
+words a cycle, the I and Q of a cell and then the phase words, with one word in
+the last cycle when M is even. The packer asserts the word counts, the total at
+the word with tag.last and last_member on every compound word.
 
 5.13 Doppler processor
 ----------------------
