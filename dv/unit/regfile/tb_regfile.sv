@@ -34,7 +34,7 @@ module tb_regfile
 
   // Block version in BUILD
   localparam int VERSION_MAJOR = 1;
-  localparam int VERSION_MINOR = 4;
+  localparam int VERSION_MINOR = 5;
 
   // Bits added for the Doppler ensemble
   localparam int PRI_LATE_BIT = 10;
@@ -48,6 +48,12 @@ module tb_regfile
   localparam logic [31:0] STA_RINGS = (1 << NUM_RINGS) - 1;
   localparam logic [31:0] STA_FIELDS = 32'h300 | STA_RINGS;
 
+  // Bits added for the compound line
+  localparam int COMPOUND_CAUSE = 10;
+  localparam int COMPOUND_MODE_BIT = 16;
+  localparam int COMPOUND_REG = 'h13C;
+  localparam logic [31:0] COMPOUND_FIELDS = 32'hF7FF_03FF;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -59,57 +65,58 @@ module tb_regfile
     forever #(HALF_PERIOD) clk = ~clk;
   end
 
-  logic         [  APB_ADDR_W-1:0]                         paddr;
-  logic                                                    psel;
-  logic                                                    penable;
-  logic                                                    pwrite;
-  logic         [  APB_DATA_W-1:0]                         pwdata;
-  logic         [APB_DATA_W/8-1:0]                         pstrb;
-  logic         [             2:0]                         pprot;
-  logic                                                    pready;
-  logic         [  APB_DATA_W-1:0]                         prdata;
-  logic                                                    pslverr;
-  logic                                                    irq;
-  line_cfg_t                                               line_cfg;
-  ring_cfg_t    [   NUM_RINGS-1:0]                         ring_cfg;
-  zone_cfg_t    [       ZONES-1:0]                         zone_cfg;
-  code_cfg_t    [       ZONES-1:0]                         code_cfg;
-  pattern_t     [    PATTERNS-1:0]                         pattern;
-  coef_t        [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
-  logic         [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
-  scan_cfg_t                                               scan_cfg;
-  doppler_cfg_t                                            doppler_cfg;
-  enc_cfg_t                                                enc_cfg;
-  logic                                                    scan_enable;
-  logic                                                    enc_preset;
-  logic                                                    tp_enable;
-  logic                                                    scan_rd_en;
-  logic         [ SCAN_ADDR_W-1:0]                         scan_rd_addr;
-  logic signed  [       POS_W-1:0]                         scan_rd_data;
-  logic                                                    commit_ready;
-  logic                                                    commit_apply;
-  logic                                                    commit_done;
-  logic                                                    commit_scan;
-  line_cfg_t                                               commit_line;
-  zone_cfg_t    [       ZONES-1:0]                         commit_zone;
-  scan_cfg_t                                               commit_scan_cfg;
-  logic                                                    commit_swap;
-  logic                                                    ev_fired;
-  logic                                                    ev_refused;
-  logic                                                    ev_illegal;
-  logic                                                    ev_focus;
-  logic                                                    ev_pri_late;
-  logic         [   NUM_RINGS-1:0]                         ev_tp_error;
-  logic                                                    line_done;
-  logic                                                    line_dropped;
-  line_flags_t                                             line_flags;
-  logic signed  [       POS_W-1:0]                         enc_position;
-  logic signed  [       POS_W-1:0]                         index_position;
-  logic         [            31:0]                         line_number;
-  logic         [            31:0]                         timestamp;
-  logic                                                    line_in_flight;
-  logic                                                    scan_armed;
-  logic                                                    reverse;
+  logic          [  APB_ADDR_W-1:0]                         paddr;
+  logic                                                     psel;
+  logic                                                     penable;
+  logic                                                     pwrite;
+  logic          [  APB_DATA_W-1:0]                         pwdata;
+  logic          [APB_DATA_W/8-1:0]                         pstrb;
+  logic          [             2:0]                         pprot;
+  logic                                                     pready;
+  logic          [  APB_DATA_W-1:0]                         prdata;
+  logic                                                     pslverr;
+  logic                                                     irq;
+  line_cfg_t                                                line_cfg;
+  ring_cfg_t     [   NUM_RINGS-1:0]                         ring_cfg;
+  zone_cfg_t     [       ZONES-1:0]                         zone_cfg;
+  code_cfg_t     [       ZONES-1:0]                         code_cfg;
+  pattern_t      [    PATTERNS-1:0]                         pattern;
+  coef_t         [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
+  logic          [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
+  scan_cfg_t                                                scan_cfg;
+  doppler_cfg_t                                             doppler_cfg;
+  compound_cfg_t                                            compound_cfg;
+  enc_cfg_t                                                 enc_cfg;
+  logic                                                     scan_enable;
+  logic                                                     enc_preset;
+  logic                                                     tp_enable;
+  logic                                                     scan_rd_en;
+  logic          [ SCAN_ADDR_W-1:0]                         scan_rd_addr;
+  logic signed   [       POS_W-1:0]                         scan_rd_data;
+  logic                                                     commit_ready;
+  logic                                                     commit_apply;
+  logic                                                     commit_done;
+  logic                                                     commit_scan;
+  line_cfg_t                                                commit_line;
+  zone_cfg_t     [       ZONES-1:0]                         commit_zone;
+  scan_cfg_t                                                commit_scan_cfg;
+  logic                                                     commit_swap;
+  logic                                                     ev_fired;
+  logic                                                     ev_refused;
+  logic                                                     ev_illegal;
+  logic                                                     ev_focus;
+  logic                                                     ev_pri_late;
+  logic          [   NUM_RINGS-1:0]                         ev_tp_error;
+  logic                                                     line_done;
+  logic                                                     line_dropped;
+  line_flags_t                                              line_flags;
+  logic signed   [       POS_W-1:0]                         enc_position;
+  logic signed   [       POS_W-1:0]                         index_position;
+  logic          [            31:0]                         line_number;
+  logic          [            31:0]                         timestamp;
+  logic                                                     line_in_flight;
+  logic                                                     scan_armed;
+  logic                                                     reverse;
 
   alb_regfile #(
       .NUM_RINGS(NUM_RINGS),
@@ -137,6 +144,7 @@ module tb_regfile
       .deskew_o         (deskew),
       .scan_cfg_o       (scan_cfg),
       .doppler_cfg_o    (doppler_cfg),
+      .compound_cfg_o   (compound_cfg),
       .enc_cfg_o        (enc_cfg),
       .scan_enable_o    (scan_enable),
       .enc_preset_o     (enc_preset),
@@ -220,7 +228,7 @@ module tb_regfile
         'h000C, 'h0054: return K_WO;
         'h0014: return K_W1C;
         'h0100, 'h0104, 'h0108, 'h010C, 'h0110, 'h0114, 'h0118, 'h011C: return K_SH;
-        'h0120, 'h0124, 'h0128, 'h012C, 'h0130, 'h0134, 'h0138: return K_SH;
+        'h0120, 'h0124, 'h0128, 'h012C, 'h0130, 'h0134, 'h0138, 'h013C: return K_SH;
         default: ;
       endcase
       if (addr >= 'h0060 && addr < 'h0080)
@@ -254,7 +262,7 @@ module tb_regfile
         'h002C: return 32'hF;
         'h0030: return 32'hFF;
         'h0100: return 32'h1FFF;
-        'h0104: return 32'h1131;
+        'h0104: return 32'h1_1131;
         'h0108: return 32'hFFFF;
         'h010C: return 32'hF;
         'h0110: return 32'hF_FFFF;
@@ -265,6 +273,7 @@ module tb_regfile
         'h0124: return 32'hF_FFFF;
         'h0128, 'h012C, 'h0130, 'h0134: return 32'hFFFF;
         'h0138: return STA_FIELDS;
+        'h013C: return COMPOUND_FIELDS;
         default: ;
       endcase
       if (addr >= 'h0140 && addr < 'h0160) return 32'h1F;
@@ -304,8 +313,8 @@ module tb_regfile
     bit          scan_dirty_m;
     bit          committed_dirty_m;
     bit          armed_m;
-    logic [ 9:0] cause_m;
-    logic [ 9:0] predicted_cause_m;
+    logic [10:0] cause_m;
+    logic [10:0] predicted_cause_m;
     logic [10:0] error_m;
     logic [31:0] cnt_m             [ COUNTERS];
     logic [15:0] tp_m              [NUM_RINGS];
@@ -383,9 +392,29 @@ module tb_regfile
       return zones != 1;
     endfunction
 
+    // Compound rule, applied only to a line with LINE_MODE.COMPOUND set. A
+    // reserved decimation code leaves the window end against C to MODE.
+    function bit compound_refused();
+      logic [31:0] mode;
+      logic [31:0] fields;
+      int          members;
+      int          cells;
+      mode    = shadow_m['h104/4];
+      fields  = shadow_m[COMPOUND_REG/4];
+      members = shadow_m['h120/4][4:0];
+      if (!mode[COMPOUND_MODE_BIT]) return 0;
+      if (!mode[0] || mode[5:4] == 2'd0) return 1;
+      if (members < 2 || members > 16) return 1;
+      if (fields[26:16] <= fields[9:0] || fields[30:28] > 5) return 1;
+      if (mode[8] || mode[STA_MODE_BIT]) return 1;
+      if (mode[5:4] == 2'd3) return 0;
+      cells = shadow_m['h100/4] / ((mode[5:4] == 2'd1) ? 4 : 8);
+      return int'(fields[26:16]) > cells;
+    endfunction
+
     // Commit checks of the specification, on the shadow copy of the model
-    function logic [9:0] model_causes();
-      logic [ 9:0] cause;
+    function logic [10:0] model_causes();
+      logic [10:0] cause;
       int          samples;
       int          mask;
       int          fired;
@@ -446,8 +475,9 @@ module tb_regfile
         if (sag < -4096 || sag > 4095 || !((rho == 0 && sag <= 0) || rho >= (1 << 20)))
           cause[6] = 1;
       end
-      cause[DOPPLER_CAUSE] = doppler_refused();
-      cause[STA_CAUSE]     = sta_refused();
+      cause[DOPPLER_CAUSE]  = doppler_refused();
+      cause[STA_CAUSE]      = sta_refused();
+      cause[COMPOUND_CAUSE] = compound_refused();
       return cause;
     endfunction
 
@@ -529,15 +559,16 @@ module tb_regfile
   // ===========================================================================
   // Expected active outputs
   // ===========================================================================
-  line_cfg_t                                            exp_line;
-  ring_cfg_t    [NUM_RINGS-1:0]                         exp_ring;
-  zone_cfg_t    [    ZONES-1:0]                         exp_zone;
-  code_cfg_t    [    ZONES-1:0]                         exp_code;
-  pattern_t     [ PATTERNS-1:0]                         exp_pattern;
-  coef_t        [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] exp_fir;
-  logic         [NUM_RINGS-1:0][DESKEW_W-1:0]           exp_deskew;
-  scan_cfg_t                                            exp_scan_cfg;
-  doppler_cfg_t                                         exp_doppler;
+  line_cfg_t                                             exp_line;
+  ring_cfg_t     [NUM_RINGS-1:0]                         exp_ring;
+  zone_cfg_t     [    ZONES-1:0]                         exp_zone;
+  code_cfg_t     [    ZONES-1:0]                         exp_code;
+  pattern_t      [ PATTERNS-1:0]                         exp_pattern;
+  coef_t         [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] exp_fir;
+  logic          [NUM_RINGS-1:0][DESKEW_W-1:0]           exp_deskew;
+  scan_cfg_t                                             exp_scan_cfg;
+  doppler_cfg_t                                          exp_doppler;
+  compound_cfg_t                                         exp_compound;
 
   function automatic logic [15:0] ramp_increment(int length);
     return (length == 0) ? 16'd0 : 16'(32768 / length);
@@ -557,7 +588,17 @@ module tb_regfile
     line.sta         = map['h104/4][STA_MODE_BIT];
     line.sta_mask    = map[LINE_STA/4][7:0];
     line.sta_shift   = map[LINE_STA/4][9:8];
+    line.compound    = map['h104/4][COMPOUND_MODE_BIT];
     return line;
+  endfunction
+
+  function automatic compound_cfg_t compound_of(input logic [31:0] map[MAP_WORDS]);
+    compound_cfg_t compound;
+    compound.win_start  = map[COMPOUND_REG/4][9:0];
+    compound.win_end    = map[COMPOUND_REG/4][26:16];
+    compound.shift      = map[COMPOUND_REG/4][30:28];
+    compound.rotate_off = map[COMPOUND_REG/4][31];
+    return compound;
   endfunction
 
   function automatic scan_cfg_t scan_cfg_of(input logic [31:0] map[MAP_WORDS]);
@@ -593,6 +634,7 @@ module tb_regfile
     exp_line     = line_of(m.active_m);
     exp_scan_cfg = scan_cfg_of(m.active_m);
     exp_doppler  = doppler_of(m.active_m);
+    exp_compound = compound_of(m.active_m);
     for (int r = 0; r < NUM_RINGS; r++) begin
       exp_deskew[r]          = m.active_m[('h140+4*r)/4][4:0];
       exp_ring[r].rho_sq     = m.active_m[('h200+16*r)/4][23:0];
@@ -713,6 +755,8 @@ module tb_regfile
             "scan_cfg_o %h, expected %h", scan_cfg, exp_scan_cfg));
       check(doppler_cfg === exp_doppler, $sformatf(
             "doppler_cfg_o %h, expected %h", doppler_cfg, exp_doppler));
+      check(compound_cfg === exp_compound, $sformatf(
+            "compound_cfg_o %h, expected %h", compound_cfg, exp_compound));
       check(
           scan_enable === m.shadow_m['h08/4][0] && enc_cfg.index_preset === m.shadow_m['h08/4][1] &&
                 tp_enable === m.shadow_m['h08/4][2],
@@ -1105,7 +1149,7 @@ module tb_regfile
     check((m.predicted_cause_m != '0) == refused, $sformatf(
           "commit %s with causes %b, predicted causes %b",
           refused ? "refused" : "ready",
-          refused ? last_rdata[9:0] : 10'b0,
+          refused ? last_rdata[10:0] : 11'b0,
           m.predicted_cause_m
           ));
     if (refused) begin
@@ -1130,7 +1174,7 @@ module tb_regfile
     end
   endtask
 
-  task automatic commit_expect_refusal(logic [9:0] cause_bit, string what);
+  task automatic commit_expect_refusal(logic [10:0] cause_bit, string what);
     bit refused;
     int cycles;
     commit_and_wait(refused, cycles);
@@ -1172,6 +1216,7 @@ module tb_regfile
     check(last_rdata === 32'h0, $sformatf("LINE_STA reads %h after reset", last_rdata));
     apb_read('h104);
     check(last_rdata[STA_MODE_BIT] === 1'b0, "LINE_MODE.STA set after reset");
+    compound_reset_checks();
   endtask
 
   task automatic test_map_sweep();
@@ -2345,7 +2390,7 @@ module tb_regfile
   localparam int MODE_IQ_BY_4 = 'h011;
   localparam int MODE_IQ_BY_8 = 'h021;
   localparam int MODE_DOPPLER = 'h100;
-  localparam logic [9:0] CAUSE_DOPPLER_ONLY = 10'h100;
+  localparam logic [10:0] CAUSE_DOPPLER_ONLY = 11'h100;
 
   int doppler_changes;
   int doppler_change_cycle;
@@ -2373,7 +2418,7 @@ module tb_regfile
   // One line setting, committed and expected to be refused with exactly
   // causes, or applied when causes is 0
   task automatic expect_doppler(int samples, int mode, int members, int gate, int wall,
-                                logic [9:0] causes, string what);
+                                logic [10:0] causes, string what);
     int           cycles;
     int           changes;
     bit           refused;
@@ -2458,12 +2503,8 @@ module tb_regfile
     apb_read('h104);
     check(last_rdata[8] === 1'b1, "LINE_MODE.DOPPLER not set through byte 1");
 
-    // Byte addresses inside the words, and the holes before DESKEW
+    // Byte addresses inside the words
     foreach (addrs[i]) apb_read(addrs[i] | $urandom_range(3, 1));
-    apb_write('h13C, $urandom());
-    check(last_err === 1'b1, "write to 0x13C without PSLVERR");
-    apb_read('h13C);
-    check(last_err === 1'b1, "read of 0x13C without PSLVERR");
 
     // Locked while armed, whatever the fields hold
     apb_write('h104, MODE_IQ_BY_8);
@@ -2587,11 +2628,11 @@ module tb_regfile
   // Synthetic transmit aperture
   // ---------------------------------------------------------------------------
   localparam int MODE_STA = 1 << STA_MODE_BIT;
-  localparam logic [9:0] CAUSE_STA_ONLY = 10'h200;
-  localparam logic [9:0] CAUSE_EMPTY_MASK = 10'h001;
-  localparam logic [9:0] CAUSE_LENGTH = 10'h008;
-  localparam logic [9:0] CAUSE_MODE = 10'h010;
-  localparam logic [9:0] CAUSE_CODE = 10'h080;
+  localparam logic [10:0] CAUSE_STA_ONLY = 11'h200;
+  localparam logic [10:0] CAUSE_EMPTY_MASK = 11'h001;
+  localparam logic [10:0] CAUSE_LENGTH = 11'h008;
+  localparam logic [10:0] CAUSE_MODE = 11'h010;
+  localparam logic [10:0] CAUSE_CODE = 11'h080;
   localparam int STA_FIELD_COUNT = 3;
 
   // Changes of the flag, the mask and the shift on line_cfg_o
@@ -2634,7 +2675,7 @@ module tb_regfile
   endtask
 
   // Commits the shadow set, expecting exactly causes, or an apply for 0
-  task automatic expect_sta(logic [9:0] causes, string what);
+  task automatic expect_sta(logic [10:0] causes, string what);
     int        cycles;
     bit        refused;
     line_cfg_t active_before;
@@ -2999,6 +3040,11 @@ module tb_regfile
     apb_write('h0014, ERROR_ALL);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Compound line
+  // ---------------------------------------------------------------------------
+  `include "tb_regfile_compound.svh"
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -3060,6 +3106,9 @@ module tb_regfile
     test_sta_registers();
     test_sta_causes();
     test_sta_random();
+    test_compound_registers();
+    test_compound_causes();
+    test_compound_random();
     test_pri_late();
     test_in_flight();
     test_back_to_back();
