@@ -118,38 +118,53 @@ module tb_packer
     logic [MAX_RINGS-1:0] mask;
   } sta_record_t;
 
-  beat_t       expected_beats                      [$];
-  done_t       expected_done                       [$];
-  int          cycle = 0;
-  int          passed = 0;
-  int          failed = 0;
-  int          consumed = 0;
-  int          promised = 0;
-  int          promised_next = 0;
-  int          lines_admitted = 0;
-  int          lines_dropped = 0;
-  int          credit_low_cycles = 0;
-  int          most_firings = 0;
-  int          inverted_admitted = 0;
-  int          inverted_dropped = 0;
-  int          most_inverted_firings = 0;
-  int          doppler_admitted = 0;
-  int          doppler_dropped = 0;
-  int          late_records = 0;
-  int          most_members = 0;
-  bit          doppler_shapes                      [4] [4];
-  int          sta_admitted = 0;
-  int          sta_dropped = 0;
-  int          sta_single_ring = 0;
-  int          sta_iq_records = 0;
-  int          sta_headers_read = 0;
-  int          sta_records_reset = 0;
-  int          other_headers_read = 0;
-  bit          sta_outer_ring = 1'b0;
-  bit          sta_all_rings = 1'b0;
-  sta_record_t expected_sta                        [$];
-  ready_e      ready_mode = READY_ALWAYS;
-  string       line_text = "before the first line";
+  typedef struct {
+    logic [31:0] line_number;
+    int          looks;
+    int          words;
+  } compound_record_t;
+
+  beat_t            expected_beats                      [$];
+  done_t            expected_done                       [$];
+  int               cycle = 0;
+  int               passed = 0;
+  int               failed = 0;
+  int               consumed = 0;
+  int               promised = 0;
+  int               promised_next = 0;
+  int               lines_admitted = 0;
+  int               lines_dropped = 0;
+  int               credit_low_cycles = 0;
+  int               most_firings = 0;
+  int               inverted_admitted = 0;
+  int               inverted_dropped = 0;
+  int               most_inverted_firings = 0;
+  int               doppler_admitted = 0;
+  int               doppler_dropped = 0;
+  int               late_records = 0;
+  int               most_members = 0;
+  bit               doppler_shapes                      [4] [4];
+  int               sta_admitted = 0;
+  int               sta_dropped = 0;
+  int               sta_single_ring = 0;
+  int               sta_iq_records = 0;
+  int               sta_headers_read = 0;
+  int               sta_records_reset = 0;
+  int               other_headers_read = 0;
+  bit               sta_outer_ring = 1'b0;
+  bit               sta_all_rings = 1'b0;
+  sta_record_t      expected_sta                        [$];
+  int               compound_admitted = 0;
+  int               compound_dropped = 0;
+  int               compound_late = 0;
+  int               compound_headers_read = 0;
+  int               compound_drops_read = 0;
+  int               compound_records_reset = 0;
+  int               most_looks = 0;
+  bit               compound_shapes                     [2] [2];
+  compound_record_t expected_compound                   [$];
+  ready_e           ready_mode = READY_ALWAYS;
+  string            line_text = "before the first line";
 
   function automatic int record_beats(int words);
     return RECORD_HDR + (PAYLOAD_W * words + AXIS_W - 1) / AXIS_W + 1;
@@ -163,12 +178,13 @@ module tb_packer
     endcase
   endfunction
 
-  // Payload words of a line, 2N/D in IQ mode and 4C/G with C = N/D in a
-  // Doppler line
+  // Payload words of a line, 2N/D in IQ mode, 4C/G with C = N/D in a
+  // Doppler line and 2C + M - 1 in a compound line
   function automatic int payload_words(line_meta_t meta);
     int cells = int'(meta.samples) / decimation(meta.decim);
     if (meta.mode == MODE_RF) return int'(meta.samples);
     if (meta.doppler) return DOP_WORDS * cells / (1 << meta.gate);
+    if (meta.compound) return 2 * cells + int'(meta.ensemble) - 1;
     return 2 * cells;
   endfunction
 
@@ -184,6 +200,7 @@ module tb_packer
     beat.data[4] = meta.mode;
     beat.data[5] = meta.doppler;
     beat.data[6] = meta.sta;
+    beat.data[7] = meta.compound;
     beat.data[11:8] = meta.zone_mask;
     beat.data[12] = meta.reverse;
     beat.data[31:16] = admitted ? 16'(count) : 16'd0;
@@ -194,10 +211,14 @@ module tb_packer
     beat.data = '0;
     beat.data[23:0] = meta.position;
     beat.data[31:24] = meta.sta ? meta.sta_mask : {8{meta.position[POS_W-1]}};
+    if (meta.compound) beat.data[31:24] = 8'(meta.ensemble);
     beat.data[63:32] = meta.timestamp;
     beat.last = !admitted;
     expected_beats.push_back(beat);
     if (meta.sta) expected_sta.push_back('{meta.line_number, meta.sta_mask});
+    if (meta.compound) begin
+      expected_compound.push_back('{meta.line_number, int'(meta.ensemble), admitted ? count : 0});
+    end
     if (!admitted) return;
 
     for (int b = 0; b < payload_beats; b++) begin
@@ -240,15 +261,42 @@ module tb_packer
   // Header fields read back from the stream bits, as a consumer decodes them
   int          record_beat = 0;
   bit          header_sta;
+  bit          header_compound;
+  logic [ 3:0] header_type;
+  logic [15:0] header_count;
   logic [31:0] header_line;
 
   task automatic read_header(logic [AXIS_W-1:0] data, logic last);
-    sta_record_t want;
+    sta_record_t      want;
+    compound_record_t want_compound;
     if (record_beat == 0) begin
-      header_sta  = data[6];
-      header_line = data[63:32];
+      header_sta      = data[6];
+      header_compound = data[7];
+      header_type     = data[3:0];
+      header_count    = data[31:16];
+      header_line     = data[63:32];
       check(header_sta == (expected_sta.size() != 0 && expected_sta[0].line_number == header_line),
             $sformatf("header STA bit %0d of line %0d", header_sta, header_line));
+      check(
+          header_compound == (expected_compound.size() != 0 &&
+                                expected_compound[0].line_number == header_line),
+          $sformatf("header compound bit %0d of line %0d", header_compound, header_line));
+    end else if (record_beat == 1 && header_compound && expected_compound.size() != 0) begin
+      want_compound = expected_compound.pop_front();
+      check(
+          header_type == ((want_compound.words != 0) ? REC_LINE : REC_DROP) &&
+                header_count == 16'(want_compound.words) && data[31:24] == 8'(want_compound.looks),
+          $sformatf(
+          "line %0d: compound header type %0d, %0d words, M %0d, expected %0d words and M %0d",
+          header_line,
+          header_type,
+          header_count,
+          data[31:24],
+          want_compound.words,
+          want_compound.looks
+          ));
+      compound_headers_read++;
+      if (header_type == REC_DROP) compound_drops_read++;
     end else if (record_beat == 1 && header_sta && expected_sta.size() != 0) begin
       want = expected_sta.pop_front();
       check(data[31:24] == want.mask, $sformatf(
@@ -371,6 +419,8 @@ module tb_packer
     expected_done.delete();
     sta_records_reset += expected_sta.size();
     expected_sta.delete();
+    compound_records_reset += expected_compound.size();
+    expected_compound.delete();
     consumed = 0;
     promised = 0;
     promised_next = 0;
@@ -392,11 +442,16 @@ module tb_packer
   // after the next line-first strobe. A non-zero transmit mask makes an STA
   // line, which fires one uncoded zone once from each ring of the mask in
   // ascending order. Other lines carry a stale mask in their metadata.
-  task automatic run_line(
-      int samples, int firings = 1, int reset_word = -1, bit back_to_back = 1'b0,
-      mode_e mode = MODE_RF, decim_e decim = DECIM_2, logic [ZONES-1:0] zones = '0,
-      logic [ZONES-1:0] pairs = '0, logic [ZONES-1:0] inverts = '0, int members = 0,
-      logic [GATE_W-1:0] gate = '0, bit late = 1'b0, logic [MAX_RINGS-1:0] sta_mask = '0);
+  // A non-zero look count makes a compound line of that many members. Its
+  // 2C + M - 1 words follow the last look without a gap, I and Q of a cell
+  // in one cycle, then the phase words two a cycle, the last one alone when
+  // M is even. Other lines carry a stale look count.
+  task automatic run_line(int samples, int firings = 1, int reset_word = -1,
+                          bit back_to_back = 1'b0, mode_e mode = MODE_RF, decim_e decim = DECIM_2,
+                          logic [ZONES-1:0] zones = '0, logic [ZONES-1:0] pairs = '0,
+                          logic [ZONES-1:0] inverts = '0, int members = 0,
+                          logic [GATE_W-1:0] gate = '0, bit late = 1'b0,
+                          logic [MAX_RINGS-1:0] sta_mask = '0, int looks = 0);
     line_meta_t                  meta;
     fire_t                       pattern     [ $];
     fire_t                       strobes     [ $];
@@ -417,12 +472,15 @@ module tb_packer
     logic        [        159:0] noise;
     string                       kind;
     bit                          sta;
+    bit                          compound;
+    int                          cells;
 
     while (!credit_o) @(negedge clk_i);
 
     sta = sta_mask != '0;
     doppler = members != 0;
-    ensemble = doppler ? members : 1;
+    compound = looks != 0;
+    ensemble = doppler ? members : (compound ? looks : 1);
     group = (SPC < DOP_WORDS) ? SPC : DOP_WORDS;
 
     meta = '0;
@@ -438,8 +496,10 @@ module tb_packer
     if (sta) meta.coded_mask = '0;
     meta.sta = sta;
     meta.sta_mask = sta ? sta_mask : meta.timestamp[31:24];
-    meta.mode = doppler ? MODE_IQ : mode;
+    meta.mode = (doppler || compound) ? MODE_IQ : mode;
     meta.doppler = doppler;
+    meta.compound = compound;
+    meta.ensemble = compound ? ENSEMBLE_W'(looks) : ENSEMBLE_W'(rnd());
     meta.decim = (meta.mode == MODE_IQ) ? decim : decim_e'(rnd() % 3);
     meta.gate = doppler ? gate : GATE_W'(rnd());
     meta.samples = DEPTH_W'(samples);
@@ -447,6 +507,10 @@ module tb_packer
     need = record_beats(total);
     if (doppler) begin
       for (int w = 0; w < total / group; w++) chunk.push_back(group);
+    end else if (compound) begin
+      cells = samples / decimation(decim);
+      for (int c = 0; c < cells; c++) chunk.push_back(2);
+      for (int left = looks - 1; left > 0; left -= 2) chunk.push_back((left > 1) ? 2 : 1);
     end else if (mode == MODE_RF) begin
       for (int w = 0; w < samples / SPC; w++) chunk.push_back(SPC);
     end else begin
@@ -499,7 +563,8 @@ module tb_packer
     if (meta.inverted_mask != '0 && firings > most_inverted_firings) begin
       most_inverted_firings = firings;
     end
-    if (ensemble > most_members) most_members = ensemble;
+    if (doppler && ensemble > most_members) most_members = ensemble;
+    if (compound && looks > most_looks) most_looks = looks;
 
     // Every member repeats them
     for (int m = 0; m < ensemble; m++) begin
@@ -513,7 +578,7 @@ module tb_packer
         strobes.push_back(strobe);
       end
     end
-    late_member = (doppler && late) ? rnd_range(1, ensemble - 1) : -1;
+    late_member = ((doppler || compound) && late) ? rnd_range(1, ensemble - 1) : -1;
 
     kind = "RF";
     if (meta.mode == MODE_IQ) kind = $sformatf("IQ by %0d", decimation(meta.decim));
@@ -521,6 +586,7 @@ module tb_packer
       kind = $sformatf("%s, Doppler G %0d M %0d%s", kind, 1 << gate, ensemble, late ? " late" : "");
     end
     if (sta) kind = $sformatf("%s, STA mask %b", kind, sta_mask);
+    if (compound) kind = $sformatf("%s, compound M %0d%s", kind, looks, late ? " late" : "");
     line_text = $sformatf(
         "line %0d, %s, N %0d, %0d payload words, %0d firings",
         meta.line_number,
@@ -541,7 +607,7 @@ module tb_packer
 
     // Earlier firings and members of the line produce no words here
     for (int j = 1; j < strobes.size(); j++) begin
-      repeat (rnd_range(1, doppler ? 12 : 40)) @(negedge clk_i);
+      repeat (rnd_range(1, (doppler || compound) ? 12 : 40)) @(negedge clk_i);
       fire_i = strobes[j];
       if (strobes[j].first && int'(strobes[j].member) == late_member) pri_late_i = 1'b1;
       @(negedge clk_i);
@@ -553,6 +619,9 @@ module tb_packer
     word_range = new[words];
     word_sat = new[words];
     foreach (payload[i]) payload[i] = PAYLOAD_W'(rnd());
+
+    // phase words of a compound line hold Theta in bits 15:0
+    if (compound) for (int i = total - looks + 1; i < total; i++) payload[i][17:16] = 2'b00;
     foreach (word_range[w]) begin
       word_range[w] = 1'(rnd());
       word_sat[w]   = 1'(rnd());
@@ -568,7 +637,8 @@ module tb_packer
         apply_reset();
         return;
       end
-      if (meta.mode == MODE_IQ && w != 0 && (!doppler || (w * group) % DOP_WORDS == 0)) begin
+      if (meta.mode == MODE_IQ && w != 0 && !compound && (!doppler || (w * group) % DOP_WORDS == 0))
+      begin
         idle_inputs();
         in_data_i = {SPC{BEAM_W'(rnd())}};
         repeat (rnd() % 3) @(negedge clk_i);
@@ -599,6 +669,12 @@ module tb_packer
           if (late) late_records++;
         end
         if (doppler && !admitted) doppler_dropped++;
+        if (compound && admitted) begin
+          compound_admitted++;
+          compound_shapes[decim==DECIM_8][looks%2] = 1'b1;
+          if (late) compound_late++;
+        end
+        if (compound && !admitted) compound_dropped++;
         if (sta && admitted) sta_admitted++;
         if (sta && !admitted) sta_dropped++;
         if (sta && admitted && meta.mode == MODE_IQ) sta_iq_records++;
@@ -644,6 +720,19 @@ module tb_packer
     zone = ZONES'(1) << (rnd() % ZONES);
     run_line(samples, 1, reset_word, back_to_back, mode, decim, zone, '0, '0, 0, '0, 1'b0, mask);
   endtask
+
+  // Compound line of plain firings, or of the given zones with random pairs
+  // and inversions
+  task automatic run_compound_line(int samples, decim_e decim, int looks, bit late = 1'b0,
+                                   int firings = 1, logic [ZONES-1:0] zones = '0,
+                                   bit back_to_back = 1'b1, int reset_word = -1);
+    run_line(samples, firings, reset_word, back_to_back, MODE_IQ, decim, zones, ZONES'(rnd()),
+             ZONES'(rnd()), 0, '0, late, '0, looks);
+  endtask
+
+  function automatic decim_e random_compound_decim();
+    return (rnd() % 2 == 0) ? DECIM_4 : DECIM_8;
+  endfunction
 
   function automatic logic [MAX_RINGS-1:0] random_sta_mask();
     return MAX_RINGS'(rnd_range(1, (1 << NUM_RINGS) - 1));
@@ -775,6 +864,35 @@ module tb_packer
     end
     drain();
 
+    // Compound lines of both factors and both parities of M, between lines of
+    // every other kind. M = 2 ends on one phase word alone, M = 3 on two.
+    ready_mode = READY_RANDOM;
+    run_compound_line(LINE_MIN, DECIM_8, 2);
+    run_compound_line(LINE_MIN, DECIM_4, 3, 1'b1);
+    run_compound_line(1040, DECIM_8, MEMBERS_MAX, 1'b1, 2);
+    run_line(LINE_MIN, 2, -1, 1'b1);
+    run_compound_line(2048, DECIM_4, 7, 1'b0, 1, 4'b0110, 1'b0);
+    run_line(LINE_MIN, 1, -1, 1'b1, MODE_IQ, DECIM_8, '0, '0, '0, 3, 2'd1, 1'b1);
+    run_compound_line(LINE_MIN, DECIM_8, 4, 1'b1);
+    run_sta_line(1040, all_rings, MODE_IQ, DECIM_4);
+    run_compound_line(1040, DECIM_4, 10);
+    run_line(1040, 1, -1, 1'b1, MODE_IQ, DECIM_2);
+    for (int n = 0; n < 8; n++) begin
+      run_compound_line(random_samples(), random_compound_decim(), rnd_range(2, MEMBERS_MAX),
+                        1'(rnd()), rnd_range(1, 2), '0, 1'(rnd()));
+    end
+    drain();
+
+    // The largest record, 2,063 words from 16 looks of eight firings, at full
+    // rate and then under random ready
+    ready_mode = READY_ALWAYS;
+    run_line(LINE_MAX, 0, -1, 1'b1, MODE_IQ, DECIM_4, 4'b1111, 4'b1010, 4'b0101, 0, '0, 1'b1, '0,
+             MEMBERS_MAX);
+    ready_mode = READY_RANDOM;
+    run_line(LINE_MAX, 0, -1, 1'b1, MODE_IQ, DECIM_4, 4'b1111, 4'b1111, 4'b0000, 0, '0, 1'b0, '0,
+             MEMBERS_MAX - 1);
+    drain();
+
     // Full stop that fills the FIFO, drops whole lines and runs out of credit
     ready_mode = READY_STOP;
     run_line(LINE_MAX);
@@ -789,6 +907,13 @@ module tb_packer
     dropped = sta_dropped;
     run_sta_line(LINE_MAX, MAX_RINGS'(8'b0000_1010), MODE_RF, DECIM_2, 1'b0);
     check(sta_dropped == dropped + 1, "the STA line after a full stop must be dropped");
+    dropped = compound_dropped;
+    run_compound_line(LINE_MAX, DECIM_4, 5, 1'b1, 1, '0, 1'b0);
+    check(compound_dropped == dropped + 1, "the compound line after a full stop must be dropped");
+    dropped = compound_dropped;
+    run_compound_line(LINE_MIN, DECIM_8, 16, 1'b0, 2, '0, 1'b1);
+    check(compound_dropped == dropped + 1,
+          "the short compound line after a full stop must be dropped");
     while (credit_o) run_line(LINE_MIN, 1, -1, 1'b1);
     repeat (200) @(negedge clk_i);
     check(!credit_o && FIFO_BEATS - (promised - consumed) < RECORD_HDR,
@@ -827,6 +952,15 @@ module tb_packer
     run_sta_line(LINE_MIN, all_rings);
     run_line(LINE_MIN);
     drain();
+    ready_mode = READY_STOP;
+    run_compound_line(LINE_MIN, DECIM_8, 4);
+    run_compound_line(1040, DECIM_4, 9, 1'b1, 1, '0, 1'b1, 1040 / 4 + 2);
+    ready_mode = READY_RANDOM;
+    run_compound_line(LINE_MIN, DECIM_4, 6);
+    run_compound_line(2048, DECIM_8, 3, 1'b0, 1, '0, 1'b1, 17);
+    run_compound_line(LINE_MIN, DECIM_8, 2);
+    run_line(LINE_MIN);
+    drain();
 
     // Random lines of every kind with random stops
     for (int n = 0; n < RANDOM_LINES; n++) begin
@@ -843,6 +977,9 @@ module tb_packer
         gate  = GATE_W'(rnd());
         run_line(doppler_samples(decim, gate), firings, -1, 1'(rnd()), MODE_IQ, decim, zones,
                  ZONES'(rnd()), ZONES'(rnd()), rnd_range(2, MEMBERS_MAX), gate, 1'(rnd()));
+      end else if (rnd() % 4 == 0) begin
+        run_compound_line(samples, random_compound_decim(), rnd_range(2, MEMBERS_MAX), 1'(rnd()),
+                          firings, zones, 1'(rnd()));
       end else if (rnd() % 3 == 0) begin
         run_sta_line(samples, random_sta_mask(), mode_e'(rnd() % 2), decim_e'(rnd() % 3),
                      1'(rnd()));
@@ -899,6 +1036,36 @@ module tb_packer
         expected_sta.size(),
         other_headers_read
         ));
+    check(
+        compound_admitted > 0 && compound_dropped > 0 && compound_late > 0 &&
+              most_looks == MEMBERS_MAX,
+        $sformatf(
+        "coverage: compound lines %0d admitted, %0d dropped, %0d late, up to %0d looks",
+        compound_admitted,
+        compound_dropped,
+        compound_late,
+        most_looks
+        ));
+    check(
+        compound_headers_read + compound_records_reset == compound_admitted + compound_dropped &&
+          expected_compound.size() == 0 && compound_drops_read > 0,
+        $sformatf(
+        "compound headers read %0d of %0d (%0d drops), %0d lost to a reset, %0d left",
+        compound_headers_read,
+        compound_admitted + compound_dropped,
+        compound_drops_read,
+        compound_records_reset,
+        expected_compound.size()
+        ));
+    for (int d = 0; d < 2; d++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        check(compound_shapes[d][parity], $sformatf(
+              "coverage: no compound record with D %0d and M %s",
+              (d == 0) ? 4 : 8,
+              (parity == 0) ? "even" : "odd"
+              ));
+      end
+    end
     for (int d = 1; d <= 2; d++) begin
       for (int g = 0; g < 4; g++) begin
         check(doppler_shapes[d][g], $sformatf(
@@ -908,6 +1075,8 @@ module tb_packer
     $display("tb_packer: %0d lines admitted, %0d dropped", lines_admitted, lines_dropped);
     $display("tb_packer: %0d STA lines admitted, %0d dropped, %0d STA headers read back",
              sta_admitted, sta_dropped, sta_headers_read);
+    $display("tb_packer: %0d compound lines admitted, %0d dropped, %0d compound headers read back",
+             compound_admitted, compound_dropped, compound_headers_read);
     $display("tb_packer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
