@@ -382,9 +382,9 @@ module tb_scan
     return firings;
   endfunction
 
-  // Members of a line, one for a line without the Doppler flag
+  // Members of a line, one for a line without the Doppler or compound flag
   function automatic int members_of(cfg_set_t cfg);
-    return cfg.line.doppler ? int'(cfg.doppler.ensemble) : 1;
+    return (cfg.line.doppler || cfg.line.compound) ? int'(cfg.doppler.ensemble) : 1;
   endfunction
 
   // Cycles from one member's first strobe to the next one's by the dead-time
@@ -435,6 +435,8 @@ module tb_scan
     first.meta.samples = model_cfg.line.samples;
     first.meta.sta = model_cfg.line.sta;
     first.meta.sta_mask = model_cfg.line.sta ? build_rings(model_cfg.line.sta_mask) : '0;
+    first.meta.compound = model_cfg.line.compound;
+    first.meta.ensemble = model_cfg.line.compound ? model_cfg.doppler.ensemble : '0;
     for (int z = 0; z < ZONES; z++) begin
       first.meta.coded_mask[z] = model_cfg.line.zone_mask[z] && zone_coded(z);
       first.meta.paired_mask[z] = model_cfg.line.zone_mask[z] && zone_paired(z);
@@ -591,6 +593,8 @@ module tb_scan
     end
     if (expected.size() != 0 && expected[0].at == c) begin
       want = expected.pop_front();
+      // M in the metadata belongs to compound lines, other lines may carry any value
+      if (!want.meta.compound) want.meta.ensemble = meta.ensemble;
       check(fire == want.fire, $sformatf("fire expected %p seen %p", want.fire, fire));
       seen_fires.push_back(fire);
       check(ev_fired == want.fire.line_first, "ev_fired must pulse with the line's first strobe");
@@ -2491,6 +2495,8 @@ module tb_scan
     checkpoint("table end");
   endtask
 
+  `include "tb_scan_compound.svh"
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -2529,6 +2535,7 @@ module tb_scan
     case_doppler_timing();
     case_doppler_shots();
     case_doppler_refusals();
+    case_compound();
     case_sta_masks();
     case_sta_refusals();
     case_sta_alternate();
