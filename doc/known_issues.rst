@@ -65,7 +65,5 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make coverage`` counts six case arms of the slot and flush functions of ``alb_iq_decim`` and three of the chip-sign function of ``alb_tx_gen`` as not reached, although ``tb_iq`` runs every decimation factor bit for bit and ``tb_tx`` checks positive, negative and zero chips.
    * - The encoder decoder counts a step that it must still adopt after a reset
      - A step first sampled 15 or 16 cycles after the reset is released reaches the decoder 31 or 32 cycles after the release, inside the 32 cycles in which the decoder adopts levels without counting (interface specification, section 6.1), and the reference model adopts it. The block counts it, while a step first sampled 14 cycles after the release is adopted. ``sta_reset_encoder`` therefore fails in both builds and is listed in ``dv/known_failures.txt``.
-   * - No top-level test raises an ADC overrange in one firing of an STA line alone
-     - The overrange mask of an STA record is the OR over every firing, outside blanking (interface specification, section 4.18). The STA echoes stay below the ADC limit, and the STA reset tests raise overrange flags at random in every firing, so a planted fault that keeps only the last firing's mask passed every STA top-level test and was caught only by the ingest unit test.
    * - CI runs past half an hour
      - ``.ci/run`` took 42 minutes on a clean clone of this revision on an 8-core machine with little other work. ``make test`` took 39 of them, 32 in its two top-level Verilator builds, which run side by side, and 8 in the 200 top-level Verilator runs after them. A run of the revision before the STA reset, scan and data tests took 113 minutes while six other simulation jobs shared the machine, close to the two-hour limit of a CI run.

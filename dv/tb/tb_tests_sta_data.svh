@@ -476,6 +476,105 @@ task automatic test_sta_data_edge_echoes();
 endtask
 
 // ---------------------------------------------------------------------------
+// Overrange in one firing
+// ---------------------------------------------------------------------------
+// An echo past full scale on one receiving ring of one firing. Its peak
+// clips a few samples with the overrange flag, and the firing's other rings
+// and the line's other firings stay far below full scale.
+localparam real STA_DATA_CLIP = 3000.0;
+
+// One STA line from the shadow with the echo placed at acquisition index
+// `position` of ring `ring` in firing `firing` once the line has fired. The
+// trailer mask, CNT_OVERRANGE and ERROR.OVERRANGE must show the ring alone
+// when `flagged` is set and nothing otherwise, as the reference model does.
+task automatic sta_data_clip_case(string what, int firing, int ring, int position, bit flagged);
+  int fired, dropped, count_before, count_after, refused;
+  int fired_before = fired_log.size();
+  int model_before = overrange_lines;
+  logic [31:0] error;
+  longint words[];
+  logic [63:0] trailer;
+  u_apb.write(REG_ERROR, 32'(1 << ERR_BITS) - 1);
+  u_apb.bf_status(fired, dropped, count_before, refused);
+  fork
+    begin
+      tb_line line;
+      tb_firing target;
+      wait (fired_log.size() > fired_before);
+      line   = fired_log[fired_before];
+      target = line.firings[firing];
+      check(target.sta && target.member == 0, $sformatf(
+            "%s: firing %0d of line %0d is no STA firing", what, firing, line.number));
+      u_front_end.add_echo(ring, target.t0_cycle, line.cfg.rx_origin[target.zone],
+                           real'(position), STA_DATA_CLIP);
+    end
+  join_none
+  sta_data_line(what, words, trailer);
+  check(trailer[7:0] == (flagged ? 8'(1 << ring) : 8'h00), $sformatf(
+        "%s: trailer overrange mask 0x%02h, expected 0x%02h", what, trailer[7:0],
+        flagged ? 8'(1 << ring) : 8'h00));
+  check(overrange_lines - model_before == int'(flagged), $sformatf(
+        "%s: the reference model flags %0d lines, expected %0d", what,
+        overrange_lines - model_before, flagged));
+  u_apb.bf_status(fired, dropped, count_after, refused);
+  check(count_after == count_before + int'(flagged), $sformatf(
+        "%s: CNT_OVERRANGE %0d after %0d, expected %0d more", what, count_after, count_before,
+        flagged));
+  u_apb.read(REG_ERROR, error);
+  check(error[ERR_OVERRANGE] == flagged, $sformatf(
+        "%s: ERROR 0x%08h, OVERRANGE expected %0b", what, error, flagged));
+  u_apb.write(REG_ERROR, 32'(1 << ERR_OVERRANGE));
+  u_apb.read_check(REG_ERROR, 32'h0, 32'(1 << ERR_OVERRANGE));
+endtask
+
+// The first, a middle and the last firing of a line of every ring, each on a
+// different receiving ring, then the middle firing of a sparse mask in IQ
+// mode, and an echo inside the blanking, which flags nothing
+task automatic test_sta_data_overrange();
+  int samples = random_samples(256, 384);
+  int all_rings = STA_DATA_RING_BITS;
+  int firings[3];
+  int rings[$];
+  int sparse;
+  load_banks(1);
+  random_rings();
+  random_deskew();
+  sta_single_pulse();
+  scan_table(8, 4, 16, 0);
+  set_reverse_distance(3);
+  u_front_end.random_data = 0;
+  u_front_end.noise       = 2.0;
+  echo_transmit           = 0;
+  clear_scatterers();
+  clear_seen();
+  u_apb.read_check(REG_CNT_OVERRANGE, 32'(overrange_lines));
+
+  for (int r = 0; r < NUM_RINGS; r++) rings.push_back(r);
+  rings.shuffle();
+  firings = '{0, $urandom_range(NUM_RINGS - 2, 1), NUM_RINGS - 1};
+  foreach (firings[c]) begin
+    string what = $sformatf("firing %0d of %0d, ring %0d", firings[c], NUM_RINGS, rings[c]);
+    sta_line(samples, $urandom_range(ZONES - 1), 1, all_rings, 3, $urandom_range(12),
+             $urandom_range(8), $urandom_range(8));
+    sta_data_clip_case(what, firings[c], rings[c], $urandom_range(samples - 24, 80), 1);
+  end
+
+  // a sparse mask of three rings, IQ by 4, its second firing
+  sparse = sta_random_mask(3);
+  sta_line(samples, $urandom_range(ZONES - 1), 1, sparse, 2, $urandom_range(12), 0,
+           $urandom_range(8), MODE_IQ, DECIM_4, 16'h2000);
+  sta_data_clip_case($sformatf("second firing of mask 0x%02h, IQ, ring %0d", sparse, rings[3]), 1,
+                     rings[3], $urandom_range(samples - 24, 80), 1);
+
+  // blanked by a guard of 60 samples with the receive origin at 0
+  sta_line(samples, $urandom_range(ZONES - 1), 1, all_rings, 3, 0, 0, 60);
+  sta_data_clip_case($sformatf("inside the blanking, ring %0d", rings[4]), NUM_RINGS / 2, rings[4],
+                     30, 0);
+  u_apb.read_check(REG_CNT_OVERRANGE, 32'(overrange_lines));
+  clear_seen();
+endtask
+
+// ---------------------------------------------------------------------------
 // Test selection
 // ---------------------------------------------------------------------------
 `TB_TEST("sta_data_mask_bits", test_sta_data_mask_bits())
@@ -484,6 +583,7 @@ endtask
 `TB_TEST("sta_data_join_ramp", test_sta_data_join_ramp())
 `TB_TEST("sta_data_word_corners", test_sta_data_word_corners())
 `TB_TEST("sta_data_edge_echoes", test_sta_data_edge_echoes())
+`TB_TEST("sta_data_overrange", test_sta_data_overrange())
 
 function automatic bit known_sta_data_test(string name);
   string names[] = '{
@@ -492,7 +592,8 @@ function automatic bit known_sta_data_test(string name);
       "sta_data_length",
       "sta_data_join_ramp",
       "sta_data_word_corners",
-      "sta_data_edge_echoes"
+      "sta_data_edge_echoes",
+      "sta_data_overrange"
   };
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;
