@@ -82,15 +82,24 @@ module tb_formal_packer
     if (meta_in.doppler) begin
       total = (cells << 2) >> meta_in.gate;
     end
+    if (meta_in.compound) begin
+      total = (cells << 1) + DEPTH_W'(meta_in.ensemble) - DEPTH_W'(1);
+    end
   end
 
   always_comb begin
-    fire            = fire_in;
-    fire.valid      = fire_in.valid && (fire_in.line_first ? phase_q == IDLE : phase_q == LINE);
-    line_fire       = fire.valid && fire.line_first;
-    meta            = line_fire ? meta_in : meta_q;
+    fire       = fire_in;
+    fire.valid = fire_in.valid && (fire_in.line_first ? phase_q == IDLE : phase_q == LINE);
+    line_fire  = fire.valid && fire.line_first;
+    meta       = line_fire ? meta_in : meta_q;
 
-    count           = (meta.mode == MODE_IQ && !meta.doppler) ? count_in : COUNT_W'(SPC);
+    count      = (meta.mode == MODE_IQ && !meta.doppler) ? count_in : COUNT_W'(SPC);
+
+    // I and Q of a cell, then two phase words a cycle, the last alone when M is even
+    if (meta.compound) begin
+      count = (total_q - sent_q == DEPTH_W'(1)) ? COUNT_W'(1) : COUNT_W'(2);
+    end
+
     tag             = '0;
     tag.valid       = word_in && phase_q == LINE;
     tag.first       = word_q == '0;
@@ -152,6 +161,11 @@ module tb_formal_packer
       assume (!meta_in.sta || (!meta_in.doppler && meta_in.sta_mask != '0 &&
                                (meta_in.sta_mask & ~BUILD_RINGS) == '0));
       sta_zone_m : assume (!meta_in.sta || (one_zone && plain_zone));
+      compound_legal_m :
+      assume (!meta_in.compound || (meta_in.mode == MODE_IQ && meta_in.decim != DECIM_2 &&
+                                    !meta_in.doppler && !meta_in.sta &&
+                                    meta_in.ensemble >= ENSEMBLE_W'(2) &&
+                                    meta_in.ensemble <= ENSEMBLE_W'(MEMBERS_MAX)));
     end
     if (fire.valid) begin
       sta_firing_m : assume (fire.sta == meta.sta);
@@ -166,7 +180,7 @@ module tb_formal_packer
       count_legal_m :
       assume (count != '0 && 32'(count) <= SPC && sent_q + DEPTH_W'(count) <= total_q);
     end
-    if (tag.valid && tag.last && !meta.doppler) begin
+    if (tag.valid && tag.last && !meta.doppler && !meta.compound) begin
       pri_late_doppler_m : assume (!pri_late_in);
     end
     if (phase_q == TAIL) begin
@@ -327,5 +341,12 @@ module tb_formal_packer
   cover property (@(posedge clk_i)
       rst_ni && line_done && !line_dropped && meta_q.doppler && members_q == 4'd2 &&
       u_props.late_q);
+  compound_line_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && meta_q.compound && members_q == 4'd1 &&
+      meta_q.ensemble == ENSEMBLE_W'(2) && u_props.late_q);
+  compound_odd_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && meta_q.compound && meta_q.ensemble == ENSEMBLE_W'(3));
 
 endmodule

@@ -30,6 +30,7 @@ module tb_packer_props
   localparam int TRAILER = 1;
   localparam int MODE_LSB = 4;
   localparam int STA_BIT = 6;
+  localparam int COMPOUND_BIT = 7;
   localparam int MASK_LSB = POS_W;
   localparam int PRI_LATE_BIT = 10;
   localparam int MASKS_LSB = 16;
@@ -44,12 +45,14 @@ module tb_packer_props
   endfunction
 
   // 2N/D payload words in IQ mode, with D = 2, 4 or 8 for codes 0, 1 and 2,
-  // and 4C/G in a Doppler line, with C = N/D cells and G = 1, 2, 4 or 8
+  // 4C/G in a Doppler line, with C = N/D cells and G = 1, 2, 4 or 8, and
+  // 2C + M - 1 in a compound line
   function automatic logic [DEPTH_W-1:0] payload_words(line_meta_t meta);
     int cells;
     cells = int'(meta.samples) >> (int'(meta.decim) + 1);
     if (meta.mode == MODE_RF) return meta.samples;
     if (meta.doppler) return DEPTH_W'((4 * cells) >> meta.gate);
+    if (meta.compound) return DEPTH_W'(2 * cells + int'(meta.ensemble) - 1);
     return DEPTH_W'(2 * cells);
   endfunction
 
@@ -68,12 +71,16 @@ module tb_packer_props
   logic [          MASKS_W-1:0] masks_q;
   logic                         late_q;
   logic                         sta_q;
+  logic                         compound_q;
   logic [        MAX_RINGS-1:0] place_top_q;
   logic [        MAX_RINGS-1:0] place_top;
   logic [LINE_DONE_LATENCY-1:0] last_hist_q;
 
   // header beat 1 bits 31:24
-  assign place_top = meta_i.sta ? meta_i.sta_mask : {MAX_RINGS{meta_i.position[POS_W-1]}};
+  always_comb begin
+    place_top = meta_i.sta ? meta_i.sta_mask : {MAX_RINGS{meta_i.position[POS_W-1]}};
+    if (meta_i.compound) place_top = MAX_RINGS'(meta_i.ensemble);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,6 +90,7 @@ module tb_packer_props
       masks_q     <= '0;
       late_q      <= 1'b0;
       sta_q       <= 1'b0;
+      compound_q  <= 1'b0;
       place_top_q <= '0;
       last_hist_q <= '0;
     end else begin
@@ -93,6 +101,7 @@ module tb_packer_props
         mode_q      <= {meta_i.doppler, meta_i.mode};
         masks_q     <= {meta_i.inverted_mask, meta_i.paired_mask, meta_i.coded_mask};
         sta_q       <= meta_i.sta;
+        compound_q  <= meta_i.compound;
         place_top_q <= place_top;
       end else if (line_done_o) begin
         open_q <= 1'b0;
@@ -118,19 +127,21 @@ module tb_packer_props
   logic                frame_error;
   logic                header_error;
   logic                sta_error;
+  logic                compound_error;
   logic                trailer_error;
   logic                extra_record;
 
   always_comb begin
-    beats         = rec_beats_q;
-    rec_type      = rec_type_q;
-    closed        = rec_closed_q;
-    drop          = rec_drop_q;
-    frame_error   = 1'b0;
-    header_error  = 1'b0;
-    sta_error     = 1'b0;
-    trailer_error = 1'b0;
-    extra_record  = 1'b0;
+    beats          = rec_beats_q;
+    rec_type       = rec_type_q;
+    closed         = rec_closed_q;
+    drop           = rec_drop_q;
+    frame_error    = 1'b0;
+    header_error   = 1'b0;
+    sta_error      = 1'b0;
+    compound_error = 1'b0;
+    trailer_error  = 1'b0;
+    extra_record   = 1'b0;
     for (int slot = 0; slot < 2; slot++) begin
       if (2'(slot) < wr_count_q) begin
         if (beats == '0) begin
@@ -144,9 +155,13 @@ module tb_packer_props
                 wr_data_q[slot][FIELD_W+:FIELD_W] != '0;
           end
           sta_error = sta_error || wr_data_q[slot][STA_BIT] != sta_q;
+          compound_error = compound_error || wr_data_q[slot][COMPOUND_BIT] != compound_q;
         end
         if (beats == beats_t'(1)) begin
-          sta_error = sta_error || wr_data_q[slot][MASK_LSB+:MAX_RINGS] != place_top_q;
+          sta_error = sta_error || (!compound_q &&
+              wr_data_q[slot][MASK_LSB+:MAX_RINGS] != place_top_q);
+          compound_error = compound_error || (compound_q &&
+              wr_data_q[slot][MASK_LSB+:MAX_RINGS] != place_top_q);
         end
         beats = beats + 1'b1;
         frame_error = frame_error || wr_last_q[slot] !=
@@ -206,6 +221,8 @@ module tb_packer_props
   assert property (@(posedge clk_i) !rst_ni || !header_error);
   record_sta_f :
   assert property (@(posedge clk_i) !rst_ni || !sta_error);
+  record_compound_f :
+  assert property (@(posedge clk_i) !rst_ni || !compound_error);
   record_trailer_f :
   assert property (@(posedge clk_i) !rst_ni || !trailer_error);
   one_record_f :
@@ -222,6 +239,7 @@ module tb_packer_props
   `ALB_ASSERT(record_frame_a, !frame_error)
   `ALB_ASSERT(record_header_a, !header_error)
   `ALB_ASSERT(record_sta_a, !sta_error)
+  `ALB_ASSERT(record_compound_a, !compound_error)
   `ALB_ASSERT(record_trailer_a, !trailer_error)
   `ALB_ASSERT(one_record_a, !extra_record)
   `ALB_ASSERT(record_at_done_a,

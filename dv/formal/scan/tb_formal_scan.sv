@@ -289,6 +289,9 @@ module tb_formal_scan
       !ev_pri_late && doppler_cfg.pri > 20'd3);
   member_late_c :
   cover property (@(posedge clk_i) rst_ni && ev_pri_late && fire.member == 4'd2);
+  compound_last_look_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && fire.first && fire.last_member &&
+      fire.member == 4'd2 && line_cfg.compound);
   sta_third_ring_c :
   cover property (@(posedge clk_i) rst_ni && fire.valid && fire.sta && fire.last &&
       u_props.shots_q == 4'd2 && fire.tx_ring == RING_W'(NUM_RINGS - 1));

@@ -136,8 +136,9 @@ module tb_scan_props
   logic [  TIME_W-1:0] clock_q;
   logic [  TIME_W-1:0] due_q;
 
-  assign member_last = line_cfg_i.doppler ? MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0;
-  assign ready       = owed_q && (rest_q == '0);
+  assign member_last = (line_cfg_i.doppler || line_cfg_i.compound) ?
+      MEMBER_W'(doppler_cfg_i.ensemble - 1'b1) : '0;
+  assign ready = owed_q && (rest_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,11 +238,13 @@ module tb_scan_props
 `endif
 
   // The active set passes the commit check, so no fired zone is both coded
-  // and inverted, a Doppler line has 2 to 16 members, and an STA line has one
-  // zone without code flags, a transmitting ring and no Doppler flag
+  // and inverted, a Doppler line has 2 to 16 members, an STA line has one
+  // zone without code flags, a transmitting ring and no Doppler flag, and a
+  // compound line has 2 to 16 looks and neither flag
   logic             doppler_legal;
   logic [ZONES-1:0] code_used;
   logic             sta_legal;
+  logic             compound_legal;
 
   always_comb begin
     for (int z = 0; z < ZONES; z++) begin
@@ -255,17 +258,22 @@ module tb_scan_props
   assign sta_legal = !line_cfg_i.sta || (line_cfg_i.zone_mask != '0 && line_rings != '0 &&
       (line_cfg_i.zone_mask & (line_cfg_i.zone_mask - 1'b1)) == '0 && code_used == '0 &&
       !line_cfg_i.doppler);
+  assign compound_legal = !line_cfg_i.compound ||
+      (doppler_cfg_i.ensemble >= ENSEMBLE_W'(2) && doppler_cfg_i.ensemble <= ENSEMBLE_W'(MEMBERS_MAX) &&
+       !line_cfg_i.doppler && !line_cfg_i.sta);
 
 `ifdef FORMAL
   always_comb begin
     code_legal_m : assume (code_clash == '0);
     doppler_legal_m : assume (doppler_legal);
     sta_legal_m : assume (sta_legal);
+    compound_legal_m : assume (compound_legal);
   end
 `else
   `ALB_ASSERT(code_legal_m, code_clash == '0)
   `ALB_ASSERT(doppler_legal_m, doppler_legal)
   `ALB_ASSERT(sta_legal_m, sta_legal)
+  `ALB_ASSERT(compound_legal_m, compound_legal)
 `endif
 
   // ---------------------------------------------------------------------------
@@ -366,6 +374,10 @@ module tb_scan_props
   sta_meta_f :
   assert property (@(posedge clk_i) !rst_ni || !first_fire ||
       (meta_o.sta == line_cfg_i.sta && meta_o.sta_mask == line_rings));
+  compound_meta_f :
+  assert property (@(posedge clk_i) !rst_ni || !first_fire ||
+      (meta_o.compound == line_cfg_i.compound &&
+       (!line_cfg_i.compound || meta_o.ensemble == doppler_cfg_i.ensemble)));
 `else
   `ALB_ASSERT(first_fire_idle_a, first_fire |-> !line_open_q)
   `ALB_ASSERT(fire_per_done_a, fire_o.valid |-> !firing_q)
@@ -411,6 +423,9 @@ module tb_scan_props
       fire_o.valid && !sta_line |-> !fire_o.sta && fire_o.tx_ring == '0 && fire_o.sta_shift == '0)
   `ALB_ASSERT(sta_meta_a,
               first_fire |-> meta_o.sta == line_cfg_i.sta && meta_o.sta_mask == line_rings)
+  `ALB_ASSERT(
+      compound_meta_a,
+      first_fire |-> meta_o.compound == line_cfg_i.compound && (!line_cfg_i.compound || meta_o.ensemble == doppler_cfg_i.ensemble))
 `endif
 
 endmodule
