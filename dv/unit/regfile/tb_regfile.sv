@@ -2503,8 +2503,15 @@ module tb_regfile
     apb_read('h104);
     check(last_rdata[8] === 1'b1, "LINE_MODE.DOPPLER not set through byte 1");
 
-    // Byte addresses inside the words
+    // Byte addresses inside the words. The word before DESKEW, a hole up to
+    // release 1.4, holds the compound fields from release 1.5 on.
     foreach (addrs[i]) apb_read(addrs[i] | $urandom_range(3, 1));
+    data = $urandom();
+    apb_write(COMPOUND_REG, data);
+    check(last_err === 1'b0, "write to 0x13C with PSLVERR");
+    apb_read(COMPOUND_REG);
+    check(last_err === 1'b0 && last_rdata === (data & COMPOUND_FIELDS), $sformatf(
+          "0x13C written with %h reads %h, PSLVERR %b", data, last_rdata, last_err));
 
     // Locked while armed, whatever the fields hold
     apb_write('h104, MODE_IQ_BY_8);
