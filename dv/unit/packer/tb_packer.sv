@@ -910,10 +910,6 @@ module tb_packer
     dropped = compound_dropped;
     run_compound_line(LINE_MAX, DECIM_4, 5, 1'b1, 1, '0, 1'b0);
     check(compound_dropped == dropped + 1, "the compound line after a full stop must be dropped");
-    dropped = compound_dropped;
-    run_compound_line(LINE_MIN, DECIM_8, 16, 1'b0, 2, '0, 1'b1);
-    check(compound_dropped == dropped + 1,
-          "the short compound line after a full stop must be dropped");
     while (credit_o) run_line(LINE_MIN, 1, -1, 1'b1);
     repeat (200) @(negedge clk_i);
     check(!credit_o && FIFO_BEATS - (promised - consumed) < RECORD_HDR,

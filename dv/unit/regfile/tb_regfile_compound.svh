@@ -383,6 +383,10 @@ task automatic test_compound_random();
   int          refusals;
   int          compound_refusals;
   int          compound_applies;
+  int          samples;
+  int          cells;
+  int          w0;
+  int          w1;
   bit          refused;
   logic [31:0] mode;
   phase = "random compound check";
@@ -391,7 +395,8 @@ task automatic test_compound_random();
   compound_refusals = 0;
   compound_applies  = 0;
   for (int round = 0; round < 80; round++) begin
-    apb_write('h100, ($urandom_range(7) == 0) ? $urandom_range(4200) : 16 * $urandom_range(256, 4));
+    samples = ($urandom_range(7) == 0) ? $urandom_range(4200) : 16 * $urandom_range(256, 4);
+    apb_write('h100, samples);
     mode = $urandom() & 32'h31;
     if ($urandom_range(5) != 0) mode |= MODE_COMPOUND;
     if ($urandom_range(6) == 0) mode |= MODE_DOPPLER;
@@ -399,9 +404,15 @@ task automatic test_compound_random();
     apb_write('h104, mode);
     apb_write(DOPPLER_CONFIG, ($urandom_range(3) == 0) ? $urandom() : doppler_word(
               $urandom_range(17, 1), $urandom_range(3), $urandom_range(3)));
-    apb_write(COMPOUND_REG, ($urandom_range(3) == 0) ? $urandom() : compound_word(
-              $urandom_range(600), $urandom_range(1100), $urandom_range(6), $urandom_range(1)
-              ) | compound_noise());
+
+    // half the windows end near C = N / 8, the others anywhere
+    cells = samples / 8;
+    if (cells < 2) cells = 2;
+    if (cells > 1023) cells = 1023;
+    w0 = $urandom_range(cells - 1);
+    w1 = $urandom_range(1) ? $urandom_range(cells + 1, w0) : $urandom_range(2047);
+    apb_write(COMPOUND_REG, ($urandom_range(5) == 0) ? $urandom() : compound_word(
+              w0, w1, $urandom_range(6), $urandom_range(1)) | compound_noise());
     apb_write(LINE_STA, $urandom());
     commit_and_wait(refused, cycles);
     check(cycles <= CHECK_LIMIT + POLL_SLACK, $sformatf("compound check took %0d cycles", cycles));

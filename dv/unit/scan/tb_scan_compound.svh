@@ -189,6 +189,7 @@ task automatic case_compound_flush();
   enc_goto(shadow.positions[0] + 1 - offset, 6);
   tick(DECIDE + 10);
   enc_goto(shadow.positions[2] + 1 - offset, 6);
+  tick(DECIDE + 2);
   check(seen_members.size() < 3 && model_refused - refused == 2, $sformatf(
         "crossings during the looks: %0d looks started, %0d refusals, expected 2",
         seen_members.size(),
@@ -198,6 +199,7 @@ task automatic case_compound_flush();
   check(seen_members.size() == 3, $sformatf(
         "%0d looks started before the flush, expected 3", seen_members.size()));
   enc_goto(shadow.positions[7] + 1 - offset, 6);
+  tick(DECIDE + 2);
   check(line_in_flight && model_lines == lines + 1 && model_refused - refused == 7, $sformatf(
         "crossings during the flush: in flight %0b, %0d lines, %0d refusals, expected 1 and 7",
         line_in_flight,
