@@ -94,9 +94,9 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - Testbench
      - Checks
    * - ``tb_regfile``
-     - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset, the Doppler registers with their unused bits and byte strobes, every refusal of the Doppler check and its legal neighbour, the Doppler fields left unchecked without the flag, random line and ensemble settings against the model, and ``ERROR.PRI_LATE`` from its event with its interrupt and a clear in the event's cycle
+     - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset, the Doppler registers with their unused bits and byte strobes, every refusal of the Doppler check and its legal neighbour, the Doppler fields left unchecked without the flag, random line and ensemble settings against the model, ``ERROR.PRI_LATE`` from its event with its interrupt and a clear in the event's cycle, ``LINE_MODE.COMPOUND`` and ``COMPOUND`` with their unused bits, byte strobes and the lock while armed, the flag and every field of ``compound_cfg_o`` changing together one cycle after the apply, each term of the COMPOUND check alone with its legal neighbour (M of 1, 2, 16 and 17, W\ :sub:`1` = W\ :sub:`0` and W\ :sub:`0` + 1, W\ :sub:`1` = C and C + 1 for D = 4 and 8, h of 5 and 6, RF mode, D = 2, and DOPPLER or STA beside the flag), decimation code 3 refused under MODE alone, the compound fields left unchecked without the flag, random compound settings against the model, their reset values and version 1.5 in ``BUILD``
    * - ``tb_scan``
-     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, and a reset in its fourth member
+     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, a reset in its fourth member, and compound lines whose looks follow the same member rules (M of 2, 4 and 16, late looks and the look due after them, four zones with coded, paired and inverted shots), with the compound flag and M in the metadata, crossings refused during the looks and during a flush of 400 cycles before line done, a commit armed in the flush applied after line done, a step decided in the cycle of line done refused and one decided in the next cycle fired, and compound, Doppler and plain lines in turn
    * - ``tb_tx``
      - every zone's pulser words against the pattern table for random delays, and coded firings with one to 16 chips of 1 to 16 samples, negative and zero chips, patterns shorter than the chip, code B for a shot B and codes cut short by the next firing
    * - ``tb_ingest``
@@ -116,7 +116,7 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - ``tb_iq``
      - NCO, mixer and decimating filters bit-exact for all three factors, random NCO values and line lengths, consecutive RF and IQ lines, output completion time, the IQ pair latency of 13 cycles, and Doppler ensembles whose members start back to back or up to three cycles apart, with saturation carried from member to member and cleared by the next ensemble
    * - ``tb_packer``
-     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled, Doppler records of 4 C / G words for both factors and every gate, the largest record from 16 members of eight firings, the PRI-late trailer bit, and drops of Doppler lines
+     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled, Doppler records of 4 C / G words for both factors and every gate, the largest record from 16 members of eight firings, the PRI-late trailer bit, drops of Doppler lines, and compound records of 2 C + M - 1 words for D = 4 and 8 and odd and even M, fed as the Doppler processor sends them (one cell a cycle, then two phase words a cycle with the last alone when M is even), with the compound bit and M read back from the header bits of line and drop records, the largest record of 2,063 words from 16 looks of eight firings, late looks, a drop behind a stopped stream and a reset in the cells and in the phase words
    * - ``tb_doppler``
      - the Doppler processor against a bit-true model of its own, written from the specification: random IQ pairs for every K and G with M = 2, 3 and 16, C from 8 to 512, still targets with zero-sum filters, exponents 0 to 24 and R0 in the rounding carry, cells with abs(R1) near R0, full-scale data and taps that take abs(y) to 2\ :sup:`20`, two lines in a row and a line after reset over a state memory left by earlier data, lines without the Doppler flag in bypass, random gaps and pairs timed at the shortest PRI, the exact latency and output rate, and a reset in each part of a line
    * - ``tb_ram``
@@ -291,6 +291,8 @@ requirements and the design review as below.
      - every ring joining inside a word, with random geometry whose two-way index moves its taps across a word boundary inside a word on a weighted pair of every transmitting ring, on lines of 64, 128 and 192 samples in RF and IQ
    * - ``sta_data_edge_echoes``
      - scatterers at depth 0 and N - 1 with every ring at full weight from 0, for every ring, the centre ring alone and the outermost ring alone, each peaking at its focus in RF, and the IQ records with D = 2 and 8 equal to the demodulated RF record
+   * - ``sta_data_overrange``
+     - an echo past full scale on one receiving ring, outside the blanking, in the first, a middle and the last firing of a line of every ring and in the second firing of a sparse IQ line, each on a different ring. The trailer mask holds that ring alone, ``CNT_OVERRANGE`` rises by one and ``ERROR.OVERRANGE`` is set, as the reference model gives, and the same echo inside a blanking guard of 60 samples flags nothing
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
@@ -470,7 +472,9 @@ since, writes the unused bits as they are, and its read-back checks caught the
 same fault in a copy. A fault that clears the overrange mask at each firing of
 an STA line was caught only by the ingest unit test, and it also passed the
 STA reset tests added since, which raise overrange flags at random in every
-firing. A fault in the upper
+firing. ``sta_data_overrange``, added later, raises the flag in the first and
+in a middle firing alone, whose bit that fault clears before the trailer. A
+fault in the upper
 limit of the delay memory's hold was caught only by the assertion
 ``clamp_exact_a``, with the records equal to the model's.
 
