@@ -16,7 +16,8 @@ concurrent assertion (``ALB_ASSERT``) for simulation, where a bind file
 attaches it to the unit inside its own testbench.
 
 The proofs are listed below with the results of ``make formal`` on release
-1.4. An unbounded result holds for every reachable state. A bounded result
+1.4 for the fifo and commit proofs and on release 1.5, with the compound
+properties, for the packer and scan proofs. An unbounded result holds for every reachable state. A bounded result
 holds for the stated number of cycles after reset. The depth of a k-induction
 task is the length of its induction step, and PDR needs none.
 
@@ -26,21 +27,22 @@ task is the length of its induction step, and PDR needs none.
    Proof    Unit              Build  Size                          Engine      Depth  Result         Time
    ======== ================= ====== ============================= =========== ====== ============== =======
    fifo     alb_out_fifo      (1)    1,024 words, 2,048 beats      k-induction 10     unbounded      43 s
-   packer   alb_line_packer   LARGE  N from 64 to 4,096            k-induction 8      unbounded      2 s
-   packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction 8      unbounded      2 s
-   packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14     14 cycles      47 s
-   packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18     18 cycles      99 s
-   scan     alb_scan_seq      LARGE  all but the member properties PDR         none   unbounded      900 s
-   scan     alb_scan_seq      SMALL  all but the member properties PDR         none   unbounded      945 s
-   scan     alb_scan_seq      LARGE  member properties             k-induction 4      unbounded      13 s
-   scan     alb_scan_seq      SMALL  member properties             k-induction 4      unbounded      18 s
+   packer   alb_line_packer   LARGE  N from 64 to 4,096            k-induction 8      unbounded      1 s
+   packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction 8      unbounded      1 s
+   packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14     14 cycles      23 s
+   packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18     18 cycles      42 s
+   scan     alb_scan_seq      LARGE  all but the member properties PDR         none   unbounded      129 s
+   scan     alb_scan_seq      SMALL  all but the member properties PDR         none   unbounded      125 s
+   scan     alb_scan_seq      LARGE  member properties             k-induction 4      unbounded      2 s
+   scan     alb_scan_seq      SMALL  member properties             k-induction 4      unbounded      2 s
    commit   alb_regfile       LARGE  full, four registers used     PDR         none   unbounded      180 s
    commit   alb_regfile       SMALL  full, four registers used     PDR         none   unbounded      155 s
    ======== ================= ====== ============================= =========== ====== ============== =======
 
 (1) The FIFO has no build parameter and no depth parameter, so it is proved at
-its real size. Times are wall-clock times of one task, measured with a load
-average of 20 to 35 on eight cores. The member properties of the scan proof
+its real size. Times are wall-clock times of one task. Those of release 1.4
+were measured with a load average of 20 to 35 on eight cores, and those of
+release 1.5 on a machine shared with other simulation jobs. The member properties of the scan proof
 are explained in section 4.
 
 The unbounded packer rows prove ``done_in_line`` and ``done_latency`` with the
@@ -103,10 +105,13 @@ strobe, and payload words follow from the next cycle with free gaps: SPC words
 each in RF mode, 1 to SPC words each in IQ mode up to 2N/D words, and SPC
 words each in a Doppler line up to 4C/G words. A Doppler line has D of 4 or 8,
 at most 512 cells and a whole number of gates, as the commit check demands. A
+compound line is an IQ line with D of 4 or 8, 2 to 16 looks and neither the
+Doppler nor the STA flag, and its 2C + M - 1 words come two a cycle, the last
+one alone when M is even, as the Doppler processor sends them. A
 line-first strobe is given only while ``credit_o`` is high, as the sequencer
 does. ``pri_late_i`` is free, except that it is low at the last word of a line
-without the Doppler flag and holds still from the last word to
-``line_done_o``.
+with neither the Doppler nor the compound flag and holds still from the last
+word to ``line_done_o``.
 
 A line may be an STA line, as the commit check allows it: a transmit mask
 that is not empty and holds only rings of the build, exactly one zone that is
@@ -127,10 +132,14 @@ Strobes of other lines carry no STA flag. The properties are listed below.
                                          is beat 2 of a drop record and beat 3 + ceil(18 W / 64) of a line
                                          record with W payload words
    record_header            bounded      header type is line or drop, the mode bits 5:4 match the line,
-                                         and the word count is W or 0
+                                         and the word count is W or 0, with W = 2C + M - 1 on a
+                                         compound line
    record_sta               bounded      header beat 0 bit 6 is the STA flag of the line, and header beat
                                          1 bits 31:24 hold the transmit mask on an STA line and the sign
-                                         of the position on any other line
+                                         of the position on a line that is neither STA nor compound
+   record_compound          bounded      header beat 0 bit 7 is the compound flag of the line, and header
+                                         beat 1 bits 31:24 hold M on a compound line, in line and drop
+                                         records
    record_trailer           bounded      the trailer of a line record carries the coded, paired and
                                          inverted masks of the line's metadata in bits 27:16, bits 31:28
                                          are zero, and bit 10 is ``pri_late_i`` at the last word
@@ -161,9 +170,20 @@ and 18. The bounded depth of 14 cycles of the large build therefore does not
 reach the end of a line that fires all eight rings, while the depth of 18
 cycles of the small build reaches the end of a line that fires all five.
 
+Two covers show the record of a compound line: one of two looks with a second
+look strobe and the PRI-late bit set (``compound_line_c``), and one of three
+looks, whose two phase words come in one cycle (``compound_odd_c``). Both
+records are complete in step 15 of either build, the shortest compound record
+being 17 words (C = 8, M = 2). The bounded depth of 14 cycles of the large
+build therefore reaches the header beats, the word count and M of a compound
+record but not its end, while the depth of 18 cycles of the small build
+reaches the end of both.
+
 The bounded depth reaches no drop record, because a drop needs a full FIFO.
 The STA fields of drop records are therefore checked by ``record_sta_a`` in
-the packer testbench, which drops STA lines behind a stopped stream.
+the packer testbench, which drops STA lines behind a stopped stream, and the
+compound fields by ``record_compound_a``, which sees a compound line dropped
+the same way.
 
 4. Scan sequencer
 =================
@@ -221,7 +241,7 @@ could start by the dead-time rule.
    member_constant          the member index and the last-member flag hold over the firings of
                             a member
    member_last              the last-member flag is set on member M - 1 of a Doppler line and
-                            on member 0 of any other line
+                            on look M - 1 of a compound line, and on member 0 of any other line
    member_not_early         member m starts no earlier than F\ :sub:`0` + m PRI
    member_after_ready       member m starts no earlier than R\ :sub:`m`
    member_not_held          member m starts in the first cycle that is at or after both, so it
@@ -237,18 +257,26 @@ could start by the dead-time rule.
                             sta_shift at 0
    sta_meta                 at the line-first strobe the metadata carries the line's STA flag
                             and the transmit mask of the build's rings, 0 without the flag
+   compound_meta            at the line-first strobe the metadata carries the line's compound
+                            flag and, on a compound line, M
    ======================== ==================================================================
 
 The active set has no fired zone with both CODED and INVERT, a Doppler line
-has 2 to 16 members, and an STA line has exactly one zone, whose CODED, PAIR
+has 2 to 16 members, an STA line has exactly one zone, whose CODED, PAIR
 and INVERT are clear, at least one ring of the build in its transmit mask and
-no Doppler flag, because the commit check refuses other sets (assumptions
-``code_legal_m``, ``doppler_legal_m`` and ``sta_legal_m``, checked as
-assertions in the sequencer's unit testbench). Together with
+no Doppler flag, and a compound line has 2 to 16 looks and neither the Doppler
+nor the STA flag, because the commit check refuses other sets (assumptions
+``code_legal_m``, ``doppler_legal_m``, ``sta_legal_m`` and
+``compound_legal_m``, checked as assertions in the sequencer's unit
+testbench). A compound line runs its looks as the members of a Doppler line,
+so ``member_first``, ``member_order`` and ``member_last`` show that its looks
+are 0 to M - 1 in order, with the last-look flag on look M - 1 alone. Together with
 ``later_fire_in_line``, ``sta_order`` shows that an STA line fires each ring
 of its mask once, in ascending order, and nothing else. A cover reaches the
 last firing of an STA line that fires three rings and ends on the top ring of
-the build (``sta_third_ring_c``, step 15 of the large build). The proof shows the
+the build (``sta_third_ring_c``, step 15 of the large build), and another the
+first strobe of look 2, the last look, of a compound line of three looks
+(``compound_last_look_c``, step 15 of the large build). The proof shows the
 order of the shots and rings, not that a shot B or the next ring eventually
 comes. It holds for every PRI up to 2\ :sup:`20` - 1, and
 the cycle count of a line saturates at 2\ :sup:`24` - 1, above every due time.
@@ -337,7 +365,10 @@ undecided, and ``formal-sim``, which runs the bound testbenches in the
 simulator for both builds. It is included at the end of the top Makefile,
 after the tool settings. Results go to ``build/formal``. On release 1.4
 ``make formal`` ran the 11 proof tasks and the 5 cover tasks of section 1 in
-47 minutes, and every task passed. The packer proof was run again on its own
+47 minutes, and every task passed. On release 1.5 the packer and scan proofs
+(``make formal FORMAL_PROOFS="packer scan"``) ran their 8 proof tasks and 3
+cover tasks in 6 minutes, and every task passed, as did ``make formal-sim``
+for both proofs in both builds. The packer proof was run again on its own
 (``make formal FORMAL_PROOFS=packer``) after its ``done`` tasks were made to
 keep their assertions, and its times above are from that run.
 

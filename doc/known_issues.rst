@@ -22,7 +22,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Equivalence of the register file and the large transmit generator allows x in the reference
      - The reference of ``alb_regfile`` holds x from the ``unique case`` of the commit state machine, and that of the large build's ``alb_tx_gen`` holds x in a 2-bit chip index whose fourth value never occurs, so their equivalence jobs let an x take any value (``make equiv``). The routed transmit generator was also proved with x kept free, outside the target. The other units are proved without that allowance.
    * - Packer record proof is bounded
-     - The record-format properties of the line packer are proved to 14 cycles (large) and 18 cycles (small) with lines of at most 64 words, so drop records are covered by simulation only. The large build's depth does not reach the end of an STA line that fires all eight rings, so the record of such a line is checked by simulation only, while the small build's depth reaches a line of all five.
+     - The record-format properties of the line packer are proved to 14 cycles (large) and 18 cycles (small) with lines of at most 64 words, so drop records are covered by simulation only. The large build's depth does not reach the end of an STA line that fires all eight rings, so the record of such a line is checked by simulation only, while the small build's depth reaches a line of all five. Nor does it reach the end of a compound record, the shortest of which is complete in step 15 of either build, so the large build checks the end of compound records in simulation only.
    * - Accuracy is measured inside the delay window
      - The legal geometry range of the interface specification (section 4.5) is wider than the delay window (section 4.6). Where a weighted tap leaves the window the index is clamped and the delay-range flag is set, which no delay-and-sum can match, so ``make accuracy`` draws only geometries whose weighted taps stay inside the window.
    * - A coded pair line runs below 32 kHz
