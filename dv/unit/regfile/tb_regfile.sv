@@ -65,57 +65,58 @@ module tb_regfile
     forever #(HALF_PERIOD) clk = ~clk;
   end
 
-  logic         [  APB_ADDR_W-1:0]                         paddr;
-  logic                                                    psel;
-  logic                                                    penable;
-  logic                                                    pwrite;
-  logic         [  APB_DATA_W-1:0]                         pwdata;
-  logic         [APB_DATA_W/8-1:0]                         pstrb;
-  logic         [             2:0]                         pprot;
-  logic                                                    pready;
-  logic         [  APB_DATA_W-1:0]                         prdata;
-  logic                                                    pslverr;
-  logic                                                    irq;
-  line_cfg_t                                               line_cfg;
-  ring_cfg_t    [   NUM_RINGS-1:0]                         ring_cfg;
-  zone_cfg_t    [       ZONES-1:0]                         zone_cfg;
-  code_cfg_t    [       ZONES-1:0]                         code_cfg;
-  pattern_t     [    PATTERNS-1:0]                         pattern;
-  coef_t        [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
-  logic         [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
-  scan_cfg_t                                               scan_cfg;
-  doppler_cfg_t                                            doppler_cfg;
-  enc_cfg_t                                                enc_cfg;
-  logic                                                    scan_enable;
-  logic                                                    enc_preset;
-  logic                                                    tp_enable;
-  logic                                                    scan_rd_en;
-  logic         [ SCAN_ADDR_W-1:0]                         scan_rd_addr;
-  logic signed  [       POS_W-1:0]                         scan_rd_data;
-  logic                                                    commit_ready;
-  logic                                                    commit_apply;
-  logic                                                    commit_done;
-  logic                                                    commit_scan;
-  line_cfg_t                                               commit_line;
-  zone_cfg_t    [       ZONES-1:0]                         commit_zone;
-  scan_cfg_t                                               commit_scan_cfg;
-  logic                                                    commit_swap;
-  logic                                                    ev_fired;
-  logic                                                    ev_refused;
-  logic                                                    ev_illegal;
-  logic                                                    ev_focus;
-  logic                                                    ev_pri_late;
-  logic         [   NUM_RINGS-1:0]                         ev_tp_error;
-  logic                                                    line_done;
-  logic                                                    line_dropped;
-  line_flags_t                                             line_flags;
-  logic signed  [       POS_W-1:0]                         enc_position;
-  logic signed  [       POS_W-1:0]                         index_position;
-  logic         [            31:0]                         line_number;
-  logic         [            31:0]                         timestamp;
-  logic                                                    line_in_flight;
-  logic                                                    scan_armed;
-  logic                                                    reverse;
+  logic          [  APB_ADDR_W-1:0]                         paddr;
+  logic                                                     psel;
+  logic                                                     penable;
+  logic                                                     pwrite;
+  logic          [  APB_DATA_W-1:0]                         pwdata;
+  logic          [APB_DATA_W/8-1:0]                         pstrb;
+  logic          [             2:0]                         pprot;
+  logic                                                     pready;
+  logic          [  APB_DATA_W-1:0]                         prdata;
+  logic                                                     pslverr;
+  logic                                                     irq;
+  line_cfg_t                                                line_cfg;
+  ring_cfg_t     [   NUM_RINGS-1:0]                         ring_cfg;
+  zone_cfg_t     [       ZONES-1:0]                         zone_cfg;
+  code_cfg_t     [       ZONES-1:0]                         code_cfg;
+  pattern_t      [    PATTERNS-1:0]                         pattern;
+  coef_t         [       BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
+  logic          [   NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
+  scan_cfg_t                                                scan_cfg;
+  doppler_cfg_t                                             doppler_cfg;
+  compound_cfg_t                                            compound_cfg;
+  enc_cfg_t                                                 enc_cfg;
+  logic                                                     scan_enable;
+  logic                                                     enc_preset;
+  logic                                                     tp_enable;
+  logic                                                     scan_rd_en;
+  logic          [ SCAN_ADDR_W-1:0]                         scan_rd_addr;
+  logic signed   [       POS_W-1:0]                         scan_rd_data;
+  logic                                                     commit_ready;
+  logic                                                     commit_apply;
+  logic                                                     commit_done;
+  logic                                                     commit_scan;
+  line_cfg_t                                                commit_line;
+  zone_cfg_t     [       ZONES-1:0]                         commit_zone;
+  scan_cfg_t                                                commit_scan_cfg;
+  logic                                                     commit_swap;
+  logic                                                     ev_fired;
+  logic                                                     ev_refused;
+  logic                                                     ev_illegal;
+  logic                                                     ev_focus;
+  logic                                                     ev_pri_late;
+  logic          [   NUM_RINGS-1:0]                         ev_tp_error;
+  logic                                                     line_done;
+  logic                                                     line_dropped;
+  line_flags_t                                              line_flags;
+  logic signed   [       POS_W-1:0]                         enc_position;
+  logic signed   [       POS_W-1:0]                         index_position;
+  logic          [            31:0]                         line_number;
+  logic          [            31:0]                         timestamp;
+  logic                                                     line_in_flight;
+  logic                                                     scan_armed;
+  logic                                                     reverse;
 
   alb_regfile #(
       .NUM_RINGS(NUM_RINGS),
@@ -143,6 +144,7 @@ module tb_regfile
       .deskew_o         (deskew),
       .scan_cfg_o       (scan_cfg),
       .doppler_cfg_o    (doppler_cfg),
+      .compound_cfg_o   (compound_cfg),
       .enc_cfg_o        (enc_cfg),
       .scan_enable_o    (scan_enable),
       .enc_preset_o     (enc_preset),
@@ -390,8 +392,8 @@ module tb_regfile
       return zones != 1;
     endfunction
 
-    // Compound rule, applied only to a line with LINE_MODE.COMPOUND set. The
-    // window end is compared with C only when D is defined.
+    // Compound rule, applied only to a line with LINE_MODE.COMPOUND set. A
+    // reserved decimation code leaves the window end against C to MODE.
     function bit compound_refused();
       logic [31:0] mode;
       logic [31:0] fields;
@@ -407,7 +409,7 @@ module tb_regfile
       if (mode[8] || mode[STA_MODE_BIT]) return 1;
       if (mode[5:4] == 2'd3) return 0;
       cells = shadow_m['h100/4] / ((mode[5:4] == 2'd1) ? 4 : 8);
-      return fields[26:16] > cells;
+      return int'(fields[26:16]) > cells;
     endfunction
 
     // Commit checks of the specification, on the shadow copy of the model
@@ -557,15 +559,16 @@ module tb_regfile
   // ===========================================================================
   // Expected active outputs
   // ===========================================================================
-  line_cfg_t                                            exp_line;
-  ring_cfg_t    [NUM_RINGS-1:0]                         exp_ring;
-  zone_cfg_t    [    ZONES-1:0]                         exp_zone;
-  code_cfg_t    [    ZONES-1:0]                         exp_code;
-  pattern_t     [ PATTERNS-1:0]                         exp_pattern;
-  coef_t        [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] exp_fir;
-  logic         [NUM_RINGS-1:0][DESKEW_W-1:0]           exp_deskew;
-  scan_cfg_t                                            exp_scan_cfg;
-  doppler_cfg_t                                         exp_doppler;
+  line_cfg_t                                             exp_line;
+  ring_cfg_t     [NUM_RINGS-1:0]                         exp_ring;
+  zone_cfg_t     [    ZONES-1:0]                         exp_zone;
+  code_cfg_t     [    ZONES-1:0]                         exp_code;
+  pattern_t      [ PATTERNS-1:0]                         exp_pattern;
+  coef_t         [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] exp_fir;
+  logic          [NUM_RINGS-1:0][DESKEW_W-1:0]           exp_deskew;
+  scan_cfg_t                                             exp_scan_cfg;
+  doppler_cfg_t                                          exp_doppler;
+  compound_cfg_t                                         exp_compound;
 
   function automatic logic [15:0] ramp_increment(int length);
     return (length == 0) ? 16'd0 : 16'(32768 / length);
@@ -587,6 +590,15 @@ module tb_regfile
     line.sta_shift   = map[LINE_STA/4][9:8];
     line.compound    = map['h104/4][COMPOUND_MODE_BIT];
     return line;
+  endfunction
+
+  function automatic compound_cfg_t compound_of(input logic [31:0] map[MAP_WORDS]);
+    compound_cfg_t compound;
+    compound.win_start  = map[COMPOUND_REG/4][9:0];
+    compound.win_end    = map[COMPOUND_REG/4][26:16];
+    compound.shift      = map[COMPOUND_REG/4][30:28];
+    compound.rotate_off = map[COMPOUND_REG/4][31];
+    return compound;
   endfunction
 
   function automatic scan_cfg_t scan_cfg_of(input logic [31:0] map[MAP_WORDS]);
@@ -622,6 +634,7 @@ module tb_regfile
     exp_line     = line_of(m.active_m);
     exp_scan_cfg = scan_cfg_of(m.active_m);
     exp_doppler  = doppler_of(m.active_m);
+    exp_compound = compound_of(m.active_m);
     for (int r = 0; r < NUM_RINGS; r++) begin
       exp_deskew[r]          = m.active_m[('h140+4*r)/4][4:0];
       exp_ring[r].rho_sq     = m.active_m[('h200+16*r)/4][23:0];
@@ -742,6 +755,8 @@ module tb_regfile
             "scan_cfg_o %h, expected %h", scan_cfg, exp_scan_cfg));
       check(doppler_cfg === exp_doppler, $sformatf(
             "doppler_cfg_o %h, expected %h", doppler_cfg, exp_doppler));
+      check(compound_cfg === exp_compound, $sformatf(
+            "compound_cfg_o %h, expected %h", compound_cfg, exp_compound));
       check(
           scan_enable === m.shadow_m['h08/4][0] && enc_cfg.index_preset === m.shadow_m['h08/4][1] &&
                 tp_enable === m.shadow_m['h08/4][2],
@@ -1201,6 +1216,7 @@ module tb_regfile
     check(last_rdata === 32'h0, $sformatf("LINE_STA reads %h after reset", last_rdata));
     apb_read('h104);
     check(last_rdata[STA_MODE_BIT] === 1'b0, "LINE_MODE.STA set after reset");
+    compound_reset_checks();
   endtask
 
   task automatic test_map_sweep();
@@ -3031,6 +3047,11 @@ module tb_regfile
     apb_write('h0014, ERROR_ALL);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Compound line
+  // ---------------------------------------------------------------------------
+  `include "tb_regfile_compound.svh"
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -3092,6 +3113,9 @@ module tb_regfile
     test_sta_registers();
     test_sta_causes();
     test_sta_random();
+    test_compound_registers();
+    test_compound_causes();
+    test_compound_random();
     test_pri_late();
     test_in_flight();
     test_back_to_back();
