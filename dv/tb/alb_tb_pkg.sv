@@ -161,6 +161,125 @@ package alb_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Compound arithmetic
+  // ---------------------------------------------------------------------------
+  localparam int COMPOUND_ONE = 1 << PHASOR_FRAC;
+  localparam int COMPOUND_GAIN = 636751;
+  localparam int COMPOUND_ANGLE_BITS = 20;
+  localparam int COMPOUND_STEPS = 16;
+  localparam int COMPOUND_ROT_SHIFT = 14;
+  localparam int COMPOUND_ATAN[COMPOUND_STEPS] = '{
+      131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5
+  };
+
+  function automatic longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // angle of P in units of 2 pi / 2^16, by the integer steps of the specification
+  function automatic int compound_angle(longint re, longint im);
+    longint u = (magnitude(re) > magnitude(im)) ? magnitude(re) : magnitude(im);
+    longint a, b, x, y, z;
+    int length = 0;
+    int shift;
+    if (u == 0) return 0;
+    while ((u >> length) != 0) length++;
+    shift = length - 18;
+    if (shift > 0) begin
+      a = re >>> shift;
+      b = im >>> shift;
+    end else begin
+      a = re * (longint'(1) << -shift);
+      b = im * (longint'(1) << -shift);
+    end
+    if (a < 0) begin
+      x = -a;
+      y = -b;
+      z = longint'(1) << (COMPOUND_ANGLE_BITS - 1);
+    end else begin
+      x = a;
+      y = b;
+      z = 0;
+    end
+    for (int i = 0; i < COMPOUND_STEPS; i++) begin
+      longint x_next = x;
+      longint y_next = y;
+      if (y > 0) begin
+        x_next = x + (y >>> i);
+        y_next = y - (x >>> i);
+        z += COMPOUND_ATAN[i];
+      end else if (y < 0) begin
+        x_next = x - (y >>> i);
+        y_next = y + (x >>> i);
+        z -= COMPOUND_ATAN[i];
+      end
+      x = x_next;
+      y = y_next;
+    end
+    z = ((z % (longint'(1) << COMPOUND_ANGLE_BITS)) + (longint'(1) << COMPOUND_ANGLE_BITS)) %
+        (longint'(1) << COMPOUND_ANGLE_BITS);
+    return int'(((z + 8) >>> 4) & 16'hFFFF);
+  endfunction
+
+  // phasor (wc, ws) of an applied phase, about exp(-j 2 pi Theta / 2^16) in 2^-16 units
+  function automatic void compound_phasor(input int theta, output longint wc, output longint ws);
+    int quadrant = (theta >> 14) & 3;
+    int rest = theta & 16'h3FFF;
+    longint c, s, x, y, z;
+    if (rest == 0) begin
+      c = COMPOUND_ONE;
+      s = 0;
+    end else begin
+      x = COMPOUND_GAIN;
+      y = 0;
+      z = 16 * rest;
+      for (int i = 0; i < COMPOUND_STEPS; i++) begin
+        longint x_next, y_next;
+        if (z >= 0) begin
+          x_next = x - (y >>> i);
+          y_next = y + (x >>> i);
+          z -= COMPOUND_ATAN[i];
+        end else begin
+          x_next = x + (y >>> i);
+          y_next = y - (x >>> i);
+          z += COMPOUND_ATAN[i];
+        end
+        x = x_next;
+        y = y_next;
+      end
+      c = (x + 8) >>> 4;
+      s = (y + 8) >>> 4;
+    end
+    case (quadrant)
+      0: begin
+        wc = c;
+        ws = -s;
+      end
+      1: begin
+        wc = -s;
+        ws = -c;
+      end
+      2: begin
+        wc = -c;
+        ws = s;
+      end
+      default: begin
+        wc = s;
+        ws = c;
+      end
+    endcase
+  endfunction
+
+  // one look rotated and rounded half up to two fraction bits
+  function automatic void compound_rotate(input longint i_value, input longint q_value,
+                                          input longint wc, input longint ws,
+                                          output longint i_out, output longint q_out);
+    longint half = longint'(1) << (COMPOUND_ROT_SHIFT - 1);
+    i_out = (i_value * wc - q_value * ws + half) >>> COMPOUND_ROT_SHIFT;
+    q_out = (i_value * ws + q_value * wc + half) >>> COMPOUND_ROT_SHIFT;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Register set
   // ---------------------------------------------------------------------------
   class tb_config;
@@ -206,6 +325,11 @@ package alb_tb_pkg;
     bit     sta;
     int     sta_mask;
     int     sta_shift;
+    bit     compound;
+    int     window_start;
+    int     window_end;
+    int     compound_shift;
+    bit     rotate_off;
 
     // rings of the build, which bound the transmit mask
     int     build_rings;
@@ -266,6 +390,11 @@ package alb_tb_pkg;
       sta       = 0;
       sta_mask  = 0;
       sta_shift = 0;
+      compound       = 0;
+      window_start   = 0;
+      window_end     = 0;
+      compound_shift = 0;
+      rotate_off     = 0;
     endfunction
 
     function tb_config copy();
@@ -312,6 +441,11 @@ package alb_tb_pkg;
       twin.sta           = sta;
       twin.sta_mask      = sta_mask;
       twin.sta_shift     = sta_shift;
+      twin.compound      = compound;
+      twin.window_start  = window_start;
+      twin.window_end    = window_end;
+      twin.compound_shift = compound_shift;
+      twin.rotate_off    = rotate_off;
       return twin;
     endfunction
 
@@ -319,9 +453,9 @@ package alb_tb_pkg;
       return 2 << decim;
     endfunction
 
-    // members fired by one line
+    // members of a Doppler line, or looks of a compound line
     function int members();
-      return doppler ? ensemble : 1;
+      return (doppler || compound) ? ensemble : 1;
     endfunction
 
     function int cells();
@@ -339,6 +473,7 @@ package alb_tb_pkg;
     // payload words of a line record
     function int words();
       if (doppler) return DOP_WORDS * output_cells();
+      if (compound) return 2 * cells() + ensemble - 1;
       return (mode == MODE_IQ) ? 2 * samples / factor() : samples;
     endfunction
 
@@ -347,7 +482,15 @@ package alb_tb_pkg;
     // ---------------------------------------------------------------------------
     function logic [31:0] line_mode_word();
       return (32'(mode & 1) << alb_reg_pkg::MODE_BIT) | (32'(decim & 3) << alb_reg_pkg::DECIM_LSB) |
-          (32'(doppler) << alb_reg_pkg::DOPPLER_BIT) | (32'(sta) << alb_reg_pkg::STA_BIT);
+          (32'(doppler) << alb_reg_pkg::DOPPLER_BIT) | (32'(sta) << alb_reg_pkg::STA_BIT) |
+          (32'(compound) << alb_reg_pkg::COMPOUND_BIT);
+    endfunction
+
+    function logic [31:0] compound_word();
+      return (32'(window_start & ((1 << CCELL_W) - 1)) << alb_reg_pkg::COMPOUND_W0) |
+          (32'(window_end & ((1 << CCELL_COUNT_W) - 1)) << alb_reg_pkg::COMPOUND_W1) |
+          (32'(compound_shift & ((1 << COMPOUND_SHIFT_W) - 1)) << alb_reg_pkg::COMPOUND_SHIFT) |
+          (32'(rotate_off) << alb_reg_pkg::COMPOUND_ROTATE_OFF);
     endfunction
 
     function int ring_mask();
@@ -370,6 +513,7 @@ package alb_tb_pkg;
         alb_reg_pkg::REG_DOPPLER_CONFIG: return doppler_config_word();
         alb_reg_pkg::REG_DOPPLER_PRI:    return 32'(pri & ((1 << PRI_W) - 1));
         alb_reg_pkg::REG_LINE_STA:       return line_sta_word();
+        alb_reg_pkg::REG_COMPOUND:       return compound_word();
         default: begin
           for (int j = 0; j < WALL_TAPS; j++)
             if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
@@ -384,7 +528,7 @@ package alb_tb_pkg;
       logic [31:0] value = register_value(address);
       bit known = address == alb_reg_pkg::REG_LINE_MODE ||
           address == alb_reg_pkg::REG_DOPPLER_CONFIG || address == alb_reg_pkg::REG_DOPPLER_PRI ||
-          address == alb_reg_pkg::REG_LINE_STA;
+          address == alb_reg_pkg::REG_LINE_STA || address == alb_reg_pkg::REG_COMPOUND;
       for (int j = 0; j < WALL_TAPS; j++)
         if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j)) known = 1;
       if (!known) return 0;
@@ -395,6 +539,7 @@ package alb_tb_pkg;
           decim   = int'(value[alb_reg_pkg::DECIM_LSB+:2]);
           doppler = value[alb_reg_pkg::DOPPLER_BIT];
           sta     = value[alb_reg_pkg::STA_BIT];
+          compound = value[alb_reg_pkg::COMPOUND_BIT];
         end
         alb_reg_pkg::REG_DOPPLER_CONFIG: begin
           ensemble = int'(value[alb_reg_pkg::DOPPLER_ENSEMBLE+:ENSEMBLE_W]);
@@ -405,6 +550,12 @@ package alb_tb_pkg;
         alb_reg_pkg::REG_LINE_STA: begin
           sta_mask  = int'(value[alb_reg_pkg::STA_MASK+:MAX_RINGS]) & ring_mask();
           sta_shift = int'(value[alb_reg_pkg::STA_SHIFT+:STA_SHIFT_W]);
+        end
+        alb_reg_pkg::REG_COMPOUND: begin
+          window_start   = int'(value[alb_reg_pkg::COMPOUND_W0+:CCELL_W]);
+          window_end     = int'(value[alb_reg_pkg::COMPOUND_W1+:CCELL_COUNT_W]);
+          compound_shift = int'(value[alb_reg_pkg::COMPOUND_SHIFT+:COMPOUND_SHIFT_W]);
+          rotate_off     = value[alb_reg_pkg::COMPOUND_ROTATE_OFF];
         end
         default: begin
           for (int j = 0; j < WALL_TAPS; j++)
@@ -423,6 +574,17 @@ package alb_tb_pkg;
       if (decim == DECIM_RSVD) return 1;
       if (decim == DECIM_2) return 0;
       if (cells() > DOP_CELLS || cells() % gate_cells() != 0) return 0;
+      return 1;
+    endfunction
+
+    // With decimation code 3 only the MODE cause judges C, as for a Doppler line
+    function bit compound_legal();
+      if (!compound) return 1;
+      if (mode != MODE_IQ || doppler || sta) return 0;
+      if (ensemble < 2 || ensemble > MEMBERS_MAX) return 0;
+      if (window_end <= window_start || compound_shift > COMPOUND_SHIFT_MAX) return 0;
+      if (decim == DECIM_RSVD) return 1;
+      if (decim == DECIM_2 || window_end > cells()) return 0;
       return 1;
     endfunction
 
@@ -522,6 +684,7 @@ package alb_tb_pkg;
       for (int z = 0; z < ZONES; z++) if (zone_mask[z] && !code_legal(z)) result |= 1 << 7;
       if (!doppler_legal()) result |= 1 << 8;
       if (!sta_legal()) result |= 1 << 9;
+      if (!compound_legal()) result |= 1 << alb_reg_pkg::CAUSE_COMPOUND;
       return result;
     endfunction
   endclass
@@ -715,6 +878,18 @@ package alb_tb_pkg;
     int            out_exp    [];
     bit            dop_overflow;
 
+    // last compound line: estimates, angles, phasors, sums and the flush flag
+    longint        estimate_re [];
+    longint        estimate_im [];
+    int            look_angle  [];
+    int            applied     [];
+    longint        phasor_c    [];
+    longint        phasor_s    [];
+    longint        sum_i       [];
+    longint        sum_q       [];
+    bit            flush_sat;
+    bit            sum_overflow;
+
     // NCO tables from their definition, not from the generated package
     int            cos_tab    [NCO_STEPS];
     int            sin_tab    [NCO_STEPS];
@@ -873,6 +1048,14 @@ package alb_tb_pkg;
         line.admit_cycle += IQ_PAIR_LATENCY - IQ_RF_LATENCY + (4 * factor - 1) / spc;
       end
 
+      // the flush starts 64 cycles after the last pair of the last look
+      if (cfg.compound) begin
+        longint last_pair = pair_cycle(line, cfg.cells() - 1);
+        line.admit_cycle = last_pair + COMPOUND_LATENCY;
+        line.done_cycle = last_pair + COMPOUND_LATENCY + cfg.cells() + cfg.ensemble / 2 - 1 +
+            LINE_DONE_LATENCY;
+      end
+
       // an output cell leaves after the last pair of its gate in the last member
       if (cfg.doppler) begin
         int cells = cfg.cells();
@@ -910,6 +1093,7 @@ package alb_tb_pkg;
       tb_line line = new();
       line.cfg = cfg.copy();
       line.cfg.doppler = 0;
+      line.cfg.compound = 0;
       schedule(line, FIRE_TO_T0);
       return line.firings[$].last_word_cycle + cfg.dead_time + 1;
     endfunction
@@ -1224,12 +1408,97 @@ package alb_tb_pkg;
       end
     endfunction
 
+    // ---------------------------------------------------------------------------
+    // Compound line
+    // ---------------------------------------------------------------------------
+    // every look demodulated on its own, then the rotated sum and the phase words
+    function void compound_line(tb_line line, ref longint words[], input bit keep_acq);
+      int looks = line.cfg.members();
+      clear_flags();
+      member_iq = new[looks];
+      for (int m = 0; m < looks; m++) begin
+        longint samples[], pairs[];
+        member_samples(line, m, samples, keep_acq && m == looks - 1);
+        demodulate(line.cfg, samples, pairs);
+        member_iq[m] = pairs;
+      end
+      compound_words(line.cfg, member_iq, words);
+      if (flush_sat) flag_sat = 1;
+      flag_pri_late = line.pri_late;
+    endfunction
+
+    // payload words from the IQ pairs of each look: out(c) pairs, then Theta 1 .. M - 1
+    function void compound_words(tb_config cfg, longint pairs[][], ref longint words[]);
+      int looks = cfg.members();
+      int cells = cfg.cells();
+      int shift = cfg.compound_shift;
+      estimate_re  = new[looks];
+      estimate_im  = new[looks];
+      look_angle   = new[looks];
+      applied      = new[looks];
+      phasor_c     = new[looks];
+      phasor_s     = new[looks];
+      sum_i        = new[cells];
+      sum_q        = new[cells];
+      flush_sat    = 0;
+      sum_overflow = 0;
+
+      // estimates and applied phases, look 0 is the reference
+      estimate_re[0] = 0;
+      estimate_im[0] = 0;
+      look_angle[0]  = 0;
+      applied[0]     = 0;
+      for (int m = 1; m < looks; m++) begin
+        estimate_re[m] = 0;
+        estimate_im[m] = 0;
+        for (int c = cfg.window_start; c < cfg.window_end && c < cells; c++) begin
+          longint i_now = pairs[m][2*c];
+          longint q_now = pairs[m][2*c+1];
+          longint i_before = pairs[m-1][2*c];
+          longint q_before = pairs[m-1][2*c+1];
+          estimate_re[m] += i_now * i_before + q_now * q_before;
+          estimate_im[m] += q_now * i_before - i_now * q_before;
+        end
+        look_angle[m] = compound_angle(estimate_re[m], estimate_im[m]);
+        applied[m]    = (applied[m-1] + look_angle[m]) & 16'hFFFF;
+      end
+      for (int m = 0; m < looks; m++) begin
+        if (cfg.rotate_off) begin
+          phasor_c[m] = COMPOUND_ONE;
+          phasor_s[m] = 0;
+        end else compound_phasor(applied[m], phasor_c[m], phasor_s[m]);
+      end
+
+      // rotated sum and the flush output
+      words = new[2 * cells + looks - 1];
+      for (int c = 0; c < cells; c++) begin
+        longint half = longint'(1) << (shift + 1);
+        longint out_i, out_q;
+        sum_i[c] = 0;
+        sum_q[c] = 0;
+        for (int m = 0; m < looks; m++) begin
+          longint i_rot, q_rot;
+          compound_rotate(pairs[m][2*c], pairs[m][2*c+1], phasor_c[m], phasor_s[m], i_rot, q_rot);
+          sum_i[c] += i_rot;
+          sum_q[c] += q_rot;
+        end
+        if (is_sat(sum_i[c], COMPOUND_SUM_W) || is_sat(sum_q[c], COMPOUND_SUM_W)) sum_overflow = 1;
+        out_i = (sum_i[c] + half) >>> (shift + ROT_FRAC);
+        out_q = (sum_q[c] + half) >>> (shift + ROT_FRAC);
+        if (is_sat(out_i, PAYLOAD_W) || is_sat(out_q, PAYLOAD_W)) flush_sat = 1;
+        words[2*c]   = sat(out_i, PAYLOAD_W);
+        words[2*c+1] = sat(out_q, PAYLOAD_W);
+      end
+      for (int m = 1; m < looks; m++) words[2*cells+m-1] = applied[m];
+    endfunction
+
     function logic [AXIS_W-1:0] header0(tb_line line);
       logic [AXIS_W-1:0] beat = '0;
       beat[3:0]   = line.dropped ? REC_DROP : REC_LINE;
       beat[4]     = line.cfg.mode[0];
       beat[5]     = line.cfg.doppler;
       beat[6]     = line.cfg.sta;
+      beat[7]     = line.cfg.compound;
       beat[11:8]  = line.cfg.zone_mask[3:0];
       beat[12]    = line.reverse;
       beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.words());
@@ -1241,6 +1510,7 @@ package alb_tb_pkg;
       logic [AXIS_W-1:0] beat = '0;
       beat[31:0]  = 32'(sign_extend(line.position, POS_W));
       if (line.cfg.sta) beat[31:24] = 8'(line.cfg.sta_mask & line.cfg.ring_mask());
+      if (line.cfg.compound) beat[31:24] = 8'(line.cfg.ensemble);
       beat[63:32] = 32'(line.timestamp);
       return beat;
     endfunction
@@ -1258,6 +1528,7 @@ package alb_tb_pkg;
         return;
       end
       if (line.cfg.doppler) doppler_line(line, out, keep_acq);
+      else if (line.cfg.compound) compound_line(line, out, keep_acq);
       else begin
         line_samples(line, out, keep_acq);
         if (line.cfg.mode == MODE_IQ) begin

@@ -1190,9 +1190,9 @@ module tb_model_selftest
 
     // register words, unused bits dropped, strobes respected
     check(cfg.register_write(alb_reg_pkg::REG_LINE_MODE, 32'hFFFF_FF21), "LINE_MODE is known");
-    check(cfg.doppler && cfg.sta && cfg.mode == MODE_IQ && cfg.decim == DECIM_8,
+    check(cfg.doppler && cfg.sta && cfg.compound && cfg.mode == MODE_IQ && cfg.decim == DECIM_8,
           "LINE_MODE fields");
-    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h1121, "LINE_MODE read");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h0001_1121, "LINE_MODE read");
     void'(cfg.register_write(alb_reg_pkg::REG_DOPPLER_CONFIG, 32'hFFFF_FFFF));
     expect_value(cfg.register_value(alb_reg_pkg::REG_DOPPLER_CONFIG), 32'h331F,
                  "DOPPLER_CONFIG read");
@@ -1209,6 +1209,361 @@ module tb_model_selftest
     cfg.reset();
     check(!cfg.doppler && cfg.ensemble == 0 && cfg.pri == 0 && cfg.wall_tap[0] == 0,
           "Doppler reset values");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Compound line
+  // ---------------------------------------------------------------------------
+  function automatic tb_config compound_config(int looks, int shift, int decim, int samples);
+    tb_config cfg = centre_config(samples);
+    cfg.mode           = MODE_IQ;
+    cfg.decim          = decim;
+    cfg.compound       = 1;
+    cfg.ensemble       = looks;
+    cfg.window_start   = 0;
+    cfg.window_end     = cfg.cells();
+    cfg.compound_shift = shift;
+    return cfg;
+  endfunction
+
+  // pairs at the corners of the range
+  longint big_pairs[5][2] = '{
+      '{131071, -131072},
+      '{-131072, -131072},
+      '{0, 1},
+      '{-1, 0},
+      '{12345, -54321}
+  };
+
+  // angle of P against atan2, in units of 2 pi / 65,536, within one unit around the circle
+  function automatic bit angle_near(int seen, longint re, longint im);
+    real pi = 3.14159265358979323846;
+    real ideal = $atan2(real'(im), real'(re)) * 65536.0 / (2.0 * pi);
+    real error;
+    if (ideal < 0.0) ideal += 65536.0;
+    error = real'(seen) - ideal;
+    if (error > 32768.0) error -= 65536.0;
+    if (error < -32768.0) error += 65536.0;
+    return error <= 1.0 && error >= -1.0;
+  endfunction
+
+  task automatic compound_arithmetic();
+    real pi = 3.14159265358979323846;
+    longint big = longint'(1) << 45;
+    longint wc, ws, i_rot, q_rot;
+
+    // axes and diagonals
+    expect_value(compound_angle(0, 0), 0, "theta of P = 0");
+    expect_value(compound_angle(5, 0), 0, "theta of P = 5");
+    expect_value(compound_angle(big, 0), 0, "theta of P = 2^45");
+    expect_value(compound_angle(-5, 0), 32768, "theta of P = -5");
+    expect_value(compound_angle(-big, 0), 32768, "theta of P = -2^45");
+    expect_value(compound_angle(0, 1), 16384, "theta of P = j");
+    expect_value(compound_angle(0, 1000), 16384, "theta of P = 1000 j");
+    expect_value(compound_angle(0, -1000), 49152, "theta of P = -1000 j");
+    expect_value(compound_angle(777, 777), 8192, "theta of P = 777 (1 + j)");
+    expect_value(compound_angle(-777, 777), 24576, "theta of P = 777 (-1 + j)");
+    expect_value(compound_angle(-big, -big), 40960, "theta of P = 2^45 (-1 - j)");
+    expect_value(compound_angle(big, -big), 57344, "theta of P = 2^45 (1 - j)");
+    expect_value(compound_angle(3, 4), 9672, "theta of P = 3 + 4 j");
+
+    // random estimates of every size against atan2
+    for (int trial = 0; trial < 2000; trial++) begin
+      int length = $urandom_range(45, 1);
+      longint re = longint'($urandom) * longint'($urandom) % (longint'(1) << length);
+      longint im = longint'($urandom) * longint'($urandom) % (longint'(1) << length);
+      int seen;
+      if ($urandom_range(1)) re = -re;
+      if ($urandom_range(1)) im = -im;
+      seen = compound_angle(re, im);
+      if (re == 0 && im == 0) continue;
+      check(angle_near(seen, re, im), $sformatf("theta of P = (%0d, %0d) is %0d", re, im, seen));
+    end
+
+    // phasors on the quadrants and between them
+    compound_phasor(0, wc, ws);
+    check(wc == 65536 && ws == 0, $sformatf("w(0) = (%0d, %0d)", wc, ws));
+    compound_phasor(16384, wc, ws);
+    check(wc == 0 && ws == -65536, $sformatf("w(16384) = (%0d, %0d)", wc, ws));
+    compound_phasor(32768, wc, ws);
+    check(wc == -65536 && ws == 0, $sformatf("w(32768) = (%0d, %0d)", wc, ws));
+    compound_phasor(49152, wc, ws);
+    check(wc == 0 && ws == 65536, $sformatf("w(49152) = (%0d, %0d)", wc, ws));
+    for (int theta = 1; theta < 65536; theta += 97) begin
+      real angle = 2.0 * pi * real'(theta) / 65536.0;
+      real ideal_c = 65536.0 * $cos(angle);
+      real ideal_s = -65536.0 * $sin(angle);
+      compound_phasor(theta, wc, ws);
+      check(real'(wc) - ideal_c <= 4.0 && ideal_c - real'(wc) <= 4.0 &&
+              real'(ws) - ideal_s <= 4.0 && ideal_s - real'(ws) <= 4.0 &&
+              wc <= 65540 && wc >= -65540 && ws <= 65540 && ws >= -65540,
+            $sformatf("w(%0d) = (%0d, %0d), exp(-j angle) (%0.1f, %0.1f)", theta, wc, ws, ideal_c,
+                      ideal_s));
+    end
+
+    // w0 multiplies by four exactly, a quarter turn swaps the parts
+    foreach (big_pairs[k]) begin
+      compound_rotate(big_pairs[k][0], big_pairs[k][1], 65536, 0, i_rot, q_rot);
+      check(i_rot == 4 * big_pairs[k][0] && q_rot == 4 * big_pairs[k][1], $sformatf(
+            "rot((%0d, %0d), w0) = (%0d, %0d)", big_pairs[k][0], big_pairs[k][1], i_rot, q_rot));
+      compound_rotate(big_pairs[k][0], big_pairs[k][1], 0, -65536, i_rot, q_rot);
+      check(i_rot == 4 * big_pairs[k][1] && q_rot == -4 * big_pairs[k][0], $sformatf(
+            "rot((%0d, %0d), -j) = (%0d, %0d)", big_pairs[k][0], big_pairs[k][1], i_rot, q_rot));
+    end
+    compound_rotate(1, 0, 46340, -46342, i_rot, q_rot);
+    expect_value(i_rot, 3, "I of rot((1, 0), w(8192))");
+    expect_value(q_rot, -3, "Q of rot((1, 0), w(8192))");
+  endtask
+
+  // A still target with M = 2^h gives look 0 back, with the rotation on or off
+  task automatic compound_still();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    for (int shift = 1; shift <= 4; shift++) begin
+      tb_config cfg = compound_config(1 << shift, shift, DECIM_4, 256);
+      longint pairs[][];
+      longint words[];
+      still_pairs(1 << shift, 64, pairs);
+      pairs[0][0] = -131072;
+      pairs[0][1] = -131072;
+      foreach (pairs[m]) pairs[m] = pairs[0];
+      for (int off = 0; off < 2; off++) begin
+        cfg.rotate_off = off;
+        model.compound_words(cfg, pairs, words);
+        expect_value(words.size(), 128 + (1 << shift) - 1, $sformatf("words of M = %0d", 1 << shift));
+        for (int i = 0; i < 128; i++)
+          expect_value(words[i], pairs[0][i], $sformatf("M = %0d, rotation off %0d, word %0d",
+                                                        1 << shift, off, i));
+        for (int m = 1; m < (1 << shift); m++)
+          expect_value(words[128+m-1], 0, $sformatf("Theta %0d of a still target", m));
+        check(!model.flush_sat, "still target saturates");
+      end
+    end
+  endtask
+
+  // Looks turned by a known step: Theta follows, the rotation undoes it and
+  // ROTATE_OFF keeps the phase words while it sums plainly
+  task automatic compound_turns();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_config cfg = compound_config(4, 2, DECIM_8, 64);
+    longint pairs[][];
+    longint words[];
+    longint wc, ws;
+    pairs = new[4];
+    pairs[0] = new[16];
+    for (int c = 0; c < 8; c++) begin
+      pairs[0][2*c]   = 1000 * (c + 1);
+      pairs[0][2*c+1] = -300 * c;
+    end
+
+    // a quarter turn a look, positive: x_m = j^m x_0
+    for (int m = 1; m < 4; m++) begin
+      pairs[m] = new[16];
+      for (int c = 0; c < 8; c++) begin
+        pairs[m][2*c]   = -pairs[m-1][2*c+1];
+        pairs[m][2*c+1] = pairs[m-1][2*c];
+      end
+    end
+    model.compound_words(cfg, pairs, words);
+    for (int m = 1; m < 4; m++) begin
+      expect_value(model.look_angle[m], 16384, $sformatf("theta %0d of a quarter turn", m));
+      expect_value(words[16+m-1], (16384 * m) % 65536, $sformatf("Theta %0d of quarter turns", m));
+    end
+    for (int i = 0; i < 16; i++)
+      expect_value(words[i], pairs[0][i], $sformatf("quarter turns undone, word %0d", i));
+
+    // the same looks summed without rotation cancel, but keep their phase words
+    cfg.rotate_off = 1;
+    model.compound_words(cfg, pairs, words);
+    for (int i = 0; i < 16; i++) expect_value(words[i], 0, $sformatf("plain sum of j^m, word %0d", i));
+    for (int m = 1; m < 4; m++)
+      expect_value(words[16+m-1], (16384 * m) % 65536, $sformatf("Theta %0d, rotation off", m));
+
+    // a window without echo gives P = 0 and no rotation
+    cfg.rotate_off = 0;
+    for (int m = 0; m < 4; m++) begin
+      pairs[m][12] = 0;
+      pairs[m][13] = 0;
+    end
+    cfg.window_start = 6;
+    cfg.window_end = 7;
+    model.compound_words(cfg, pairs, words);
+    for (int m = 1; m < 4; m++) begin
+      check(model.estimate_re[m] == 0 && model.estimate_im[m] == 0, "P of an empty window");
+      expect_value(words[16+m-1], 0, $sformatf("Theta %0d of an empty window", m));
+    end
+
+    // one cell of the window alone steers the estimate
+    cfg.window_start = 2;
+    cfg.window_end = 3;
+    model.compound_words(cfg, pairs, words);
+    expect_value(model.estimate_re[1], 0, "Re P of cell 2");
+    expect_value(model.estimate_im[1], 3000 * 3000 + 600 * 600, "Im P of cell 2");
+
+    // h = 0 with four full-scale looks in phase saturates, h = 5 does not
+    foreach (pairs[m])
+      for (int i = 0; i < 16; i++) pairs[m][i] = -131072;
+    cfg.window_start = 0;
+    cfg.window_end = 8;
+    cfg.compound_shift = 0;
+    model.compound_words(cfg, pairs, words);
+    check(model.flush_sat && words[0] == -131072 && words[1] == -131072, $sformatf(
+          "h = 0, four looks at -2^17: words (%0d, %0d), flag %0b", words[0], words[1],
+          model.flush_sat));
+    cfg.compound_shift = 5;
+    model.compound_words(cfg, pairs, words);
+    check(!model.flush_sat && words[0] == -16384 && words[1] == -16384, $sformatf(
+          "h = 5, four looks at -2^17: words (%0d, %0d), flag %0b", words[0], words[1],
+          model.flush_sat));
+  endtask
+
+  // schedule, header, trailer and drop record of a compound line
+  task automatic compound_records();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    logic [AXIS_W-1:0] beats[$];
+    longint words[];
+    longint plain[];
+    int pri;
+
+    // a history that repeats every PRI gives a still target
+    line.cfg = compound_config(4, 2, DECIM_4, 64);
+    line.cfg.nco = 16'h2A00;
+    line.cfg.rx_origin[0] = 6;
+    line.cfg.dead_time = 2;
+    pri = 2 * int'(model.member_duration(line.cfg));
+    line.cfg.pri = pri;
+    line.cfg.window_start = 3;
+    line.cfg.window_end = 11;
+    line.number = 12;
+    line.position = -5;
+    for (longint c = 0; c < 6000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++) begin
+          longint phase = (SPC * c + lane) % (SPC * pri);
+          history.put(c, r, lane, int'((phase * 37 + (phase * phase) % 101) % 1500) - 750, 0);
+        end
+    model.schedule(line, 100);
+    expect_value(line.firings.size(), 4, "firings of four looks");
+    foreach (line.firings[j])
+      expect_value(line.firings[j].t0_cycle, 100 + j * pri, $sformatf("T0 of look %0d", j));
+    begin
+      longint last_pair = 100 + 3 * pri + 6 / SPC + WORD0_LATENCY + (15 * 4 + 15) / SPC + 13;
+      expect_value(line.admit_cycle, last_pair + 64, "compound admission, P + 64");
+      expect_value(line.done_cycle, last_pair + 67 + 16 + 2, "compound line done, M = 4");
+      line.cfg.ensemble = 3;
+      model.schedule(line, 100);
+      expect_value(line.done_cycle, 100 + 2 * pri + 6 / SPC + WORD0_LATENCY + (15 * 4 + 15) / SPC +
+                   13 + 67 + 16 + 1, "compound line done, M = 3");
+      line.cfg.ensemble = 4;
+      model.schedule(line, 100);
+    end
+    model.expected_record(line, beats);
+    expect_value(beats.size(), 2 + (18 * 35 + 63) / 64 + 1, "beats of 16 cells and 3 phases");
+    expect_value(beats[0][3:0], REC_LINE, "compound record type");
+    expect_value(beats[0][7:4], 4'b1001, "IQ and compound bits, no Doppler or STA");
+    expect_value(beats[0][31:16], 35, "payload word count 2 C + M - 1");
+    expect_value(beats[1][23:0], 24'hFFFFFB, "position");
+    expect_value(beats[1][31:24], 4, "M in beat 1");
+    expect_value(beats[$][10], 0, "PRI-late bit of looks on time");
+    expect_value(beats[$][63:32], 12, "trailer line number");
+    payload_words(beats, 35, words);
+
+    // look 0 alone, as a plain IQ line, is the output of a still target
+    begin
+      tb_line single = new();
+      single.cfg = line.cfg.copy();
+      single.cfg.compound = 0;
+      single.number = 12;
+      model.schedule(single, 100);
+      model.expected_record(single, beats);
+      payload_words(beats, 32, plain);
+      for (int i = 0; i < 32; i++)
+        expect_value(words[i], plain[i], $sformatf("still compound word %0d against look 0", i));
+      for (int i = 32; i < 35; i++) expect_value(words[i], 0, $sformatf("still phase word %0d", i));
+    end
+
+    // overrange in look 2 alone reaches the trailer
+    model.schedule(line, 100);
+    history.put(line.firings[2].t0_cycle + (6 + 40) / SPC, 1, 0, 0, 1);
+    model.expected_record(line, beats);
+    expect_value(beats[$][7:0], 8'h02, "overrange of look 2 in the trailer");
+
+    // a late look sets bit 10, a drop record keeps M
+    line.cfg.pri = int'(model.member_duration(line.cfg)) - 1;
+    model.schedule(line, 100);
+    check(line.pri_late && line.late_member == 1, "looks late with the PRI one short");
+    model.expected_record(line, beats);
+    expect_value(beats[$][10], 1, "PRI-late bit of a late look");
+    line.dropped = 1;
+    model.expected_record(line, beats);
+    expect_value(beats.size(), 2, "beats of a compound drop record");
+    expect_value(beats[0][7:0], 8'h92, "drop type with the IQ and compound bits");
+    expect_value(beats[0][31:16], 0, "word count of a compound drop record");
+    expect_value(beats[1][31:24], 4, "M in the drop record");
+  endtask
+
+  // commit check and the COMPOUND word
+  task automatic compound_registers();
+    tb_config cfg = compound_config(8, 3, DECIM_4, 512);
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of a legal compound line");
+    cfg.mode = MODE_RF;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of an RF compound line");
+    cfg.mode = MODE_IQ;
+    cfg.decim = DECIM_2;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of D = 2");
+    cfg.decim = DECIM_RSVD;
+    cfg.window_end = 1000;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 4, "causes of code 3, W1 unchecked");
+    cfg.decim = DECIM_8;
+    cfg.window_end = 64;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of W1 = C by 8");
+    cfg.window_end = 65;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of W1 = C + 1");
+    cfg.window_start = 64;
+    cfg.window_end = 64;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of W1 = W0");
+    cfg.window_start = 63;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of a one-cell window");
+    cfg.ensemble = 1;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of M = 1");
+    cfg.ensemble = 17;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of M = 17");
+    cfg.ensemble = 16;
+    cfg.compound_shift = 6;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of h = 6");
+    cfg.compound_shift = 5;
+    expect_value(cfg.causes(NUM_RINGS), 0, "causes of h = 5, M = 16");
+    cfg.doppler = 1;
+    cfg.gate = 0;
+    cfg.wall = 0;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of DOPPLER with COMPOUND");
+    cfg.doppler = 0;
+    cfg.sta = 1;
+    cfg.sta_mask = 1;
+    expect_value(cfg.causes(NUM_RINGS), 1 << 10, "causes of STA with COMPOUND");
+    cfg.sta = 0;
+    cfg.compound = 0;
+    cfg.mode = MODE_RF;
+    cfg.ensemble = 0;
+    expect_value(cfg.causes(NUM_RINGS), 0, "compound fields ignored without the flag");
+
+    // register words, unused bits dropped, strobes respected
+    check(cfg.register_write(alb_reg_pkg::REG_COMPOUND, 32'hFFFF_FFFF), "COMPOUND is known");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_COMPOUND), 32'hF7FF_03FF, "COMPOUND read");
+    check(cfg.window_start == 1023 && cfg.window_end == 2047 && cfg.compound_shift == 7 &&
+            cfg.rotate_off, "COMPOUND fields");
+    void'(cfg.register_write(alb_reg_pkg::REG_COMPOUND, 32'h2005_0011, 4'b0101));
+    check(cfg.window_start == 785 && cfg.window_end == 1797 && cfg.compound_shift == 7,
+          $sformatf("COMPOUND bytes 0 and 2: W0 %0d, W1 %0d", cfg.window_start, cfg.window_end));
+    void'(cfg.register_write(alb_reg_pkg::REG_LINE_MODE, 32'h0001_0011));
+    check(cfg.compound && cfg.mode == MODE_IQ && !cfg.doppler && !cfg.sta, "LINE_MODE bit 16");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h0001_0011, "LINE_MODE read");
+    cfg.reset();
+    check(!cfg.compound && cfg.window_start == 0 && cfg.window_end == 0 &&
+            cfg.compound_shift == 0 && !cfg.rotate_off, "compound reset values");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1601,6 +1956,11 @@ module tb_model_selftest
     doppler_times();
     doppler_records();
     doppler_registers();
+    compound_arithmetic();
+    compound_still();
+    compound_turns();
+    compound_records();
+    compound_registers();
     sta_registers();
     sta_law();
     sta_lines();

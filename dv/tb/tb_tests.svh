@@ -1132,7 +1132,7 @@ task automatic test_regs();
 
   // reset values
   u_apb.read_check(REG_ID, ID_VALUE);
-  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'h1 << 20) | (32'h4 << 16));
+  u_apb.read_check(REG_BUILD, 32'(NUM_RINGS) | (32'(SPC) << 4) | (32'h1 << 20) | (32'h5 << 16));
   u_apb.read_check(REG_LINE_SAMPLES, 32'd1024);
   u_apb.read_check(REG_LINE_ZONE_MASK, 32'h1);
   u_apb.read_check(REG_ENC_REVERSE, 32'h1);

@@ -11,7 +11,7 @@ localparam int STA_RESET_SETTLE         = 32;
 localparam int STA_RESET_ENC_LATENCY    = 16;
 localparam int STA_RESET_CLEAR          = 512;
 localparam int STA_RESET_UNMAPPED       = 'h3C;
-localparam int STA_RESET_BUILD_VERSION  = 'h14;
+localparam int STA_RESET_BUILD_VERSION  = 'h15;
 
 // first accesses after a release
 localparam int STA_RESET_READ_VALUE     = 0;

@@ -604,7 +604,9 @@ module tb_top
     check(mismatches == 0, $sformatf("line %0d: %0d beats differ", line.number, mismatches));
     if (mismatches > 0 && (line.cfg.coded_mask() != 0 || line.cfg.inverted_mask() != 0))
       $display("%s", code_summary(line));
-    if (mismatches > 0 && line.cfg.doppler) $display("%s", doppler_summary(line));
+    if (mismatches > 0 && (line.cfg.doppler || line.cfg.compound))
+      $display("%s", doppler_summary(line));
+    if (mismatches > 0 && line.cfg.compound) $display("%s", compound_summary(line));
     if (mismatches > 0 && line.cfg.sta) $display("%s", sta_summary(line));
   endtask
 
@@ -697,6 +699,32 @@ module tb_top
     return text;
   endfunction
 
+  // window, shift and phases of a compound line, printed with a mismatch
+  function automatic string compound_summary(tb_line line);
+    tb_config cfg = line.cfg;
+    string text = $sformatf(
+        "  line %0d: compound M %0d, window %0d .. %0d, h %0d, rotation %s",
+        line.number,
+        cfg.ensemble,
+        cfg.window_start,
+        cfg.window_end,
+        cfg.compound_shift,
+        cfg.rotate_off ? "off" : "on"
+    );
+    for (int m = 1; m < model.applied.size(); m++)
+      text = {text, $sformatf(
+              "\n  look %0d: P (%0d, %0d), theta %0d, Theta %0d, w (%0d, %0d)",
+              m,
+              model.estimate_re[m],
+              model.estimate_im[m],
+              model.look_angle[m],
+              model.applied[m],
+              model.phasor_c[m],
+              model.phasor_s[m]
+              )};
+    return text;
+  endfunction
+
   function automatic string describe_beat(tb_line line, int b, logic [AXIS_W-1:0] seen[$],
                                           logic [AXIS_W-1:0] expected[$]);
     int first;
@@ -705,6 +733,21 @@ module tb_top
     first = ((b - RECORD_HDR) * AXIS_W) / PAYLOAD_W;
     payload_words(seen, first + 1, seen_words);
     payload_words(expected, first + 1, expected_words);
+    if (line.cfg.compound && first >= 2 * line.cfg.cells())
+      return $sformatf(
+          " (Theta %0d: %0d, expected %0d)",
+          first - 2 * line.cfg.cells() + 1,
+          seen_words[first],
+          expected_words[first]
+      );
+    if (line.cfg.compound)
+      return $sformatf(
+          " (cell %0d %s: %0d, expected %0d)",
+          first / 2,
+          (first % 2) ? "Q" : "I",
+          seen_words[first],
+          expected_words[first]
+      );
     if (line.cfg.doppler)
       return $sformatf(
           " (cell %0d word %0d: %0d, expected %0d)",
@@ -1208,6 +1251,7 @@ module tb_top
   `include "tb_tests_sta_reset.svh"
   `include "tb_tests_sta_scan.svh"
   `include "tb_tests_sta_data.svh"
+  `include "tb_tests_compound.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1231,7 +1275,8 @@ module tb_top
     apply_reset(5);
     if (known_test(test_name) || known_doppler_test(test_name) || known_sta_test(test_name) ||
         known_linedone_test(test_name) || known_sta_reset_test(test_name) ||
-        known_sta_scan_test(test_name) || known_sta_data_test(test_name)) begin
+        known_sta_scan_test(test_name) || known_sta_data_test(test_name) ||
+        known_compound_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
