@@ -190,6 +190,42 @@ module tb_cover
     cp_drop: coverpoint sta_dropped {bins sta_drop = {1};}
   endgroup
 
+  // one sample for every compound record, line or drop
+  localparam int WINDOW_INTERIOR = 0;
+  localparam int WINDOW_FROM_FIRST = 1;
+  localparam int WINDOW_TO_LAST = 2;
+  localparam int WINDOW_WHOLE = 3;
+  localparam int WINDOW_ONE_CELL = 4;
+
+  int compound_looks;
+  int compound_shift;
+  int window_kind;
+  bit look_late;
+  bit rotation_off;
+  bit flush_saturated;
+  bit compound_dropped;
+
+  covergroup cg_compound_line;
+    cp_looks: coverpoint compound_looks {
+      bins two = {2};
+      bins three_to_eight = {[3 : 8]};
+      bins nine_to_fifteen = {[9 : 15]};
+      bins sixteen = {16};
+    }
+    cp_shift: coverpoint compound_shift {bins h[] = {[0 : 5]};}
+    cp_window: coverpoint window_kind {
+      bins interior = {WINDOW_INTERIOR};
+      bins from_first = {WINDOW_FROM_FIRST};
+      bins to_last = {WINDOW_TO_LAST};
+      bins whole = {WINDOW_WHOLE};
+      bins one_cell = {WINDOW_ONE_CELL};
+    }
+    cp_late: coverpoint look_late {bins late_look = {1};}
+    cp_rotate_off: coverpoint rotation_off {bins off = {1};}
+    cp_saturation: coverpoint flush_saturated {bins saturated = {1};}
+    cp_drop: coverpoint compound_dropped {bins compound_drop = {1};}
+  endgroup
+
   cg_line         line_cover;
   cg_record       record_cover;
   cg_code         code_cover;
@@ -197,6 +233,7 @@ module tb_cover
   cg_invert_line  invert_line_cover;
   cg_doppler_line doppler_line_cover;
   cg_sta_line     sta_line_cover;
+  cg_compound_line compound_line_cover;
 
   initial begin
     line_cover         = new();
@@ -206,6 +243,7 @@ module tb_cover
     invert_line_cover  = new();
     doppler_line_cover = new();
     sta_line_cover     = new();
+    compound_line_cover = new();
   end
 
   // ---------------------------------------------------------------------------
@@ -213,12 +251,14 @@ module tb_cover
   // ---------------------------------------------------------------------------
   // The scoreboard calls this with the model's view of each record, because a
   // drop record carries no zone masks and no register shows the compressor.
-  function automatic void code_record(tb_line line, bit compressor_saturated);
+  function automatic void code_record(tb_line line, bit compressor_saturated,
+                                     bit flush_saturation = 0);
     tb_config cfg = line.cfg;
     int first = -1;
     int last = -1;
     invert_record(line);
     doppler_record(line);
+    compound_record(line, flush_saturation);
     sta_config(line);
     if (cfg.coded_mask() == 0) return;
     for (int z = 0; z < ZONES; z++) begin
@@ -280,6 +320,28 @@ module tb_cover
     member_late     = line.pri_late;
     doppler_dropped = line.dropped;
     doppler_line_cover.sample();
+  endfunction
+
+  // M, h, the window and ROTATE_OFF come from the model's copy of the active
+  // set, because a drop record carries none of them. A window of one cell
+  // counts as such even at either end of the line.
+  function automatic void compound_record(tb_line line, bit saturated);
+    tb_config cfg = line.cfg;
+    int cells;
+    if (!cfg.compound) return;
+    cells = cfg.cells();
+    compound_looks = cfg.ensemble;
+    compound_shift = cfg.compound_shift;
+    if (cfg.window_end - cfg.window_start == 1) window_kind = WINDOW_ONE_CELL;
+    else if (cfg.window_start == 0 && cfg.window_end == cells) window_kind = WINDOW_WHOLE;
+    else if (cfg.window_start == 0) window_kind = WINDOW_FROM_FIRST;
+    else if (cfg.window_end == cells) window_kind = WINDOW_TO_LAST;
+    else window_kind = WINDOW_INTERIOR;
+    look_late        = line.pri_late;
+    rotation_off     = cfg.rotate_off;
+    flush_saturated  = !line.dropped && saturated;
+    compound_dropped = line.dropped;
+    compound_line_cover.sample();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -412,6 +474,7 @@ module tb_cover
   int                  line_records;
   int                  drop_records;
   int                  doppler_records;
+  int                  compound_records;
   int                  unsampled;
 
   initial begin
@@ -419,6 +482,7 @@ module tb_cover
     line_records    = 0;
     drop_records    = 0;
     doppler_records = 0;
+    compound_records = 0;
     unsampled       = 0;
   end
 
@@ -494,6 +558,12 @@ module tb_cover
       return;
     end
 
+    // A compound record carries 2 C + M - 1 words, so cg_compound_line covers it
+    if (header[7]) begin
+      compound_records++;
+      return;
+    end
+
     // RF words are samples, IQ words are N >> decimation code
     if (header[4] == MODE_RF) begin
       format  = FORMAT_RF;
@@ -531,8 +601,8 @@ module tb_cover
 
   final begin
     $display(
-        "tb_cover: %0d line records (%0d Doppler), %0d drop records, %0d IQ records not sampled, %0d STA records sampled",
-        line_records, doppler_records, drop_records, unsampled, sta_records);
+        "tb_cover: %0d line records (%0d Doppler, %0d compound), %0d drop records, %0d IQ records not sampled, %0d STA records sampled",
+        line_records, doppler_records, compound_records, drop_records, unsampled, sta_records);
   end
 
 endmodule

@@ -97,6 +97,9 @@ function automatic void clear_seen();
   seen_words.delete();
   seen_trailer.delete();
   seen_header.delete();
+  seen_place.delete();
+  drop_header.delete();
+  drop_place.delete();
   keep_seen = 0;
 endfunction
 

@@ -258,6 +258,9 @@ module tb_top
   longint              seen_words        [$] [];
   logic         [63:0] seen_trailer      [$];
   logic         [63:0] seen_header       [$];
+  logic         [63:0] seen_place        [$];
+  logic         [63:0] drop_header       [$];
+  logic         [63:0] drop_place        [$];
   tb_line              fired_log         [$];
   longint              reserved_beats;
   longint              popped_base;
@@ -550,7 +553,7 @@ module tb_top
     model.expected_record(line, expected, capture_on);
     if (model.history_lost)
       check(0, $sformatf("line %0d: pins no longer held by the history", line.number));
-    u_cover.code_record(line, model.flag_comp_sat);
+    u_cover.code_record(line, model.flag_comp_sat, line.cfg.compound && model.flush_sat);
     if (capture_on && !line.dropped) write_capture(line, seen);
     if (line.dropped) begin
       drops_checked++;
@@ -567,6 +570,11 @@ module tb_top
       seen_words.push_back(words);
       seen_trailer.push_back(seen[$]);
       seen_header.push_back(seen[0]);
+      seen_place.push_back(seen[1]);
+    end
+    if (keep_seen && line.dropped && seen.size() == RECORD_HDR) begin
+      drop_header.push_back(seen[0]);
+      drop_place.push_back(seen[1]);
     end
     if (seen.size() != expected.size()) begin
       check(0, $sformatf(
