@@ -33,6 +33,28 @@ sample of its own, and the summed peak moves towards the probe and drops. The
 peak must lie within one sample of that focus and reach 0.6 of the estimate
 scaled by the coherence of the pairs there.
 
+A compound line is modelled as M looks, each fired and timed as a Doppler
+member and demodulated on its own, so the model's look pairs are those of an
+IQ line of the same configuration. The estimate P of each look is summed
+exactly over the window, and its angle, the applied phase and the phasor are
+computed by the integer steps of the specification, with the angle table
+written out in the model rather than taken from a package. Every look is
+rotated and rounded once, the rotated looks are summed exactly, and the output
+shift h is applied with saturation, whose flag joins the flags of the looks.
+The phase words follow the pairs as the unsigned 16-bit values
+Theta\ :sub:`1` to Theta\ :sub:`M-1`, and header beat 1 carries M in line and
+drop records. The model admits the record at P + 64 and gives line done at
+P + 67 + C + ceil((M - 1) / 2), where P is the cycle of the last IQ pair of
+the last look at the processor, and the in-flight rule, the drop decision and
+the refusals follow from these two cycles. The model's commit check adds the
+COMPOUND cause with its rule on C skipped for decimation code 3. The model
+self-test checks the angle on the axes and diagonals and against atan2 for
+2,000 random estimates of every size, the phasor on the four quadrants and
+every 97th phase against exp(-j 2 pi Theta / 65,536) within 4, rot(x, w\ :sub:`0`)
+= 4 x, look 0 returned for a still target with M = 2\ :sup:`h`, quarter
+turns undone, an empty and a one-cell window, saturation at h = 0 and not at
+h = 5, and the schedule, header, trailer and drop record of a compound line.
+
 Every testbench is module-based SystemVerilog with tasks, runs in the simulator
 and in Verilator, in both builds, with fixed seeds and assertions on, and ends
 with one summary line of passed and failed checks. A cycle watchdog ends every
@@ -229,6 +251,38 @@ requirements and the design review as below.
      - frames of Doppler, RF and IQ lines switched by commits at frame ends, with the header bits read from the records
    * - ``doppler_random``
      - random ensembles of M = 2 to 16 members of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds, the first set always of 16 members of two to four zones
+   * - ``compound_still``
+     - still echoes with M = 2\ :sup:`h` for h = 1 to 4 and a random window, one line with the rotation off, each output equal bit for bit to a plain IQ line of the same configuration and every phase word 0
+   * - ``compound_moving``
+     - a target on the axis ring turning 0 to 1.6 pi a look, past the aliasing limit, each phase step against the turn expected from the echo's band, and the output peak within 0.85 to 1.1 of look 0 where the envelope walks three samples or less
+   * - ``compound_rotate_off``
+     - moving targets with ``ROTATE_OFF``, every output word equal to the plain sum formed in the test from the look pairs, and the phase words still the estimates
+   * - ``compound_windows``
+     - windows of the whole line, the first cell, the last cell, one cell on the target and cells without echo, whose phase words must all be 0
+   * - ``compound_sizes``
+     - seven shapes from C = 8 to 1,024 with M = 2, 7 and 16 and h = 0 to 5, random windows and the rotation off on some
+   * - ``compound_zones``
+     - looks of two to four zones mixing plain, coded, paired and inverted transmits with crossfades
+   * - ``compound_pri``
+     - the start of every look on the pins with T equal to a look's duration, one cycle short, 0 and well above, with the PRI-late trailer bit, ``ERROR.PRI_LATE`` and its interrupt
+   * - ``compound_full_scale``
+     - a tone on the axis ring at the NCO frequency whose phase steps by pi / 4 a look, with the saturation flag and ``ERROR.SATURATION`` at h = 0 and neither with 16 looks at h = 4 and 5 (DR-50), and Theta\ :sub:`1` within 3 of 8,192
+   * - ``compound_dr51``
+     - a DC level on the axis ring over 1,024 cells with M = 2 and h = 1, the output equal to a plain IQ line of the same configuration (DR-51)
+   * - ``compound_stall_drop``
+     - a stalled stream that drops the seventh line of 1,039 words, the drop record's type, mode and compound bits, word count, line number and M read from its bits
+   * - ``compound_reset``
+     - reset in the flush with the stream holding the record of the line before, a write of ``COMPOUND`` in the first cycle after it, the registers and counters at their reset values, nothing of the cut line on the stream, then compound lines against the model
+   * - ``compound_refused``
+     - crossings during the looks and the flush refused and counted in ``CNT_REFUSED`` and ``ERROR.REFUSED``
+   * - ``compound_overrange``
+     - overrange in look 0 alone and in every look, with the trailer mask, ``ERROR.OVERRANGE`` and ``CNT_OVERRANGE``, which counts the line once
+   * - ``compound_commit``
+     - each term of the COMPOUND cause alone beside its legal neighbour, ``DOPPLER`` or ``STA`` with ``COMPOUND``, the MODE cause alone for decimation code 3, and the fields unchecked without the flag
+   * - ``compound_alternate``
+     - frames of compound, Doppler, STA and zoned lines switched by commits at frame ends, with the header and beat 1 read from the records
+   * - ``compound_random``
+     - random compound lines of plain, coded, paired and inverted zones with random windows, h, rotation and T under stalls and APB traffic, also on the extra seeds, the first set always of 16 looks
    * - ``linedone_zoned``, ``linedone_pair``, ``linedone_iq``, ``linedone_doppler``, ``linedone_sta``
      - after an RF line of two to four zones, a coded pair line, an IQ line, a Doppler ensemble and an STA line of two or more firings (RF in the first round, IQ in the second), a crossing decided in the cycle of line done, refused with ``CNT_REFUSED``, ``ERROR.REFUSED`` and no record, and in a separate line a crossing decided in the next cycle, fired and checked against the model
    * - ``sta_point_targets``
@@ -779,7 +833,10 @@ The cover properties are listed below with the tests that hit them.
 The covergroup ``cg_record`` is sampled on every record and ``cg_line`` on
 every line record except those of Doppler lines, whose word count gives no
 factor. The scoreboard samples ``cg_doppler_line`` on every Doppler line it
-checks, dropped or not. ``cg_sta_line`` is sampled on every STA record, line
+checks, dropped or not, and ``cg_compound_line`` on every compound line, with M,
+h, the window and ``ROTATE_OFF`` from the model's active set and the output
+saturation from the model, because a drop record carries none of them.
+``cg_line`` skips compound records too. ``cg_sta_line`` is sampled on every STA record, line
 or drop, with the transmit mask, the mode and the flags read from the record
 and h from the model's active set. Its bins of mask size and ring are array
 bins up to the build's ring count, so the small build has no bins for rings 5
@@ -867,6 +924,27 @@ to 7 or for more than five rings. Bin ``size[i]`` counts masks of i + 1 rings,
    * - ``cg_doppler_line.cp_drop``
      - a Doppler line dropped whole
      - ``doppler_stall_drop``
+   * - ``cg_compound_line.cp_looks``
+     - 2, 3 to 8, 9 to 15 and 16 looks
+     - ``compound_sizes``, ``compound_still``, ``compound_random``
+   * - ``cg_compound_line.cp_shift``
+     - h = 0 to 5
+     - ``compound_sizes``, ``compound_still``, ``compound_full_scale``
+   * - ``cg_compound_line.cp_window``
+     - a window inside the line, from cell 0, to cell C, over the whole line and of one cell
+     - ``compound_windows``, ``compound_random``
+   * - ``cg_compound_line.cp_late``
+     - a line with a late look
+     - ``compound_pri``, ``compound_random``
+   * - ``cg_compound_line.cp_rotate_off``
+     - a line with ``ROTATE_OFF``
+     - ``compound_rotate_off``, ``compound_still``
+   * - ``cg_compound_line.cp_saturation``
+     - a line whose output saturated
+     - ``compound_full_scale``
+   * - ``cg_compound_line.cp_drop``
+     - a compound line dropped whole
+     - ``compound_stall_drop``
    * - ``cg_sta_line.cp_mask_size``
      - masks of 1 to NUM_RINGS rings
      - ``sta_random`` (all), ``sta_sparse_masks`` (1 and the alternate masks), ``sta_saturation`` (every ring)
