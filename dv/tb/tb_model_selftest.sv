@@ -1418,6 +1418,40 @@ module tb_model_selftest
           model.flush_sat));
   endtask
 
+  // DR-50 worked by hand: cell 0 alone turns by pi / 4 from look 0 to look 1,
+  // so Theta is 8,192 from look 1 on, and every other pair sits at -2^17 in
+  // both parts. Each later look then rotates to (-741,456, 16), and the 16
+  // looks sum to (-11,646,128, -524,048), inside 25 bits.
+  task automatic compound_full_scale();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_config cfg = compound_config(16, 5, DECIM_8, 64);
+    longint pairs[][];
+    longint words[];
+    cfg.window_end = 1;
+    pairs = new[16];
+    foreach (pairs[m]) begin
+      pairs[m] = new[16];
+      foreach (pairs[m][i]) pairs[m][i] = -131072;
+      pairs[m][0] = (m == 0) ? 100000 : 70711;
+      pairs[m][1] = (m == 0) ? 0 : 70711;
+    end
+    model.compound_words(cfg, pairs, words);
+    expect_value(words[16], 8192, "Theta 1 of a pi / 4 step");
+    expect_value(words[30], 8192, "Theta 15 of a pi / 4 step");
+    expect_value(model.sum_i[1], -11646128, "S_I of a full-scale cell");
+    expect_value(model.sum_q[1], -524048, "S_Q of a full-scale cell");
+    check(!model.sum_overflow && !model.flush_sat, "16 full-scale looks at h = 5 overflow");
+    expect_value(words[2], -90985, "I of a full-scale cell, h = 5");
+    expect_value(words[3], -4094, "Q of a full-scale cell, h = 5");
+    expect_value(words[0], 50000, "I of the window cell, h = 5");
+    expect_value(words[1], -1, "Q of the window cell, h = 5");
+    cfg.compound_shift = 4;
+    model.compound_words(cfg, pairs, words);
+    check(model.flush_sat && words[2] == -131072 && words[3] == -8188, $sformatf(
+          "full-scale cell at h = 4: (%0d, %0d), flag %0b", words[2], words[3], model.flush_sat));
+  endtask
+
   // schedule, header, trailer and drop record of a compound line
   task automatic compound_records();
     tb_adc_history history = new(NUM_RINGS, SPC);
@@ -1959,6 +1993,7 @@ module tb_model_selftest
     compound_arithmetic();
     compound_still();
     compound_turns();
+    compound_full_scale();
     compound_records();
     compound_registers();
     sta_registers();
