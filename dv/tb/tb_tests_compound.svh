@@ -79,17 +79,24 @@ task automatic compound_check_fields(string what, int late);
     tb_config cfg = line.cfg;
     int cells = doppler_cells(cfg.samples, cfg.decim);
     int words = 2 * cells + cfg.ensemble - 1;
-    check(head[3:0] == 4'(REC_LINE) && head[7:4] == 4'b1001 && head[11:8] == 4'(cfg.zone_mask) &&
+    check(
+        head[3:0] == 4'(REC_LINE) && head[7:4] == 4'b1001 && head[11:8] == 4'(cfg.zone_mask) &&
             head[15:13] == 3'b000 && head[31:16] == 16'(words) && head[63:32] == 32'(line.number),
-          $sformatf("%s: line %0d header 0x%016h, expected %0d words", what, line.number, head,
-                    words));
+        $sformatf("%s: line %0d header 0x%016h, expected %0d words", what, line.number, head, words
+        ));
     check(place[23:0] == 24'(line.position) && place[31:24] == 8'(cfg.ensemble), $sformatf(
-          "%s: line %0d beat 1 0x%016h, expected position %0d and M %0d", what, line.number,
-          place, line.position, cfg.ensemble));
-    check(tail[15:11] == 5'b0 && tail[19:16] == 4'(cfg.coded_mask()) &&
+          "%s: line %0d beat 1 0x%016h, expected position %0d and M %0d",
+          what,
+          line.number,
+          place,
+          line.position,
+          cfg.ensemble
+          ));
+    check(
+        tail[15:11] == 5'b0 && tail[19:16] == 4'(cfg.coded_mask()) &&
             tail[23:20] == 4'(cfg.paired_mask()) && tail[27:24] == 4'(cfg.inverted_mask()) &&
             tail[31:28] == 4'b0 && tail[63:32] == 32'(line.number),
-          $sformatf("%s: line %0d trailer 0x%016h", what, line.number, tail));
+        $sformatf("%s: line %0d trailer 0x%016h", what, line.number, tail));
     if (late >= 0)
       check(tail[10] == late[0], $sformatf(
             "%s: line %0d PRI-late flag %0b, expected %0d", what, line.number, tail[10], late));
@@ -107,8 +114,9 @@ endtask
 function automatic real compound_peak(longint words[], int first, int last);
   real best = 0.0;
   for (int c = first; c < last; c++) begin
-    real value = $sqrt(real'(words[2*c]) * real'(words[2*c]) +
-                       real'(words[2*c+1]) * real'(words[2*c+1]));
+    real value = $sqrt(
+        real'(words[2*c]) * real'(words[2*c]) + real'(words[2*c+1]) * real'(words[2*c+1])
+    );
     if (value > best) best = value;
   end
   return best;
@@ -146,16 +154,16 @@ task automatic compound_expect_look0(string what, longint compound_words[], long
                                      int cells, int looks);
   int wrong = 0;
   if (compound_words.size() != 2 * cells + looks - 1 || plain_words.size() != 2 * cells) begin
-    check(0, $sformatf("%s: %0d compound and %0d plain words", what, compound_words.size(),
-                       plain_words.size()));
+    check(0, $sformatf(
+          "%s: %0d compound and %0d plain words", what, compound_words.size(), plain_words.size()));
     return;
   end
   for (int i = 0; i < 2 * cells; i++) begin
     if (compound_words[i] != plain_words[i]) begin
       wrong++;
       if (wrong <= 3)
-        check(0, $sformatf("%s: word %0d is %0d, look 0 has %0d", what, i, compound_words[i],
-                           plain_words[i]));
+        check(0, $sformatf(
+              "%s: word %0d is %0d, look 0 has %0d", what, i, compound_words[i], plain_words[i]));
     end
   end
   check(wrong == 0, $sformatf("%s: %0d words differ from look 0", what, wrong));
@@ -180,8 +188,7 @@ task automatic test_compound_still();
     compound_setup(samples, $urandom_range(2, 1), decim, 1 << shift, shift, $urandom_range(200),
                    window_start, window_end, shift == 3);
     doppler_still_echoes(samples, 6, 1500.0);
-    compound_and_plain($sformatf("still target, M = %0d", 1 << shift), compound_words,
-                       plain_words);
+    compound_and_plain($sformatf("still target, M = %0d", 1 << shift), compound_words, plain_words);
     compound_expect_look0($sformatf("still target, M = %0d, h = %0d", 1 << shift, shift),
                           compound_words, plain_words, cells, 1 << shift);
     check(compound_peak(plain_words, 0, cells) > 100.0, $sformatf(
@@ -220,11 +227,17 @@ task automatic compound_motion_case(string what, real turn, int looks, output re
     real error = doppler_wrap(step - expected);
     real tolerance = 0.03 + 0.01 * ((expected < 0.0) ? -expected : expected);
     check((error < 0.0 ? -error : error) <= tolerance, $sformatf(
-          "%s, %0.3f samples a look: theta %0d is %0.4f rad, expected %0.4f within %0.3f", what,
-          delta, m, step, expected, tolerance));
+          "%s, %0.3f samples a look: theta %0d is %0.4f rad, expected %0.4f within %0.3f",
+          what,
+          delta,
+          m,
+          step,
+          expected,
+          tolerance
+          ));
   end
   begin
-    int cells = seen_lines[0].cfg.cells();
+    int  cells = seen_lines[0].cfg.cells();
     real look0 = compound_peak(model.member_iq[0], 0, cells);
     if (look0 > 0.0) gain = compound_peak(seen_words[0], 0, cells) / look0;
   end
@@ -245,10 +258,10 @@ task automatic compound_axis_line(int looks, int shift, int slack, bit rotate_of
   doppler_axis_rings();
   random_deskew();
   quiet_zone(0, 0, 0, $urandom_range(64), 0);
-  u_apb.bf_line(samples, 4'b0001, 0, $urandom_range(8), 0, MODE_IQ, DECIM_4,
-                int'($floor(u_front_end.pulse_freq * 65536.0 + 0.5)));
-  set_compound(looks, int'(doppler_member_cycles(u_apb.shadow)) + slack, 0,
-               doppler_cells(samples, DECIM_4), shift, rotate_off);
+  u_apb.bf_line(samples, 4'b0001, 0, $urandom_range(8), 0, MODE_IQ, DECIM_4, int'($floor(
+                u_front_end.pulse_freq * 65536.0 + 0.5)));
+  set_compound(looks, int'(doppler_member_cycles(u_apb.shadow)) + slack, 0, doppler_cells(
+               samples, DECIM_4), shift, rotate_off);
   scan_table(8, 4, 32, 0);
   commit_now();
 endtask
@@ -282,7 +295,7 @@ task automatic test_compound_rotate_off();
   compound_axis_line(looks, shift, $urandom_range(300), 1);
   foreach (turns[v]) begin
     real gain;
-    int wrong = 0;
+    int  wrong = 0;
     compound_motion_case("rotation off", turns[v], looks, gain);
     if (seen_lines.size() != 1) continue;
     for (int c = 0; c < seen_lines[0].cfg.cells(); c++) begin
@@ -294,13 +307,18 @@ task automatic test_compound_rotate_off();
         if (seen_words[0][2*c+part] != out) begin
           wrong++;
           if (wrong <= 3)
-            check(0, $sformatf("rotation off: cell %0d part %0d is %0d, plain sum gives %0d", c,
-                               part, seen_words[0][2*c+part], out));
+            check(0, $sformatf(
+                  "rotation off: cell %0d part %0d is %0d, plain sum gives %0d",
+                  c,
+                  part,
+                  seen_words[0][2*c+part],
+                  out
+                  ));
         end
       end
     end
-    check(wrong == 0, $sformatf("rotation off, %0.2f pi a look: %0d words differ from the plain sum",
-                                turns[v], wrong));
+    check(wrong == 0, $sformatf(
+          "rotation off, %0.2f pi a look: %0d words differ from the plain sum", turns[v], wrong));
     check(compound_theta(0, 1) != 0, $sformatf(
           "rotation off, %0.2f pi a look: Theta 1 is 0", turns[v]));
     clear_seen();
@@ -332,18 +350,18 @@ task automatic test_compound_windows();
     clear_seen();
     keep_seen = 1;
     code_lines(1);
-    check(seen_lines.size() == 1, $sformatf("window %0d .. %0d: %0d lines kept", starts[i],
-                                            ends[i], seen_lines.size()));
+    check(seen_lines.size() == 1, $sformatf(
+          "window %0d .. %0d: %0d lines kept", starts[i], ends[i], seen_lines.size()));
     if (seen_lines.size() != 1) continue;
     compound_check_fields($sformatf("window %0d .. %0d", starts[i], ends[i]), 0);
     for (int m = 1; m < looks; m++) begin
       longint theta = compound_theta(0, m);
       if (empty)
-        check(theta == 0, $sformatf("window %0d .. %0d without echo: Theta %0d is %0d", starts[i],
-                                    ends[i], m, theta));
+        check(theta == 0, $sformatf(
+              "window %0d .. %0d without echo: Theta %0d is %0d", starts[i], ends[i], m, theta));
       else
-        check(theta != 0, $sformatf("window %0d .. %0d on the target: Theta %0d is 0", starts[i],
-                                    ends[i], m));
+        check(theta != 0, $sformatf(
+              "window %0d .. %0d on the target: Theta %0d is 0", starts[i], ends[i], m));
     end
     clear_seen();
   end
@@ -374,9 +392,10 @@ task automatic test_compound_sizes();
     int cells = doppler_cells(shapes[i].samples, shapes[i].decim);
     int window_start, window_end;
     compound_random_window(cells, window_start, window_end);
-    compound_setup(shapes[i].samples, (shapes[i].samples >= 128 && shapes[i].samples < 1024) ?
-                   $urandom_range(2, 1) : 1, shapes[i].decim, shapes[i].looks, shapes[i].shift,
-                   $urandom_range(100), window_start, window_end, $urandom_range(4) == 0);
+    compound_setup(shapes[i].samples,
+                   (shapes[i].samples >= 128 && shapes[i].samples < 1024) ? $urandom_range(2, 1
+                   ) : 1, shapes[i].decim, shapes[i].looks, shapes[i].shift, $urandom_range(100),
+                   window_start, window_end, $urandom_range(4) == 0);
     if (i % 3 == 2) source_random();
     else doppler_mixed_echoes(shapes[i].samples, 2.5, u_apb.shadow.pri, 3.0);
     clear_seen();
@@ -427,9 +446,8 @@ task automatic test_compound_zones();
       add_scatterer(real'(samples / 3), 500.0);
       for (int i = 0; i < 3; i++)
       add_mover(real'(100 + $urandom_range(samples - 132)) + real'($urandom_range(15)) / 16.0,
-                real'(80 + $urandom_range(120)),
-                (real'($urandom_range(400)) / 100.0 - 2.0) / real'(u_apb.shadow.pri),
-                real'($urandom_range(2)) / 2.0 - 0.5,
+                real'(80 + $urandom_range(120)), (real'($urandom_range(400
+                )) / 100.0 - 2.0) / real'(u_apb.shadow.pri), real'($urandom_range(2)) / 2.0 - 0.5,
                 (real'($urandom_range(40)) / 100.0 - 0.2) / real'(u_apb.shadow.pri));
     end
     clear_seen();
@@ -466,15 +484,27 @@ task automatic compound_pri_case(string what, longint pri, bit late);
   compound_check_fields(what, late);
   if (scan.last_fired != null) doppler_member_t0(scan.last_fired, firings, starts);
   check(starts.size() == looks, $sformatf(
-        "%s: %0d look starts on the pins, expected %0d (%0d firings a look)", what, starts.size(),
-        looks, firings));
+        "%s: %0d look starts on the pins, expected %0d (%0d firings a look)",
+        what,
+        starts.size(),
+        looks,
+        firings
+        ));
   for (int m = 1; m < starts.size(); m++)
-  check(starts[m] - starts[m-1] == spacing, $sformatf(
-        "%s: look %0d T0 at %0d, %0d cycles after look %0d, expected %0d (T %0d, look %0d cycles)",
-        what, m, starts[m], starts[m] - starts[m-1], m - 1, spacing, pri, duration));
+    check(starts[m] - starts[m-1] == spacing, $sformatf(
+          "%s: look %0d T0 at %0d, %0d cycles after look %0d, expected %0d (T %0d, look %0d cycles)",
+          what,
+          m,
+          starts[m],
+          starts[m] - starts[m-1],
+          m - 1,
+          spacing,
+          pri,
+          duration
+          ));
   u_apb.read(REG_ERROR, error);
-  check(error[ERR_PRI_LATE] == late, $sformatf("%s: ERROR 0x%08h, PRI_LATE expected %0b", what,
-                                                error, late));
+  check(error[ERR_PRI_LATE] == late, $sformatf(
+        "%s: ERROR 0x%08h, PRI_LATE expected %0b", what, error, late));
   check(irq === late, $sformatf("%s: irq_o %b with PRI_LATE enabled", what, irq));
   u_apb.write(REG_ERROR, 32'(1 << ERR_PRI_LATE));
   u_apb.write(REG_IRQ_ENABLE, 32'h0);
@@ -501,8 +531,8 @@ task automatic test_compound_pri();
     compound_pri_case($sformatf("set %0d, T = look duration", set_index), duration, 0);
     compound_pri_case($sformatf("set %0d, T one cycle short", set_index), duration - 1, 1);
     compound_pri_case($sformatf("set %0d, T = 0", set_index), 0, 1);
-    compound_pri_case($sformatf("set %0d, T well above", set_index),
-                      duration + 1 + $urandom_range(800), 0);
+    compound_pri_case($sformatf("set %0d, T well above", set_index), duration + 1 + $urandom_range(
+                      800), 0);
   end
   for (int z = 0; z < ZONES; z++) clear_code(z);
 endtask
@@ -510,14 +540,21 @@ endtask
 // ---------------------------------------------------------------------------
 // Full scale
 // ---------------------------------------------------------------------------
-// A tone on ring 0 at the NCO frequency is demodulated to one pair per cell
-// that the looks share except for its phase. The tone runs on in absolute
-// time, so with T SPC f = k + 1/8 each look starts an eighth of a turn later
-// and the estimate steps by pi / 4 (8,192). The demodulated tone reaches about half
-// of full scale in each part (a tone of amplitude A gives pairs of A / 2), so
-// the rotated sum of 16 looks reaches about a quarter of the 25-bit range.
-// Pairs of -2^17 in both parts cannot be reached through the receive chain,
-// and the model self-test covers that corner on the model alone.
+// Every ring sits at the centre with full weight, so a continuous tone adds up
+// in phase on every ring.
+task automatic compound_flat_rings();
+  for (int r = 0; r < NUM_RINGS; r++) u_apb.bf_ring(r, 0, 0, 0, 0);
+endtask
+
+// A tone at the NCO frequency is demodulated to one pair per cell that the
+// looks share except for its phase. The tone runs on in absolute time, so
+// with T SPC f = k + 1/8 each look starts an eighth of a turn later and the
+// estimate steps by pi / 4 (8,192). A tone of 2,040 on every ring gives pairs
+// of about 0.45 of 2^17 in the large build and 0.28 in the small one, because
+// the IQ filter passes half of a tone's amplitude, so the rotated sum of 16
+// looks reaches about a quarter of the 25-bit range. Pairs of -2^17 in both
+// parts cannot pass the IQ filter, and the model self-test covers that corner
+// by hand.
 task automatic compound_tone_line(int looks, int shift, real amplitude);
   int samples = 256;
   int nco = 16'h0800;
@@ -530,7 +567,7 @@ task automatic compound_tone_line(int looks, int shift, real amplitude);
   clear_scatterers();
   load_banks(0);
   load_patterns();
-  doppler_axis_rings();
+  compound_flat_rings();
   random_deskew();
   quiet_zone(0, 0, 0, 0, 0);
   u_apb.bf_line(samples, 4'b0001, 0, 0, 0, MODE_IQ, DECIM_4, nco);
@@ -571,21 +608,23 @@ task automatic compound_saturation_case(string what, bit saturated);
     longint sum_largest = 0;
     for (int i = 0; i < 2 * cells; i++) begin
       for (int m = 0; m < looks; m++)
-        if (doppler_abs(model.member_iq[m][i]) > largest) largest = doppler_abs(model.member_iq[m][i]);
+      if (doppler_abs(model.member_iq[m][i]) > largest)
+        largest = doppler_abs(model.member_iq[m][i]);
       if (doppler_abs(model.sum_i[i/2]) > sum_largest) sum_largest = doppler_abs(model.sum_i[i/2]);
       if (doppler_abs(model.sum_q[i/2]) > sum_largest) sum_largest = doppler_abs(model.sum_q[i/2]);
     end
-    $display("tb_top compound %s %s: largest look part %0d (%0.3f of 2^17), largest sum part %0d (%0.3f of 2^24), Theta 1 %0d",
-             what, build_name, largest, real'(largest) / real'(COMPOUND_FULL), sum_largest,
-             real'(sum_largest) / real'(longint'(1) << 24), compound_theta(0, 1));
+    $display(
+        "tb_top compound %s %s: largest look part %0d (%0.3f of 2^17), largest sum part %0d (%0.3f of 2^24), Theta 1 %0d",
+        what, build_name, largest, real'(largest) / real'(COMPOUND_FULL), sum_largest,
+        real'(sum_largest) / real'(longint'(1) << 24), compound_theta(0, 1));
   end
   clear_seen();
 endtask
 
 task automatic test_compound_full_scale();
-  // h = 0 with four looks in phase takes a pair of half scale past 2^17
-  compound_tone_line(4, 0, 2000.0);
-  compound_saturation_case("h = 0, four looks", 1);
+  // h = 0 with eight looks in phase takes a pair of a quarter scale past 2^17
+  compound_tone_line(8, 0, 2000.0);
+  compound_saturation_case("h = 0, eight looks", 1);
 
   // DR-50: 16 looks at h = 5 never saturate
   compound_tone_line(16, 5, 2040.0);
@@ -596,8 +635,10 @@ task automatic test_compound_full_scale();
 endtask
 
 // DR-51: a still line of 1,024 cells with M = 2 and h = 1 puts P at its
-// largest. A DC level on ring 0 with the NCO at 0 gives pairs of (I, 0), with
-// I as large as the chain passes, about 2^44 in P where 2^45 is the bound.
+// largest. A DC level of -2,047 on every ring at full weight, with the NCO at
+// 0, gives pairs of (I, 0). I reaches 0.9 of -2^17 in the large build
+// and 0.56 in the small one, so P reaches about 2^43.7 and 2^42.3 against the
+// bound of 2^45. Pairs at -2^17 in both parts cannot pass the IQ filter.
 task automatic test_compound_dr51();
   int samples = 4096;
   int cells = doppler_cells(samples, DECIM_4);
@@ -607,7 +648,7 @@ task automatic test_compound_dr51();
   clear_scatterers();
   load_banks(0);
   load_patterns();
-  doppler_axis_rings();
+  gentle_rings(0);
   random_deskew();
   quiet_zone(0, 0, 0, 0, 0);
   u_apb.bf_line(samples, 4'b0001, 0, 0, 0, MODE_IQ, DECIM_4, 0);
@@ -620,10 +661,18 @@ task automatic test_compound_dr51();
   compound_and_plain("DR-51, 1,024 cells at full scale", compound_words, plain_words);
   compound_expect_look0("DR-51, 1,024 cells at full scale", compound_words, plain_words, cells, 2);
   if (plain_words.size() == 2 * cells)
-    $display("tb_top compound_dr51 %s: I of cell %0d is %0d (%0.3f of 2^17), P about 2^%0.2f",
-             build_name, cells / 2, plain_words[cells], real'(plain_words[cells]) /
-             real'(COMPOUND_FULL), $ln(real'(cells) * real'(plain_words[cells]) *
-                                       real'(plain_words[cells]) + 1.0) / $ln(2.0));
+    $display(
+        "tb_top compound_dr51 %s: I of cell %0d is %0d (%0.3f of 2^17), P about 2^%0.2f",
+        build_name,
+        cells / 2,
+        plain_words[cells],
+        real'(plain_words[cells]) / real'(COMPOUND_FULL),
+        $ln(
+            real'(cells) * real'(plain_words[cells]) * real'(plain_words[cells]) + 1.0
+        ) / $ln(
+            2.0
+        )
+    );
   u_front_end.tone_amplitude = 0.0;
 endtask
 
@@ -645,9 +694,10 @@ task automatic test_compound_stall_drop();
   while (cycle <= scan.last_fired.done_cycle + 20) @(posedge clk);
   #1;
   foreach (expected_lines[i]) if (expected_lines[i].dropped) drops++;
-  check(drops == 1 && expected_lines[expected_lines.size()-1].dropped &&
+  check(
+      drops == 1 && expected_lines[expected_lines.size()-1].dropped &&
           !expected_lines[expected_lines.size()-1].drop_unsure,
-        $sformatf("stall set-up gives %0d drops, intended the last line alone", drops));
+      $sformatf("stall set-up gives %0d drops, intended the last line alone", drops));
   u_apb.read(REG_ERROR, error);
   check(error[ERR_DROPPED] == 1'b1, $sformatf("ERROR 0x%08h without DROPPED", error));
   u_apb.read_check(REG_CNT_DROPPED, 32'd1);
@@ -657,7 +707,8 @@ task automatic test_compound_stall_drop();
   check(drops_checked == 1 && drop_header.size() == 1, $sformatf(
         "%0d drop records, %0d kept, expected 1", drops_checked, drop_header.size()));
   foreach (drop_header[i])
-  check(drop_header[i][3:0] == 4'(REC_DROP) && drop_header[i][7:4] == 4'b1001 &&
+    check(
+        drop_header[i][3:0] == 4'(REC_DROP) && drop_header[i][7:4] == 4'b1001 &&
           drop_header[i][31:16] == 16'd0 && drop_header[i][63:32] == 32'd6 &&
           drop_place[i][31:24] == 8'd16,
         $sformatf("drop record header 0x%016h, beat 1 0x%016h", drop_header[i], drop_place[i]));
@@ -681,8 +732,11 @@ task automatic test_compound_reset();
   reset_cycle = last_pair + 1 + $urandom_range(line.done_cycle - last_pair - 2);
   while (cycle < reset_cycle) @(posedge clk);
   check(scan.in_flight(cycle) && cycle > last_pair, $sformatf(
-        "reset at cycle %0d, not in the flush after %0d (line done %0d)", cycle, last_pair,
-        line.done_cycle));
+        "reset at cycle %0d, not in the flush after %0d (line done %0d)",
+        cycle,
+        last_pair,
+        line.done_cycle
+        ));
   check(tvalid === 1'b1 && tready === 1'b0, $sformatf(
         "stream not stalled at the reset (tvalid %b, tready %b)", tvalid, tready));
   apply_reset(3 + $urandom_range(6));
@@ -692,7 +746,9 @@ task automatic test_compound_reset();
   void'(u_apb.shadow.register_write(REG_COMPOUND, first_value));
   check(u_apb.last_setup_cycle == scan.reset_cycle + 1 && !u_apb.last_aborted, $sformatf(
         "first access after reset: setup edge %0d, reset released after edge %0d",
-        u_apb.last_setup_cycle, scan.reset_cycle));
+        u_apb.last_setup_cycle,
+        scan.reset_cycle
+        ));
   u_apb.read_check(REG_COMPOUND, u_apb.shadow.register_value(REG_COMPOUND));
   u_apb.read_check(REG_COMPOUND, first_value & 32'hF7FF_03FF);
   u_apb.read_check(REG_LINE_MODE, 32'h0);
@@ -740,9 +796,9 @@ task automatic test_compound_refused();
     int refused_now = scan.count_refused;
     u_encoder.step(1);
     u_encoder.hold(6 + $urandom_range(10));
-    if (scan.count_refused > refused_now && scan.last_fired != null &&
-        cycle > model.pair_cycle(scan.last_fired, scan.last_fired.cfg.cells() - 1) &&
-        cycle <= scan.last_fired.done_cycle + TX_TO_DECODE + 4)
+    if (scan.count_refused > refused_now && scan.last_fired != null && cycle > model.pair_cycle(
+            scan.last_fired, scan.last_fired.cfg.cells() - 1
+        ) && cycle <= scan.last_fired.done_cycle + TX_TO_DECODE + 4)
       in_flush++;
   end
   u_encoder.hold(TX_TO_DECODE + 4);
@@ -769,8 +825,8 @@ task automatic test_compound_overrange();
   random_deskew();
   quiet_zone(0, 0, 0, $urandom_range(100), 0);
   u_apb.bf_line(samples, 4'b0001, 0, $urandom_range(8), 0, MODE_IQ, DECIM_4, 16'h07AE);
-  set_compound($urandom_range(6, 3), int'(doppler_member_cycles(u_apb.shadow)), 0,
-               doppler_cells(samples, DECIM_4), COMPOUND_SHIFT_MAX);
+  set_compound($urandom_range(6, 3), int'(doppler_member_cycles(u_apb.shadow)), 0, doppler_cells(
+               samples, DECIM_4), COMPOUND_SHIFT_MAX);
   scan_table(8, 4, 32, 0);
   commit_now();
   doppler_member_zero_echo(samples, 2200.0);
@@ -794,9 +850,12 @@ task automatic compound_flag_case(string what, bit overrange);
   check(seen_lines.size() == 1, $sformatf("%s: %0d lines kept", what, seen_lines.size()));
   compound_check_fields(what, 0);
   foreach (seen_trailer[i])
-  check((seen_trailer[i][7:0] != 0) == overrange && seen_trailer[i][9] == 1'b0, $sformatf(
-        "%s: trailer 0x%016h, expected overrange %0b and no saturation", what, seen_trailer[i],
-        overrange));
+    check((seen_trailer[i][7:0] != 0) == overrange && seen_trailer[i][9] == 1'b0, $sformatf(
+          "%s: trailer 0x%016h, expected overrange %0b and no saturation",
+          what,
+          seen_trailer[i],
+          overrange
+          ));
   u_apb.bf_status(fired, dropped, count_after, refused);
   check(count_after == count_before + overrange, $sformatf(
         "%s: CNT_OVERRANGE %0d after %0d", what, count_after, count_before));
@@ -828,13 +887,12 @@ task automatic compound_commit_case(string what, int expected, int samples, int 
         "%s: model causes 0x%0h, expected 0x%0h", what, model_causes, expected));
   commit_now();
   u_apb.read_check(REG_CONFIG_CAUSE, 32'(expected));
-  u_apb.read_check(REG_ERROR, (expected != 0) ? 32'(1 << ERR_CONFIG) : 32'h0,
-                   32'(1 << ERR_CONFIG));
+  u_apb.read_check(REG_ERROR, (expected != 0) ? 32'(1 << ERR_CONFIG) : 32'h0, 32'(1 << ERR_CONFIG));
   u_apb.read_check(REG_COMPOUND, u_apb.shadow.compound_word());
   u_apb.read_check(REG_LINE_MODE, u_apb.shadow.line_mode_word());
   check(scan.commit_applied == applied + (expected == 0), $sformatf(
-        "%s: %0d commits applied, expected %0d", what, scan.commit_applied - applied,
-        expected == 0));
+        "%s: %0d commits applied, expected %0d", what, scan.commit_applied - applied, expected == 0
+        ));
   code_lines(1);
 endtask
 
@@ -873,8 +931,8 @@ task automatic test_compound_commit();
   compound_commit_case("STA with COMPOUND", cause, 256, MODE_IQ, DECIM_4, 4, 0, 64, 2, 1, 0, 1);
 
   // with decimation code 3 the MODE cause applies and W1 > C is not judged
-  compound_commit_case("code 3, W1 above C", 1 << CAUSE_MODE, 256, MODE_IQ, DECIM_RSVD, 4, 0,
-                       1000, 2);
+  compound_commit_case("code 3, W1 above C", 1 << CAUSE_MODE, 256, MODE_IQ, DECIM_RSVD, 4, 0, 1000,
+                       2);
 
   // the fields are neither checked nor used without COMPOUND
   compound_commit_case("RF line, M = 0, W1 = W0, h = 7", 0, 256, MODE_RF, DECIM_2, 0, 5, 5, 7, 0);
@@ -906,11 +964,12 @@ task automatic test_compound_alternate();
         quiet_zone(0, 0, 0, $urandom_range(40), 0);
         clear_code(0);
         u_apb.bf_line(samples, 4'b0001, 0, $urandom_range(8), 0, MODE_IQ, DECIM_4, 16'h2666);
-        set_doppler($urandom_range(6, 3), 0, 1,
-                    int'(doppler_member_cycles(u_apb.shadow)) + $urandom_range(100), taps);
+        set_doppler($urandom_range(6, 3), 0, 1, int'(doppler_member_cycles(u_apb.shadow
+                    )) + $urandom_range(100), taps);
       end
-      2: sta_line(samples, 0, 1, $urandom_range(u_apb.shadow.ring_mask(), 1), $urandom_range(3),
-                  $urandom_range(40));
+      2:
+      sta_line(samples, 0, 1, $urandom_range(u_apb.shadow.ring_mask(), 1), $urandom_range(3),
+               $urandom_range(40));
       3: begin
         random_zones(samples, 3, mask);
         u_apb.bf_line(samples, mask, 0, $urandom_range(8), 0, MODE_RF, DECIM_2, 0);
@@ -926,7 +985,8 @@ task automatic test_compound_alternate();
         u_apb.bf_line(samples, mask, 0, $urandom_range(8), 0, MODE_IQ, DECIM_4, 16'h2666);
       end
     endcase
-    check(u_apb.shadow.causes(NUM_RINGS) == 0, $sformatf("%s set is refused by the model", kinds[i]));
+    check(u_apb.shadow.causes(NUM_RINGS) == 0, $sformatf("%s set is refused by the model", kinds[i]
+          ));
     commit_armed();
     repeat (scan.READY_BOUND + 200) @(posedge clk);
     #1;
@@ -949,12 +1009,19 @@ task automatic test_compound_alternate();
     int words = cfg.compound ? 2 * cells + cfg.ensemble - 1 :
         cfg.doppler ? 4 * cells / (1 << cfg.gate) : (cfg.mode == MODE_IQ) ? 2 * cells :
         cfg.samples;
-    check(head[4] == cfg.mode[0] && head[5] == cfg.doppler && head[6] == cfg.sta &&
+    check(
+        head[4] == cfg.mode[0] && head[5] == cfg.doppler && head[6] == cfg.sta &&
             head[7] == cfg.compound && head[31:16] == 16'(words) &&
             (!cfg.compound || seen_place[i][31:24] == 8'(cfg.ensemble)),
-          $sformatf("line %0d (compound %0b, Doppler %0b, STA %0b): header 0x%016h, beat 1 0x%016h",
-                    seen_lines[i].number, cfg.compound, cfg.doppler, cfg.sta, head,
-                    seen_place[i]));
+        $sformatf(
+        "line %0d (compound %0b, Doppler %0b, STA %0b): header 0x%016h, beat 1 0x%016h",
+        seen_lines[i].number,
+        cfg.compound,
+        cfg.doppler,
+        cfg.sta,
+        head,
+        seen_place[i]
+        ));
   end
   check(seen_lines.size() >= 12, $sformatf("%0d records kept over six frames", seen_lines.size()));
   clear_seen();
@@ -987,7 +1054,8 @@ task automatic test_compound_random();
     invert_zone_fields(samples, mask);
     for (int z = 0; z < ZONES; z++) begin
       int kind_pick = $urandom_range(5);
-      invert_kind(z, (kind_pick < 3) ? KIND_PLAIN : (kind_pick == 3) ? KIND_CODED :
+      invert_kind(z,
+                  (kind_pick < 3) ? KIND_PLAIN : (kind_pick == 3) ? KIND_CODED :
                   (kind_pick == 4) ? KIND_PAIRED : KIND_INVERTED);
     end
     u_apb.bf_line(samples, mask, 0, $urandom_range(12), $urandom_range(12), MODE_IQ, decim,
