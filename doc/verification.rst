@@ -53,7 +53,10 @@ self-test checks the angle on the axes and diagonals and against atan2 for
 every 97th phase against exp(-j 2 pi Theta / 65,536) within 4, rot(x, w\ :sub:`0`)
 = 4 x, look 0 returned for a still target with M = 2\ :sup:`h`, quarter
 turns undone, an empty and a one-cell window, saturation at h = 0 and not at
-h = 5, and the schedule, header, trailer and drop record of a compound line.
+h = 5, the DR-50 corner worked by hand (16 looks whose pairs sit at -2\ :sup:`17`
+in both parts, turned by pi / 4 through a one-cell window, summing to
+-11,646,128 inside 25 bits), and the schedule, header, trailer and drop record
+of a compound line.
 
 Every testbench is module-based SystemVerilog with tasks, runs in the simulator
 and in Verilator, in both builds, with fixed seeds and assertions on, and ends
@@ -266,9 +269,9 @@ requirements and the design review as below.
    * - ``compound_pri``
      - the start of every look on the pins with T equal to a look's duration, one cycle short, 0 and well above, with the PRI-late trailer bit, ``ERROR.PRI_LATE`` and its interrupt
    * - ``compound_full_scale``
-     - a tone on the axis ring at the NCO frequency whose phase steps by pi / 4 a look, with the saturation flag and ``ERROR.SATURATION`` at h = 0 and neither with 16 looks at h = 4 and 5 (DR-50), and Theta\ :sub:`1` within 3 of 8,192
+     - a tone on every ring at the centre, at the NCO frequency, whose phase steps by pi / 4 a look, with the saturation flag and ``ERROR.SATURATION`` for eight looks at h = 0 and neither for 16 looks at h = 4 and 5 (DR-50), and Theta\ :sub:`1` within 3 of 8,192. The pairs reach about 0.45 of 2\ :sup:`17` (large build), because pairs at -2\ :sup:`17` in both parts cannot pass the IQ filter, and the model self-test checks that corner by hand
    * - ``compound_dr51``
-     - a DC level on the axis ring over 1,024 cells with M = 2 and h = 1, the output equal to a plain IQ line of the same configuration (DR-51)
+     - a DC level of -2,047 on every ring over 1,024 cells with M = 2 and h = 1, the output equal to a plain IQ line of the same configuration (DR-51). I reaches 0.9 of -2\ :sup:`17` in the large build and 0.56 in the small one, so P reaches 2\ :sup:`43.7` and 2\ :sup:`42.3` of its bound of 2\ :sup:`45`
    * - ``compound_stall_drop``
      - a stalled stream that drops the seventh line of 1,039 words, the drop record's type, mode and compound bits, word count, line number and M read from its bits
    * - ``compound_reset``
