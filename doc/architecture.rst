@@ -25,7 +25,7 @@ the parameters ``NUM_RINGS`` and ``SPC`` of the build.
    Pulse compressor     alb_pulse_comp        chip filter, code correlator, uncoded bypass
    Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, STA sums, line streaming
    IQ demodulator       alb_iq_demod          NCO mixer, decimation by 2, 4 or 8, RF bypass
-   Doppler processor    alb_doppler           wall filter, lag-0 and lag-1 sums, range gate, exponent
+   Doppler processor    alb_doppler           wall filter, lag-0 and lag-1 sums, range gate, exponent, compound looks
    Line packer          alb_line_packer       records, dense packing, output FIFO, drops, AXI4-Stream
    ==================== ===================== ====================================================================
 
@@ -54,11 +54,11 @@ The scan sequencer starts every firing with a one-cycle strobe on ``fire_o``
    ============ ==================================================================
    valid        one-cycle strobe at the start of the firing (cycle F)
    zone         zone index z of the firing
-   line_first   first firing of the line (of member 0 of a Doppler line)
-   first        first firing of a member, equal to line_first outside a Doppler line
+   line_first   first firing of the line (of member 0 of a Doppler or compound line)
+   first        first firing of a member, equal to line_first outside a Doppler or compound line
    last         last firing of a member
-   member       member index m of a Doppler line, 0 otherwise
-   last_member  the firing belongs to the last member (set on every firing of a line without the Doppler flag)
+   member       member index m of a Doppler line or look m of a compound line, 0 otherwise
+   last_member  the firing belongs to the last member (set on every firing of a line with neither flag)
    shot         SHOT_A, or SHOT_B for the second firing of a pair or an inverted pair
    coded        the zone is coded
    paired       the zone is coded and paired
@@ -84,7 +84,9 @@ The line metadata (``line_meta_t``) is valid with the strobe of the first
 firing and is held until the next first firing. On an STA line it carries the
 sta flag and the transmit mask of the build's rings for the header. A Doppler line fires the
 firing sequence of the line once per member, and each member's first firing
-restarts the datapath as a line's first firing does. Only line_first clears
+restarts the datapath as a line's first firing does. A compound line fires its
+looks in the same way, look m as member m, and its metadata carries the
+compound flag and M (``ensemble``), which are 0 on every other line. Only line_first clears
 the per-line flags of the ingest and the blender and opens the line in the
 packer, so the flags of every member reach the trailer. Lines never overlap, and a
 later firing of a line starts only after the previous firing's last word has
@@ -152,7 +154,7 @@ are don't-care.
 
 ``alb_regfile`` drives the active set (``line_cfg_o``, ``ring_cfg_o``,
 ``zone_cfg_o``, ``code_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``,
-``doppler_cfg_o``)
+``doppler_cfg_o``, ``compound_cfg_o``)
 and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 ``tp_enable_o``, and the one-cycle strobe ``enc_preset_o`` for
 ``CMD.ENC_PRESET``). The derived fields ``ring_cfg_o[r].ramp_inc`` and
@@ -160,7 +162,14 @@ and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 ``line_cfg_o.sta_mask`` is 0 in the bits of rings the build does not have,
 because the shadow register never stores them. The STA check is computed from
 the frozen shadow and registered with the other register checks, and it adds
-no cycle to the commit check.
+no cycle to the commit check. The COMPOUND check is built the same way. It
+shares the cell count C = N / D of the Doppler check and compares the window
+end with it only for a defined decimation code.
+
+The commit state machine computes its next state, cause, ready and refused
+values in one combinational block in which every arm and the default assign
+each of them, and the scan index of the check has a next value of its own. The
+reference written for equivalence therefore holds no x.
 
 The scan sequencer reads the active scan half through ``scan_rd_en_i`` and
 ``scan_rd_addr_i``. The entry is on ``scan_rd_data_o`` in the next cycle,
@@ -232,6 +241,15 @@ at 0 in every descriptor and sta_mask at 0 in its metadata. The sequencer
 relies on the commit check for the single zone, the non-empty mask, the zone's
 clear code flags and the absent Doppler flag, and asserts them at the start of
 every STA line.
+
+A compound line runs the member loop of a Doppler line with its looks. The
+last member is M - 1 with M from ``doppler_cfg_i.ensemble``, look m is due
+m T cycles after the first strobe, and a late look raises ``ev_pri_late_o``
+and holds ``pri_late_o`` to the trailer as a late member does. The line stays
+in flight until ``line_done_i``, which the packer gives after the flush of the
+Doppler processor, so the sequencer makes no assumption on the delay from the
+last look to the line done. At the start of every compound line it asserts
+what the commit check guarantees, no Doppler or STA flag and M from 2 to 16.
 
 5.3 Transmit generator
 ----------------------
@@ -462,20 +480,30 @@ payload and trailer beats into the output FIFO and drives the stream. It reads
 ``line_overrange_i`` and the last word's flags for the trailer.
 ``line_done_o`` pulses once per line with ``line_dropped_o`` and
 ``line_flags_o``. The payload word count and the admission size are N in RF
-mode, 2 N / D in IQ mode and 4 C / G on a Doppler line. The trailer takes the
-coded, paired and inverted masks from ``meta_i`` and the PRI-late flag from
-``pri_late_i`` with the last word.
+mode, 2 N / D in IQ mode, 4 C / G on a Doppler line and 2 C + M - 1 on a
+compound line. The trailer takes the coded, paired and inverted masks from
+``meta_i`` and the PRI-late flag from ``pri_late_i`` with the last word, on
+Doppler and compound lines alike.
 
 Header beat 0 bit 6 is ``meta_i.sta``. On an STA line header beat 1 bits 31:24
 hold ``meta_i.sta_mask`` in place of the sign of the position, in line and drop
 records alike. The mask is placed as it arrives, since the sequencer clears
 the bits of rings the build does not have.
 
+Header beat 0 bit 7 is ``meta_i.compound``, and on a compound line header
+beat 1 bits 31:24 hold M (``meta_i.ensemble``), in line and drop records
+alike. The payload of a compound line comes from the Doppler processor two
+words a cycle, the I and Q of a cell and then the phase words, with one word in
+the last cycle when M is even. The packer asserts the word counts, the total at
+the word with tag.last and last_member on every compound word.
+
 5.13 Doppler processor
 ----------------------
 
 ``alb_doppler`` sits between ``alb_iq_demod`` and ``alb_line_packer``. A line
-without the Doppler flag passes through it with no register. On a Doppler line
+with neither the Doppler nor the compound flag passes through it with no
+register. A compound line takes the path of section 5.14, and the Doppler flag
+wins if both are set. On a Doppler line
 it counts the cells of each member from the word tag's first flag and computes
 section 4.17 of the interface specification in a fixed pipeline, so the first
 word of an output cell leaves exactly ``DOPPLER_LATENCY`` cycles after the
@@ -512,3 +540,113 @@ never cleared.
 The wall taps and K are registered inside the unit, one cycle behind the
 configuration, which keeps the configuration ports off the multipliers. The
 widest adder of the unit is 28 bits.
+
+5.14 Compound mode
+------------------
+
+A compound line (section 4.19 of the interface specification) runs through
+three modules inside ``alb_doppler``, which share the Doppler state memory,
+the input pairs and the output select with the Doppler path. The modules are
+listed below.
+
+.. table:: Compound modules
+
+   ===================== ================================================================
+   Module                Function
+   ===================== ================================================================
+   alb_compound          cell and look control, state words, estimate sums, rotation and
+                         sum, flush cell sequence
+   alb_compound_cordic   magnitudes, normalisation, vectoring and rotation CORDIC,
+                         applied phase, phasor
+   alb_compound_flush    output shift, rounding and saturation, phase words, output beats
+   ===================== ================================================================
+
+**State memory.** The cell state is 86 bits, the sum S of 2 x 25 bits and the
+look's pair of 2 x 18 bits. Word w of the 512 x 290-bit memory holds cell 2 w
+in bits 85:0 and cell 2 w + 1 in bits 171:86, and the upper bits are written as
+zero. ``alb_doppler_state`` gives both ports to the compound path while the
+line's compound flag is set. A look reads a word when its even cell arrives,
+the odd cell takes its half from the memory output, which holds until the
+next read, and the word is written once, after the odd cell. Look 0 reads
+nothing and look 1 ignores the sum it reads. A look writes a word 7 or more
+cycles after reading it, and the next look reads it at least 88 cycles later,
+so no read meets a write of the same word. An assertion checks per word that
+the look before wrote it.
+
+**Cell pipeline.** The pipeline takes one cell a cycle and serves the looks
+and the flush alike. A flush cell rotates the last look's pair by its phasor
+and adds the sum it reads, exactly as a look does, but writes nothing and adds
+no estimate term. Every 18 x 18 product is formed as two partial products of
+the full first factor and a 9-bit part of the second. The stages are given
+below, counted from the input pair in cycle t.
+
+.. table:: Compound cell pipeline
+
+   ============ ================================================================
+   Cycles       Step
+   ============ ================================================================
+   t            cell index, window compare
+   t + 1        state-memory read at the even cell
+   t + 2        memory output
+   t + 3        half of the word, field rule of the look
+   t + 4        16 partial products, eight for the rotation and eight for the
+                estimate
+   t + 5        partial-product sums
+   t + 6        full products of 38 bits
+   t + 7        rounded rotation added to the sum, estimate low half, state write
+                after the odd cell
+   t + 8        estimate high half takes the last carry
+   ============ ================================================================
+
+The estimate P\ :sub:`m` is summed in halves of 24 and 23 bits with the low
+half's carry registered. The widest adder of the pipeline is 29 bits, with
+the low 9 bits of the full product passing through.
+
+**Angle and phasor.** ``alb_compound_cordic`` starts 8 cycles after the last
+pair P of every look m >= 1, whatever the window, and keeps one iteration
+datapath for both passes. Its steps are given below.
+
+.. table:: Angle and phasor steps
+
+   ============= ================================================================
+   Cycles        Step
+   ============= ================================================================
+   P + 8         estimate taken
+   P + 9, P + 10 magnitudes, negation split at bit 24
+   P + 11        bit length of the OR of both magnitudes
+   P + 12        shift to 19 bits
+   P + 13        start vector, half turn for a negative real part
+   P + 14 .. 29  16 vectoring iterations
+   P + 30, 31    theta\ :sub:`m` rounded, Theta\ :sub:`m` summed
+   P + 32 .. 48  rotation start and 16 rotation iterations
+   P + 49, 50    c and s rounded, quadrant and conjugate
+   ============= ================================================================
+
+The phasor is in use from P + 51, and a look's first cell needs it 3 cycles
+after it arrives. The next look therefore needs a gap of at least 48 cycles
+after the last pair, against the 88 (large build) and 174 (small build) that
+the member timing gives. An assertion checks at every rotation that the
+phasor is that of the look before and that no CORDIC pass is running. The
+applied phase and the phasor are control state, set to 0 and (65,536, 0) by
+the first pair of look 0. With ``COMPOUND.ROTATE_OFF`` the phasor stays
+(65,536, 0) and the phase is still computed.
+
+**Flush.** The flush cells enter the cell pipeline from cycle P + 54, one a
+cycle, P being the last pair of the last look. ``alb_compound_flush`` shifts
+each sum by h + 1, rounds, saturates to 18 bits and registers the beat, so cell
+c leaves in cycle P + 64 + c. The phase words wait in 15 registers of 16 bits
+and follow the last cell two a beat. The compound beats are listed below.
+
+.. table:: Compound output beats
+
+   ============= ========= ============================================ ======================
+   Beat          Count     Lanes 0 and 1                                Tag
+   ============= ========= ============================================ ======================
+   c < C         2         I and Q of out(c)                            first on cell 0
+   C + j         2 or 1    Theta\ :sub:`2j+1` and Theta\ :sub:`2j+2`     last on the last beat
+   ============= ========= ============================================ ======================
+
+Every beat carries member M - 1, last_member and the beat index as its word
+index. The delay-range and saturation flags of the input pairs are held from
+look 0 on, and the flush adds its own saturation, so the last beat carries the
+OR over every look and the flush.
