@@ -269,7 +269,7 @@ requirements and the design review as below.
    * - ``compound_pri``
      - the start of every look on the pins with T equal to a look's duration, one cycle short, 0 and well above, with the PRI-late trailer bit, ``ERROR.PRI_LATE`` and its interrupt
    * - ``compound_full_scale``
-     - a tone on every ring at the centre, at the NCO frequency, whose phase steps by pi / 4 a look, with the saturation flag and ``ERROR.SATURATION`` for eight looks at h = 0 and neither for 16 looks at h = 4 and 5 (DR-50), and Theta\ :sub:`1` within 3 of 8,192. The pairs reach about 0.45 of 2\ :sup:`17` (large build), because pairs at -2\ :sup:`17` in both parts cannot pass the IQ filter, and the model self-test checks that corner by hand
+     - a tone on every ring at the centre, at the NCO frequency, whose phase steps by pi / 4 a look, with the saturation flag and ``ERROR.SATURATION`` for eight looks at h = 0 and neither for 16 looks at h = 4 and 5 (DR-50), and Theta\ :sub:`1` within 3 of 8,192 over a window clear of the line ends. The pairs reach about 0.48 of 2\ :sup:`17` (large build) and the sums 0.17 of 2\ :sup:`24`, because pairs at -2\ :sup:`17` in both parts cannot pass the IQ filter, and the model self-test checks that corner by hand
    * - ``compound_dr51``
      - a DC level of -2,047 on every ring over 1,024 cells with M = 2 and h = 1, the output equal to a plain IQ line of the same configuration (DR-51). I reaches 0.9 of -2\ :sup:`17` in the large build and 0.56 in the small one, so P reaches 2\ :sup:`43.7` and 2\ :sup:`42.3` of its bound of 2\ :sup:`45`
    * - ``compound_stall_drop``

@@ -540,24 +540,32 @@ endtask
 // ---------------------------------------------------------------------------
 // Full scale
 // ---------------------------------------------------------------------------
-// Every ring sits at the centre with full weight, so a continuous tone adds up
-// in phase on every ring.
+// Every ring sits at the centre with full weight and no deskew, so a
+// continuous tone adds up in phase on every ring. The front end delays echoes
+// by a ring's latency but not the tone, which a deskew would then misalign.
 task automatic compound_flat_rings();
-  for (int r = 0; r < NUM_RINGS; r++) u_apb.bf_ring(r, 0, 0, 0, 0);
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    u_apb.bf_ring(r, 0, 0, 0, 0);
+    u_apb.bf_deskew(r, 0);
+    u_front_end.latency[r] = 0;
+  end
 endtask
 
 // A tone at the NCO frequency is demodulated to one pair per cell that the
 // looks share except for its phase. The tone runs on in absolute time, so
 // with T SPC f = k + 1/8 each look starts an eighth of a turn later and the
-// estimate steps by pi / 4 (8,192). A tone of 2,040 on every ring gives pairs
-// of about 0.45 of 2^17 in the large build and 0.28 in the small one, because
-// the IQ filter passes half of a tone's amplitude, so the rotated sum of 16
-// looks reaches about a quarter of the 25-bit range. Pairs of -2^17 in both
+// estimate steps by pi / 4 (8,192). The tone sits at 5/32 of the sample rate,
+// so the image that the mixer puts at twice that frequency falls in the
+// stopband of the IQ filter, and the window leaves out eight cells at either
+// end, where the filter is cut and the image leaks. A tone of 2,040 on every
+// ring gives pairs of about 0.48 of 2^17 in the large build and 0.3 in the
+// small one, because the IQ filter passes half of a tone's amplitude, and the
+// rotated sum of 16 looks reaches about 0.17 of 2^24. Pairs of -2^17 in both
 // parts cannot pass the IQ filter, and the model self-test covers that corner
 // by hand.
 task automatic compound_tone_line(int looks, int shift, real amplitude);
   int samples = 256;
-  int nco = 16'h0800;
+  int nco = 16'h2800;
   int grid = 32 / SPC;
   longint duration;
   int pri;
@@ -568,14 +576,13 @@ task automatic compound_tone_line(int looks, int shift, real amplitude);
   load_banks(0);
   load_patterns();
   compound_flat_rings();
-  random_deskew();
   quiet_zone(0, 0, 0, 0, 0);
   u_apb.bf_line(samples, 4'b0001, 0, 0, 0, MODE_IQ, DECIM_4, nco);
 
-  // at 1/32 cycle a sample an eighth of a turn needs SPC T = 4 modulo 32
+  // at 5/32 cycle a sample an eighth of a turn needs 5 SPC T = 4 modulo 32
   duration = doppler_member_cycles(u_apb.shadow);
-  pri = int'(grid * ((duration + grid - 1) / grid)) + 4 / SPC;
-  set_compound(looks, pri, 0, doppler_cells(samples, DECIM_4), shift);
+  pri = int'(grid * ((duration + grid - 1) / grid)) + 20 / SPC;
+  set_compound(looks, pri, 8, doppler_cells(samples, DECIM_4) - 8, shift);
   scan_table(8, 4, 32, 0);
   commit_now();
   u_front_end.tone_freq      = real'(nco) / 65536.0;
