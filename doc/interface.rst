@@ -829,8 +829,8 @@ PRI-late flag given there. Look m is member m, and x\ :sub:`m`\ (c) =
 pairs in every look, bit for bit. The line is one line in flight from its
 first firing through the line done of its record, which follows the flush
 below. Crossings during it are refused and counted, an armed commit waits for
-its line done, and its line number, position and timestamp are those of
-look 0. The overrange mask, delay-range flag and saturation flag of the record
+its line done, ``CNT_FIRED`` counts it once, and its line number, position
+and timestamp are those of look 0. The overrange mask, delay-range flag and saturation flag of the record
 are the OR over every look and the flush, and the PRI-late flag is set when a
 look started late.
 
@@ -1473,9 +1473,9 @@ Each error case has one outcome, listed below.
    Ramp test pattern mismatch                                          TP_ERRORS[r], ERROR.TP_MISMATCH
    Illegal encoder transition                                          count unchanged, CNT_ILLEGAL, ERROR.ILLEGAL
    Invalid configuration at commit                                     refused, CONFIG_CAUSE, ERROR.CONFIG
-   FIR, sum, compressor or blend overflow                              saturation, trailer flag, ERROR.SATURATION
+   FIR, sum, compressor, blend or compound output overflow             saturation, trailer flag, ERROR.SATURATION
    Focus-law correction window left                                    lane held to the anchor, ERROR.FOCUS
-   Doppler member due before the previous ends                         member starts late, trailer flag, ERROR.PRI_LATE
+   Doppler member or compound look due before the previous ends        member or look starts late, trailer flag, ERROR.PRI_LATE
    =================================================================== ================================================
 
 12. Requests that meet
