@@ -19,10 +19,10 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make pnr`` lays out each of the thirteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
    * - One path from the register file through the sequencer and back stays combinational
      - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +1.12 ns (large build) or +1.20 ns (small build) at the slow corner (``make pnr``).
-   * - Equivalence of the register file and the large transmit generator allows x in the reference
-     - The reference of ``alb_regfile`` holds x from the ``unique case`` of the commit state machine, and that of the large build's ``alb_tx_gen`` holds x in a 2-bit chip index whose fourth value never occurs, so their equivalence jobs let an x take any value (``make equiv``). The routed transmit generator was also proved with x kept free, outside the target. The other units are proved without that allowance.
+   * - Equivalence of the large transmit generator allows x in the reference
+     - The reference of the large build's ``alb_tx_gen`` holds x in a 2-bit chip index whose fourth value never occurs, so its equivalence job lets an x take any value (``make equiv``). The routed transmit generator was also proved with x kept free, outside the target. The other units are proved without that allowance, the register file from release 1.5 on, since its commit state machine leaves no value open.
    * - Packer record proof is bounded
-     - The record-format properties of the line packer are proved to 14 cycles (large) and 18 cycles (small) with lines of at most 64 words, so drop records are covered by simulation only. The large build's depth does not reach the end of an STA line that fires all eight rings, so the record of such a line is checked by simulation only, while the small build's depth reaches a line of all five.
+     - The record-format properties of the line packer are proved to 14 cycles (large) and 18 cycles (small) with lines of at most 64 words, so drop records are covered by simulation only. The large build's depth does not reach the end of an STA line that fires all eight rings, so the record of such a line is checked by simulation only, while the small build's depth reaches a line of all five. Nor does it reach the end of a compound record, the shortest of which is complete in step 15 of either build, so the large build checks the end of compound records in simulation only.
    * - Accuracy is measured inside the delay window
      - The legal geometry range of the interface specification (section 4.5) is wider than the delay window (section 4.6). Where a weighted tap leaves the window the index is clamped and the delay-range flag is set, which no delay-and-sum can match, so ``make accuracy`` draws only geometries whose weighted taps stay inside the window.
    * - A coded pair line runs below 32 kHz
@@ -65,7 +65,5 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make coverage`` counts six case arms of the slot and flush functions of ``alb_iq_decim`` and three of the chip-sign function of ``alb_tx_gen`` as not reached, although ``tb_iq`` runs every decimation factor bit for bit and ``tb_tx`` checks positive, negative and zero chips.
    * - The encoder decoder counts a step that it must still adopt after a reset
      - A step first sampled 15 or 16 cycles after the reset is released reaches the decoder 31 or 32 cycles after the release, inside the 32 cycles in which the decoder adopts levels without counting (interface specification, section 6.1), and the reference model adopts it. The block counts it, while a step first sampled 14 cycles after the release is adopted. ``sta_reset_encoder`` therefore fails in both builds and is listed in ``dv/known_failures.txt``.
-   * - No top-level test raises an ADC overrange in one firing of an STA line alone
-     - The overrange mask of an STA record is the OR over every firing, outside blanking (interface specification, section 4.18). The STA echoes stay below the ADC limit, and the STA reset tests raise overrange flags at random in every firing, so a planted fault that keeps only the last firing's mask passed every STA top-level test and was caught only by the ingest unit test.
    * - CI runs past half an hour
      - ``.ci/run`` took 42 minutes on a clean clone of this revision on an 8-core machine with little other work. ``make test`` took 39 of them, 32 in its two top-level Verilator builds, which run side by side, and 8 in the 200 top-level Verilator runs after them. A run of the revision before the STA reset, scan and data tests took 113 minutes while six other simulation jobs shared the machine, close to the two-hour limit of a CI run.
