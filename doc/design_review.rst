@@ -385,3 +385,38 @@ listed below with the review's findings.
      - major
      - Within a firing the index of each ring is held at its running maximum before the clamp of section 4.6, and a sample whose index this changes counts as clamped, so it sets the delay-range flag only where it is weighted. The specification gives the depth to which the index can be held, and firmware sets the join depths past it. The receive law never decreases, so other lines are unchanged.
      - top-level tests ``sta_random``, ``sta_far_field`` and ``sta_sparse_masks``, delay memory unit test
+
+9. Findings of the review of compound lines
+===========================================
+
+The addition of per-line motion-compensated compounding was reviewed before
+its design, independently of it and with the requirements, the plan and the
+specification of the built block. Cases of ordinary operation, limits, mode
+changes and budgets were worked through. The review confirmed the gap between
+looks, the width of the shared state word, an even cell count in every legal
+line, the record of at most 581 beats and the line time of about 5,600 cycles
+for four looks. The findings are listed below.
+
+.. list-table:: Review of compound lines
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-49
+     - The plan gave c PRF / (4 f\ :sub:`0`) as the velocity limit and claimed a gain of M for a compensated target, but the rotation corrects the phase only. In the large build at f\ :sub:`0` = 30 MHz each look shifts the echo by 4.27 samples at the aliasing velocity, so with 16 looks at half that velocity look 15 lies 32 samples deeper than look 0, and with a pulse of 15 MHz bandwidth the peak of the sum falls 6.6 dB below M. The float model uses the same phase-only rule, so an accuracy test cannot see it.
+     - major
+     - The limit is the envelope walk over the line, (M - 1) 2 v T / (c 64 MHz), against the pulse. The specification gives the walk for a loss of 1 dB for each M from measured figures and keeps the aliasing velocity as a second bound.
+     - ``make compound`` (gain against M for M = 2, 4, 8 and 16 over axial motion, rotation on and off, and the walk at which each M loses 1 dB), top-level test ``compound_walk_limit``
+   * - DR-50
+     - M = 16 and h = 4 with a still cell at (-131,072, -131,072) in every look, Theta\ :sub:`1` = pi / 4 and theta = 0 after it. Looks 1 to 15 each rotate to a real part of -185,364, and the output (-131,072 - 15 x 185,364) / 16 = -181,973 saturates. The worst output at h = 4 is M sqrt(2) / 16 of full scale, so no shift of the plan kept 12 or more looks below full scale.
+     - minor
+     - h goes from 0 to 5, and the commit refuses h > 5. At h = 5 the worst output of 16 looks is 0.71 of full scale.
+     - top-level test ``compound_full_scale`` (h = 0 with the flag, h = 5 without), the exact corner in the model self-test and the Doppler processor unit test, commit checks in the register file unit test
+   * - DR-51
+     - Re P reaches 1,024 x 2 x 2\ :sup:`34` = 2\ :sup:`45` when every pair of the window is (-131,072, -131,072) in both looks, and the 46-bit cell sums of the Doppler processor that the plan offered to share end at 2\ :sup:`45` - 1. With M = 2, a window of 1,024 cells and h = 1, Re P wrapped to -2\ :sup:`45`, theta\ :sub:`1` read pi, and the output was 0 instead of look 0.
+     - minor
+     - P is kept in 47 bits, and the specification bounds abs(P) by 2\ :sup:`45`.
+     - top-level test ``compound_dr51``, Doppler processor unit test (estimates near 2\ :sup:`45` over 1,024 cells)
