@@ -12,9 +12,10 @@ chip filter and code, and the shots of a pair are summed before the output
 shift. The two shots of an inverted line are summed as they are. An STA line
 sums the beams of its firings, each focused with the two-way law of its
 transmitting ring and weighted by that ring's ramp, before its output shift.
-The error is
-given relative to the RMS of a full-scale sine at the 18-bit output
-(2^17 / sqrt(2)), over every sample of the line.
+A compound line is modelled look by look in compound.py. The error is given
+relative to the RMS of a full-scale sine at the 18-bit output (2^17 /
+sqrt(2)), over every sample of the line, or over the I and Q words of every
+output cell of a compound line.
 
 With --predict, a dry-run capture of a coded tone line gives the peak of its
 compressed float line before the shift, the largest peak of one shot's
@@ -117,7 +118,7 @@ def legal(rho_sq, sag):
 
 # plan kind: its count of variants per geometry, and the key of a line's variant
 KINDS = {"uncoded": ("tones", "tone"), "coded": ("codes", "code"), "inverted": ("targets", "target"),
-         "sta": ("variants", "variant")}
+         "sta": ("variants", "variant"), "compound": ("variants", "variant")}
 
 
 def read_plan(directory):
@@ -132,6 +133,7 @@ def read_plan(directory):
     header["coded"] = kind == "coded"
     header["inverted"] = kind == "inverted"
     header["sta"] = kind == "sta"
+    header["compound"] = kind == "compound"
     header["variants"] = header[variants]
     header["bank"] = plan.get("bank")
     lines = field(plan, "lines", PLAN_NAME)
@@ -179,6 +181,11 @@ def check_capture(capture, header, line):
             if field(capture, key, name) != field(line, key, PLAN_NAME):
                 raise MeasureError(f"{name}: {key} {capture[key]}, plan {line[key]}")
         sta_rings(capture, name)
+    if header["compound"]:
+        block = field(capture, "compound", name)
+        for key in ("looks", "shift", "rotate_off"):
+            if field(block, key, name) != field(line, key, PLAN_NAME):
+                raise MeasureError(f"{name}: {key} {block[key]}, plan {line[key]}")
     if header["bank"] is not None:
         check_bank(capture, header["bank"], name)
 
@@ -486,6 +493,10 @@ def level(values):
 def describe(line, header):
     if header["inverted"]:
         return f"{line['target']} target pattern {line['pattern']}"
+    if header["compound"]:
+        rings = " every ring on one geometry" if line.get("coherent") else ""
+        return (f"{line['looks']} looks motion {line['fraction']:.3f} of a quarter wavelength"
+                f"{rings} tone {line['tone']:.3f} fs")
     if header["sta"]:
         rings = " every ring on one geometry" if line.get("coherent") else ""
         return (f"mask 0x{line['sta_mask']:02x} h {line['sta_shift']}{rings} tone "
@@ -565,12 +576,19 @@ def measure_line(capture, header, line, name, where):
     return level(error), notes, failed
 
 
+def measure_compound(capture, name):
+    """Error of a compound line against the float model of its looks."""
+    import compound
+    error, notes, cells = compound.accuracy_line(capture, name)
+    return error, notes, cells
+
+
 def measure(directory):
     header, lines = read_plan(directory)
     build = header["build"]
     samples = header["samples"]
     title = {"uncoded": "accuracy", "coded": "accuracy coded", "inverted": "accuracy inverted",
-             "sta": "accuracy STA"}[header["kind"]]
+             "sta": "accuracy STA", "compound": "accuracy compound"}[header["kind"]]
     planned = {line["file"] for line in lines}
     for path in sorted(glob.glob(os.path.join(directory, "line_*.json"))):
         if os.path.basename(path) not in planned:
@@ -584,7 +602,13 @@ def measure(directory):
         try:
             capture = load(os.path.join(directory, name))
             check_capture(capture, header, line)
-            dbfs, notes, other = measure_line(capture, header, line, name, where)
+            span = f"samples 0..{samples - 1}"
+            if header["compound"]:
+                dbfs, notes, cells = measure_compound(capture, name)
+                span = f"pairs 0..{cells - 1}"
+                other = False
+            else:
+                dbfs, notes, other = measure_line(capture, header, line, name, where)
         except MeasureError as problem:
             print(f"{where}: error: {problem}, FAIL")
             failed += 1
@@ -592,7 +616,7 @@ def measure(directory):
         verdict = "pass" if dbfs < TARGET_DBFS and not other else "FAIL"
         failed += verdict == "FAIL"
         signal = "".join(f", {note}" for note in notes)
-        print(f"{where}: {dbfs:6.1f} dBFS RMS error over samples 0..{samples - 1}{signal}, "
+        print(f"{where}: {dbfs:6.1f} dBFS RMS error over {span}{signal}, "
               f"target < {TARGET_DBFS:.0f} dBFS, {verdict}")
         if verdict == "FAIL":
             print(f"{title} {build} geometry {line['geometry']}: rho_sq {capture['rho_sq']} "
