@@ -198,6 +198,11 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
             "  \"doppler\": {\"ensemble\": %0d, \"gate\": %0d, \"wall\": %0d, \"pri\": %0d, \"taps\": [%0d, %0d, %0d, %0d]},\n",
             cfg.ensemble, cfg.gate, cfg.wall, cfg.pri, cfg.wall_tap[0], cfg.wall_tap[1],
             cfg.wall_tap[2], cfg.wall_tap[3]);
+  if (cfg.compound)
+    $fwrite(file,
+            "  \"compound\": {\"looks\": %0d, \"pri\": %0d, \"w0\": %0d, \"w1\": %0d, \"shift\": %0d, \"rotate_off\": %0d},\n",
+            cfg.ensemble, cfg.pri, cfg.window_start, cfg.window_end, cfg.compound_shift,
+            cfg.rotate_off);
   $fwrite(file, "  \"rho_sq\": [%s],\n  \"sag\": [%s],\n", join_ring(cfg.rho_sq), join_ring(cfg.sag
           ));
   $fwrite(file, "  \"join\": [%s],\n  \"ramp\": [%s],\n", join_ring_int(cfg.join_depth, 0),
@@ -398,7 +403,9 @@ endtask
 // Tone phases held to the firing: every shot of a line, and of its dry run,
 // acquires the same tone samples counted from its own T0. The phase of a
 // later shot is set half-way between the acquisitions, where none is read.
-task automatic figure_hold_phase(ref bit stop, input real phases[MAX_RINGS]);
+// With a step, shot j acquires the tone turned back by j steps, as a target
+// moving away by the same delay each shot.
+task automatic figure_hold_phase(ref bit stop, input real phases[MAX_RINGS], input real step = 0.0);
   int seen = fired_log.size();
   tb_line line;
   while (!stop && fired_log.size() == seen) @(posedge clk);
@@ -423,7 +430,7 @@ task automatic figure_hold_phase(ref bit stop, input real phases[MAX_RINGS]);
     end
     turns -= $floor(turns);
     for (int r = 0; r < NUM_RINGS; r++)
-    u_front_end.tone_phase[r] = phases[r] - 2.0 * FIGURE_PI * turns;
+    u_front_end.tone_phase[r] = phases[r] - 2.0 * FIGURE_PI * turns - real'(j) * step;
   end
 endtask
 
@@ -2680,6 +2687,778 @@ task automatic test_sta_figures();
 endtask
 
 // ---------------------------------------------------------------------------
+// Compound lines
+// ---------------------------------------------------------------------------
+localparam real FIGURE_COMPOUND_FREQ = 0.15;
+localparam real FIGURE_COMPOUND_WIDTH = 4.0;
+localparam int FIGURE_COMPOUND_LOOKS[4] = '{2, 4, 8, 16};
+
+// axial motion a look, in quarter wavelengths
+localparam real FIGURE_COMPOUND_AXIAL[6] = '{0.0625, 0.125, 0.25, 0.5, 0.75, 1.0};
+
+// lateral probe motion over the line, in receive beam widths
+localparam real FIGURE_COMPOUND_LATERAL[5] = '{0.125, 0.25, 0.5, 1.0, 2.0};
+localparam int FIGURE_COMPOUND_LATERAL_LOOKS[2] = '{4, 16};
+
+localparam int FIGURE_COMPOUND_NOISE_LINES = 3;
+localparam real FIGURE_COMPOUND_NOISE = 150.0;
+
+// cells on each side of the target in the estimate window
+localparam int FIGURE_COMPOUND_WINDOW = 16;
+
+string figure_compound_entries[$];
+
+// LINE_MODE keeps the shadow's mode and decimation, so call this after bf_line
+task automatic figure_compound_mode(int looks, int pri, int first, int last, int shift,
+                                    bit rotate_off, bit enable = 1);
+  tb_config shadow = u_apb.shadow;
+  shadow.doppler        = 0;
+  shadow.sta            = 0;
+  shadow.compound       = enable;
+  shadow.ensemble       = looks & 'h1F;
+  shadow.pri            = pri & ((1 << PRI_W) - 1);
+  shadow.window_start   = first;
+  shadow.window_end     = last;
+  shadow.compound_shift = shift;
+  shadow.rotate_off     = rotate_off;
+  u_apb.write(REG_LINE_MODE, shadow.line_mode_word());
+  u_apb.write(REG_DOPPLER_CONFIG, shadow.doppler_config_word());
+  u_apb.write(REG_DOPPLER_PRI, shadow.register_value(REG_DOPPLER_PRI));
+  u_apb.write(REG_COMPOUND, shadow.compound_word());
+endtask
+
+// h = ceil(log2 M), which no sum of M looks can saturate
+function automatic int figure_compound_shift(int looks);
+  int shift = 0;
+  while ((1 << shift) < looks) shift++;
+  return shift;
+endfunction
+
+// Smallest h at which M coherent looks of every ring at full scale stay below
+// the rails. A full-scale tone gives IQ pairs of up to R / 16 of full scale.
+function automatic int figure_compound_full_shift(int looks);
+  int shift = 0;
+  while ((16 << shift) < looks * NUM_RINGS) shift++;
+  return shift;
+endfunction
+
+// one line, with the compound bit of its header and its look times checked
+task automatic figure_compound_line(string what, output tb_line line, output longint words[]);
+  bit compound = u_apb.shadow.compound;
+  figure_line(what, 0, 0, 0, compound ? u_apb.shadow.ensemble : 1, line, words);
+  if (line == null) return;
+  check(seen_header[0][7] == compound, $sformatf(
+        "%s: compound bit of header beat 0 is %0b, expected %0b", what, seen_header[0][7], compound
+        ));
+  check(!line.pri_late && seen_trailer[0][10] == 1'b0, $sformatf(
+        "%s: a look started late with T %0d", what, line.cfg.pri));
+endtask
+
+// one line of the compound figures, captured and entered in the plan
+task automatic figure_compound_entry(string kind, string fields);
+  tb_line line;
+  longint words[];
+  string file_name = $sformatf("compound_%s_%03d.json", build_name, figure_compound_entries.size());
+  figure_compound_line($sformatf("%s line (%s)", kind, fields), line, words);
+  if (line == null) return;
+  figure_capture({capture_dir, "/", file_name}, line, words, -1.0);
+  figure_compound_entries.push_back(
+      $sformatf("{\"file\": \"%s\", \"kind\": \"%s\", %s}", file_name, kind, fields));
+endtask
+
+task automatic figure_compound_plan(real depth, int samples);
+  int plan = $fopen({capture_dir, "/compound_plan.json"}, "w");
+  check(plan != 0, $sformatf("cannot open %s/compound_plan.json", capture_dir));
+  if (plan == 0) return;
+  $fwrite(plan, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
+          NUM_RINGS, SPC);
+  $fwrite(plan, "  \"samples\": %0d,\n  \"seed\": %0d,\n  \"depth\": %0.6f,\n", samples, seed,
+          depth);
+  $fwrite(plan, "  \"pulse_freq\": %0.6f,\n  \"pulse_width\": %0.6f,\n  \"lines\": [\n",
+          FIGURE_COMPOUND_FREQ, FIGURE_COMPOUND_WIDTH);
+  foreach (figure_compound_entries[i])
+    $fwrite(
+        plan,
+        "    %s%s\n",
+        figure_compound_entries[i],
+        (i < figure_compound_entries.size() - 1) ? "," : ""
+    );
+  $fwrite(plan, "  ]\n}\n");
+  $fclose(plan);
+endtask
+
+task automatic test_compound_figures();
+  int coef[PHASES][TAPS];
+  int samples = 1024;
+  real depth = 800.3125;
+  real amplitude = 600.0;
+  int nco = int'($floor(FIGURE_COMPOUND_FREQ * 65536.0 + 0.5));
+  real quarter = 1.0 / (2.0 * FIGURE_COMPOUND_FREQ);
+  int target = int'($floor(depth)) / 4;
+  int first = target - FIGURE_COMPOUND_WINDOW;
+  int last = target + FIGURE_COMPOUND_WINDOW;
+  real width = 0.0;
+  int pri;
+  int status;
+  int file;
+
+  // wide rings focused on the target, and echoes of what every ring sent
+  sinc_bank(coef, 0.97);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  load_patterns();
+  figure_single_pulse(1);
+  figure_wide_rings();
+  figure_focus(0, 1, depth, 96);
+  scan_table(8, 4, 16, 0);
+  u_front_end.random_data = 0;
+  u_front_end.noise = 0.0;
+  u_front_end.tone_amplitude = 0.0;
+  u_front_end.pulse_freq = FIGURE_COMPOUND_FREQ;
+  u_front_end.pulse_width = FIGURE_COMPOUND_WIDTH;
+  echo_transmit = 1;
+  u_front_end.two_way = 1;
+  figure_compound_entries.delete();
+
+  // beam width from the lateral profile of one RF firing
+  u_apb.bf_line(samples, 1, 0, 0, 0);
+  commit_now();
+  for (int x = 0; x <= 16; x++) begin
+    clear_scatterers();
+    add_scatterer(depth, amplitude, 0.0, 0.5 * real'(x));
+    figure_compound_entry("profile", $sformatf("\"lateral\": %0.6f", 0.5 * real'(x)));
+  end
+  figure_compound_plan(depth, samples);
+  status = $system(
+      $sformatf(
+          "python3 \"$ALB_ROOT/dv/model/compound.py\" width \"%s\" > \"%s/beam_width.txt\"",
+          capture_dir,
+          capture_dir
+      )
+  );
+  check(status == 0, $sformatf("beam width exit status %0d on %s", status, capture_dir));
+  file = $fopen({capture_dir, "/beam_width.txt"}, "r");
+  if (file != 0) begin
+    void'($fscanf(file, "%f", width));
+    $fclose(file);
+  end
+  check(width > 0.0, $sformatf("no beam width read from %s/beam_width.txt", capture_dir));
+  if (width <= 0.0) return;
+
+  // IQ lines at D = 4, T a little above a look's duration
+  u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, DECIM_4, nco);
+  pri = int'(model.member_duration(u_apb.shadow)) + 16;
+
+  // Axial motion of one target on the axis, centred on the focus over the
+  // line. The still line is the reference of its M.
+  foreach (FIGURE_COMPOUND_LOOKS[i]) begin
+    int looks = FIGURE_COMPOUND_LOOKS[i];
+    for (int rotate_off = 0; rotate_off < 2; rotate_off++) begin
+      figure_compound_mode(looks, pri, first, last, figure_compound_shift(looks), rotate_off);
+      commit_now();
+      for (int q = rotate_off ? 0 : -1; q < $size(FIGURE_COMPOUND_AXIAL); q++) begin
+        real fraction = (q < 0) ? 0.0 : FIGURE_COMPOUND_AXIAL[q];
+        real motion = fraction * quarter;
+        clear_scatterers();
+        add_mover(depth - motion * real'(looks - 1) / 2.0, amplitude, motion / real'(pri));
+        figure_compound_entry("axial", $sformatf(
+                              "\"looks\": %0d, \"rotate_off\": %0d, \"fraction\": %0.6f, \"shift\": %0.6f",
+                              looks,
+                              rotate_off,
+                              fraction,
+                              motion
+                              ));
+      end
+    end
+  end
+
+  // lateral probe motion, centred on the axis over the line
+  foreach (FIGURE_COMPOUND_LATERAL_LOOKS[i]) begin
+    int looks = FIGURE_COMPOUND_LATERAL_LOOKS[i];
+    figure_compound_mode(looks, pri, first, last, figure_compound_shift(looks), 0);
+    commit_now();
+    foreach (FIGURE_COMPOUND_LATERAL[f]) begin
+      real motion = FIGURE_COMPOUND_LATERAL[f] * width;
+      clear_scatterers();
+      add_mover(depth, amplitude, 0.0, -motion / 2.0, motion / real'((looks - 1) * pri));
+      figure_compound_entry("lateral", $sformatf(
+                            "\"looks\": %0d, \"fraction\": %0.6f, \"motion\": %0.6f",
+                            looks,
+                            FIGURE_COMPOUND_LATERAL[f],
+                            motion
+                            ));
+    end
+  end
+
+  // still target in noise, one look against M looks
+  u_front_end.noise = FIGURE_COMPOUND_NOISE;
+  clear_scatterers();
+  add_scatterer(depth, amplitude);
+  figure_compound_mode(2, pri, first, last, 1, 0, 0);
+  commit_now();
+  for (int n = 0; n < FIGURE_COMPOUND_NOISE_LINES; n++)
+    figure_compound_entry("noise_plain", "\"looks\": 1");
+  foreach (FIGURE_COMPOUND_LOOKS[i]) begin
+    int looks = FIGURE_COMPOUND_LOOKS[i];
+    figure_compound_mode(looks, pri, first, last, figure_compound_shift(looks), 0);
+    commit_now();
+    for (int n = 0; n < FIGURE_COMPOUND_NOISE_LINES; n++) begin
+      figure_compound_entry("noise", $sformatf("\"looks\": %0d", looks));
+    end
+  end
+  u_front_end.noise = 0.0;
+  figure_compound_plan(depth, samples);
+  clear_scatterers();
+  echo_transmit = 0;
+  u_front_end.two_way = 0;
+
+  status =
+      $system($sformatf("python3 \"$ALB_ROOT/dv/model/compound.py\" report \"%s\"", capture_dir));
+  check(status == 0, $sformatf("compound figures exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
+// Accuracy of compound lines
+// ---------------------------------------------------------------------------
+// Looks of the lines of a geometry. The third sums without rotation, and the
+// last is coherent towards full scale.
+localparam int FIGURE_COMPOUND_VARIANTS[5] = '{2, 3, 8, 16, 4};
+
+// one compound line with its tone phases held to the looks, stepped a look
+task automatic figure_held_compound(string what, real phases[MAX_RINGS], real step,
+                                    output tb_line line, output longint words[]);
+  bit stop = 0;
+  fork
+    figure_hold_phase(stop, phases, step);
+    begin
+      figure_compound_line(what, line, words);
+      stop = 1;
+    end
+  join
+endtask
+
+task automatic test_accuracy_compound();
+  int full = 0;
+  int geometries;
+  int samples;
+  int cells;
+  int coef[PHASES][TAPS];
+  real freqs[] = '{0.03, 0.1, 0.17, 0.23, 0.3};
+  int variants = $size(FIGURE_COMPOUND_VARIANTS);
+  int plan;
+  int entries = 0;
+  int captures = 0;
+  int status;
+
+  void'($value$plusargs("accuracy_full=%d", full));
+  geometries = full ? 4 : 1;
+  samples = full ? LINE_MAX : 512;
+  cells = samples / 4;
+
+  sinc_bank(coef, 0.97);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  load_patterns();
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    u_apb.bf_deskew(r, 0);
+    u_front_end.latency[r] = 0;
+  end
+
+  // pattern 0 sends nothing, so no sample of the tone is blanked
+  quiet_zone(0, 0, 0, 100, 0);
+  scan_table(8, 4, 16, 0);
+  u_front_end.random_data = 0;
+  u_front_end.noise = 0.0;
+  u_front_end.tone_amplitude = 2040.0;
+  clear_scatterers();
+
+  plan = $fopen({capture_dir, "/accuracy_plan.json"}, "w");
+  check(plan != 0, $sformatf("cannot open %s/accuracy_plan.json", capture_dir));
+  if (plan == 0) return;
+  $fwrite(plan, "{\n  \"kind\": \"compound\",\n  \"build\": \"%s\",\n  \"rings\": %0d,\n",
+          build_name, NUM_RINGS);
+  $fwrite(plan, "  \"spc\": %0d,\n  \"samples\": %0d,\n  \"seed\": %0d,\n", SPC, samples, seed);
+  $fwrite(plan, "  \"geometries\": %0d,\n  \"variants\": %0d,\n  \"lines\": [", geometries,
+          variants);
+
+  // Each look acquires the tone from its own T0, turned back by the phase of
+  // the motion a look. The NCO sits within 0.02 fs of the tone. The coherent
+  // line gives every ring the geometry of ring 0 and one tone phase, and takes
+  // a tone whose image at twice the tone the filter removes.
+  for (int g = 0; g < geometries; g++) begin
+    longint rho_sq[MAX_RINGS];
+    longint sag[MAX_RINGS];
+    int join_depth[MAX_RINGS];
+    int ramp_len[MAX_RINGS];
+    accuracy_geometry(samples, rho_sq, sag, join_depth, ramp_len);
+    for (int v = 0; v < variants; v++) begin
+      tb_line line;
+      longint words[];
+      real phases[MAX_RINGS];
+      string file_name = $sformatf("line_%s_%04d.json", build_name, captures);
+      int looks = FIGURE_COMPOUND_VARIANTS[v];
+      bit coherent = v == variants - 1;
+      bit rotate_off = v == 2;
+      real tone = coherent ? freqs[1+g%4] : freqs[(v+g)%freqs.size()];
+      real offset = real'($urandom_range(400)) / 10000.0 - 0.02;
+      int nco = int'($floor((tone + offset) * 65536.0 + 0.5));
+      real fraction = 0.9 * real'($urandom_range(1000)) / 1000.0;
+      int first = $urandom_range(cells / 2);
+      int last = first + $urandom_range(cells / 2, 1);
+      int shift = coherent ? figure_compound_full_shift(looks) : figure_compound_shift(looks);
+      int pri;
+      u_front_end.tone_freq = tone;
+      foreach (phases[r]) phases[r] = 2.0 * FIGURE_PI * real'($urandom_range(65535)) / 65536.0;
+      if (coherent) begin
+        for (int r = 1; r < NUM_RINGS; r++) begin
+          rho_sq[r] = rho_sq[0];
+          sag[r] = sag[0];
+          join_depth[r] = join_depth[0];
+          ramp_len[r] = ramp_len[0];
+          phases[r] = phases[0];
+          u_apb.bf_ring(r, rho_sq[r], sag[r], join_depth[r], ramp_len[r]);
+        end
+      end
+      u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, DECIM_4, nco);
+      pri = int'(model.member_duration(u_apb.shadow)) + 16 + $urandom_range(64);
+      figure_compound_mode(looks, pri, first, last, shift, rotate_off);
+      commit_now();
+      figure_held_compound($sformatf("geometry %0d looks %0d", g, looks), phases,
+                           FIGURE_PI * fraction, line, words);
+      if (line == null) continue;
+      figure_capture({capture_dir, "/", file_name}, line, words, tone);
+      captures++;
+      $fwrite(plan, "%s\n    {\"file\": \"%s\", \"geometry\": %0d, \"variant\": %0d,",
+              (entries > 0) ? "," : "", file_name, g, v);
+      $fwrite(
+          plan,
+          " \"tone\": %0.6f, \"nco\": %0d, \"looks\": %0d, \"shift\": %0d, \"rotate_off\": %0d,",
+          tone, nco, looks, shift, rotate_off);
+      $fwrite(plan, " \"fraction\": %0.6f, \"coherent\": %0d,", fraction, coherent);
+      figure_write_geometry(plan, rho_sq, sag, join_depth, ramp_len);
+      entries++;
+    end
+  end
+  u_front_end.tone_amplitude = 0.0;
+  $fwrite(plan, "\n  ]\n}\n");
+  $fclose(plan);
+
+  status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/float_das.py\" \"%s\"", capture_dir));
+  check(status == 0, $sformatf("float model exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
+// Timing of compound lines
+// ---------------------------------------------------------------------------
+// Cycle P of a compound line from the timing counts, with the C_T0 of its last
+// look at the pins. The last firing of a look covers every sample.
+function automatic longint figure_compound_p(tb_config cfg, longint last_t0);
+  int zone = linedone_last_zone(cfg.zone_mask);
+  int factor = 2 << cfg.decim;
+  return last_t0 + cfg.rx_origin[zone] / SPC + linedone_blender(
+      cfg.coded[zone]
+  ) + cfg.samples / SPC - 1 + LINEDONE_IQ_TAIL + (3 * factor - 1) / SPC;
+endfunction
+
+// line done, P + 67 + C + ceil((M - 1) / 2)
+function automatic longint figure_compound_done(tb_config cfg, longint last_t0);
+  return figure_compound_p(cfg, last_t0) + 67 + cfg.samples / (2 << cfg.decim) + cfg.ensemble / 2;
+endfunction
+
+// A compound line of 64 samples with random looks whose T is at least a
+// look's duration, or an RF line of the same zones. Plain zones fire once
+// each and make one run of pulser words a firing.
+task automatic figure_compound_timing_set(bit compound, bit plain = 0);
+  int mask;
+  int decim = $urandom_range(DECIM_8, DECIM_4);
+  int cells = 64 / (2 << decim);
+  int first = $urandom_range(cells - 1);
+  int pri, longest;
+  if (plain) begin
+    random_zones(64, $urandom_range(3, 1), mask);
+    linedone_marker(mask);
+  end else figure_marker_zones(mask);
+  if (compound) begin
+    u_apb.bf_line(64, mask, 0, $urandom_range(8), $urandom_range(12), MODE_IQ, decim,
+                  $urandom_range(16'hFFFF));
+    pri = int'(model.member_duration(u_apb.shadow)) + $urandom_range(40);
+    longest = (HISTORY_DEPTH / 2) / pri;
+    if (longest > MEMBERS_MAX) longest = MEMBERS_MAX;
+    if (longest < 2) longest = 2;
+    figure_compound_mode($urandom_range(longest, 2), pri, first, $urandom_range(cells, first + 1),
+                         $urandom_range(COMPOUND_SHIFT_MAX), $urandom_range(1));
+  end else begin
+    u_apb.bf_line(64, mask, 0, $urandom_range(8), $urandom_range(12));
+    figure_compound_mode(2, 0, 0, 1, 0, 0, 0);
+  end
+  commit_now();
+endtask
+
+// Fires a compound line at the entry, then places the step onto the next
+// entry so that it is decided `offset` cycles after the line done that the
+// counts give from the C_T0 of the last look at the pins. The step is
+// refused at offset 0 and fires a line at offset 1.
+task automatic figure_compound_done_crossing(string what, int entry, int offset,
+                                             output longint seen_offset);
+  tb_config cfg = u_apb.shadow;
+  int firings = doppler_firings(cfg) * cfg.ensemble;
+  int fired_before = scan.count_fired;
+  int model_refused = scan.count_refused;
+  logic [31:0] fired_count, refused_count;
+  longint last_t0, done, sampling_edge;
+  tb_line line;
+  seen_offset = -1;
+
+  u_pulser.on_cycles.delete();
+  travel(scan.active.scan[entry] - 1 + count_offset, LINEDONE_PERIOD);
+  u_encoder.step(1);
+  u_encoder.hold(TX_TO_DECODE + 4);
+  if (scan.count_fired != fired_before + 1) begin
+    check(0, $sformatf("%s: the compound line did not fire", what));
+    return;
+  end
+  line = scan.last_fired;
+  u_encoder.step(1);
+  u_encoder.hold(LINEDONE_PERIOD);
+  u_apb.read(REG_CNT_FIRED, fired_count);
+  u_apb.read(REG_CNT_REFUSED, refused_count);
+
+  while (u_pulser.on_cycles.size() < firings && cycle < line.done_cycle) @(posedge clk);
+  if (u_pulser.on_cycles.size() < firings) begin
+    check(0, $sformatf(
+          "%s: %0d of %0d firings seen at the pins", what, u_pulser.on_cycles.size(), firings));
+    return;
+  end
+  last_t0 = u_pulser.on_cycles[firings-1];
+  done = figure_compound_done(cfg, last_t0);
+  sampling_edge = done + offset - LINEDONE_STEP;
+  check(line.done_cycle == done, $sformatf(
+        "%s: line %0d done in cycle %0d by the model, %0d by the counts",
+        what,
+        line.number,
+        line.done_cycle,
+        done
+        ));
+  if (cycle >= sampling_edge - 2) begin
+    check(0, $sformatf("%s: cycle %0d is past the sampling edge %0d", what, cycle, sampling_edge));
+    return;
+  end
+
+  while (cycle < sampling_edge - 2) @(posedge clk);
+  u_encoder.step(1);
+  u_encoder.hold(TX_TO_DECODE + 8);
+  u_apb.read_check(REG_CNT_FIRED, fired_count + 32'(offset));
+  u_apb.read_check(REG_CNT_REFUSED, refused_count + 32'(1 - offset));
+  check(
+      scan.count_fired == fired_before + 1 + offset && scan.count_refused ==
+          model_refused + 1 - offset,
+      $sformatf(
+      "%s: the model fired %0d and refused %0d",
+      what,
+      scan.count_fired - fired_before - 1,
+      scan.count_refused - model_refused
+      ));
+  seen_offset = done - line.done_cycle;
+  wait_records();
+endtask
+
+task automatic test_latency_compound(int lines);
+  int chunk_size = 25;
+  int probes = 8;
+  longint low[5], high[5];
+  int counted[5];
+  longint tx_low[2], tx_high[2];
+  int tx_counted[2];
+  int looks = 0;
+  int firings = 0;
+  int busy_stream = 0;
+  int configs = 0;
+  int compound_lines = 0;
+  bit stop;
+  void'($value$plusargs("lines=%d", lines));
+  watchdog_limit = 2_000_000 + 6000 * longint'(lines);
+  base_setup(64, 1, 16, 2, 1);
+  source_random();
+  u_sink.ready_percent = 70;
+  u_apb.idle_max = 3;
+  u_pulser.on_cycles.delete();
+  fired_log.delete();
+  figure_first_beat.delete();
+  figure_first_idle.delete();
+  figure_stream_watch = 1;
+
+  // every fourth set is an RF line, the reference of the stream timing
+  for (int done = 0; done < lines; done += chunk_size) begin
+    int chunk = (lines - done > chunk_size) ? chunk_size : lines - done;
+    stop = 0;
+    set_scan(0);
+    figure_compound_timing_set(configs % 4 != 3);
+    configs++;
+    set_scan(1);
+    fork
+      apb_traffic(stop);
+      begin
+        run_lines(chunk, 20 + $urandom_range(10), 1, 4);
+        u_encoder.trim(64);
+        glitch_burst();
+        stop = 1;
+      end
+    join
+  end
+  wait_records();
+  figure_stream_watch = 0;
+
+  // groups: 0 firing T0 off the counts, 1 look spacing off m T, 2 first beat
+  // of a compound record after P + 64, 3 first beat of an RF record after its
+  // first payload word, 4 line done off the counts
+  foreach (counted[g]) counted[g] = 0;
+  foreach (tx_counted[g]) tx_counted[g] = 0;
+  foreach (fired_log[i]) begin
+    tb_line line = fired_log[i];
+    tb_config cfg = line.cfg;
+    longint edge_cycle = line.decode_cycle - TX_TO_DECODE;
+    longint t0 = observed_t0(line);
+    longint look_zero = -1;
+    longint last_look = -1;
+    longint value;
+    int group;
+    if (t0 < 0) begin
+      check(0, $sformatf("line %0d: no pulse after encoder edge %0d", line.number, edge_cycle));
+      break;
+    end
+    value = t0 - edge_cycle;
+    check(value == TX_LATENCY, $sformatf(
+          "line %0d (%s, %0d firings): encoder edge %0d to T0 %0d cycles, expected %0d",
+          line.number,
+          line.reverse ? "reverse" : "forward",
+          line.firings.size(),
+          edge_cycle,
+          value,
+          TX_LATENCY
+          ));
+    group = line.reverse;
+    if (tx_counted[group] == 0 || value < tx_low[group]) tx_low[group] = value;
+    if (tx_counted[group] == 0 || value > tx_high[group]) tx_high[group] = value;
+    tx_counted[group]++;
+    if (cfg.compound) compound_lines++;
+
+    // every firing from the pins, against the timing counts
+    foreach (line.firings[j]) begin
+      tb_firing firing = line.firings[j];
+      longint   seen = figure_first_on(firing.t0_cycle - 32);
+      value = seen - firing.t0_cycle;
+      check(seen >= 0 && value == 0, $sformatf(
+            "line %0d firing %0d (look %0d): T0 at cycle %0d, %0d cycles off the counts",
+            line.number,
+            j,
+            firing.member,
+            seen,
+            value
+            ));
+      if (counted[0] == 0 || value < low[0]) low[0] = value;
+      if (counted[0] == 0 || value > high[0]) high[0] = value;
+      counted[0]++;
+      firings++;
+      last_look = seen;
+      if (!firing.member_first) continue;
+      if (firing.member == 0) look_zero = seen;
+      else begin
+        value = seen - look_zero - longint'(firing.member) * cfg.pri;
+        check(value == 0, $sformatf(
+              "line %0d: look %0d T0 %0d cycles after look 0, expected %0d T = %0d",
+              line.number,
+              firing.member,
+              seen - look_zero,
+              firing.member,
+              longint'(firing.member) * cfg.pri
+              ));
+        if (counted[1] == 0 || value < low[1]) low[1] = value;
+        if (counted[1] == 0 || value > high[1]) high[1] = value;
+        counted[1]++;
+        looks++;
+      end
+    end
+
+    // first beat after P + 64, or after the first RF word
+    if (!figure_first_beat.exists(line.number)) begin
+      check(0, $sformatf("line %0d: no record seen on the stream", line.number));
+      continue;
+    end
+    if (!figure_first_idle[line.number]) begin
+      busy_stream++;
+      continue;
+    end
+    if (cfg.compound) begin
+      longint p = figure_compound_p(cfg, last_look);
+      check(p == model.pair_cycle(line, cfg.cells() - 1), $sformatf(
+            "line %0d: P in cycle %0d by the counts, %0d by the model",
+            line.number,
+            p,
+            model.pair_cycle(
+                line, cfg.cells() - 1
+            )
+            ));
+      value = figure_first_beat[line.number] - p - COMPOUND_LATENCY;
+      group = 2;
+    end else begin
+      value = figure_first_beat[line.number] - model.first_word_cycle(line) - IQ_RF_LATENCY;
+      group = 3;
+    end
+    if (counted[group] == 0 || value < low[group]) low[group] = value;
+    if (counted[group] == 0 || value > high[group]) high[group] = value;
+    counted[group]++;
+  end
+  check(tx_counted[0] > 0 && tx_counted[1] > 0, "lines missing in one direction");
+  check(counted[1] > 0, "no look after the first seen");
+  check(counted[2] > 0 && counted[3] > 0, "no timed compound or RF record");
+  for (int g = 2; g < 4; g++)
+    check(counted[g] == 0 || low[g] == high[g], $sformatf(
+          "first record beat of %s lines varies, %0d..%0d cycles",
+          (g == 2) ? "compound" : "RF",
+          low[g],
+          high[g]
+          ));
+  check(low[2] == low[3], $sformatf(
+        "compound records %0d cycles after P + 64, RF records %0d cycles after their first payload word",
+        low[2],
+        low[3]
+        ));
+
+  // line done against the counts, by crossings decided in its cycle and the next
+  u_sink.ready_percent = 100;
+  u_apb.idle_max = 0;
+  set_scan(0);
+  scan_table(8, 2, 32, 0);
+  for (int probe = 0; probe < probes; probe++) begin
+    longint seen_offset;
+    set_scan(0);
+    travel(count_offset + 2, LINEDONE_PERIOD);
+    figure_compound_timing_set(1, 1);
+    set_scan(1);
+    figure_compound_done_crossing($sformatf("line done probe %0d", probe), 0, probe % 2,
+                                  seen_offset);
+    if (seen_offset < 0) continue;
+    if (counted[4] == 0 || seen_offset < low[4]) low[4] = seen_offset;
+    if (counted[4] == 0 || seen_offset > high[4]) high[4] = seen_offset;
+    counted[4]++;
+  end
+  set_scan(0);
+  check(counted[4] == probes, $sformatf("%0d of %0d line done probes completed", counted[4], probes
+        ));
+
+  $display(
+      "tb_top latency_compound %s: %0d configurations, %0d compound lines, transmit forward %0d lines %0d..%0d cycles, reverse %0d lines %0d..%0d cycles",
+      build_name, configs, compound_lines, tx_counted[0], tx_low[0], tx_high[0], tx_counted[1],
+      tx_low[1], tx_high[1]);
+  $display(
+      "tb_top latency_compound %s: %0d firings against the timing counts, %0d..%0d cycles off, look spacing m T on %0d looks, %0d..%0d cycles off",
+      build_name, firings, low[0], high[0], looks, low[1], high[1]);
+  $display(
+      "tb_top latency_compound %s: first record beat after P + 64, %0d lines %0d..%0d cycles, RF first beat after the first payload word %0d lines %0d..%0d cycles, %0d records behind a busy stream not timed",
+      build_name, counted[2], low[2], high[2], counted[3], low[3], high[3], busy_stream);
+  $display(
+      "tb_top latency_compound %s: line done at P + 67 + C + ceil((M - 1) / 2), %0d probes, model %0d..%0d cycles off the counts, crossings refused in its cycle and fired in the next",
+      build_name, counted[4], low[4], high[4]);
+endtask
+
+// ---------------------------------------------------------------------------
+// Line rate of a compound line
+// ---------------------------------------------------------------------------
+task automatic figure_line_rate_compound(int looks, int lines);
+  int fired[2], dropped[2], overranged[2], refused[2];
+  int model_fired[2], model_refused[2];
+  longint busy = 0;
+  int pri;
+  int cells = 4096 / 4;
+  tb_line line;
+  longint words[];
+  u_sink.ready_percent = 100;
+  u_apb.bf_line(4096, u_apb.shadow.zone_mask, 0, 0, 0, MODE_IQ, DECIM_4, $urandom_range(16'hFFFF));
+  pri = int'(model.member_duration(u_apb.shadow));
+  scan_table(8, 1, 400, 0);
+
+  // one cycle short of a look's duration, every look after the first is late
+  figure_compound_mode(looks, pri - 1, 0, cells, figure_compound_shift(looks), 0);
+  commit_now();
+  figure_line("compound line one cycle short", 0, 0, 0, looks, line, words);
+  check(line != null && line.pri_late && seen_trailer[0][10] == 1'b1, $sformatf(
+        "M %0d, T %0d, one cycle short of a look: no look late", looks, pri - 1));
+  figure_compound_mode(looks, pri, 0, cells, figure_compound_shift(looks), 0);
+  commit_now();
+  figure_line("compound line at the look's duration", 0, 0, 0, looks, line, words);
+  check(line != null && !line.pri_late && seen_trailer[0][10] == 1'b0, $sformatf(
+        "M %0d, T %0d, a look's duration: a look late", looks, pri));
+  fired_log.delete();
+  u_sink.ready_percent = 60;
+
+  // forward from below the table, so that the scan arms going forward
+  u_encoder.move_to(0, 4);
+  u_encoder.move_to(7, 4);
+  set_scan(1);
+  u_encoder.hold(100);
+  u_apb.bf_status(fired[0], dropped[0], overranged[0], refused[0]);
+  model_fired[0]   = scan.count_fired;
+  model_refused[0] = scan.count_refused;
+
+  // one crossing every 2,000 cycles
+  for (int i = 0; i < lines; i++) begin
+    u_encoder.step(1);
+    u_encoder.hold(2000 - 1);
+  end
+  wait_records();
+  u_apb.bf_status(fired[1], dropped[1], overranged[1], refused[1]);
+  model_fired[1]   = scan.count_fired;
+  model_refused[1] = scan.count_refused;
+
+  figure_busy_time(busy);
+  check(fired_log.size() > 0 && fired_log[0].firings.size() == looks,
+        "the compound line fires too few looks");
+  foreach (fired_log[i])
+    check(!fired_log[i].pri_late, $sformatf("line %0d: a look started late", fired_log[i].number));
+  check(fired[1] - fired[0] == model_fired[1] - model_fired[0], $sformatf(
+        "%0d lines fired, the model fired %0d", fired[1] - fired[0], model_fired[1] - model_fired[0]
+        ));
+  check(refused[1] - refused[0] == model_refused[1] - model_refused[0], $sformatf(
+        "%0d crossings refused, the model refused %0d",
+        refused[1] - refused[0],
+        model_refused[1] - model_refused[0]
+        ));
+  check(fired[1] - fired[0] + refused[1] - refused[0] == lines, $sformatf(
+        "%0d crossings, %0d fired and %0d refused",
+        lines,
+        fired[1] - fired[0],
+        refused[1] - refused[0]
+        ));
+  check(busy > 0, "no line in flight seen");
+  $display(
+      "tb_top line_rate_compound %s: compound line M %0d N 4096 D 4, rx_origin 0, dead time 0, T %0d cycles (a look's duration, one cycle less is late), %0d crossings at 32 kHz, %0d fired, %0d refused, %0d dropped, line in flight %0d cycles, best rate %0.2f kHz",
+      build_name, looks, pri, lines, fired[1] - fired[0], refused[1] - refused[0],
+      dropped[1] - dropped[0], busy, 64000.0 / real'(busy));
+  set_scan(0);
+  u_sink.ready_percent = 100;
+endtask
+
+task automatic test_line_rate_compound();
+  int lines = 16;
+  int zone;
+  int delays[MAX_RINGS];
+  void'($value$plusargs("lines=%d", lines));
+  base_setup(4096, 1);
+  pulse_marker();
+  for (int z = 0; z < ZONES; z++) if (u_apb.shadow.zone_mask[z]) zone = z;
+
+  // noise well below full scale, which no look saturates
+  clear_scatterers();
+  u_front_end.random_data = 0;
+  u_front_end.noise = 300.0;
+
+  // the best rate, with no receive origin and no dead time
+  for (int r = 0; r < MAX_RINGS; r++) delays[r] = u_apb.shadow.tx_delay[zone][r];
+  u_apb.bf_zone(zone, delays, 1, 0, 0, 0);
+  u_apb.bf_line(4096, 1 << zone, 0, 0, 0);
+  figure_line_rate_compound(4, lines);
+  figure_line_rate_compound(16, lines);
+endtask
+
+// ---------------------------------------------------------------------------
 // Test selection
 // ---------------------------------------------------------------------------
 `TB_TEST("accuracy_coded", test_accuracy_coded())
@@ -2697,6 +3476,10 @@ endtask
 `TB_TEST("latency_sta", test_latency_sta(2000))
 `TB_TEST("line_rate_sta", test_line_rate_sta())
 `TB_TEST("sta_figures", test_sta_figures())
+`TB_TEST("compound", test_compound_figures())
+`TB_TEST("accuracy_compound", test_accuracy_compound())
+`TB_TEST("latency_compound", test_latency_compound(1000))
+`TB_TEST("line_rate_compound", test_line_rate_compound())
 
 function automatic bit known_figure_test(string name);
   string names[] = '{
@@ -2714,7 +3497,11 @@ function automatic bit known_figure_test(string name);
       "accuracy_sta",
       "latency_sta",
       "line_rate_sta",
-      "sta_figures"
+      "sta_figures",
+      "compound",
+      "accuracy_compound",
+      "latency_compound",
+      "line_rate_compound"
   };
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;
