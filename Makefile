@@ -212,7 +212,7 @@ RUN_FIGURE = rm -rf $(FIGURE_DIR)/$(1)/$(2) && mkdir -p $(FIGURE_DIR)/$(1)/$(2) 
 
 # RF error against the float delay-and-sum model, random geometries, tones up to 0.3 fs,
 # then coded and paired lines against the float model with compression, inverted
-# lines and STA lines
+# lines, STA lines and compound lines
 accuracy:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -227,12 +227,13 @@ accuracy:
 	  $(ACCURACY_CODED_CHECK) \
 	  $(ACCURACY_INVERT_RUN) \
 	  $(ACCURACY_STA_RUN) \
+	  $(ACCURACY_COMPOUND_RUN) \
 	done; \
 	exit $$status
 
 # Transmit latency over 10,000 lines with stalls and register traffic, then the
 # transmit and output latencies of 10,000 lines with coded and uncoded last zones,
-# and the firing times of inverted, Doppler and STA lines
+# and the firing times of inverted, Doppler, STA and compound lines
 latency:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -243,11 +244,12 @@ latency:
 	  $(LATENCY_INVERT_RUN) \
 	  $(LATENCY_DOPPLER_RUN) \
 	  $(LATENCY_STA_RUN) \
+	  $(LATENCY_COMPOUND_RUN) \
 	done; \
 	exit $$status
 
 # 32 kHz line rate with 4,096-sample lines and 60% random ready, single firing,
-# then the best rates of coded, inverted, Doppler and STA lines
+# then the best rates of coded, inverted, Doppler, STA and compound lines
 line-rate:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -258,6 +260,7 @@ line-rate:
 	  $(LINE_RATE_INVERT_RUN) \
 	  $(LINE_RATE_DOPPLER_RUN) \
 	  $(LINE_RATE_STA_RUN) \
+	  $(LINE_RATE_COMPOUND_RUN) \
 	done; \
 	exit $$status
 
@@ -284,7 +287,7 @@ delay-accuracy:
 	done; \
 	exit $$status
 
-figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler sta
+figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler sta compound
 
 # Outputs of the older release against this one, same tests and seeds
 OLD_RELEASE ?= 95991e9
@@ -385,3 +388,4 @@ include $(ALB_ROOT)/tools/gls.mk
 include $(ALB_ROOT)/dv/model/figures_invert.mk
 include $(ALB_ROOT)/dv/model/figures_doppler.mk
 include $(ALB_ROOT)/dv/model/figures_sta.mk
+include $(ALB_ROOT)/dv/model/figures_compound.mk

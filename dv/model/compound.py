@@ -5,8 +5,8 @@
 """Figures of the compound lines of the compound figure test.
 
 The float model beamforms each look from its captured acquisitions, mixes it
-down with an exact NCO and filters it with the decimation filter of the
-design as real taps. The phase drift of each look is the angle of the float
+down on the phase grid of the NCO tables and filters it with the decimation
+filter of the design as real taps. The phase drift of each look is the angle of the float
 P_m over the line's window, and the looks are rotated by the summed angles,
 added and scaled by 2^-h, all in float arithmetic. The design's values are
 read from the record.
@@ -29,11 +29,14 @@ import numpy as np
 import doppler
 import float_das
 import harmonic
+import iq_tables
 from float_das import MeasureError, field, integers, load
 
 PLAN_NAME = "compound_plan.json"
 KINDS = ("profile", "axial", "lateral", "noise", "noise_plain")
 ANGLE_TURN = 65536
+NCO_TURN = 65536
+NCO_STEPS = 1024
 PAYLOAD_MIN, PAYLOAD_MAX = -(2**17), 2**17 - 1
 LOOKS_MIN, LOOKS_MAX = 2, 16
 SHIFT_MAX = 5
@@ -71,6 +74,19 @@ def settings(capture, name):
             "cells": cells}
 
 
+def demodulate(line, nco, factor):
+    """IQ pairs of one look's line, mixed on the 1,024-step phase grid of the
+    NCO tables, which the design indexes with the top ten bits of the phase."""
+    k = np.arange(line.size)
+    step = ((k * nco) % NCO_TURN) >> 6
+    phase = 2.0 * np.pi * step / NCO_STEPS
+    mixed = line * np.cos(phase) - 1j * line * np.sin(phase)
+    taps = iq_tables.lowpass(factor).astype(float) / doppler.IQ_ONE
+    half = (taps.size - 1) // 2
+    filtered = np.convolve(mixed, taps)
+    return filtered[half + factor * np.arange(line.size // factor)]
+
+
 def look_pairs(capture, name, setting):
     """Float IQ pairs of every look (looks x cells)."""
     samples = capture["samples"]
@@ -88,7 +104,7 @@ def look_pairs(capture, name, setting):
             for ring in range(capture["rings"]):
                 float_das.check_tone(acq[ring].astype(float), capture["tone_freq"], where, ring)
         beam = float_das.delay_and_sum(capture, acq.astype(float), samples, where)
-        pairs.append(doppler.demodulate(beam, capture["nco"], setting["factor"]))
+        pairs.append(demodulate(beam, capture["nco"], setting["factor"]))
     return np.array(pairs)
 
 
@@ -383,6 +399,7 @@ def report(directory):
     for looks, limits in sorted(walk_limits.items()):
         walk = limits[0]
         if walk is None:
+            print(f"{prefix} M {looks}: envelope walk limit for 1 dB not reached within the sweep")
             continue
         speed = walk / rate * SOUND_SPEED * CLOCK_HZ / (2.0 * (looks - 1) * pri)
         say(f"M {looks}: envelope walk limit for 1 dB, v < {walk / rate * 1e9:.2f} ns c 64 MHz / "

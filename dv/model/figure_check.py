@@ -205,6 +205,67 @@ def figures(run, build):
              rf"{NUMBER} dBFS RMS over (\d+) lines, target < -66 dBFS, 0 failed, pass$", 1),
             (rf"^tb_top sta_figures {build}: (\d+) passed, 0 failed$", 1),
         ]}
+    if run == "accuracy_compound":
+        return accuracy("accuracy compound", build, run,
+                        [(rf"^accuracy compound {build} geometry \d+ .*: +{NUMBER} dBFS RMS error "
+                          rf"over pairs 0\.\.\d+, (\d+) looks h \d rotation (on|off), line at "
+                          rf"{NUMBER} dBFS RMS, peak \d+ LSB at {NUMBER} dB of full scale, phase "
+                          rf"words within {NUMBER} LSB of the float angles, target < -66 dBFS, "
+                          r"pass$", 1)])
+    if run == "compound":
+        prefix = rf"^compound {build}:"
+        loss = rf"(loss reaches [13] dB at|loss of [13] dB not reached up to)"
+        return {"fixed": [
+            (rf"{prefix} beam width W {NUMBER} samples at depth {NUMBER}", 1),
+            (rf"{prefix} pulse {NUMBER} fs, quarter wavelength {NUMBER} samples of delay, T (\d+) "
+             rf"cycles, aperture mean cosine {NUMBER}", 1),
+            (rf"{prefix} M (2|4|8|16) still: energy {NUMBER} dB LSB\^2, float model "
+             rf"([+-]\d+\.\d+) dB against it, phase words all 0$", 4),
+            (rf"{prefix} M (2|4|8|16) rotation (on|off) motion {NUMBER} of a quarter wavelength a "
+             rf"look \({NUMBER} samples, walk {NUMBER} samples\): gain ([+-]\d+\.\d+) dB against "
+             rf"the ideal {NUMBER} dB, float model ([+-]\d+\.\d+) dB$", 52),
+            (rf"{prefix} M (2|4|8|16) rotation on: {loss} (an envelope walk of|a walk of) "
+             rf"{NUMBER} samples", 8),
+            (rf"{prefix} phase estimate against the true displacement: worst {NUMBER} rad "
+             rf"\({NUMBER} samples of delay\), {NUMBER} rad against the aperture's share, over "
+             r"(\d+) looks", 1),
+            (rf"{prefix} aliasing velocity c PRF / \(4 f0\) {NUMBER} m/s at T (\d+) cycles", 1),
+            (rf"{prefix} M (2|4|8|16): envelope walk limit for 1 dB(, v < {NUMBER} ns .* = "
+             rf"{NUMBER} m/s at T \d+ cycles, {NUMBER} of the aliasing velocity| not reached "
+             r"within the sweep)$", 4),
+            (rf"{prefix} noise: one look SNR {NUMBER} dB over (\d+) plain IQ lines", 1),
+            (rf"{prefix} noise M (2|4|8|16): SNR gain {NUMBER} dB against 10 log10 M = {NUMBER} "
+             rf"dB, ([+-]\d+\.\d+) dB", 4),
+            (rf"{prefix} M (4|16) lateral shift {NUMBER} samples = W/{NUMBER} over the line: loss "
+             rf"{NUMBER} dB, float model {NUMBER} dB$", 10),
+            (rf"{prefix} M (4|16) lateral: {loss} a shift of W/{NUMBER}", 4),
+            (rf"{prefix} (\d+) figures from (\d+) lines, float model error worst {NUMBER} dBFS RMS "
+             r"over (\d+) lines, target < -66 dBFS, 0 failed, pass$", 1),
+            (rf"^tb_top compound {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "latency_compound":
+        return {"fixed": [
+            (rf"^tb_top latency_compound {build}: (\d+) configurations, (\d+) compound lines, "
+             rf"transmit forward (\d+) lines (\d+)\.\.(\d+) cycles, reverse (\d+) lines "
+             rf"(\d+)\.\.(\d+) cycles$", 1),
+            (rf"^tb_top latency_compound {build}: (\d+) firings against the timing counts, "
+             rf"(-?\d+)\.\.(-?\d+) cycles off, look spacing m T on (\d+) looks, "
+             rf"(-?\d+)\.\.(-?\d+) cycles off$", 1),
+            (rf"^tb_top latency_compound {build}: first record beat after P \+ 64, (\d+) lines "
+             rf"(-?\d+)\.\.(-?\d+) cycles, RF first beat after the first payload word (\d+) "
+             rf"lines (-?\d+)\.\.(-?\d+) cycles, (\d+) records behind a busy stream not timed$",
+             1),
+            (rf"^tb_top latency_compound {build}: line done at P \+ 67 \+ C \+ ceil\(\(M - 1\) / "
+             rf"2\), (\d+) probes, model (-?\d+)\.\.(-?\d+) cycles off the counts", 1),
+            (rf"^tb_top latency_compound {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "line_rate_compound":
+        return {"fixed": [
+            (rf"^tb_top line_rate_compound {build}: compound line M (4|16) N 4096 D 4, .*, T "
+             rf"(\d+) cycles .*, (\d+) crossings at 32 kHz, (\d+) fired, (\d+) refused, (\d+) "
+             rf"dropped, line in flight (\d+) cycles, best rate {NUMBER} kHz$", 2),
+            (rf"^tb_top line_rate_compound {build}: (\d+) passed, 0 failed$", 1),
+        ]}
     raise ValueError(f"unknown run {run}")
 
 
