@@ -223,7 +223,7 @@ def figures(run, build):
              rf"([+-]\d+\.\d+) dB against it, phase words all 0$", 4),
             (rf"{prefix} M (2|4|8|16) rotation (on|off) motion {NUMBER} of a quarter wavelength a "
              rf"look \({NUMBER} samples, walk {NUMBER} samples\): gain ([+-]\d+\.\d+) dB against "
-             rf"the ideal {NUMBER} dB, float model ([+-]\d+\.\d+) dB$", 52),
+             rf"the ideal {NUMBER} dB, float model ([+-]\d+\.\d+) dB$", 84),
             (rf"{prefix} M (2|4|8|16) rotation on: {loss} (an envelope walk of|a walk of) "
              rf"{NUMBER} samples", 8),
             (rf"{prefix} phase estimate against the true displacement: worst {NUMBER} rad "
@@ -237,7 +237,7 @@ def figures(run, build):
             (rf"{prefix} noise M (2|4|8|16): SNR gain {NUMBER} dB against 10 log10 M = {NUMBER} "
              rf"dB, ([+-]\d+\.\d+) dB", 4),
             (rf"{prefix} M (4|16) lateral shift {NUMBER} samples = W/{NUMBER} over the line: loss "
-             rf"{NUMBER} dB, float model {NUMBER} dB$", 10),
+             rf"{NUMBER} dB, float model {NUMBER} dB$", 14),
             (rf"{prefix} M (4|16) lateral: {loss} a shift of W/{NUMBER}", 4),
             (rf"{prefix} (\d+) figures from (\d+) lines, float model error worst {NUMBER} dBFS RMS "
              r"over (\d+) lines, target < -66 dBFS, 0 failed, pass$", 1),

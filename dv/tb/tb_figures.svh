@@ -2694,13 +2694,15 @@ localparam real FIGURE_COMPOUND_WIDTH = 4.0;
 localparam int FIGURE_COMPOUND_LOOKS[4] = '{2, 4, 8, 16};
 
 // axial motion a look, in quarter wavelengths
-localparam real FIGURE_COMPOUND_AXIAL[6] = '{0.0625, 0.125, 0.25, 0.5, 0.75, 1.0};
+localparam real FIGURE_COMPOUND_AXIAL[10] = '{
+    0.03125, 0.0625, 0.09375, 0.125, 0.1875, 0.25, 0.375, 0.5, 0.75, 1.0
+};
 
 // lateral probe motion over the line, in receive beam widths
-localparam real FIGURE_COMPOUND_LATERAL[5] = '{0.125, 0.25, 0.5, 1.0, 2.0};
+localparam real FIGURE_COMPOUND_LATERAL[7] = '{0.125, 0.25, 0.5, 0.75, 1.0, 1.5, 2.0};
 localparam int FIGURE_COMPOUND_LATERAL_LOOKS[2] = '{4, 16};
 
-localparam int FIGURE_COMPOUND_NOISE_LINES = 3;
+localparam int FIGURE_COMPOUND_NOISE_LINES = 6;
 localparam real FIGURE_COMPOUND_NOISE = 150.0;
 
 // cells on each side of the target in the estimate window
