@@ -2710,25 +2710,6 @@ localparam int FIGURE_COMPOUND_WINDOW = 16;
 
 string figure_compound_entries[$];
 
-// LINE_MODE keeps the shadow's mode and decimation, so call this after bf_line
-task automatic figure_compound_mode(int looks, int pri, int first, int last, int shift,
-                                    bit rotate_off, bit enable = 1);
-  tb_config shadow = u_apb.shadow;
-  shadow.doppler        = 0;
-  shadow.sta            = 0;
-  shadow.compound       = enable;
-  shadow.ensemble       = looks & 'h1F;
-  shadow.pri            = pri & ((1 << PRI_W) - 1);
-  shadow.window_start   = first;
-  shadow.window_end     = last;
-  shadow.compound_shift = shift;
-  shadow.rotate_off     = rotate_off;
-  u_apb.write(REG_LINE_MODE, shadow.line_mode_word());
-  u_apb.write(REG_DOPPLER_CONFIG, shadow.doppler_config_word());
-  u_apb.write(REG_DOPPLER_PRI, shadow.register_value(REG_DOPPLER_PRI));
-  u_apb.write(REG_COMPOUND, shadow.compound_word());
-endtask
-
 // h = ceil(log2 M), which no sum of M looks can saturate
 function automatic int figure_compound_shift(int looks);
   int shift = 0;
@@ -2855,7 +2836,7 @@ task automatic test_compound_figures();
   foreach (FIGURE_COMPOUND_LOOKS[i]) begin
     int looks = FIGURE_COMPOUND_LOOKS[i];
     for (int rotate_off = 0; rotate_off < 2; rotate_off++) begin
-      figure_compound_mode(looks, pri, first, last, figure_compound_shift(looks), rotate_off);
+      set_compound(looks, pri, first, last, figure_compound_shift(looks), rotate_off);
       commit_now();
       for (int q = rotate_off ? 0 : -1; q < $size(FIGURE_COMPOUND_AXIAL); q++) begin
         real fraction = (q < 0) ? 0.0 : FIGURE_COMPOUND_AXIAL[q];
@@ -2876,7 +2857,7 @@ task automatic test_compound_figures();
   // lateral probe motion, centred on the axis over the line
   foreach (FIGURE_COMPOUND_LATERAL_LOOKS[i]) begin
     int looks = FIGURE_COMPOUND_LATERAL_LOOKS[i];
-    figure_compound_mode(looks, pri, first, last, figure_compound_shift(looks), 0);
+    set_compound(looks, pri, first, last, figure_compound_shift(looks), 0);
     commit_now();
     foreach (FIGURE_COMPOUND_LATERAL[f]) begin
       real motion = FIGURE_COMPOUND_LATERAL[f] * width;
@@ -2895,13 +2876,13 @@ task automatic test_compound_figures();
   u_front_end.noise = FIGURE_COMPOUND_NOISE;
   clear_scatterers();
   add_scatterer(depth, amplitude);
-  figure_compound_mode(2, pri, first, last, 1, 0, 0);
+  set_compound(2, pri, first, last, 1, 0, 0);
   commit_now();
   for (int n = 0; n < FIGURE_COMPOUND_NOISE_LINES; n++)
     figure_compound_entry("noise_plain", "\"looks\": 1");
   foreach (FIGURE_COMPOUND_LOOKS[i]) begin
     int looks = FIGURE_COMPOUND_LOOKS[i];
-    figure_compound_mode(looks, pri, first, last, figure_compound_shift(looks), 0);
+    set_compound(looks, pri, first, last, figure_compound_shift(looks), 0);
     commit_now();
     for (int n = 0; n < FIGURE_COMPOUND_NOISE_LINES; n++) begin
       figure_compound_entry("noise", $sformatf("\"looks\": %0d", looks));
@@ -3021,7 +3002,7 @@ task automatic test_accuracy_compound();
       end
       u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, DECIM_4, nco);
       pri = int'(model.member_duration(u_apb.shadow)) + 16 + $urandom_range(64);
-      figure_compound_mode(looks, pri, first, last, shift, rotate_off);
+      set_compound(looks, pri, first, last, shift, rotate_off);
       commit_now();
       figure_held_compound($sformatf("geometry %0d looks %0d", g, looks), phases,
                            FIGURE_PI * fraction, line, words);
@@ -3085,11 +3066,11 @@ task automatic figure_compound_timing_set(bit compound, bit plain = 0);
     longest = (HISTORY_DEPTH / 2) / pri;
     if (longest > MEMBERS_MAX) longest = MEMBERS_MAX;
     if (longest < 2) longest = 2;
-    figure_compound_mode($urandom_range(longest, 2), pri, first, $urandom_range(cells, first + 1),
-                         $urandom_range(COMPOUND_SHIFT_MAX), $urandom_range(1));
+    set_compound($urandom_range(longest, 2), pri, first, $urandom_range(cells, first + 1),
+                 $urandom_range(COMPOUND_SHIFT_MAX), $urandom_range(1));
   end else begin
     u_apb.bf_line(64, mask, 0, $urandom_range(8), $urandom_range(12));
-    figure_compound_mode(2, 0, 0, 1, 0, 0, 0);
+    set_compound(2, 0, 0, 1, 0, 0, 0);
   end
   commit_now();
 endtask
@@ -3378,12 +3359,12 @@ task automatic figure_line_rate_compound(int looks, int lines);
   scan_table(8, 1, 400, 0);
 
   // one cycle short of a look's duration, every look after the first is late
-  figure_compound_mode(looks, pri - 1, 0, cells, figure_compound_shift(looks), 0);
+  set_compound(looks, pri - 1, 0, cells, figure_compound_shift(looks), 0);
   commit_now();
   figure_line("compound line one cycle short", 0, 0, 0, looks, line, words);
   check(line != null && line.pri_late && seen_trailer[0][10] == 1'b1, $sformatf(
         "M %0d, T %0d, one cycle short of a look: no look late", looks, pri - 1));
-  figure_compound_mode(looks, pri, 0, cells, figure_compound_shift(looks), 0);
+  set_compound(looks, pri, 0, cells, figure_compound_shift(looks), 0);
   commit_now();
   figure_line("compound line at the look's duration", 0, 0, 0, looks, line, words);
   check(line != null && !line.pri_late && seen_trailer[0][10] == 1'b0, $sformatf(
