@@ -2717,12 +2717,11 @@ function automatic int figure_compound_shift(int looks);
   return shift;
 endfunction
 
-// Smallest h at which M coherent looks of every ring at full scale stay below
-// the rails. A full-scale tone gives IQ pairs of up to R / 16 of full scale.
-function automatic int figure_compound_full_shift(int looks);
-  int shift = 0;
-  while ((16 << shift) < looks * NUM_RINGS) shift++;
-  return shift;
+// A look of every ring on one geometry and tone phase peaks at about R / 16
+// of full scale, so M looks at h = 1 peak at M R / 32. M is the most looks
+// that keep that below 0.875 of full scale.
+function automatic int figure_compound_full_looks();
+  return 28 / NUM_RINGS;
 endfunction
 
 // one line, with the compound bit of its header and its look times checked
@@ -2903,8 +2902,8 @@ endtask
 // Accuracy of compound lines
 // ---------------------------------------------------------------------------
 // Looks of the lines of a geometry. The third sums without rotation, and the
-// last is coherent towards full scale.
-localparam int FIGURE_COMPOUND_VARIANTS[5] = '{2, 3, 8, 16, 4};
+// last is coherent towards full scale with the looks of the build.
+localparam int FIGURE_COMPOUND_VARIANTS[5] = '{2, 3, 8, 16, 0};
 
 // one compound line with its tone phases held to the looks, stepped a look
 task automatic figure_held_compound(string what, real phases[MAX_RINGS], real step,
@@ -2977,16 +2976,17 @@ task automatic test_accuracy_compound();
       longint words[];
       real phases[MAX_RINGS];
       string file_name = $sformatf("line_%s_%04d.json", build_name, captures);
-      int looks = FIGURE_COMPOUND_VARIANTS[v];
       bit coherent = v == variants - 1;
+      int looks = coherent ? figure_compound_full_looks() : FIGURE_COMPOUND_VARIANTS[v];
       bit rotate_off = v == 2;
       real tone = coherent ? freqs[1+g%4] : freqs[(v+g)%freqs.size()];
       real offset = real'($urandom_range(400)) / 10000.0 - 0.02;
       int nco = int'($floor((tone + offset) * 65536.0 + 0.5));
       real fraction = 0.9 * real'($urandom_range(1000)) / 1000.0;
-      int first = $urandom_range(cells / 2);
-      int last = first + $urandom_range(cells / 2, 1);
-      int shift = coherent ? figure_compound_full_shift(looks) : figure_compound_shift(looks);
+      int live = 0;
+      int first;
+      int last;
+      int shift = coherent ? 1 : figure_compound_shift(looks);
       int pri;
       u_front_end.tone_freq = tone;
       foreach (phases[r]) phases[r] = 2.0 * FIGURE_PI * real'($urandom_range(65535)) / 65536.0;
@@ -3000,6 +3000,12 @@ task automatic test_accuracy_compound();
           u_apb.bf_ring(r, rho_sq[r], sag[r], join_depth[r], ramp_len[r]);
         end
       end
+
+      // the window starts where every ring has its full weight
+      for (int r = 0; r < NUM_RINGS; r++)
+      if ((join_depth[r] + ramp_len[r]) / 4 + 1 > live) live = (join_depth[r] + ramp_len[r]) / 4 + 1;
+      first = $urandom_range(cells - 2, live);
+      last  = $urandom_range(cells, first + 1);
       u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, DECIM_4, nco);
       pri = int'(model.member_duration(u_apb.shadow)) + 16 + $urandom_range(64);
       set_compound(looks, pri, first, last, shift, rotate_off);
