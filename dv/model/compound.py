@@ -50,6 +50,10 @@ LOSS_LEVELS_DB = (1.0, 3.0)
 # Noise is measured this many cells away from the target and the line ends
 NOISE_GUARD = 24
 
+# The share of the true phase that the estimate reads is fitted below the
+# aliasing limit, where no estimate wraps
+SLOPE_FRACTION = 0.75
+
 
 # =============================================================================
 # Float model
@@ -340,6 +344,7 @@ def report(directory):
     phase_worst = 0.0
     phase_worst_share = 0.0
     phase_count = 0
+    slope_points = []
     for looks in looks_list:
         reference = still[looks]
         for rotate in (True, False):
@@ -371,6 +376,8 @@ def report(directory):
                     phase_worst = max(phase_worst, error)
                     phase_worst_share = max(phase_worst_share, share)
                     phase_count += seen.size
+                    if fraction <= SLOPE_FRACTION:
+                        slope_points.extend((true, angle) for angle in seen)
             if not rotate:
                 continue
             limits = []
@@ -391,6 +398,12 @@ def report(directory):
         f"({phase_worst / (2.0 * math.pi * f0):.4f} samples of delay), "
         f"{phase_worst_share:.4f} rad against the aperture's share, over {phase_count} looks "
         f"up to a quarter wavelength a look", phase_worst, phase_worst_share)
+    true, seen = np.array(slope_points).T
+    slope = float(np.sum(seen * true) / np.sum(true * true))
+    residual = float(np.max(np.abs(turns(seen - slope * true))))
+    say(f"phase estimate up to {SLOPE_FRACTION:.2f} of a quarter wavelength a look: "
+        f"{slope:.4f} of the true phase (least squares over {true.size} looks), worst "
+        f"{residual:.4f} rad from that share", slope, residual)
 
     # speed bounds for the test's T
     aliasing = SOUND_SPEED * CLOCK_HZ / pri / (4.0 * f0 * rate)

@@ -229,6 +229,9 @@ def figures(run, build):
             (rf"{prefix} phase estimate against the true displacement: worst {NUMBER} rad "
              rf"\({NUMBER} samples of delay\), {NUMBER} rad against the aperture's share, over "
              r"(\d+) looks", 1),
+            (rf"{prefix} phase estimate up to {NUMBER} of a quarter wavelength a look: {NUMBER} of "
+             rf"the true phase \(least squares over (\d+) looks\), worst {NUMBER} rad from that "
+             r"share$", 1),
             (rf"{prefix} aliasing velocity c PRF / \(4 f0\) {NUMBER} m/s at T (\d+) cycles", 1),
             (rf"{prefix} M (2|4|8|16): envelope walk limit for 1 dB(, v < {NUMBER} ns .* = "
              rf"{NUMBER} m/s at T \d+ cycles, {NUMBER} of the aliasing velocity| not reached "
