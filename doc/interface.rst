@@ -952,7 +952,36 @@ seconds between looks, which turns its phase by
 wavelength per look, so v must stay below c PRF / (4 f\ :sub:`0`), with
 PRF = 64 MHz / T. The rotation corrects the phase only, and the envelope of
 the echo still walks by (M - 1) 2 v T / (c 64 MHz) seconds over the line.
-That walk, not the aliasing velocity, is the tighter limit.
+That walk, not the aliasing velocity, is the tighter limit for M >= 4.
+
+``make compound`` measures both bounds on a point target on the axis whose
+echo is a pulse at f\ :sub:`0` = 0.15 of the sample rate under the Gaussian
+window exp(-(t / 4)\ :sup:`2`), t in samples.
+The limits below hold for both builds, with the walk in periods of
+f\ :sub:`0`.
+
+.. table:: Axial motion limits for a loss of 1 dB
+
+   ====== ============================ ===================================
+   M      Envelope walk                Velocity, share of c PRF / (4 f0)
+   ====== ============================ ===================================
+   2      not reached                  1 (aliasing), 0.6 dB loss there
+   4      0.91 periods                 0.61
+   8      1.04 periods                 0.30
+   16     1.11 periods                 0.15
+   ====== ============================ ===================================
+
+The velocity share is 2 w / (M - 1) for a walk of w periods. Off-axis rings see
+only part of the axial motion (section 4.17), so the estimate reads about 0.93
+of the phase turn of a target seen from the axis alone.
+
+**Probe motion.** The swept probe moves the target across the receive beam
+during the line, so later looks see it off their axis and the sum loses
+gain. ``make compound`` measures a loss of 1 dB at a lateral shift over the
+line of W / 1.9 for M = 4 and W / 1.5 for M = 16, where W is the receive beam
+width, and 3 dB at W / 1.0 and W / 0.8. The sweep speed must therefore stay
+below W / (1.5 (M - 1) T / 64 MHz) for 16 looks, which is 0.70 m/s for
+W = 100 um and T = 397 cycles in the large build.
 
 **Errors and reset.** A compound line adds no error bit. A commit that breaks
 its rules is refused under the COMPOUND cause (section 7.3). ``LINE_MODE``
