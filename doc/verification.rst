@@ -406,11 +406,11 @@ random state of ``SEED``, as the tests do.
    * - ``make delay-accuracy``
      - share of exact delays and the largest error over random legal geometries, per build, then the share of STA delays equal to the exact two-way delay rounded once and their largest error over 24 random geometries inside the far-field condition with every ring transmitting, with every STA delay also checked bit for bit against the two-way law
    * - ``make accuracy``
-     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets, then STA lines of four random geometries inside the far-field condition and the delay window with six transmit masks each (every ring, alternate rings, the outermost ring alone and a random sparse mask) against the float model of the summed firings, among them a line that gives every ring one geometry and one tone phase so that its firings add towards full scale at the smallest output shift that cannot saturate
+     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets, then STA lines of four random geometries inside the far-field condition and the delay window with six transmit masks each (every ring, alternate rings, the outermost ring alone and a random sparse mask) against the float model of the summed firings, among them a line that gives every ring one geometry and one tone phase so that its firings add towards full scale at the smallest output shift that cannot saturate, then compound IQ lines of four random geometries with 2, 3, 8 and 16 looks whose tone moves by up to 0.9 of a quarter wavelength a look, one of them summed without rotation, and a coherent line towards full scale, against the float model of the rotated and summed looks with its own float phase estimate over the same window
    * - ``make latency``
-     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives, then 1,000 lines of Doppler and RF sets in both directions under stalls and register traffic, with every firing against the timing counts, the spacing m T of the members and the Doppler latency of 24 cycles from the last IQ pair of output cell 0 to the first record beat, then 2,000 lines under stalls and register traffic in sets of 25, three sets in four of them STA lines with a random mask and shift and the rest plain lines, with the transmit latency of every line, the T0 of every STA firing against the reference model, the spacing of the firings against the timing counts and the first record beat of an STA line against that of a plain line
+     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives, then 1,000 lines of Doppler and RF sets in both directions under stalls and register traffic, with every firing against the timing counts, the spacing m T of the members and the Doppler latency of 24 cycles from the last IQ pair of output cell 0 to the first record beat, then 2,000 lines under stalls and register traffic in sets of 25, three sets in four of them STA lines with a random mask and shift and the rest plain lines, with the transmit latency of every line, the T0 of every STA firing against the reference model, the spacing of the firings against the timing counts and the first record beat of an STA line against that of a plain line, then 1,000 lines of compound and RF sets under stalls and register traffic with every look against the timing counts, the spacing m T of the looks and the first record beat of a compound line against P + 64, and eight compound lines whose line done is probed by crossings decided in its cycle and in the next
    * - ``make line-rate``
-     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line, the best rate of a Doppler line of eight members (N = 4,096, D = 8) at the shortest T at which no member is late, and the best rate of a 4,096-sample STA line from every ring with no receive origin and no dead time
+     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line, the best rate of a Doppler line of eight members (N = 4,096, D = 8) at the shortest T at which no member is late, the best rate of a 4,096-sample STA line from every ring with no receive origin and no dead time, and the best rate of a compound line of 4 and of 16 looks (N = 4,096, D = 4) at the shortest T at which no look is late
    * - ``make harmonic``
      - error of the harmonic-band FIR bank against the ideal delay across its band and above it, and the fundamental cancellation and harmonic peak of a point target, still and with lateral motion between the shots, on the axis and half a beam width off it. The requirements set no figure for them.
    * - ``make doppler``
@@ -419,6 +419,8 @@ random state of ``SEED``, as the tests do.
      - peak position, main-lobe width, peak and integrated sidelobe levels of a point target for a Barker-13 line and a Golay-16 pair line at a short and at the longest chip, with the echo of the chips actually sent and the real-geometry echo model, against the float model and the unstretched code. The requirements set no figure for them.
    * - ``make sta``
      - lateral -6 dB width and peak sidelobe of point targets at seven depths from 500 to 3,500 samples over 29 lateral offsets out to six nominal beam widths, for an STA line of every ring, a single-zone line and a four-zone line, then the loss of the STA peak when the targets move by W/8 to 2 W between the first and the last firing (W the STA line's own width), and the lines captured with their acquisitions against the float model. The requirements set no figure for them.
+   * - ``make compound``
+     - coherent gain of a point target on the axis against the still line of the same M, for M = 2, 4, 8 and 16 with axial motion of 0 to a quarter wavelength a look, rotation on and off, the envelope walk at which the gain falls by 1 and 3 dB, the phase words against the true displacement, the SNR gain of a still target in noise against 10 log10 M, and the loss with lateral probe motion of W/8 to 2 W over the line for 4 and 16 looks, every line against the float model. The requirements set no figure for them.
    * - ``make mutants``
      - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived rows
    * - ``make gls``
