@@ -126,6 +126,14 @@ target named with it. The targets are the requirements' figures.
 | Best rate of an STA line of every ring, N = 4,096, 60% random ready | reported | firing spacing 1,125 cycles, 9,006 cycles in flight (7.11 kHz), 0 dropped | 2,220 cycles, 11,106 cycles in flight (5.76 kHz), 0 dropped | `make line-rate` |
 | Lateral -6 dB width (samples) and peak sidelobe of a point target at depths 1,000 / 2,000 / 3,000, STA line of every ring against a single-zone and a four-zone line | reported, no figure in the requirements | STA 9.51 (-31.4 dB) / 16.22 (-33.5 dB) / 24.01 (-33.5 dB); one zone 11.91 (-14.4) / 16.33 (-33.3) / 43.12 (-20.0); four zones 14.42 (-17.5) / 22.50 (-28.4) / 26.03 (-32.4) | STA 11.46 (-22.6) / 17.08 (-26.3) / 25.29 (-26.1); one zone 17.29 (-11.9) / 17.16 (-26.2) / 40.37 (-17.0); four zones 14.13 (-16.1) / 25.16 (-21.5) / 28.37 (-24.8) | `make sta` |
 | Peak loss of an STA line of every ring with probe motion during the line, as a lateral shift over the line in units of the line's -6 dB width W | reported, no figure in the requirements | 1 dB at W / 1.83, 3 dB at W / 0.98 | 1 dB at W / 1.94, 3 dB at W / 1.00 | `make sta` |
+| IQ error of compound lines against the float model of the rotated and summed looks with its own phase estimate, 4 geometries x 5 lines (2, 3, 8 and 16 looks with tones moving up to 0.9 of a quarter wavelength a look, one without rotation, and a coherent line towards full scale), N = 4,096, D = 4, tones 0.03 to 0.3 fs | < -66 dBFS RMS | worst -93.1 dBFS over 20 lines, coherent lines of 3 looks at -2.6 to -2.8 dB of full scale (h = 1) | worst -91.6 dBFS over 20 lines, coherent lines of 5 looks at -2.0 to -2.4 dB (h = 1) | `make accuracy` |
+| Compound look timing and latency, 1,000 lines (750 compound, 40 configurations), random stalls and APB traffic, then 8 line-done probes | each documented count, zero variation | T0 26 cycles; 20,225 firings on their timing counts and 5,425 looks at m T, 0 cycles off; first record beat 4 cycles after the first payload word at P + 64, as for RF lines; line done at P + 67 + C + ceil((M - 1) / 2), a crossing refused in its cycle and fired in the next | 18,650 firings and 5,325 looks, 0 cycles off; first payload word at P + 64; line done on its count | `make latency` |
+| Best rate of a compound line, M = 4 and 16, N = 4,096, D = 4, at the shortest never-late PRI (one cycle less is late), 60% random ready | reported | T = 1,125 cycles; M = 4: 5,607 cycles in flight (11.41 kHz); M = 16: 19,113 cycles (3.35 kHz), 0 dropped | T = 2,220 cycles; M = 4: 9,990 cycles (6.41 kHz); M = 16: 36,636 cycles (1.75 kHz), 0 dropped | `make line-rate` |
+| Coherent gain of a compound line against the ideal M, point target on the axis (pulse at 0.15 fs), M = 2 / 4 / 8 / 16 | reported, no figure in the requirements | still lines: phase words 0, output energy that of one float look within 0.0002 dB; rotation on at a quarter wavelength a look: -0.57 / -2.12 / -4.58 / -7.67 dB; rotation off at a sixteenth of a wavelength a look: -0.63 / -3.12 / -11.15 / -17.13 dB; float model error of 122 lines at most -107.0 dBFS RMS | -0.56 / -2.13 / -4.62 / -7.78 dB; rotation off -0.63 / -3.14 / -11.19 / -17.17 dB; at most -107.6 dBFS RMS | `make compound` |
+| Envelope walk (M - 1) 2 v T / (c 64 MHz) at which the rotated sum loses 1 dB, M = 2 / 4 / 8 / 16 | reported, no figure in the requirements | not reached up to the aliasing velocity (0.57 dB there) / 0.91 / 1.04 / 1.11 periods of f0, that is 0.61 / 0.30 / 0.15 of the aliasing velocity c PRF / (4 f0) | not reached (0.56 dB) / 0.91 / 1.04 / 1.11 periods, 0.61 / 0.30 / 0.15 of the aliasing velocity | `make compound` |
+| Phase words against the true displacement, 0 to a quarter wavelength a look | reported, no figure in the requirements | estimate 0.927 of the phase turn on the axis (aperture mean cosine 0.934), within 0.063 rad of that share up to 3/4 of a quarter wavelength; worst 0.37 rad against the axis at a quarter wavelength | 0.930 (mean cosine 0.939), within 0.077 rad; worst 0.39 rad | `make compound` |
+| SNR gain of a still target in noise, rotation on, 6 lines per M, M = 2 / 4 / 8 / 16 | reported against 10 log10 M | 3.15 / 6.20 / 9.38 / 12.06 dB (ideal 3.01 / 6.02 / 9.03 / 12.04) | 2.95 / 5.91 / 9.13 / 12.15 dB | `make compound` |
+| Loss of a compound line with lateral probe motion during the line, as a shift over the line in units of the receive beam width W | reported, no figure in the requirements | W 7.10 samples; 1 dB at W / 1.85 (M = 4) and W / 1.53 (M = 16), 3 dB at W / 0.99 and W / 0.80 | W 7.53 samples; 1 dB at W / 1.88 and W / 1.55, 3 dB at W / 0.99 and W / 0.81 | `make compound` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 73 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor) and 16 on the lines of the STA revision; 69 killed, 2 waived and proved equivalent, 2 more survivors proved equivalent beyond the waivers (rows 62 and 64, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,009 of 1,018 line points (99.1%) and 779 of 780 branch points (99.9%) after 13 exclusions, 236 cover points and bins all hit in each build that has them | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,169,512 cells, 21.09 mm2 with SRAM macros, worst setup slack +0.37 ns (compare stage of the two-way law) | 534,935 cells, 12.45 mm2, worst setup slack +1.03 ns (IQ filter product) | `make synth` |
