@@ -6,10 +6,11 @@ tri-level pulsers per ring, focuses the echoes dynamically at 1/16-sample
 resolution, compresses coded transmissions, sums inverted pulse pairs for tissue harmonic
 imaging, blends up to four transmit zones, fires Doppler ensembles with a
 slow-time wall filter and autocorrelation per depth cell, focuses synthetic
-transmit aperture lines in both directions after the fact, and streams each
+transmit aperture lines in both directions after the fact, compounds several
+looks of one line after correcting their phase drift, and streams each
 line as a record on a 64-bit AXI4-Stream. It is written in
 synthesizable SystemVerilog for one 64 MHz clock and the IHP SG13G2 130 nm kit.
-This revision is release 1.4 of the block, which the BUILD register reports.
+This revision is release 1.5 of the block, which the BUILD register reports.
 
 ## 1. Block diagram
 
@@ -36,7 +37,8 @@ This revision is release 1.4 of the block, which the BUILD register reports.
                                           │
                                           ▼
                                  Doppler processor (wall filter, R0 and R1
-                                 per cell, bypass for other lines)
+                                 per cell; compound looks: phase estimate,
+                                 rotation and sum; bypass for other lines)
                                           │
                                           ▼
                                  line packer, output FIFO ──► AXI4-Stream
@@ -81,6 +83,13 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
   weighted by the transmitting ring's ramp and summed in the line buffer with
   an output shift of 0 to 3 bits. Lines without the flag keep their samples,
   and their timing counts are those of release 1.3.
+- Motion-compensated compound lines: a line fires 2 to 16 looks at the
+  Doppler interval, and the Doppler processor estimates the phase drift
+  between consecutive looks over a window of depth cells, rotates every look
+  back onto the first with a bit-exact CORDIC phasor, sums the looks exactly
+  and streams the IQ line with an output shift of 0 to 5 bits, followed by the
+  applied phase of every look. Lines without the flag keep their samples and
+  timing counts.
 - Per-ring deskew, transmit blanking and overrange collection.
 - Exact dynamic receive focus on every sample from a square-root recurrence
   with periodic exact anchors.
@@ -182,7 +191,7 @@ installs what they need. Every test starts from a random state drawn from
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
 `make accuracy`, `make latency`, `make line-rate`, `make sidelobes`,
-`make harmonic`, `make doppler` and `make sta` (all of them as
+`make harmonic`, `make doppler`, `make sta` and `make compound` (all of them as
 `make figures`), run outside CI. The
 commands and versions of the team's simulator, synthesis, equivalence and
 layout tools are given in Alaotra-BF Tool Bindings, in `tools/`.
