@@ -65,5 +65,13 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make coverage`` counts six case arms of the slot and flush functions of ``alb_iq_decim`` and three of the chip-sign function of ``alb_tx_gen`` as not reached, although ``tb_iq`` runs every decimation factor bit for bit and ``tb_tx`` checks positive, negative and zero chips.
    * - The encoder decoder counts a step that it must still adopt after a reset
      - A step first sampled 15 or 16 cycles after the reset is released reaches the decoder 31 or 32 cycles after the release, inside the 32 cycles in which the decoder adopts levels without counting (interface specification, section 6.1), and the reference model adopts it. The block counts it, while a step first sampled 14 cycles after the release is adopted. ``sta_reset_encoder`` therefore fails in both builds and is listed in ``dv/known_failures.txt``.
+   * - A compound line runs far below 32 kHz
+     - A compound line fires M looks at the Doppler interval and is one line in flight until its flush has ended, so ``make line-rate`` measures a 4,096-sample line of four looks at the shortest never-late interval in flight for 5,607 cycles (11.41 kHz) in the large build and 9,990 cycles (6.41 kHz) in the small build, and one of sixteen looks for 19,113 cycles (3.35 kHz) and 36,636 cycles (1.75 kHz). The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
+   * - A compound line needs slow axial motion and a slow sweep
+     - The rotation corrects the phase of each look but not its envelope. ``make compound`` measures a loss of 1 dB of the coherent gain when the envelope walks by 0.91, 1.04 and 1.11 periods of f\ :sub:`0` over a line of 4, 8 and 16 looks, that is at 0.61, 0.30 and 0.15 of the aliasing velocity, and with lateral probe motion at a shift over the line of W / 1.85 (4 looks) and W / 1.53 (16 looks) of the receive beam width in the large build. The specification gives both limits, and firmware keeps the sweep and the look count within them.
+   * - The phase words read low over a wide aperture
+     - Off-axis rings see only the share cos theta of an axial motion, so ``make compound`` measures the phase words at 0.927 (large build) and 0.930 (small build) of the phase turn of a target seen from the axis. The rotation applies the phase that the beam itself shows, so the sum is not affected, but a host that reads the phase words as an axial displacement must apply the aperture's mean cosine, as for Doppler lines.
+   * - The full-scale corners of compound lines are reached only below the top level
+     - The IQ filter passes about half the amplitude of a tone, so no echo reaches pairs of -2\ :sup:`17` at the Doppler processor. The top-level test ``compound_full_scale`` reaches pairs of about 0.48 of full scale (large build) and 0.3 (small build), and ``compound_dr51`` an estimate of about 2\ :sup:`43.7` and 2\ :sup:`42.3` against the bound of 2\ :sup:`45`. The exact corners of the design review (every pair at -2\ :sup:`17` over 1,024 cells, and sixteen full-scale looks at a phase of pi / 4 with h = 5) are checked in the Doppler processor unit test and the model self-test.
    * - CI runs past half an hour
      - ``.ci/run`` took 42 minutes on a clean clone of this revision on an 8-core machine with little other work. ``make test`` took 39 of them, 32 in its two top-level Verilator builds, which run side by side, and 8 in the 200 top-level Verilator runs after them. A run of the revision before the STA reset, scan and data tests took 113 minutes while six other simulation jobs shared the machine, close to the two-hour limit of a CI run.
