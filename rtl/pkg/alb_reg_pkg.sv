@@ -81,7 +81,7 @@ package alb_reg_pkg;
   localparam int ZONE_BLEND     = 'h08;
   localparam int ZONE_RX_ORIGIN = 'h0C;
   localparam int ZONE_CODE      = 'h10;
-  localparam int ZONE_CODE_A    = 'h15;
+  localparam int ZONE_CODE_A    = 'h14;
   localparam int ZONE_CODE_B    = 'h18;
   localparam int ZONE_TX_DELAY  = 'h20;  // + 4 r
 
