@@ -27,9 +27,13 @@ module alb_scan_encoder
     output logic                    direction_o
 );
 
-  // The decoder ignores the filtered levels until the filter history has
-  // filled after reset, so the level held at reset never counts as a step.
-  localparam int STARTUP = 2 * FILTER_PAD;
+  // After reset the decoder adopts every level that the filters accept in the
+  // first SETTLE cycles, so the level held at reset never counts as a step. A
+  // level accepted in cycle k is decoded from level_q in cycle k + 1, so
+  // running must stay low up to cycle SETTLE + 1. Cycle 1 is the first edge
+  // with rst_ni high.
+  localparam int SETTLE = 32;
+  localparam int STARTUP = SETTLE + 2;
   localparam int STARTUP_W = $clog2(STARTUP + 1);
 
   logic                         level_a;
