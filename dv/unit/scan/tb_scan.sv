@@ -20,6 +20,12 @@ module tb_scan
   // cycle after its first sampling edge.
   localparam int DECIDE = 19;
 
+  // An accepted encoder level reaches the decoder this many cycles after its
+  // first sampling edge, and the decoder adopts, without counting, every level
+  // that reaches it in the first DECODER_SETTLE cycles after reset.
+  localparam int ENC_TO_DECODER = 16;
+  localparam int DECODER_SETTLE = 32;
+
   // ===========================================================================
   // Signals
   // ===========================================================================
@@ -157,6 +163,7 @@ module tb_scan
   // ===========================================================================
   int cycle = 0;
   int reset_cycle = 0;
+  int commit_cycle = 0;
   int passed = 0;
   int failed = 0;
   int unsigned seed = 1;
@@ -463,9 +470,11 @@ module tb_scan
     int entries;
     int crossing;
     bit along;
+    bit adopt;
 
     // encoder
     first_edge = c - DECIDE;
+    adopt = (first_edge + ENC_TO_DECODER - reset_cycle <= DECODER_SETTLE);
     filter = filter_at[(first_edge+FILTER_PAD)%HIST];
     new_a = accepted_a;
     new_b = accepted_b;
@@ -473,11 +482,11 @@ module tb_scan
     if (accepted_level(1, first_edge, filter, level)) new_a = level;
     if (accepted_level(0, first_edge, filter, level)) new_b = level;
     if (accepted_level(2, first_edge, filter, level)) new_index = level;
-    diff = (phase_of(new_a, new_b) - phase_of(accepted_a, accepted_b) + 4) % 4;
+    diff = adopt ? 0 : (phase_of(new_a, new_b) - phase_of(accepted_a, accepted_b) + 4) % 4;
     up   = (diff == 1);
     down = (diff == 3);
     if (diff == 2) model_illegal++;
-    index_rise = new_index && !accepted_index;
+    index_rise = !adopt && new_index && !accepted_index;
     accepted_a = new_a;
     accepted_b = new_b;
     accepted_index = new_index;
@@ -645,6 +654,7 @@ module tb_scan
     commit_done <= commit_apply;
     commit_scan <= commit_apply && shadow_dirty;
     if (commit_apply) begin
+      commit_cycle = c - 1;
       active <= shadow;
       commit_ready <= 1'b0;
       commits_applied++;
@@ -681,6 +691,9 @@ module tb_scan
   task automatic reset_state();
     expected.delete();
     plan.delete();
+    accepted_a       = 1'b0;
+    accepted_b       = 1'b0;
+    accepted_index   = 1'b0;
     model_count      = 0;
     model_extreme    = 0;
     model_reverse    = 1'b0;
@@ -2491,6 +2504,124 @@ module tb_scan
     checkpoint("table end");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Encoder edges after a reset, an enable and a swap
+  // ---------------------------------------------------------------------------
+  localparam int EDGE_FORWARD = 0;
+  localparam int EDGE_REVERSE = 1;
+  localparam int EDGE_ILLEGAL = 2;
+  localparam int EDGE_INDEX = 3;
+  localparam int AFTER_RESET = 0;
+  localparam int AFTER_ENABLE = 1;
+  localparam int AFTER_SWAP = 2;
+  localparam int EDGE_PRESET = -40;
+
+  // one encoder event, first sampled at the next rising edge
+  task automatic encoder_event(int kind, output int first_edge);
+    first_edge = cycle + 1;
+    case (kind)
+      EDGE_FORWARD: enc_step(1'b1, 40);
+      EDGE_REVERSE: enc_step(1'b0, 40);
+      EDGE_ILLEGAL: enc_illegal(40);
+      default: index_pulse(20, 40);
+    endcase
+  endtask
+
+  // Reference cycle of the round, the cycle after which the reset is
+  // released, the enable is set or the swap is decided
+  task automatic start_round(int after, output int origin);
+    case (after)
+      AFTER_RESET: begin
+        while (enc_phase != 0) enc_step(1'b1, 20);
+        tick(40);
+        rst_n = 1'b0;
+        tick(3);
+        rst_n = 1'b1;
+        reset_cycle = cycle;
+        origin = cycle;
+      end
+      AFTER_ENABLE: begin
+        scan_enable = 1'b1;
+        origin = cycle;
+      end
+      default: begin
+        set_table(200, 8, 12, 4);
+        commit_and_wait();
+        origin = commit_cycle;
+      end
+    endcase
+  endtask
+
+  // The event is first sampled at edge origin + offset. After a reset the
+  // decoder adopts it when it reaches the decoder within the settle cycles,
+  // and every other event counts as usual.
+  task automatic edge_round(int after, int kind, int filter, int offset);
+    string events[4] = '{"forward step", "reverse step", "illegal change", "index edge"};
+    string origins[3] = '{"the reset", "the scan enable", "the swap decision"};
+    string what;
+    int origin;
+    int first_edge;
+    int count_before;
+    int illegal_before;
+    bit counted;
+    int want_count;
+
+    wait_idle();
+    scan_enable = 1'b0;
+    enc_cfg.filter = FILTER_W'(filter);
+    enc_cfg.index_preset = (kind == EDGE_INDEX);
+    enc_cfg.preset = POS_W'(EDGE_PRESET);
+    tick(40);
+    count_before   = (after == AFTER_RESET) ? 0 : model_count;
+    illegal_before = seen_illegal;
+    start_round(after, origin);
+    what = $sformatf(
+        "%s first sampled %0d edges after %s, filter %0d",
+        events[kind],
+        offset,
+        origins[after],
+        filter
+    );
+    check(cycle + 1 <= origin + offset, $sformatf("%s: edge already past", what));
+    tick(origin + offset - 1 - cycle);
+    encoder_event(kind, first_edge);
+    check(first_edge == origin + offset, $sformatf(
+          "%s: first sampled at edge %0d", what, first_edge - origin));
+
+    counted = (after != AFTER_RESET) || (offset + ENC_TO_DECODER > DECODER_SETTLE);
+    case (kind)
+      EDGE_FORWARD: want_count = count_before + int'(counted);
+      EDGE_REVERSE: want_count = count_before - int'(counted);
+      EDGE_ILLEGAL: want_count = count_before;
+      default: want_count = counted ? EDGE_PRESET : count_before;
+    endcase
+    tick(DECIDE + 10);
+    check(enc_position == POS_W'(want_count), $sformatf(
+          "%s: position expected %0d seen %0d", what, want_count, enc_position));
+    check(seen_illegal - illegal_before == int'(counted && kind == EDGE_ILLEGAL), $sformatf(
+          "%s: %0d illegal transitions counted", what, seen_illegal - illegal_before));
+    if (kind == EDGE_INDEX) begin
+      check(index_position == POS_W'(counted ? count_before : 0), $sformatf(
+            "%s: index position %0d", what, index_position));
+    end
+    enc_cfg.index_preset = 1'b0;
+    scan_enable = 1'b0;
+    checkpoint(what);
+  endtask
+
+  task automatic case_encoder_edges();
+    int filters[2] = '{0, 15};
+    $display("tb_scan: encoder edges after a reset, a scan enable and a swap");
+    for (int after = AFTER_RESET; after <= AFTER_SWAP; after++) begin
+      foreach (filters[f]) begin
+        for (int kind = EDGE_FORWARD; kind <= EDGE_INDEX; kind++) begin
+          for (int offset = 10; offset <= 20; offset++) edge_round(after, kind, filters[f], offset);
+        end
+      end
+    end
+    enc_cfg.filter = FILTER_W'(2);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -2543,6 +2674,7 @@ module tb_scan
     case_table_end();
     case_doppler_reset();
     case_sta_reset();
+    case_encoder_edges();
     wait_idle();
 
     $display(
