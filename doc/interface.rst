@@ -1048,9 +1048,15 @@ A rising edge of the filtered index input copies the count into
 ``ENC_INDEX_POSITION``. With ``CTRL.INDEX_PRESET`` set, it also loads the count
 from ``ENC_PRESET``. ``CMD.ENC_PRESET`` loads the count from ``ENC_PRESET`` as
 well. A load disarms the scan (section 6.4). The index copy takes the count
-before a step of the same cycle. During the first 32 cycles after reset the
-decoder adopts the filtered A, B and index levels without counting, without an
-index copy and without counting an illegal transition.
+before a step of the same cycle.
+
+After reset the decoder adopts the filtered A, B and index levels that reach
+it in cycles 1 to 32, cycle 1 being the first rising edge of ``clk_i`` with
+``rst_ni`` high. An adopted level is not counted as a step or as an illegal
+transition, and an adopted index edge neither copies nor loads the count. A
+level first sampled at edge 16 or earlier is therefore adopted, and one first
+sampled at edge 17 or later is decoded, whatever F is. Only a reset starts this
+adoption. A scan enable, a load and a commit leave the decoder counting.
 
 6.2 Crossings
 -------------

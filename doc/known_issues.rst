@@ -63,8 +63,6 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - The specification allows a PRI up to 2\ :sup:`20` - 1 cycles. ``doppler_random`` draws it no more than 400 cycles above a member's duration, because one 16-member line at the largest PRI would take about half an hour in the simulator. Longer PRIs are covered only by the sequencer's proof.
    * - Nine line points are counted as not reached for reasons not traced
      - ``make coverage`` counts six case arms of the slot and flush functions of ``alb_iq_decim`` and three of the chip-sign function of ``alb_tx_gen`` as not reached, although ``tb_iq`` runs every decimation factor bit for bit and ``tb_tx`` checks positive, negative and zero chips.
-   * - The encoder decoder counts a step that it must still adopt after a reset
-     - A step first sampled 15 or 16 cycles after the reset is released reaches the decoder 31 or 32 cycles after the release, inside the 32 cycles in which the decoder adopts levels without counting (interface specification, section 6.1), and the reference model adopts it. The block counts it, while a step first sampled 14 cycles after the release is adopted. ``sta_reset_encoder`` therefore fails in both builds and is listed in ``dv/known_failures.txt``.
    * - No top-level test raises an ADC overrange in one firing of an STA line alone
      - The overrange mask of an STA record is the OR over every firing, outside blanking (interface specification, section 4.18). The STA echoes stay below the ADC limit, and the STA reset tests raise overrange flags at random in every firing, so a planted fault that keeps only the last firing's mask passed every STA top-level test and was caught only by the ingest unit test.
    * - CI runs past half an hour
