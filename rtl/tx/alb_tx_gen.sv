@@ -204,11 +204,19 @@ module alb_tx_gen
         code[m] = play_chips_q[chip_q[r][CHIP_COUNT_W-2:0]+(CHIP_COUNT_W-1)'(m)];
       end
 
-      // samples in order, then shifted past the skipped lanes
+      // Samples in order, then shifted past the skipped lanes. Lane k has
+      // ended at most k chips, so its chip is picked from chips 0 to k by
+      // compares, which give every index a defined value. An indexed read left
+      // x in the synthesis reference for the index a lane never reaches.
       for (int k = 0; k < SPC; k++) begin
+        logic [PULSE_W-1:0] chip;
+        chip = code[0];
+        for (int m = 1; m <= k; m++) begin
+          if (step[k][SPC_SHIFT-1:0] == SPC_SHIFT'(m)) chip = code[m];
+        end
         sample[k] = PULSE_OFF;
         if (chip_t'(step[k]) < left_q[r]) begin
-          sample[k] = chip_sample(code[step[k][SPC_SHIFT-1:0]], play_wave_q[phase_t'(rest[k])]);
+          sample[k] = chip_sample(chip, play_wave_q[phase_t'(rest[k])]);
         end
       end
 
