@@ -155,13 +155,13 @@ number of samples per clock.
 
 The unit ``top`` is ``rtl/alb_top.sv`` and ``common`` holds the RAM and
 synchronizer wrappers. The package files carry no point. The exclusions of
-section 5 remove 55 points. Six of the nine line points not reached are the
-case arms of the two functions of ``alb_iq_decim`` that give the slot and flush
-counts of each decimation factor, which are counted as not reached although
-``tb_iq`` runs every factor bit-exact. The cause has not been traced. The
-other three are the case arms of the chip-sign function of ``alb_tx_gen``,
-counted as not reached although ``tb_tx`` checks positive, negative and zero
-chips on every sample, which looks like the same effect as in section 5. The
+section 5 remove 55 points. The nine line points not reached in the figures
+above are the case arms of the two functions of ``alb_iq_decim`` that give the
+slot and flush counts of each decimation factor and the case arms of the
+chip-sign function of ``alb_tx_gen``. Each of these arms held only a
+``return``, which Verilator does not count (section 5). The arms now assign a
+result that the function returns at its end, and in the Verilator runs of
+``tb_iq`` and ``tb_tx`` every one of them is reached in both builds. The
 one branch point not reached is the hold at 2\ :sup:`24` - 1 of the cycle
 count that times the members of an ensemble (line 332 of ``alb_scan_seq``),
 which a line reaches only after 0.26 s in flight, far longer than any test
@@ -213,10 +213,13 @@ is reached from the random start of registers that are not reset (the sum
 registers of ``alb_apod_sum`` and the state of ``alb_adc_ingest`` before the
 first reset), not from legal inputs.
 
-Verilator 5.052 does not count an ``if`` arm that holds only a ``return``
-inside a function. A reduced case with one such function, driven past both
-limits, shows the clipped values at the output and a count of 0 on both arms.
-The two arms of ``sat18`` in ``alb_iq_demod`` are therefore excluded. Their
+Verilator 5.052 does not count an ``if`` arm or a ``case`` arm that holds only
+a ``return`` inside a function. A reduced case with one such function, driven
+past both limits, shows the clipped values at the output and a count of 0 on
+both arms. A second reduced case drives one ``case`` statement through every
+arm in two functions. The arms that return count 0, and the same arms written
+as assignments to a result count every call. The two arms of ``sat18`` in
+``alb_iq_demod`` are excluded. Their
 behavior is checked by ``tb_iq``, which clips 19 IQ lines in each build and
 compares every sample with its model.
 

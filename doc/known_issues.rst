@@ -61,8 +61,6 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make gls`` and ``make gls-reset`` simulate the netlists of ``make synth`` without timing. The routed units of ``make pnr`` are proved equal to their RTL but not simulated, and the full width of the large build's transmit ring multiplexer is timed only by full-size synthesis.
    * - Simulation keeps the Doppler PRI near a member's duration
      - The specification allows a PRI up to 2\ :sup:`20` - 1 cycles. ``doppler_random`` draws it no more than 400 cycles above a member's duration, because one 16-member line at the largest PRI would take about half an hour in the simulator. Longer PRIs are covered only by the sequencer's proof.
-   * - Nine line points are counted as not reached for reasons not traced
-     - ``make coverage`` counts six case arms of the slot and flush functions of ``alb_iq_decim`` and three of the chip-sign function of ``alb_tx_gen`` as not reached, although ``tb_iq`` runs every decimation factor bit for bit and ``tb_tx`` checks positive, negative and zero chips.
    * - No top-level test raises an ADC overrange in one firing of an STA line alone
      - The overrange mask of an STA record is the OR over every firing, outside blanking (interface specification, section 4.18). The STA echoes stay below the ADC limit, and the STA reset tests raise overrange flags at random in every firing, so a planted fault that keeps only the last firing's mask passed every STA top-level test and was caught only by the ingest unit test.
    * - CI runs past half an hour

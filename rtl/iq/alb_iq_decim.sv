@@ -207,21 +207,26 @@ module alb_iq_decim
   );
 
   // Slot and flush counts per factor, from constants so that no divide sees
-  // the factor
+  // the factor. The arms assign a result rather than return it, because the
+  // line coverage of Verilator misses a case arm that holds only a return.
   function automatic int slots_of(decim_e decim);
+    int slots;
     unique case (decim)
-      DECIM_2: return iq_slots(2, SPC);
-      DECIM_4: return iq_slots(4, SPC);
-      default: return iq_slots(8, SPC);
+      DECIM_2: slots = iq_slots(2, SPC);
+      DECIM_4: slots = iq_slots(4, SPC);
+      default: slots = iq_slots(8, SPC);
     endcase
+    return slots;
   endfunction
 
   function automatic logic [IQ_FLUSH_W-1:0] flush_of(decim_e decim);
+    logic [IQ_FLUSH_W-1:0] words;
     unique case (decim)
-      DECIM_2: return IQ_FLUSH_W'(iq_flush_words(2, SPC));
-      DECIM_4: return IQ_FLUSH_W'(iq_flush_words(4, SPC));
-      default: return IQ_FLUSH_W'(iq_flush_words(8, SPC));
+      DECIM_2: words = IQ_FLUSH_W'(iq_flush_words(2, SPC));
+      DECIM_4: words = IQ_FLUSH_W'(iq_flush_words(4, SPC));
+      default: words = IQ_FLUSH_W'(iq_flush_words(8, SPC));
     endcase
+    return words;
   endfunction
 
   // ===========================================================================

@@ -166,13 +166,17 @@ module alb_tx_gen
   // and not from the lane before it, to keep the path short. Each ring counts
   // down its own chips left, which a lane compares with its step of at most
   // SPC chips. A chip at or past the count stops the counters and plays off.
+  // The arms assign a result rather than return it, because the line
+  // coverage of Verilator misses a case arm that holds only a return.
   function automatic logic [PULSE_W-1:0] chip_sample(logic [PULSE_W-1:0] chip,
                                                      logic [PULSE_W-1:0] sample);
+    logic [PULSE_W-1:0] signed_sample;
     unique case (chip)
-      PULSE_POS: return sample;
-      PULSE_NEG: return (sample == PULSE_OFF) ? PULSE_OFF : sample ^ 2'b10;
-      default:   return PULSE_OFF;
+      PULSE_POS: signed_sample = sample;
+      PULSE_NEG: signed_sample = (sample == PULSE_OFF) ? PULSE_OFF : sample ^ 2'b10;
+      default:   signed_sample = PULSE_OFF;
     endcase
+    return signed_sample;
   endfunction
 
   always_comb begin
