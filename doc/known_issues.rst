@@ -61,10 +61,6 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make gls`` and ``make gls-reset`` simulate the netlists of ``make synth`` without timing. The routed units of ``make pnr`` are proved equal to their RTL but not simulated, and the full width of the large build's transmit ring multiplexer is timed only by full-size synthesis.
    * - Simulation keeps the Doppler PRI near a member's duration
      - The specification allows a PRI up to 2\ :sup:`20` - 1 cycles. ``doppler_random`` draws it no more than 400 cycles above a member's duration, because one 16-member line at the largest PRI would take about half an hour in the simulator. Longer PRIs are covered only by the sequencer's proof.
-   * - Nine line points are counted as not reached for reasons not traced
-     - ``make coverage`` counts six case arms of the slot and flush functions of ``alb_iq_decim`` and three of the chip-sign function of ``alb_tx_gen`` as not reached, although ``tb_iq`` runs every decimation factor bit for bit and ``tb_tx`` checks positive, negative and zero chips.
-   * - The encoder decoder counts a step that it must still adopt after a reset
-     - A step first sampled 15 or 16 cycles after the reset is released reaches the decoder 31 or 32 cycles after the release, inside the 32 cycles in which the decoder adopts levels without counting (interface specification, section 6.1), and the reference model adopts it. The block counts it, while a step first sampled 14 cycles after the release is adopted. ``sta_reset_encoder`` therefore fails in both builds and is listed in ``dv/known_failures.txt``.
    * - A compound line runs far below 32 kHz
      - A compound line fires M looks at the Doppler interval and is one line in flight until its flush has ended, so ``make line-rate`` measures a 4,096-sample line of four looks at the shortest never-late interval in flight for 5,607 cycles (11.41 kHz) in the large build and 9,990 cycles (6.41 kHz) in the small build, and one of sixteen looks for 19,113 cycles (3.35 kHz) and 36,636 cycles (1.75 kHz). The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
    * - A compound line needs slow axial motion and a slow sweep
