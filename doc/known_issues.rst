@@ -18,9 +18,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - The block is laid out unit by unit
      - ``make pnr`` lays out each of the thirteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
    * - One path from the register file through the sequencer and back stays combinational
-     - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +1.12 ns (large build) or +1.20 ns (small build) at the slow corner (``make pnr``).
-   * - Equivalence of the large transmit generator allows x in the reference
-     - The reference of the large build's ``alb_tx_gen`` holds x in a 2-bit chip index whose fourth value never occurs, so its equivalence job lets an x take any value (``make equiv``). The routed transmit generator was also proved with x kept free, outside the target. The other units are proved without that allowance, the register file from release 1.5 on, since its commit state machine leaves no value open.
+     - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +1.29 ns (large build) or +0.95 ns (small build) at the slow corner (``make pnr``).
    * - Packer record proof is bounded
      - The record-format properties of the line packer are proved to 14 cycles (large) and 18 cycles (small) with lines of at most 64 words, so drop records are covered by simulation only. The large build's depth does not reach the end of an STA line that fires all eight rings, so the record of such a line is checked by simulation only, while the small build's depth reaches a line of all five. Nor does it reach the end of a compound record, the shortest of which is complete in step 15 of either build, so the large build checks the end of compound records in simulation only.
    * - Accuracy is measured inside the delay window
