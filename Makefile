@@ -311,7 +311,7 @@ mutants:
 # Equivalence proofs behind the waivers, each on a copy with the row's fault
 mutant-proofs:
 	@rm -rf $(MUTANT_PROOFS)
-	@mkdir -p $(MUTANT_PROOFS)/11 $(MUTANT_PROOFS)/27 $(MUTANT_PROOFS)/62 $(MUTANT_PROOFS)/64
+	@mkdir -p $(MUTANT_PROOFS)/11 $(MUTANT_PROOFS)/27 $(MUTANT_PROOFS)/62 $(MUTANT_PROOFS)/64 $(MUTANT_PROOFS)/83
 	@status=0; \
 	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 11 --out $(MUTANT_PROOFS)/11 && \
 	  sed 's#build/mutants_eqy/11/#$(MUTANT_PROOFS)/11/#' $(EQY_DIR)/11.eqy > $(MUTANT_PROOFS)/11/11.eqy && \
@@ -337,6 +337,11 @@ mutant-proofs:
 	  ( cd $(ALB_ROOT) && eqy -f -j 2 -d $(MUTANT_PROOFS)/64/work $(MUTANT_PROOFS)/64/64.eqy ) \
 	    > $(MUTANT_PROOFS)/64.log 2>&1 || status=1; \
 	echo "mutant 64: $$(grep -h 'DONE' $(MUTANT_PROOFS)/64.log | tail -n 1)"; \
+	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 83 --out $(MUTANT_PROOFS)/83 && \
+	  sed 's#build/mutants_eqy/83/#$(MUTANT_PROOFS)/83/#' $(EQY_DIR)/83.eqy > $(MUTANT_PROOFS)/83/83.eqy && \
+	  ( cd $(ALB_ROOT) && eqy -f -j 2 -d $(MUTANT_PROOFS)/83/work $(MUTANT_PROOFS)/83/83.eqy ) \
+	    > $(MUTANT_PROOFS)/83.log 2>&1 || status=1; \
+	echo "mutant 83: $$(grep -h 'DONE' $(MUTANT_PROOFS)/83.log | tail -n 1)"; \
 	exit $$status
 
 # =============================================================================

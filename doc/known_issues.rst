@@ -37,8 +37,8 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - The crossfade product of the zone blender was split into two partial products to meet 64 MHz in the large build. The draw on those lines found no line that an operator of the fixed list fits, so the two partial products are covered by the blender's unit test and the top-level tests, not by a planted fault. Their sum carries row 78 (killed).
    * - Two bit-true tests keep the simplified echo model
      - The figure targets (``make harmonic``, ``make sidelobes``, ``make doppler``) use the two-way echo, in which every receive ring hears every ring's transmit along its own paths and the harmonic comes from the transmit field at the scatterer. The top-level tests ``coded_point_targets`` and ``invert_harmonic`` fire unfocused random transmit delays and check peak positions that rest on the older model, in which each ring hears only its own transmit, so they keep it. Their records are still checked bit for bit against the reference model.
-   * - Two mutant survivors beyond the two waivers
-     - Of the 14 rows drawn on the lines of the Doppler revision, rows 62 and 64 survive and are proved equivalent (``make mutant-proofs``). Row 62 moves the decimator's member label one stage earlier, which no valid pair can see while members come at least 100 idle cycles apart, and row 64 widens an operand of a square that only the checker of abs(R1) <= R0 reads outside synthesis. The two waivers that the requirements allow are used by rows 11 and 27, so the two rows are listed as known survivors (``dv/mutants/known.txt``) and do not fail ``make mutants``.
+   * - Mutant survivors beyond the two waivers
+     - Of the 14 rows drawn on the lines of the Doppler revision, rows 62 and 64 survive and are proved equivalent (``make mutant-proofs``). Row 62 moves the decimator's member label one stage earlier, which no valid pair can see while members come at least 100 idle cycles apart, and row 64 widens an operand of a square that only the checker of abs(R1) <= R0 reads outside synthesis. The two waivers that the requirements allow are used by rows 11 and 27, so the two rows are listed as known survivors (``dv/mutants/known.txt``) and do not fail ``make mutants``. Row 83 of release 1.5 survives as well. It ties low the compound line-end flag of ``alb_doppler``, which only cover points read, and synthesis leaves them out, so it is proved equivalent and listed as a known survivor too.
    * - The Doppler velocity estimate reads low over a wide aperture
      - Both legs of an off-axis ring see only the share cos theta of the axial motion, so ``make doppler`` measures the estimate about 6 % low (mean cosine 0.934 in the large build and 0.939 in the small) with rings up to 250 samples off axis. The specification states the correction, and the host applies it.
    * - A two-tap wall filter needs a slow sweep
