@@ -33,6 +33,31 @@ sample of its own, and the summed peak moves towards the probe and drops. The
 peak must lie within one sample of that focus and reach 0.6 of the estimate
 scaled by the coherence of the pairs there.
 
+A compound line is modelled as M looks, each fired and timed as a Doppler
+member and demodulated on its own, so the model's look pairs are those of an
+IQ line of the same configuration. The estimate P of each look is summed
+exactly over the window, and its angle, the applied phase and the phasor are
+computed by the integer steps of the specification, with the angle table
+written out in the model rather than taken from a package. Every look is
+rotated and rounded once, the rotated looks are summed exactly, and the output
+shift h is applied with saturation, whose flag joins the flags of the looks.
+The phase words follow the pairs as the unsigned 16-bit values
+Theta\ :sub:`1` to Theta\ :sub:`M-1`, and header beat 1 carries M in line and
+drop records. The model admits the record at P + 64 and gives line done at
+P + 67 + C + ceil((M - 1) / 2), where P is the cycle of the last IQ pair of
+the last look at the processor, and the in-flight rule, the drop decision and
+the refusals follow from these two cycles. The model's commit check adds the
+COMPOUND cause with its rule on C skipped for decimation code 3. The model
+self-test checks the angle on the axes and diagonals and against atan2 for
+2,000 random estimates of every size, the phasor on the four quadrants and
+every 97th phase against exp(-j 2 pi Theta / 65,536) within 4, rot(x, w\ :sub:`0`)
+= 4 x, look 0 returned for a still target with M = 2\ :sup:`h`, quarter
+turns undone, an empty and a one-cell window, saturation at h = 0 and not at
+h = 5, the DR-50 corner worked by hand (16 looks whose pairs sit at -2\ :sup:`17`
+in both parts, turned by pi / 4 through a one-cell window, summing to
+-11,646,128 inside 25 bits), and the schedule, header, trailer and drop record
+of a compound line.
+
 Every testbench is module-based SystemVerilog with tasks, runs in the simulator
 and in Verilator, in both builds, with fixed seeds and assertions on, and ends
 with one summary line of passed and failed checks. A cycle watchdog ends every
@@ -94,9 +119,9 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - Testbench
      - Checks
    * - ``tb_regfile``
-     - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset, the Doppler registers with their unused bits and byte strobes, every refusal of the Doppler check and its legal neighbour, the Doppler fields left unchecked without the flag, random line and ensemble settings against the model, and ``ERROR.PRI_LATE`` from its event with its interrupt and a clear in the event's cycle
+     - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset, the Doppler registers with their unused bits and byte strobes, every refusal of the Doppler check and its legal neighbour, the Doppler fields left unchecked without the flag, random line and ensemble settings against the model, ``ERROR.PRI_LATE`` from its event with its interrupt and a clear in the event's cycle, ``LINE_MODE.COMPOUND`` and ``COMPOUND`` with their unused bits, byte strobes and the lock while armed, the flag and every field of ``compound_cfg_o`` changing together one cycle after the apply, each term of the COMPOUND check alone with its legal neighbour (M of 1, 2, 16 and 17, W\ :sub:`1` = W\ :sub:`0` and W\ :sub:`0` + 1, W\ :sub:`1` = C and C + 1 for D = 4 and 8, h of 5 and 6, RF mode, D = 2, and DOPPLER or STA beside the flag), decimation code 3 refused under MODE alone, the compound fields left unchecked without the flag, random compound settings against the model, their reset values and version 1.5 in ``BUILD``
    * - ``tb_scan``
-     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, and a reset in its fourth member
+     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, a reset in its fourth member, and compound lines whose looks follow the same member rules (M of 2, 4 and 16, late looks and the look due after them, four zones with coded, paired and inverted shots), with the compound flag and M in the metadata, crossings refused during the looks and during a flush of 400 cycles before line done, a commit armed in the flush applied after line done, a step decided in the cycle of line done refused and one decided in the next cycle fired, and compound, Doppler and plain lines in turn
    * - ``tb_tx``
      - every zone's pulser words against the pattern table for random delays, and coded firings with one to 16 chips of 1 to 16 samples, negative and zero chips, patterns shorter than the chip, code B for a shot B and codes cut short by the next firing
    * - ``tb_ingest``
@@ -116,7 +141,7 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - ``tb_iq``
      - NCO, mixer and decimating filters bit-exact for all three factors, random NCO values and line lengths, consecutive RF and IQ lines, output completion time, the IQ pair latency of 13 cycles, and Doppler ensembles whose members start back to back or up to three cycles apart, with saturation carried from member to member and cleared by the next ensemble
    * - ``tb_packer``
-     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled, Doppler records of 4 C / G words for both factors and every gate, the largest record from 16 members of eight firings, the PRI-late trailer bit, and drops of Doppler lines
+     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled, Doppler records of 4 C / G words for both factors and every gate, the largest record from 16 members of eight firings, the PRI-late trailer bit, drops of Doppler lines, and compound records of 2 C + M - 1 words for D = 4 and 8 and odd and even M, fed as the Doppler processor sends them (one cell a cycle, then two phase words a cycle with the last alone when M is even), with the compound bit and M read back from the header bits of line and drop records, the largest record of 2,063 words from 16 looks of eight firings, late looks, a drop behind a stopped stream and a reset in the cells and in the phase words
    * - ``tb_doppler``
      - the Doppler processor against a bit-true model of its own, written from the specification: random IQ pairs for every K and G with M = 2, 3 and 16, C from 8 to 512, still targets with zero-sum filters, exponents 0 to 24 and R0 in the rounding carry, cells with abs(R1) near R0, full-scale data and taps that take abs(y) to 2\ :sup:`20`, two lines in a row and a line after reset over a state memory left by earlier data, lines without the Doppler flag in bypass, random gaps and pairs timed at the shortest PRI, the exact latency and output rate, and a reset in each part of a line
    * - ``tb_ram``
@@ -229,6 +254,38 @@ requirements and the design review as below.
      - frames of Doppler, RF and IQ lines switched by commits at frame ends, with the header bits read from the records
    * - ``doppler_random``
      - random ensembles of M = 2 to 16 members of plain, coded, paired and inverted zones with T of 0, below and above a member's duration, under stalls and APB traffic, also on the extra seeds, the first set always of 16 members of two to four zones
+   * - ``compound_still``
+     - still echoes with M = 2\ :sup:`h` for h = 1 to 4 and a random window, one line with the rotation off, each output equal bit for bit to a plain IQ line of the same configuration and every phase word 0
+   * - ``compound_moving``
+     - a target on the axis ring turning 0 to 1.6 pi a look, past the aliasing limit, each phase step against the turn expected from the echo's band, and the output peak within 0.85 to 1.1 of look 0 where the envelope walks three samples or less
+   * - ``compound_rotate_off``
+     - moving targets with ``ROTATE_OFF``, every output word equal to the plain sum formed in the test from the look pairs, and the phase words still the estimates
+   * - ``compound_windows``
+     - windows of the whole line, the first cell, the last cell, one cell on the target and cells without echo, whose phase words must all be 0
+   * - ``compound_sizes``
+     - seven shapes from C = 8 to 1,024 with M = 2, 7 and 16 and h = 0 to 5, random windows and the rotation off on some
+   * - ``compound_zones``
+     - looks of two to four zones mixing plain, coded, paired and inverted transmits with crossfades
+   * - ``compound_pri``
+     - the start of every look on the pins with T equal to a look's duration, one cycle short, 0 and well above, with the PRI-late trailer bit, ``ERROR.PRI_LATE`` and its interrupt
+   * - ``compound_full_scale``
+     - a tone on every ring at the centre, at the NCO frequency, whose phase steps by pi / 4 a look, with the saturation flag and ``ERROR.SATURATION`` for eight looks at h = 0 and neither for 16 looks at h = 4 and 5 (DR-50), and Theta\ :sub:`1` within 3 of 8,192 over a window clear of the line ends. The pairs reach about 0.48 of 2\ :sup:`17` (large build) and the sums 0.17 of 2\ :sup:`24`, because pairs at -2\ :sup:`17` in both parts cannot pass the IQ filter, and the model self-test checks that corner by hand
+   * - ``compound_dr51``
+     - a DC level of -2,047 on every ring over 1,024 cells with M = 2 and h = 1, the output equal to a plain IQ line of the same configuration (DR-51). I reaches 0.9 of -2\ :sup:`17` in the large build and 0.56 in the small one, so P reaches 2\ :sup:`43.7` and 2\ :sup:`42.3` of its bound of 2\ :sup:`45`
+   * - ``compound_stall_drop``
+     - a stalled stream that drops the seventh line of 1,039 words, the drop record's type, mode and compound bits, word count, line number and M read from its bits
+   * - ``compound_reset``
+     - reset in the flush with the stream holding the record of the line before, a write of ``COMPOUND`` in the first cycle after it, the registers and counters at their reset values, nothing of the cut line on the stream, then compound lines against the model
+   * - ``compound_refused``
+     - crossings during the looks and the flush refused and counted in ``CNT_REFUSED`` and ``ERROR.REFUSED``
+   * - ``compound_overrange``
+     - overrange in look 0 alone and in every look, with the trailer mask, ``ERROR.OVERRANGE`` and ``CNT_OVERRANGE``, which counts the line once
+   * - ``compound_commit``
+     - each term of the COMPOUND cause alone beside its legal neighbour, ``DOPPLER`` or ``STA`` with ``COMPOUND``, the MODE cause alone for decimation code 3, and the fields unchecked without the flag
+   * - ``compound_alternate``
+     - frames of compound, Doppler, STA and zoned lines switched by commits at frame ends, with the header and beat 1 read from the records
+   * - ``compound_random``
+     - random compound lines of plain, coded, paired and inverted zones with random windows, h, rotation and T under stalls and APB traffic, also on the extra seeds, the first set always of 16 looks
    * - ``linedone_zoned``, ``linedone_pair``, ``linedone_iq``, ``linedone_doppler``, ``linedone_sta``
      - after an RF line of two to four zones, a coded pair line, an IQ line, a Doppler ensemble and an STA line of two or more firings (RF in the first round, IQ in the second), a crossing decided in the cycle of line done, refused with ``CNT_REFUSED``, ``ERROR.REFUSED`` and no record, and in a separate line a crossing decided in the next cycle, fired and checked against the model
    * - ``sta_point_targets``
@@ -291,6 +348,8 @@ requirements and the design review as below.
      - every ring joining inside a word, with random geometry whose two-way index moves its taps across a word boundary inside a word on a weighted pair of every transmitting ring, on lines of 64, 128 and 192 samples in RF and IQ
    * - ``sta_data_edge_echoes``
      - scatterers at depth 0 and N - 1 with every ring at full weight from 0, for every ring, the centre ring alone and the outermost ring alone, each peaking at its focus in RF, and the IQ records with D = 2 and 8 equal to the demodulated RF record
+   * - ``sta_data_overrange``
+     - an echo past full scale on one receiving ring, outside the blanking, in the first, a middle and the last firing of a line of every ring and in the second firing of a sparse IQ line, each on a different ring. The trailer mask holds that ring alone, ``CNT_OVERRANGE`` rises by one and ``ERROR.OVERRANGE`` is set, as the reference model gives, and the same echo inside a blanking guard of 60 samples flags nothing
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
@@ -352,11 +411,11 @@ random state of ``SEED``, as the tests do.
    * - ``make delay-accuracy``
      - share of exact delays and the largest error over random legal geometries, per build, then the share of STA delays equal to the exact two-way delay rounded once and their largest error over 24 random geometries inside the far-field condition with every ring transmitting, with every STA delay also checked bit for bit against the two-way law
    * - ``make accuracy``
-     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets, then STA lines of four random geometries inside the far-field condition and the delay window with six transmit masks each (every ring, alternate rings, the outermost ring alone and a random sparse mask) against the float model of the summed firings, among them a line that gives every ring one geometry and one tone phase so that its firings add towards full scale at the smallest output shift that cannot saturate
+     - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets, then STA lines of four random geometries inside the far-field condition and the delay window with six transmit masks each (every ring, alternate rings, the outermost ring alone and a random sparse mask) against the float model of the summed firings, among them a line that gives every ring one geometry and one tone phase so that its firings add towards full scale at the smallest output shift that cannot saturate, then compound IQ lines of four random geometries with 2, 3, 8 and 16 looks whose tone moves by up to 0.9 of a quarter wavelength a look, one of them summed without rotation, and a coherent line towards full scale, against the float model of the rotated and summed looks with its own float phase estimate over the same window
    * - ``make latency``
-     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives, then 1,000 lines of Doppler and RF sets in both directions under stalls and register traffic, with every firing against the timing counts, the spacing m T of the members and the Doppler latency of 24 cycles from the last IQ pair of output cell 0 to the first record beat, then 2,000 lines under stalls and register traffic in sets of 25, three sets in four of them STA lines with a random mask and shift and the rest plain lines, with the transmit latency of every line, the T0 of every STA firing against the reference model, the spacing of the firings against the timing counts and the first record beat of an STA line against that of a plain line
+     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives, then 1,000 lines of Doppler and RF sets in both directions under stalls and register traffic, with every firing against the timing counts, the spacing m T of the members and the Doppler latency of 24 cycles from the last IQ pair of output cell 0 to the first record beat, then 2,000 lines under stalls and register traffic in sets of 25, three sets in four of them STA lines with a random mask and shift and the rest plain lines, with the transmit latency of every line, the T0 of every STA firing against the reference model, the spacing of the firings against the timing counts and the first record beat of an STA line against that of a plain line, then 1,000 lines of compound and RF sets under stalls and register traffic with every look against the timing counts, the spacing m T of the looks and the first record beat of a compound line against P + 64, and eight compound lines whose line done is probed by crossings decided in its cycle and in the next
    * - ``make line-rate``
-     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line, the best rate of a Doppler line of eight members (N = 4,096, D = 8) at the shortest T at which no member is late, and the best rate of a 4,096-sample STA line from every ring with no receive origin and no dead time
+     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line, the best rate of a Doppler line of eight members (N = 4,096, D = 8) at the shortest T at which no member is late, the best rate of a 4,096-sample STA line from every ring with no receive origin and no dead time, and the best rate of a compound line of 4 and of 16 looks (N = 4,096, D = 4) at the shortest T at which no look is late
    * - ``make harmonic``
      - error of the harmonic-band FIR bank against the ideal delay across its band and above it, and the fundamental cancellation and harmonic peak of a point target, still and with lateral motion between the shots, on the axis and half a beam width off it. The requirements set no figure for them.
    * - ``make doppler``
@@ -365,6 +424,8 @@ random state of ``SEED``, as the tests do.
      - peak position, main-lobe width, peak and integrated sidelobe levels of a point target for a Barker-13 line and a Golay-16 pair line at a short and at the longest chip, with the echo of the chips actually sent and the real-geometry echo model, against the float model and the unstretched code. The requirements set no figure for them.
    * - ``make sta``
      - lateral -6 dB width and peak sidelobe of point targets at seven depths from 500 to 3,500 samples over 29 lateral offsets out to six nominal beam widths, for an STA line of every ring, a single-zone line and a four-zone line, then the loss of the STA peak when the targets move by W/8 to 2 W between the first and the last firing (W the STA line's own width), and the lines captured with their acquisitions against the float model. The requirements set no figure for them.
+   * - ``make compound``
+     - coherent gain of a point target on the axis against the still line of the same M, for M = 2, 4, 8 and 16 with axial motion of 0 to a quarter wavelength a look, rotation on and off, the envelope walk at which the gain falls by 1 and 3 dB, the phase words against the true displacement, the SNR gain of a still target in noise against 10 log10 M, and the loss with lateral probe motion of W/8 to 2 W over the line for 4 and 16 looks, every line against the float model. The requirements set no figure for them.
    * - ``make mutants``
      - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived rows
    * - ``make gls``
@@ -470,7 +531,9 @@ since, writes the unused bits as they are, and its read-back checks caught the
 same fault in a copy. A fault that clears the overrange mask at each firing of
 an STA line was caught only by the ingest unit test, and it also passed the
 STA reset tests added since, which raise overrange flags at random in every
-firing. A fault in the upper
+firing. ``sta_data_overrange``, added later, raises the flag in the first and
+in a middle firing alone, whose bit that fault clears before the trailer. A
+fault in the upper
 limit of the delay memory's hold was caught only by the assertion
 ``clamp_exact_a``, with the records equal to the model's.
 
@@ -779,7 +842,10 @@ The cover properties are listed below with the tests that hit them.
 The covergroup ``cg_record`` is sampled on every record and ``cg_line`` on
 every line record except those of Doppler lines, whose word count gives no
 factor. The scoreboard samples ``cg_doppler_line`` on every Doppler line it
-checks, dropped or not. ``cg_sta_line`` is sampled on every STA record, line
+checks, dropped or not, and ``cg_compound_line`` on every compound line, with M,
+h, the window and ``ROTATE_OFF`` from the model's active set and the output
+saturation from the model, because a drop record carries none of them.
+``cg_line`` skips compound records too. ``cg_sta_line`` is sampled on every STA record, line
 or drop, with the transmit mask, the mode and the flags read from the record
 and h from the model's active set. Its bins of mask size and ring are array
 bins up to the build's ring count, so the small build has no bins for rings 5
@@ -867,6 +933,27 @@ to 7 or for more than five rings. Bin ``size[i]`` counts masks of i + 1 rings,
    * - ``cg_doppler_line.cp_drop``
      - a Doppler line dropped whole
      - ``doppler_stall_drop``
+   * - ``cg_compound_line.cp_looks``
+     - 2, 3 to 8, 9 to 15 and 16 looks
+     - ``compound_sizes``, ``compound_still``, ``compound_random``
+   * - ``cg_compound_line.cp_shift``
+     - h = 0 to 5
+     - ``compound_sizes``, ``compound_still``, ``compound_full_scale``
+   * - ``cg_compound_line.cp_window``
+     - a window inside the line, from cell 0, to cell C, over the whole line and of one cell
+     - ``compound_windows``, ``compound_random``
+   * - ``cg_compound_line.cp_late``
+     - a line with a late look
+     - ``compound_pri``, ``compound_random``
+   * - ``cg_compound_line.cp_rotate_off``
+     - a line with ``ROTATE_OFF``
+     - ``compound_rotate_off``, ``compound_still``
+   * - ``cg_compound_line.cp_saturation``
+     - a line whose output saturated
+     - ``compound_full_scale``
+   * - ``cg_compound_line.cp_drop``
+     - a compound line dropped whole
+     - ``compound_stall_drop``
    * - ``cg_sta_line.cp_mask_size``
      - masks of 1 to NUM_RINGS rings
      - ``sta_random`` (all), ``sta_sparse_masks`` (1 and the alternate masks), ``sta_saturation`` (every ring)
