@@ -500,7 +500,9 @@ task automatic sta_data_clip_case(string what, int firing, int ring, int positio
     begin
       tb_line line;
       tb_firing target;
-      wait (fired_log.size() > fired_before);
+      // A clocked poll, because Verilator evaluates a wait on a task's own
+      // variables outside the task
+      while (fired_log.size() <= fired_before) @(posedge clk);
       line   = fired_log[fired_before];
       target = line.firings[firing];
       check(target.sta && target.member == 0, $sformatf(
