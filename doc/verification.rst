@@ -427,7 +427,7 @@ random state of ``SEED``, as the tests do.
    * - ``make compound``
      - coherent gain of a point target on the axis against the still line of the same M, for M = 2, 4, 8 and 16 with axial motion of 0 to a quarter wavelength a look, rotation on and off, the envelope walk at which the gain falls by 1 and 3 dB, the phase words against the true displacement, the SNR gain of a still target in noise against 10 log10 M, and the loss with lateral probe motion of W/8 to 2 W over the line for 4 and 16 looks, every line against the float model. The requirements set no figure for them.
    * - ``make mutants``
-     - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived rows
+     - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived and known rows
    * - ``make gls``
      - ``rf_single_zone`` on the synthesized netlist of each build, with the kit's cell and SRAM models, against the reference model
    * - ``make gls-reset``
@@ -449,7 +449,7 @@ listed in ``dv/mutants/known.txt`` and in the known issues. It is reported as
 known and does not fail ``make mutants``, but its proof still runs.
 
 The rows are listed below by the revision that drew them, with the result of
-``make mutants`` on release 1.4. Every row runs in the large build.
+``make mutants`` on release 1.5. Every row runs in the large build.
 
 .. list-table:: Mutant rows
    :header-rows: 1
@@ -484,6 +484,33 @@ The rows are listed below by the revision that drew them, with the result of
      - 16
      - 0
      - 0
+   * - release 1.5, compound lines (rows 82 to 96)
+     - 15
+     - 14
+     - 0
+     - 1 (row 83)
+
+For release 1.5 15 rows were drawn on the lines changed since release 1.4.
+Eight of them were drawn in the Doppler processor with the seed text
+``alaotra-compound``. Four fall in the CORDIC, one each in the compound cell
+control, the compound flush and the state memory, and one in the processor's
+top module. Seven more were drawn with the seed text ``alaotra-1.5`` on the
+changed lines of the register file, the sequencer, the encoder, the packer and
+the transmit generator. Five of them fall in the commit check, one in the
+packer and one in the transmit generator. Only three changed data lines of
+those units fit an operator of the fixed list, so that draw gave seven rows,
+not eight. Every row
+is killed by its unit test except row 83. Row 88 changes the look field of a
+compound state read, which only the state memory's checks read, and the
+assertion ``compound_read_after_write_a`` kills it.
+
+Row 83 ties low the compound line-end flag in ``alb_doppler``, which only the
+compound cover points read. Synthesis leaves the cover points out, so no
+output can change, and ``dv/mutants/eqy/83.eqy`` proves the processor's
+outputs equal with its submodules as black boxes. The row is listed as a
+known survivor beside rows 62 and 64. The rows drawn before follow their text
+to its new lines in the register file, the sequencer, the packer, the
+transmit generator and the Doppler processor.
 
 For the STA revision 16 rows were drawn with the seed text ``alaotra-sta`` on
 the lines changed since release 1.3. Seven of them fall in the focus law and

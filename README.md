@@ -143,7 +143,7 @@ target named with it. The targets are the requirements' figures.
 | Phase words against the true displacement, 0 to a quarter wavelength a look | reported, no figure in the requirements | estimate 0.927 of the phase turn on the axis (aperture mean cosine 0.934), within 0.063 rad of that share up to 3/4 of a quarter wavelength; worst 0.37 rad against the axis at a quarter wavelength | 0.930 (mean cosine 0.939), within 0.077 rad; worst 0.39 rad | `make compound` |
 | SNR gain of a still target in noise, rotation on, 6 lines per M, M = 2 / 4 / 8 / 16 | reported against 10 log10 M | 3.15 / 6.20 / 9.38 / 12.06 dB (ideal 3.01 / 6.02 / 9.03 / 12.04) | 2.95 / 5.91 / 9.13 / 12.15 dB | `make compound` |
 | Loss of a compound line with lateral probe motion during the line, as a shift over the line in units of the receive beam width W | reported, no figure in the requirements | W 7.10 samples; 1 dB at W / 1.85 (M = 4) and W / 1.53 (M = 16), 3 dB at W / 0.99 and W / 0.80 | W 7.53 samples; 1 dB at W / 1.88 and W / 1.55, 3 dB at W / 0.99 and W / 0.81 | `make compound` |
-| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 73 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor) and 16 on the lines of the STA revision; 69 killed, 2 waived and proved equivalent, 2 more survivors proved equivalent beyond the waivers (rows 62 and 64, a known issue) | | `make mutants`, `make mutant-proofs` |
+| One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 88 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor), 16 on the lines of the STA revision and 15 on the lines of release 1.5 (8 in the Doppler processor); 83 killed, 2 waived and proved equivalent, 3 more survivors proved equivalent beyond the waivers (rows 62, 64 and 83, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,009 of 1,018 line points (99.1%) and 779 of 780 branch points (99.9%) after 13 exclusions, 236 cover points and bins all hit in each build that has them | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,169,512 cells, 21.09 mm2 with SRAM macros, worst setup slack +0.37 ns (compare stage of the two-way law) | 534,935 cells, 12.45 mm2, worst setup slack +1.03 ns (IQ filter product) | `make synth` |
 | Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.12 ns (sequencer), worst hold +0.08 ns (Doppler processor) | 13 of 13 units pass, worst setup +1.20 ns (sequencer), worst hold +0.06 ns (FIR bank) | `make pnr` |
