@@ -499,10 +499,9 @@ changed lines of the register file, the sequencer, the encoder, the packer and
 the transmit generator. Five of them fall in the commit check, one in the
 packer and one in the transmit generator. Only three changed data lines of
 those units fit an operator of the fixed list, so that draw gave seven rows,
-not eight. Every row
-is killed by its unit test except row 83. Row 88 changes the look field of a
-compound state read, which only the state memory's checks read, and the
-assertion ``compound_read_after_write_a`` kills it.
+not eight. Every row is killed by its unit test except row 83. Row 88 changes
+the look field of a compound state read, which only the state memory's checks
+read, and the assertion ``compound_read_after_write_a`` kills it.
 
 Row 83 ties low the compound line-end flag in ``alb_doppler``, which only the
 compound cover points read. Synthesis leaves the cover points out, so no
