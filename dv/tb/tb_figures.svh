@@ -2769,22 +2769,10 @@ task automatic figure_compound_plan(real depth, int samples);
   $fclose(plan);
 endtask
 
-task automatic test_compound_figures();
+// Wide rings focused on a target on the axis at depth, and echoes of what
+// every ring sent, a pulse at f0 under the figure's window
+task automatic figure_compound_bench(real depth);
   int coef[PHASES][TAPS];
-  int samples = 1024;
-  real depth = 800.3125;
-  real amplitude = 600.0;
-  int nco = int'($floor(FIGURE_COMPOUND_FREQ * 65536.0 + 0.5));
-  real quarter = 1.0 / (2.0 * FIGURE_COMPOUND_FREQ);
-  int target = int'($floor(depth)) / 4;
-  int first = target - FIGURE_COMPOUND_WINDOW;
-  int last = target + FIGURE_COMPOUND_WINDOW;
-  real width = 0.0;
-  int pri;
-  int status;
-  int file;
-
-  // wide rings focused on the target, and echoes of what every ring sent
   sinc_bank(coef, 0.97);
   for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
   load_patterns();
@@ -2799,6 +2787,29 @@ task automatic test_compound_figures();
   u_front_end.pulse_width = FIGURE_COMPOUND_WIDTH;
   echo_transmit = 1;
   u_front_end.two_way = 1;
+endtask
+
+// IQ line of the bench at D = 4 mixed at f0, T a little above a look's duration
+task automatic figure_compound_iq_line(int samples, output int pri);
+  u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, DECIM_4, int'($floor(
+                FIGURE_COMPOUND_FREQ * 65536.0 + 0.5)));
+  pri = int'(model.member_duration(u_apb.shadow)) + 16;
+endtask
+
+task automatic test_compound_figures();
+  int samples = 1024;
+  real depth = 800.3125;
+  real amplitude = 600.0;
+  real quarter = 1.0 / (2.0 * FIGURE_COMPOUND_FREQ);
+  int target = int'($floor(depth)) / 4;
+  int first = target - FIGURE_COMPOUND_WINDOW;
+  int last = target + FIGURE_COMPOUND_WINDOW;
+  real width = 0.0;
+  int pri;
+  int status;
+  int file;
+
+  figure_compound_bench(depth);
   figure_compound_entries.delete();
 
   // beam width from the lateral profile of one RF firing
@@ -2826,9 +2837,7 @@ task automatic test_compound_figures();
   check(width > 0.0, $sformatf("no beam width read from %s/beam_width.txt", capture_dir));
   if (width <= 0.0) return;
 
-  // IQ lines at D = 4, T a little above a look's duration
-  u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, DECIM_4, nco);
-  pri = int'(model.member_duration(u_apb.shadow)) + 16;
+  figure_compound_iq_line(samples, pri);
 
   // Axial motion of one target on the axis, centred on the focus over the
   // line. The still line is the reference of its M.
