@@ -328,6 +328,121 @@ task automatic test_compound_rotate_off();
 endtask
 
 // ---------------------------------------------------------------------------
+// Walk limit
+// ---------------------------------------------------------------------------
+// Looks and the envelope walk over the line at which the rotated sum loses
+// 1 dB, in periods of f0, from the table of axial motion limits
+localparam int COMPOUND_WALK_LOOKS[3] = '{4, 16, 8};
+localparam real COMPOUND_WALK_PERIODS[3] = '{0.91, 1.11, 1.04};
+
+// The extra 0.05 dB covers the table's walk rounded to two digits and the
+// error of the peak fit below.
+localparam real COMPOUND_WALK_LOSS_DB = 1.05;
+
+// cells on each side of the target searched for the peak
+localparam int COMPOUND_WALK_CELLS = 16;
+
+function automatic real compound_magnitude(longint words[], int index);
+  return $sqrt(real'(words[2*index]) ** 2 + real'(words[2*index+1]) ** 2);
+endfunction
+
+// The largest cell alone reads up to 1 dB low, as the D = 4 grid falls on the
+// echo. A parabola through the logs of the largest cell and its neighbours is
+// exact for a Gaussian envelope and within 0.07 dB for this echo.
+function automatic real compound_fitted_peak(longint words[], int first, int last);
+  int at = first + 1;
+  real lower, centre, upper, offset;
+  for (int c = first + 1; c < last - 1; c++)
+  if (compound_magnitude(words, c) > compound_magnitude(words, at)) at = c;
+  lower  = compound_magnitude(words, at - 1);
+  centre = compound_magnitude(words, at);
+  upper  = compound_magnitude(words, at + 1);
+  if (lower <= 0.0 || centre <= 0.0 || upper <= 0.0) return centre;
+  lower  = $ln(lower);
+  centre = $ln(centre);
+  upper  = $ln(upper);
+  offset = 0.5 * (lower - upper) / (lower - 2.0 * centre + upper);
+  return $exp(centre - 0.25 * (lower - upper) * offset);
+endfunction
+
+// Loss in dB of the output peak against M times the peak of look 0, the target
+// moving away by walk samples over the line. Look 0 comes from the model,
+// which the record matched bit for bit.
+task automatic compound_walk_line(string what, real depth, real walk, output real loss);
+  tb_line line;
+  longint words[];
+  int looks = u_apb.shadow.ensemble;
+  int target = int'($floor(depth)) / 4;
+  int first = target - COMPOUND_WALK_CELLS;
+  int last = target + COMPOUND_WALK_CELLS;
+  real scale = real'(1 << u_apb.shadow.compound_shift) / real'(looks);
+  real look0_peak, output_peak;
+  real look0_energy = 0.0;
+  real output_energy = 0.0;
+  loss = 99.0;
+  clear_scatterers();
+  add_mover(depth - walk / 2.0, 600.0, walk / real'((looks - 1) * u_apb.shadow.pri));
+  figure_compound_line(what, line, words);
+  if (line == null) return;
+  compound_check_fields(what, 0);
+
+  look0_peak  = compound_fitted_peak(model.member_iq[0], first, last);
+  output_peak = scale * compound_fitted_peak(words, first, last);
+  check(look0_peak > 1000.0, $sformatf("%s: look 0 peaks at %0.1f", what, look0_peak));
+  if (look0_peak <= 0.0 || output_peak <= 0.0) return;
+  loss = 20.0 * $log10(look0_peak / output_peak);
+
+  // energy of the same cells, the measure of the table, for the log
+  for (int c = first; c < last; c++) begin
+    look0_energy += compound_magnitude(model.member_iq[0], c) ** 2;
+    output_energy += (scale * compound_magnitude(words, c)) ** 2;
+  end
+  $display(
+      "tb_top compound_walk_limit %s: %s, walk %0.3f samples (%0.3f periods of f0), look 0 peak %0.1f, output peak %0.1f of M looks, loss %0.3f dB, energy loss %0.3f dB",
+      build_name, what, walk, walk * u_front_end.pulse_freq, look0_peak, output_peak, loss,
+      10.0 * $log10(look0_energy / output_energy));
+endtask
+
+// The bench and target of the compound figures, each M at its walk limit
+// and at twice that walk, where the loss must pass 1 dB
+task automatic test_compound_walk_limit();
+  int  samples = 1024;
+  real depth = 800.3125;
+  int  target = int'($floor(depth)) / 4;
+  int  pri;
+  figure_compound_bench(depth);
+  figure_compound_iq_line(samples, pri);
+  foreach (COMPOUND_WALK_LOOKS[i]) begin
+    int  looks = COMPOUND_WALK_LOOKS[i];
+    real walk = COMPOUND_WALK_PERIODS[i] / u_front_end.pulse_freq;
+    real loss;
+    set_compound(looks, pri, target - COMPOUND_WALK_CELLS, target + COMPOUND_WALK_CELLS,
+                 figure_compound_shift(looks), 0);
+    commit_now();
+
+    compound_walk_line($sformatf("M = %0d at the limit", looks), depth, walk, loss);
+    check(loss <= COMPOUND_WALK_LOSS_DB, $sformatf(
+          "M = %0d, walk %0.2f periods: output peak %0.3f dB below M times look 0, limit %0.2f dB",
+          looks,
+          COMPOUND_WALK_PERIODS[i],
+          loss,
+          COMPOUND_WALK_LOSS_DB
+          ));
+
+    compound_walk_line($sformatf("M = %0d at twice the limit", looks), depth, 2.0 * walk, loss);
+    check(loss > 1.0, $sformatf(
+          "M = %0d, walk %0.2f periods: output peak only %0.3f dB below M times look 0",
+          looks,
+          2.0 * COMPOUND_WALK_PERIODS[i],
+          loss
+          ));
+  end
+  clear_scatterers();
+  echo_transmit = 0;
+  u_front_end.two_way = 0;
+endtask
+
+// ---------------------------------------------------------------------------
 // Windows
 // ---------------------------------------------------------------------------
 // The whole line, the first and last cells alone, a cell at the target, and
@@ -1105,6 +1220,7 @@ endtask
 // ---------------------------------------------------------------------------
 `TB_TEST("compound_still", test_compound_still())
 `TB_TEST("compound_moving", test_compound_moving())
+`TB_TEST("compound_walk_limit", test_compound_walk_limit())
 `TB_TEST("compound_rotate_off", test_compound_rotate_off())
 `TB_TEST("compound_windows", test_compound_windows())
 `TB_TEST("compound_sizes", test_compound_sizes())
@@ -1124,6 +1240,7 @@ function automatic bit known_compound_test(string name);
   string names[] = '{
       "compound_still",
       "compound_moving",
+      "compound_walk_limit",
       "compound_rotate_off",
       "compound_windows",
       "compound_sizes",
