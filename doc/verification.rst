@@ -259,7 +259,7 @@ requirements and the design review as below.
    * - ``compound_moving``
      - a target on the axis ring turning 0 to 1.6 pi a look, past the aliasing limit, each phase step against the turn expected from the echo's band, and the output peak within 0.85 to 1.1 of look 0 where the envelope walks three samples or less
    * - ``compound_walk_limit``
-     - the point target and bench of ``make compound`` moving away with M = 4, 8 and 16 so that the envelope walks over the line by the 1 dB limit of the axial motion table, then by twice that walk. The output peak near the target, fitted through three cells, must lie within 1.05 dB of M times the peak of look 0 from the model at the limit and more than 1 dB below it at twice the walk. It fails in both builds (known failure), with a peak loss of about 2.1 dB where the output energy loses 1.05 dB
+     - the point target and bench of ``make compound`` moving away with M = 4, 8 and 16 so that the envelope walks over the line by the 1 dB limit of the axial motion table, then by twice that walk. The output peak near the target, fitted through three cells, must lie within 1.05 dB of M times the peak of look 0 from the model at the limit and more than 1 dB below it at twice the walk
    * - ``compound_rotate_off``
      - moving targets with ``ROTATE_OFF``, every output word equal to the plain sum formed in the test from the look pairs, and the phase words still the estimates
    * - ``compound_windows``
