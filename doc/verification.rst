@@ -121,7 +121,7 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - ``tb_regfile``
      - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset, the Doppler registers with their unused bits and byte strobes, every refusal of the Doppler check and its legal neighbour, the Doppler fields left unchecked without the flag, random line and ensemble settings against the model, ``ERROR.PRI_LATE`` from its event with its interrupt and a clear in the event's cycle, ``LINE_MODE.COMPOUND`` and ``COMPOUND`` with their unused bits, byte strobes and the lock while armed, the flag and every field of ``compound_cfg_o`` changing together one cycle after the apply, each term of the COMPOUND check alone with its legal neighbour (M of 1, 2, 16 and 17, W\ :sub:`1` = W\ :sub:`0` and W\ :sub:`0` + 1, W\ :sub:`1` = C and C + 1 for D = 4 and 8, h of 5 and 6, RF mode, D = 2, and DOPPLER or STA beside the flag), decimation code 3 refused under MODE alone, the compound fields left unchecked without the flag, random compound settings against the model, their reset values and version 1.5 in ``BUILD``
    * - ``tb_scan``
-     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, a reset in its fourth member, and compound lines whose looks follow the same member rules (M of 2, 4 and 16, late looks and the look due after them, four zones with coded, paired and inverted shots), with the compound flag and M in the metadata, crossings refused during the looks and during a flush of 400 cycles before line done, a commit armed in the flush applied after line done, a step decided in the cycle of line done refused and one decided in the next cycle fired, and compound, Doppler and plain lines in turn
+     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, a reset in its fourth member, compound lines whose looks follow the same member rules (M of 2, 4 and 16, late looks and the look due after them, four zones with coded, paired and inverted shots), with the compound flag and M in the metadata, crossings refused during the looks and during a flush of 400 cycles before line done, a commit armed in the flush applied after line done, a step decided in the cycle of line done refused and one decided in the next cycle fired, and compound, Doppler and plain lines in turn, and forward and reverse steps, illegal changes and index edges with the index preset first sampled at every edge from 10 to 20 after a reset, a scan enable and a swap decision, at filter settings 0 and 15, whose count, illegal transitions and index position are checked against the adoption rule (adopted up to edge 16 after a reset, counted otherwise)
    * - ``tb_tx``
      - every zone's pulser words against the pattern table for random delays, and coded firings with one to 16 chips of 1 to 16 samples, negative and zero chips, patterns shorter than the chip, code B for a shot B and codes cut short by the next firing
    * - ``tb_ingest``
@@ -429,7 +429,7 @@ random state of ``SEED``, as the tests do.
    * - ``make compound``
      - coherent gain of a point target on the axis against the still line of the same M, for M = 2, 4, 8 and 16 with axial motion of 0 to a quarter wavelength a look, rotation on and off, the envelope walk at which the gain falls by 1 and 3 dB, the phase words against the true displacement, the SNR gain of a still target in noise against 10 log10 M, and the loss with lateral probe motion of W/8 to 2 W over the line for 4 and 16 looks, every line against the float model. The requirements set no figure for them.
    * - ``make mutants``
-     - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived rows
+     - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived and known rows
    * - ``make gls``
      - ``rf_single_zone`` on the synthesized netlist of each build, with the kit's cell and SRAM models, against the reference model
    * - ``make gls-reset``
@@ -451,7 +451,7 @@ listed in ``dv/mutants/known.txt`` and in the known issues. It is reported as
 known and does not fail ``make mutants``, but its proof still runs.
 
 The rows are listed below by the revision that drew them, with the result of
-``make mutants`` on release 1.4. Every row runs in the large build.
+``make mutants`` on release 1.5. Every row runs in the large build.
 
 .. list-table:: Mutant rows
    :header-rows: 1
@@ -486,6 +486,32 @@ The rows are listed below by the revision that drew them, with the result of
      - 16
      - 0
      - 0
+   * - release 1.5, compound lines (rows 82 to 96)
+     - 15
+     - 14
+     - 0
+     - 1 (row 83)
+
+For release 1.5 15 rows were drawn on the lines changed since release 1.4.
+Eight of them were drawn in the Doppler processor with the seed text
+``alaotra-compound``. Four fall in the CORDIC, one each in the compound cell
+control, the compound flush and the state memory, and one in the processor's
+top module. Seven more were drawn with the seed text ``alaotra-1.5`` on the
+changed lines of the register file, the sequencer, the encoder, the packer and
+the transmit generator. Five of them fall in the commit check, one in the
+packer and one in the transmit generator. Only three changed data lines of
+those units fit an operator of the fixed list, so that draw gave seven rows,
+not eight. Every row is killed by its unit test except row 83. Row 88 changes
+the look field of a compound state read, which only the state memory's checks
+read, and the assertion ``compound_read_after_write_a`` kills it.
+
+Row 83 ties low the compound line-end flag in ``alb_doppler``, which only the
+compound cover points read. Synthesis leaves the cover points out, so no
+output can change, and ``dv/mutants/eqy/83.eqy`` proves the processor's
+outputs equal with its submodules as black boxes. The row is listed as a
+known survivor beside rows 62 and 64. The rows drawn before follow their text
+to its new lines in the register file, the sequencer, the packer, the
+transmit generator and the Doppler processor.
 
 For the STA revision 16 rows were drawn with the seed text ``alaotra-sta`` on
 the lines changed since release 1.3. Seven of them fall in the focus law and

@@ -166,13 +166,17 @@ module alb_tx_gen
   // and not from the lane before it, to keep the path short. Each ring counts
   // down its own chips left, which a lane compares with its step of at most
   // SPC chips. A chip at or past the count stops the counters and plays off.
+  // The arms assign a result rather than return it, because the line
+  // coverage of Verilator misses a case arm that holds only a return.
   function automatic logic [PULSE_W-1:0] chip_sample(logic [PULSE_W-1:0] chip,
                                                      logic [PULSE_W-1:0] sample);
+    logic [PULSE_W-1:0] signed_sample;
     unique case (chip)
-      PULSE_POS: return sample;
-      PULSE_NEG: return (sample == PULSE_OFF) ? PULSE_OFF : sample ^ 2'b10;
-      default:   return PULSE_OFF;
+      PULSE_POS: signed_sample = sample;
+      PULSE_NEG: signed_sample = (sample == PULSE_OFF) ? PULSE_OFF : sample ^ 2'b10;
+      default:   signed_sample = PULSE_OFF;
     endcase
+    return signed_sample;
   endfunction
 
   always_comb begin
@@ -204,11 +208,19 @@ module alb_tx_gen
         code[m] = play_chips_q[chip_q[r][CHIP_COUNT_W-2:0]+(CHIP_COUNT_W-1)'(m)];
       end
 
-      // samples in order, then shifted past the skipped lanes
+      // Samples in order, then shifted past the skipped lanes. Lane k has
+      // ended at most k chips, so its chip is picked from chips 0 to k by
+      // compares, which give every index a defined value. An indexed read left
+      // x in the synthesis reference for the index a lane never reaches.
       for (int k = 0; k < SPC; k++) begin
+        logic [PULSE_W-1:0] chip;
+        chip = code[0];
+        for (int m = 1; m <= k; m++) begin
+          if (step[k][SPC_SHIFT-1:0] == SPC_SHIFT'(m)) chip = code[m];
+        end
         sample[k] = PULSE_OFF;
         if (chip_t'(step[k]) < left_q[r]) begin
-          sample[k] = chip_sample(code[step[k][SPC_SHIFT-1:0]], play_wave_q[phase_t'(rest[k])]);
+          sample[k] = chip_sample(chip, play_wave_q[phase_t'(rest[k])]);
         end
       end
 
