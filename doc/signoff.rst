@@ -105,16 +105,16 @@ gives it in that build.
    alb_line_packer  small  5 x 2          whole
    ================ ====== ============== ================================================
 
-Seven units of both builds were laid out and proved again from the final RTL
+Every unit of both builds was laid out and proved again from the final RTL
 of release 1.5. The Doppler processor gained the compound mode, and the
 register file, the scan sequencer with its encoder, the line packer, the
 transmit generator and the IQ demodulator changed in their RTL. The ADC
 ingest changed only in the line configuration at its port, which gained the
-compound bit that the unit does not read, and it was run again as well. The
-other six units (focus-law engine, delay memory, FIR bank, summation, pulse
-compressor and zone blender) take neither the line configuration nor the line
-metadata, and no line of their RTL changed, so their runs of release 1.4 are
-kept. Section 4 gives the release of each run.
+compound bit that the unit does not read. The other six units (focus-law
+engine, delay memory, FIR bank, summation, pulse compressor and zone blender)
+take neither the line configuration nor the line metadata, and no line of
+their RTL changed. Their runs gave the same cells and slacks as in
+release 1.4.
 
 The FIR bank holds one lane of eight taps for each ring and sample, so one
 ring keeps every structure of the unit, the mid-word advance of the integer
@@ -139,8 +139,8 @@ past 40,000 cells, but one run takes each of them whole.
 4. Layout results
 =================
 
-The results of every run are listed below, with the release whose RTL the
-run used. Cells and area are measured by ``make pnr``. The cells are those of
+The results of every run are listed below. Cells and area are measured by
+``make pnr``. The cells are those of
 the unit's synthesis, and the area is that of the placed cells and SRAM
 macros after layout. The slacks are the worst setup and hold slacks at each
 corner after detailed routing and extraction, the DRC count is that of the
@@ -150,49 +150,47 @@ the exit code of the equivalence checker in parentheses.
 
 .. table:: Layout and equivalence results
 
-   ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   Unit             Build  Release Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
-                                            mm2    slow ns fast ns slow ns fast ns
-   ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   alb_regfile      large  1.5     99,911   2.77   +2.97   +6.84   +0.17   +0.18   0    0    equal (0)
-   alb_scan_seq     large  1.5     4,730    0.11   +1.29   +2.46   +0.38   +0.18   0    0    equal (0)
-   alb_tx_gen       large  1.5     18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
-   alb_adc_ingest   large  1.5     25,175   0.67   +5.92   +7.91   +0.38   +0.17   0    0    equal (0)
-   alb_focus_law    large  1.4     191,260  2.36   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
-   alb_delay_mem    large  1.4     17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
-   alb_fir_bank     large  1.4     49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
-   alb_apod_sum     large  1.4     60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
-   alb_pulse_comp   large  1.4     141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
-   alb_zone_blend   large  1.4     13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
-   alb_iq_demod     large  1.5     67,561   1.07   +5.55   +7.82   +0.37   +0.12   0    0    equal (0)
-   alb_doppler      large  1.5     52,262   2.49   +1.35   +2.47   +0.40   +0.06   0    0    equal (0)
-   alb_line_packer  large  1.5     3,546    1.65   +4.22   +7.22   +0.38   +0.08   0    0    equal (0)
-   alb_regfile      small  1.5     96,919   2.67   +3.02   +6.89   +0.21   +0.15   0    0    equal (0)
-   alb_scan_seq     small  1.5     4,671    0.11   +0.95   +2.32   +0.47   +0.18   0    0    equal (0)
-   alb_tx_gen       small  1.5     8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
-   alb_adc_ingest   small  1.5     9,353    0.31   +5.82   +7.89   +0.28   +0.18   0    0    equal (0)
-   alb_focus_law    small  1.4     96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
-   alb_delay_mem    small  1.4     6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
-   alb_fir_bank     small  1.4     113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
-   alb_apod_sum     small  1.4     19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
-   alb_pulse_comp   small  1.4     74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
-   alb_zone_blend   small  1.4     7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
-   alb_iq_demod     small  1.5     58,302   0.93   +5.83   +7.91   +0.39   +0.13   0    0    equal (0)
-   alb_doppler      small  1.5     52,487   2.49   +1.32   +2.45   +0.38   +0.05   0    0    equal (0)
-   alb_line_packer  small  1.5     3,079    1.64   +5.43   +7.73   +0.30   +0.11   0    0    equal (0)
-   ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
+   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
+   Unit             Build  Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
+                                    mm2    slow ns fast ns slow ns fast ns
+   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
+   alb_regfile      large  99,911   2.77   +2.97   +6.84   +0.17   +0.18   0    0    equal (0)
+   alb_scan_seq     large  4,730    0.11   +1.29   +2.46   +0.38   +0.18   0    0    equal (0)
+   alb_tx_gen       large  18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
+   alb_adc_ingest   large  25,175   0.67   +5.92   +7.91   +0.38   +0.17   0    0    equal (0)
+   alb_focus_law    large  191,260  2.71   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
+   alb_delay_mem    large  17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
+   alb_fir_bank     large  49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
+   alb_apod_sum     large  60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
+   alb_pulse_comp   large  141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
+   alb_zone_blend   large  13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
+   alb_iq_demod     large  67,561   1.07   +5.55   +7.82   +0.37   +0.12   0    0    equal (0)
+   alb_doppler      large  52,262   2.49   +1.35   +2.47   +0.40   +0.06   0    0    equal (0)
+   alb_line_packer  large  3,546    1.65   +4.22   +7.22   +0.38   +0.08   0    0    equal (0)
+   alb_regfile      small  96,919   2.67   +3.02   +6.89   +0.21   +0.15   0    0    equal (0)
+   alb_scan_seq     small  4,671    0.11   +0.95   +2.32   +0.47   +0.18   0    0    equal (0)
+   alb_tx_gen       small  8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
+   alb_adc_ingest   small  9,353    0.31   +5.82   +7.89   +0.28   +0.18   0    0    equal (0)
+   alb_focus_law    small  96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
+   alb_delay_mem    small  6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
+   alb_fir_bank     small  113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
+   alb_apod_sum     small  19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
+   alb_pulse_comp   small  74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
+   alb_zone_blend   small  7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
+   alb_iq_demod     small  58,302   0.93   +5.83   +7.91   +0.39   +0.13   0    0    equal (0)
+   alb_doppler      small  52,487   2.49   +1.32   +2.45   +0.38   +0.05   0    0    equal (0)
+   alb_line_packer  small  3,079    1.64   +5.43   +7.73   +0.30   +0.11   0    0    equal (0)
+   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
 
 Every run ends with every net routed and no DRC violation of the router, and
 meets setup and hold at both corners. Setup slack is large at both corners
 because the unit ports carry the block's external delays of 6 ns, which leave
 most of the period inside the unit, and the synthesis target of 12 ns.
 
-The runs of release 1.5 were made from one revision of the RTL for each
-unit, after the last change of that unit, and the runs of release 1.4 were
-made from the final RTL of that release. With two runs of two threads at a
-time on a shared machine, synthesis and layout of one unit took from 1 to
-4 minutes, and its equivalence check from 1 s to 10 minutes (the IQ
-demodulator).
+Each run was made from one revision of the RTL, taken after the last change
+of its unit. With two runs of two threads at a time on a shared machine,
+synthesis and layout of one unit took from 1 to 4 minutes, and its
+equivalence check from 1 s to 10 minutes (the IQ demodulator).
 
 5. Equivalence results
 ======================
@@ -204,13 +202,12 @@ one, and every power-up state of the netlist must act as one of the RTL. A
 run passes only on exit code 0.
 
 Where the reference holds an x, the job lets it take any value. No
-reference of release 1.5 holds an x, so every run of this release is proved
-with every x kept free, and so were the six runs kept from release 1.4. In
-release 1.4 the references of the register file (both builds) and of the
-large transmit generator held x. The commit state machine of the register
-file now gives every arm a defined next value, and the transmit generator
-picks the chip of each sample by compares instead of an index whose last
-value never occurs.
+reference of release 1.5 holds an x, so every run is proved with every x kept
+free. In release 1.4 the references of the register file (both builds) and
+of the large transmit generator held x. The commit state machine of the
+register file now gives every arm a defined next value, and the transmit
+generator picks the chip of each sample by compares instead of an index whose
+last value never occurs.
 
 The compound CORDIC of the Doppler processor at first left its datapath
 registers without a value in the steps that do not assign them, and the
@@ -280,8 +277,8 @@ which carries both port delays too.
 The smallest hold slack is in the Doppler processor at the fast corner, on
 the compound writes to the SRAM macros of its state memory. It is +0.05 ns
 in the small build, from ``u_compound.even_cell_q[39]``, and +0.06 ns in the
-large build, from ``u_compound.pair_q[7][33]``. The small FIR bank, kept
-from release 1.4, follows with +0.06 ns, from
+large build, from ``u_compound.pair_q[7][33]``. The small FIR bank follows
+with +0.06 ns, from
 ``g_ring[1].g_lane[0].u_lane.coef_q[32]`` to ``low_q[2][0]`` of the same
 lane. In the large build the line packer follows with +0.08 ns, from
 ``u_out_fifo.wr_ptr_q[0]`` to an SRAM macro of its output FIFO, and the

@@ -146,8 +146,8 @@ target named with it. The targets are the requirements' figures.
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 88 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor), 16 on the lines of the STA revision and 15 on the lines of release 1.5 (8 in the Doppler processor); 83 killed, 2 waived and proved equivalent, 3 more survivors proved equivalent beyond the waivers (rows 62, 64 and 83, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,009 of 1,018 line points (99.1%) and 779 of 780 branch points (99.9%) after 13 exclusions, 236 cover points and bins all hit in each build that has them | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,191,909 cells, 21.41 mm2 with SRAM macros, worst setup slack +0.46 ns (compare stage of the two-way law) | 556,718 cells, 12.76 mm2, worst setup slack +0.67 ns (compare stage of the two-way law) | `make synth` |
-| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 units laid out on this release pass, worst setup +1.29 ns (sequencer), worst hold +0.06 ns (Doppler processor); 6 unchanged units keep their release 1.4 layouts | 7 of 7 pass, worst setup +0.95 ns (sequencer), worst hold +0.05 ns (Doppler processor); 6 kept from release 1.4 | `make pnr` |
-| Routed netlist of each unit equal to its RTL | proved | 7 of 7 equal on this release, every x of the reference kept free; 6 kept from release 1.4 | 7 of 7 equal, every x kept free; 6 kept from release 1.4 | `make equiv` |
+| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.29 ns (sequencer), worst hold +0.06 ns (Doppler processor) | 13 of 13 units pass, worst setup +0.95 ns (sequencer), worst hold +0.05 ns (Doppler processor) | `make pnr` |
+| Routed netlist of each unit equal to its RTL | proved | 13 of 13 equal, every x of the reference kept free | 13 of 13 equal, every x kept free | `make equiv` |
 | Synthesized full-size netlist, top-level test `rf_single_zone` | pass | pass, 3,914 checks against the reference model | pass, 3,585 checks against the reference model | `make gls` |
 | Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after (35,535 checks) | pass (12,875 checks) | `make gls-reset` |
 
@@ -162,11 +162,9 @@ focus-law engine, which is laid out at five rings (301,000 cells at eight
 rings). The runs and their sizes are given in Alaotra-BF Layout and
 Equivalence Sign-off, section 3, and the steps that were not run in
 section 9. The open items, the small build's line rate among them, are
-listed in Alaotra-BF Known Issues, section 1. For this revision the six
-units whose RTL changed and the ADC ingest, whose line configuration port
-gained the compound bit, were laid out and proved again in both builds. The
-other six keep their runs of release 1.4, because no line of their RTL
-changed.
+listed in Alaotra-BF Known Issues, section 1. For this revision every unit
+of both builds was laid out and proved again. The six units whose RTL did
+not change gave the same cells and slacks as in release 1.4.
 
 ## 5. Folders
 
