@@ -290,7 +290,7 @@ delay-accuracy:
 figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler sta compound
 
 # Outputs of the older release against this one, same tests and seeds
-OLD_RELEASE ?= 95991e9
+OLD_RELEASE ?= 19f883b
 
 release-compare:
 	python3 $(ALB_ROOT)/dv/compare_release.py --old $(OLD_RELEASE) \

@@ -94,17 +94,41 @@ bind tb_top alb_capture #(
 );
 """
 
-# The current testbench names the STA registers, which a release before 1.4
-# lacks. They are given to it from a package of the testbench copy, so the
-# release's own packages are left as they were.
-STA_NAMES = [
-    "logic [15:0] REG_LINE_STA = 16'h0138",
-    "int          STA_BIT      = 12",
-    "int          STA_MASK     = 0",
-    "int          STA_SHIFT    = 8",
-    "int          STA_SHIFT_W  = 2",
-    "int          CAUSE_STA    = 9",
-]
+# Names of the current packages that an older release lacks (the STA names
+# before 1.4, the compound names before 1.5). Each one the release's package
+# does not declare is given to the testbench copy from a package of its own,
+# so the release's own packages are left as they were.
+COMPAT_NAMES = {
+    "alb_reg_pkg": [
+        "logic [15:0] REG_LINE_STA        = 16'h0138",
+        "logic [15:0] REG_COMPOUND        = 16'h013C",
+        "int          STA_BIT             = 12",
+        "int          STA_MASK            = 0",
+        "int          STA_SHIFT           = 8",
+        "int          CAUSE_STA           = 9",
+        "int          CAUSE_COMPOUND      = 10",
+        "int          COMPOUND_BIT        = 16",
+        "int          COMPOUND_W0         = 0",
+        "int          COMPOUND_W1         = 16",
+        "int          COMPOUND_SHIFT      = 28",
+        "int          COMPOUND_ROTATE_OFF = 31",
+    ],
+    "alb_pkg": [
+        "int          STA_SHIFT_W         = 2",
+        "int          COMPOUND_CELLS      = 1024",
+        "int          CCELL_W             = 10",
+        "int          CCELL_COUNT_W       = 11",
+        "int          COMPOUND_SHIFT_W    = 3",
+        "int          COMPOUND_SHIFT_MAX  = 5",
+        "int          ESTIMATE_W          = 47",
+        "int          ANGLE_W             = 16",
+        "int          PHASOR_W            = 18",
+        "int          PHASOR_FRAC         = 16",
+        "int          ROT_FRAC            = 2",
+        "int          COMPOUND_SUM_W      = 25",
+        "int          COMPOUND_LATENCY    = 64",
+    ],
+}
 
 KINDS = {"S": "stream beat", "P": "pulser word", "R": "APB read", "W": "APB write", "I": "irq edge"}
 BUILD_ADDRESS = "0004"
@@ -136,19 +160,24 @@ def make_tree(target, rtl_revision):
     (testbench / "alb_capture.sv").write_text(CAPTURE)
     files = (testbench / "files.f").read_text() + "${ALB_ROOT}/dv/tb/alb_capture.sv\n"
 
-    if "REG_LINE_STA" not in (target / "rtl" / "pkg" / "alb_reg_pkg.sv").read_text():
-        body = "".join(f"  localparam {value};\n" for value in STA_NAMES)
-        (testbench / "alb_sta_compat_pkg.sv").write_text(
-            f"package alb_sta_compat_pkg;\n{body}endpackage\n")
+    missing = {}
+    for package, values in COMPAT_NAMES.items():
+        text = (target / "rtl" / "pkg" / f"{package}.sv").read_text()
+        for value in values:
+            name = value.split("=")[0].split()[-1]
+            if not re.search(rf"\b{name}\s*=", text):
+                missing[name] = value
+    if missing:
+        body = "".join(f"  localparam {value};\n" for value in missing.values())
+        (testbench / "alb_compat_pkg.sv").write_text(f"package alb_compat_pkg;\n{body}endpackage\n")
         files = files.replace("${ALB_ROOT}/dv/tb/alb_tb_pkg.sv",
-                              "${ALB_ROOT}/dv/tb/alb_sta_compat_pkg.sv\n${ALB_ROOT}/dv/tb/alb_tb_pkg.sv")
-        package = testbench / "alb_tb_pkg.sv"
-        text = re.sub(r"alb_reg_pkg::(STA_BIT|STA_MASK|STA_SHIFT|REG_LINE_STA)\b",
-                      r"alb_sta_compat_pkg::\1", package.read_text())
-        package.write_text(re.sub(r"(?<!::)\bSTA_SHIFT_W\b", "alb_sta_compat_pkg::STA_SHIFT_W", text))
-        top = testbench / "tb_top.sv"
-        top.write_text(top.read_text().replace("  import alb_tb_pkg::*;\n",
-                                               "  import alb_tb_pkg::*;\n  import alb_sta_compat_pkg::*;\n", 1))
+                              "${ALB_ROOT}/dv/tb/alb_compat_pkg.sv\n${ALB_ROOT}/dv/tb/alb_tb_pkg.sv")
+        qualified = re.compile(rf"\balb_(?:reg_)?pkg::({'|'.join(missing)})\b")
+        for path, anchor in (("alb_tb_pkg.sv", "  import alb_pkg::*;\n"),
+                             ("tb_top.sv", "  import alb_tb_pkg::*;\n")):
+            source = testbench / path
+            text = qualified.sub(r"alb_compat_pkg::\1", source.read_text())
+            source.write_text(text.replace(anchor, anchor + "  import alb_compat_pkg::*;\n", 1))
     (testbench / "files.f").write_text(files)
 
 
