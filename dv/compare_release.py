@@ -181,10 +181,12 @@ def make_tree(target, rtl_revision):
     (testbench / "files.f").write_text(files)
 
 
+# Only the top-level design is checked for, because the unit lists of this
+# revision name modules that an older RTL lacks
 def run_tests(tree, out, tests, builds, seeds, jobs):
     command = ["make", "-C", str(tree), "--no-print-directory", f"BUILD_DIR={out}", "SIMS=sim",
                f"BUILDS={builds}", f"TESTS={' '.join('top/' + t for t in tests)}", f"SEEDS={seeds}",
-               f"JOBS={jobs}", "test"]
+               f"JOBS={jobs}", "DUT_MODULES=$(DUT_tb_top)", "test"]
     out.parent.mkdir(parents=True, exist_ok=True)
     log = open(out.parent / f"{out.name}.log", "w")
     return subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
