@@ -91,20 +91,66 @@ known failures) followed by ``make coverage`` (151 s).
 
 A new line mode must leave the older modes as they were. ``make
 release-compare`` runs every short top-level test of an older release
-(``OLD_RELEASE``, by default the last revision of release 1.3) in the
+(``OLD_RELEASE``, by default the last revision of release 1.4) in the
 simulator, in both builds and with the same seeds, once on that release's RTL
-and once on this one, with the testbench of this revision. A capture module
-bound into the testbench of both copies records every accepted stream beat,
-every non-idle pulser word and every APB transfer with its cycle, and the
-script compares the two records in order. Only the version field of the BUILD
-register may differ. The script was run on the RTL of this revision for the 65 short tests of
-release 1.3 at seed 1, the random tests on seeds 11, 23 and 37, the four
-line-done tests of the earlier modes and, with ``LONG=1``, ``latency_long``.
-Of 240 test and build pairs, 238 were the same beat for beat and cycle for
-cycle. The two others are ``apb_waits`` in both builds, which writes a random
-word to LINE_MODE and reads back bit 12, unused in release 1.3 and the STA bit
-now. No line fires in that test. The comparison was checked by planting a
-one-cycle pulser delay and a flipped stream bit in a copy, which it reported.
+and once on this one, with the testbench of this revision. The testbench names
+registers, fields and widths that the older packages lack (the compound names
+against release 1.4), so the script declares each missing one in a package of
+the testbench copy and leaves the older RTL as it was. A capture module bound
+into the testbench of both copies records every accepted stream beat, every
+non-idle pulser word and every APB transfer with its cycle, and the script
+compares the two records in order. Only the version field of the BUILD
+register may differ. The comparison was checked by planting a one-cycle pulser
+delay and a flipped stream bit in a copy, which it reported.
+
+The script was run on the RTL of this revision for the 100 short tests of
+release 1.4 at seed 1. Of the 200 test and build pairs, 196 were the same beat
+for beat and cycle for cycle. The 11 random tests of release 1.4 on seeds 11,
+23 and 37 (66 pairs) and, with ``LONG=1``, ``latency_long`` in both builds
+were all the same. The four differing pairs are listed in the table below with
+the cycle of every differing read.
+
+.. list-table:: Differences from release 1.4
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Cycles
+     - Release 1.4
+     - Release 1.5
+   * - ``sta_reset_encoder``
+     - large
+     - 4457, 4494, 16321, 16358
+     - ``ENC_POSITION`` 1, 2, 3, 4
+     - ``ENC_POSITION`` 0, 1, 2, 3
+   * - ``sta_reset_encoder``
+     - small
+     - 4662, 4699, 15343, 15380
+     - ``ENC_POSITION`` 1, 2, 3, 4
+     - ``ENC_POSITION`` 0, 1, 2, 3
+   * - ``apb_waits``
+     - large
+     - 2695
+     - ``LINE_MODE`` 0x0000_1021
+     - ``LINE_MODE`` 0x0001_1021
+   * - ``apb_waits``
+     - small
+     - 2606
+     - ``LINE_MODE`` 0x0000_1021
+     - ``LINE_MODE`` 0x0001_1021
+
+The ``sta_reset_encoder`` differences are the encoder fix of release 1.5.
+Release 1.4 counts the step first sampled 15 cycles after the release of reset
+(round 0) and 16 cycles after it (round 1), which release 1.5 adopts, so each
+later read of ``ENC_POSITION`` in that round is one lower. Every other beat,
+pulser word and transfer of the test is the same. The ``apb_waits`` difference
+remains because ``LINE_MODE`` bit 16 is unused in release 1.4 and holds
+``LINE_MODE.COMPOUND`` now. The test writes a random word to ``LINE_MODE`` and
+reads it back to count wait states only, and no commit or line follows. The
+older RTL also fails ``regs`` and ``reset_invert_shot_b`` in both builds and
+``sta_reset_line_done`` in the small build on the version 1.5 that the
+testbench expects in BUILD, and ``sta_reset_encoder`` on the adoption. Apart
+from the version field and the reads above, their records are the same.
 
 2. Unit testbenches
 ===================
