@@ -39,24 +39,26 @@ module alb_compound_cordic
 
   // Arc tangent table, round(2^20 atan(2^-i) / (2 pi))
   function automatic cordic_t arc_of(logic [STEP_W-1:0] step);
+    cordic_t arc_value;
     case (step)
-      4'd0:    return cordic_t'(131072);
-      4'd1:    return cordic_t'(77376);
-      4'd2:    return cordic_t'(40884);
-      4'd3:    return cordic_t'(20753);
-      4'd4:    return cordic_t'(10417);
-      4'd5:    return cordic_t'(5213);
-      4'd6:    return cordic_t'(2607);
-      4'd7:    return cordic_t'(1304);
-      4'd8:    return cordic_t'(652);
-      4'd9:    return cordic_t'(326);
-      4'd10:   return cordic_t'(163);
-      4'd11:   return cordic_t'(81);
-      4'd12:   return cordic_t'(41);
-      4'd13:   return cordic_t'(20);
-      4'd14:   return cordic_t'(10);
-      default: return cordic_t'(5);
+      4'd0:    arc_value = cordic_t'(131072);
+      4'd1:    arc_value = cordic_t'(77376);
+      4'd2:    arc_value = cordic_t'(40884);
+      4'd3:    arc_value = cordic_t'(20753);
+      4'd4:    arc_value = cordic_t'(10417);
+      4'd5:    arc_value = cordic_t'(5213);
+      4'd6:    arc_value = cordic_t'(2607);
+      4'd7:    arc_value = cordic_t'(1304);
+      4'd8:    arc_value = cordic_t'(652);
+      4'd9:    arc_value = cordic_t'(326);
+      4'd10:   arc_value = cordic_t'(163);
+      4'd11:   arc_value = cordic_t'(81);
+      4'd12:   arc_value = cordic_t'(41);
+      4'd13:   arc_value = cordic_t'(20);
+      4'd14:   arc_value = cordic_t'(10);
+      default: arc_value = cordic_t'(5);
     endcase
+    return arc_value;
   endfunction
 
   // ===========================================================================
