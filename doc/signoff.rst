@@ -188,7 +188,9 @@ because the unit ports carry the block's external delays of 6 ns, which leave
 most of the period inside the unit, and the synthesis target of 12 ns.
 
 Each run was made from one revision of the RTL, taken after the last change
-of its unit. With two runs of two threads at a time on a shared machine,
+of its unit. The Doppler processor was laid out and proved once more after
+its CORDIC's angle table was given a result variable, with the same cells,
+slacks and result in both builds. With two runs of two threads at a time on a shared machine,
 synthesis and layout of one unit took from 1 to 4 minutes, and its
 equivalence check from 1 s to 10 minutes (the IQ demodulator).
 
@@ -226,13 +228,17 @@ sizing, with ideal clocks. The figures of ``make synth`` are listed below.
    Build  Cells      Area   Setup    Worst path
                      mm2    ns
    ====== ========== ====== ======== ============================================================
-   large  1,191,909  21.41  +0.46    ``u_focus_law.u_twoway.g_ring[1].g_lane[1].own_low_q[1]`` to ``round_up_q`` (two-way partial product sum and compare)
-   small  556,718    12.76  +0.67    ``u_focus_law.u_twoway.g_ring[2].g_lane[1].own_low_q[0]`` to ``round_up_q`` (two-way partial product sum and compare)
+   large  1,194,425  21.42  +0.98    ``u_focus_law.u_twoway.g_ring[7].g_lane[2].cross_low_q[0]`` to ``round_up_q`` (two-way partial product sum and compare)
+   small  556,124    12.74  +0.89    ``u_focus_law.u_twoway.g_ring[1].g_lane[0].cross_low_q[0]`` to ``round_up_q`` (two-way partial product sum and compare)
    ====== ========== ====== ======== ============================================================
 
 Both builds meet 64 MHz, and the total negative slack is 0 ns in each. The
-large build grew by about 22,000 cells over release 1.4 and the small build
-by about 22,000 as well, most of them in the compound mode of the Doppler
+figures are those of the final RTL of release 1.5. An earlier run of the same
+flow on the RTL before the CORDIC's angle table was given a result variable
+gave 1,191,909 and 556,718 cells with +0.46 and +0.67 ns, so the setup slack
+of these paths moves by about half a nanosecond from run to run. The
+large build grew by about 25,000 cells over release 1.4 and the small build
+by about 21,000, most of them in the compound mode of the Doppler
 processor, whose unit synthesis grew from 31,227 to 52,262 cells (large) and
 from 31,701 to 52,487 cells (small). The worst path of both builds is the
 third two-way stage of the focus-law engine, which sums the four partial
@@ -294,7 +300,7 @@ The steps below were not run, for the reasons given.
    ========================================== =====================================================
    Step                                       Reason
    ========================================== =====================================================
-   Layout of ``alb_top`` whole                1,191,909 cells (large) and 556,718 (small) in
+   Layout of ``alb_top`` whole                1,194,425 cells (large) and 556,124 (small) in
                                               ``make synth``, far past the size of one run
    Paths between units                        each unit port carries the block's 6 ns external
                                               delays, not the delays of the neighbouring unit

@@ -145,7 +145,7 @@ target named with it. The targets are the requirements' figures.
 | Loss of a compound line with lateral probe motion during the line, as a shift over the line in units of the receive beam width W | reported, no figure in the requirements | W 7.10 samples; 1 dB at W / 1.85 (M = 4) and W / 1.53 (M = 16), 3 dB at W / 0.99 and W / 0.80 | W 7.53 samples; 1 dB at W / 1.88 and W / 1.55, 3 dB at W / 0.99 and W / 0.81 | `make compound` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 88 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor), 16 on the lines of the STA revision and 15 on the lines of release 1.5 (8 in the Doppler processor); 83 killed, 2 waived and proved equivalent, 3 more survivors proved equivalent beyond the waivers (rows 62, 64 and 83, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,009 of 1,018 line points (99.1%) and 779 of 780 branch points (99.9%) after 13 exclusions, 236 cover points and bins all hit in each build that has them | | `make coverage` |
-| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,191,909 cells, 21.41 mm2 with SRAM macros, worst setup slack +0.46 ns (compare stage of the two-way law) | 556,718 cells, 12.76 mm2, worst setup slack +0.67 ns (compare stage of the two-way law) | `make synth` |
+| Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,194,425 cells, 21.42 mm2 with SRAM macros, worst setup slack +0.98 ns (compare stage of the two-way law) | 556,124 cells, 12.74 mm2, worst setup slack +0.89 ns (compare stage of the two-way law) | `make synth` |
 | Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.29 ns (sequencer), worst hold +0.06 ns (Doppler processor) | 13 of 13 units pass, worst setup +0.95 ns (sequencer), worst hold +0.05 ns (Doppler processor) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 13 of 13 equal, every x of the reference kept free | 13 of 13 equal, every x kept free | `make equiv` |
 | Synthesized full-size netlist, top-level test `rf_single_zone` | pass | pass, 3,914 checks against the reference model | pass, 3,585 checks against the reference model | `make gls` |
