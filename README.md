@@ -154,7 +154,7 @@ target named with it. The targets are the requirements' figures.
 The cycles in flight of the line-rate rows are the time for which the in-flight bit of STATUS reads high when it is polled over APB, so each is exact only to the length of one APB read. The timing counts of the interface specification (section 9) give an STA line of every ring 9,008 cycles (large) and 11,108 cycles (small) from its decision to its line done.
 
 The layout is made unit by unit, because the full-size netlists (about
-1,192,000 cells in the large build and 557,000 in the small) are far past the
+1,194,000 cells in the large build and 556,000 in the small) are far past the
 size of one run. Every unit of both builds is laid out whole from one flow
 configuration and one set of constraints, except the large build's FIR bank,
 which is laid out at one ring of eight (360,000 cells at eight rings), and its
