@@ -16,7 +16,9 @@ that the echo phase turns by pi q between looks. The depth of the test is the
 two-way delay in output samples, so a quarter wavelength is 1 / (2 f0)
 samples of delay. The gain of a line is the energy of its output cells
 against that of the still line of the same M and shift h. The still line
-equals look 0 bit for bit, so 0 dB is the ideal gain of M.
+equals look 0 bit for bit, so 0 dB is the ideal gain of M. The peak loss of a
+line is its output peak against M times the peak of its own look 0, as the
+top-level walk-limit test measures it.
 """
 
 import argparse
@@ -46,6 +48,9 @@ SAMPLE_RATE = {"large": 256e6, "small": 128e6}
 
 # Loss levels of the envelope walk and of the lateral motion
 LOSS_LEVELS_DB = (1.0, 3.0)
+
+# Walk limits on the output energy of all cells and on the peak of the target
+MEASURES = ("peak", "energy")
 
 # Noise is measured this many cells away from the target and the line ends
 NOISE_GUARD = 24
@@ -272,6 +277,33 @@ def crossing(points, level):
     return None
 
 
+def fitted_peak(values, first, end):
+    """Peak magnitude of the cells first .. end - 1 from a parabola through the
+    logs of the largest cell and its neighbours.
+
+    The largest cell alone reads up to 1 dB low, as the D = 4 grid falls on the
+    echo. The fit is exact for a Gaussian envelope, and the walk-limit test uses
+    the same one, so that its loss and this figure agree.
+    """
+    magnitude = np.abs(values)
+    at = first + 1 + int(np.argmax(magnitude[first + 1:end - 1]))
+    lower, centre, upper = magnitude[at - 1:at + 2]
+    if min(lower, centre, upper) <= 0.0:
+        return float(centre)
+    lower, centre, upper = math.log(lower), math.log(centre), math.log(upper)
+    offset = 0.5 * (lower - upper) / (lower - 2.0 * centre + upper)
+    return math.exp(centre - 0.25 * (lower - upper) * offset)
+
+
+def peak_loss(line):
+    """Loss in dB of the output peak against M times the peak of look 0, over
+    the estimate window, with the output scaled back by 2^h / M."""
+    first, end = line.setting["first"], line.setting["end"]
+    look0 = fitted_peak(line.pairs[0], first, end)
+    output = fitted_peak(line.out, first, end) * 2.0**line.setting["shift"] / line.looks
+    return 20.0 * math.log10(max(look0, 1e-30) / max(output, 1e-30))
+
+
 def noise_power(out, cell):
     """Mean power of the cells clear of the target and of the line ends."""
     index = np.arange(out.size)
@@ -348,7 +380,7 @@ def report(directory):
     for looks in looks_list:
         reference = still[looks]
         for rotate in (True, False):
-            points = []
+            points = {"energy": [], "peak": []}
             chosen = sorted((line for line in axial if line.looks == looks and
                              line.setting["rotate"] == rotate),
                             key=lambda line: line.entry["fraction"])
@@ -360,12 +392,14 @@ def report(directory):
                                        f"{shift:.6f} samples a look")
                 gain = decibels(line.energy() / reference.energy())
                 model = decibels(line.energy(True) / reference.energy(True))
+                peak = peak_loss(line)
                 walk = (looks - 1) * shift
-                points.append((walk, -gain))
+                points["energy"].append((walk, -gain))
+                points["peak"].append((walk, peak))
                 say(f"M {looks} rotation {'on' if rotate else 'off'} motion {fraction:.4f} of a "
                     f"quarter wavelength a look ({shift:.4f} samples, walk {walk:.3f} samples): "
                     f"gain {gain:+.2f} dB against the ideal {20 * math.log10(looks):.2f} dB, "
-                    f"float model {model:+.2f} dB", gain, model)
+                    f"float model {model:+.2f} dB, peak loss {peak:.2f} dB", gain, model, peak)
 
                 # phase words against the true displacement
                 if fraction > 0.0:
@@ -380,19 +414,20 @@ def report(directory):
                         slope_points.extend((true, angle) for angle in seen)
             if not rotate:
                 continue
-            limits = []
-            for level in LOSS_LEVELS_DB:
-                walk = crossing(points, level)
-                limits.append(walk)
-                if walk is None:
-                    print(f"{prefix} M {looks} rotation on: loss of {level:.0f} dB not reached up "
-                          f"to a walk of {points[-1][0]:.3f} samples")
-                    continue
-                say(f"M {looks} rotation on: loss reaches {level:.0f} dB at an envelope walk of "
-                    f"{walk:.3f} samples ({walk / rate * 1e9:.2f} ns, {walk * f0:.3f} periods of "
-                    f"f0), {walk / (looks - 1):.4f} samples a look (interpolated)",
-                    walk, walk / rate * 1e9)
-            walk_limits[looks] = limits
+            for measure in MEASURES:
+                limits = []
+                for level in LOSS_LEVELS_DB:
+                    walk = crossing(points[measure], level)
+                    limits.append(walk)
+                    if walk is None:
+                        print(f"{prefix} M {looks} rotation on: {measure} loss of {level:.0f} dB "
+                              f"not reached up to a walk of {points[measure][-1][0]:.3f} samples")
+                        continue
+                    say(f"M {looks} rotation on: {measure} loss reaches {level:.0f} dB at an "
+                        f"envelope walk of {walk:.3f} samples ({walk / rate * 1e9:.2f} ns, "
+                        f"{walk * f0:.3f} periods of f0), {walk / (looks - 1):.4f} samples a look "
+                        f"(interpolated)", walk, walk / rate * 1e9)
+                walk_limits[measure, looks] = limits
 
     say(f"phase estimate against the true displacement: worst {phase_worst:.4f} rad "
         f"({phase_worst / (2.0 * math.pi * f0):.4f} samples of delay), "
@@ -409,15 +444,17 @@ def report(directory):
     aliasing = SOUND_SPEED * CLOCK_HZ / pri / (4.0 * f0 * rate)
     say(f"aliasing velocity c PRF / (4 f0) {aliasing:.4f} m/s at T {pri} cycles and f0 "
         f"{f0 * rate / 1e6:.1f} MHz, c {SOUND_SPEED:.0f} m/s", aliasing)
-    for looks, limits in sorted(walk_limits.items()):
+    for (measure, looks), limits in sorted(walk_limits.items()):
         walk = limits[0]
         if walk is None:
-            print(f"{prefix} M {looks}: envelope walk limit for 1 dB not reached within the sweep")
+            print(f"{prefix} M {looks}: envelope walk limit for 1 dB of {measure} not reached "
+                  f"within the sweep")
             continue
         speed = walk / rate * SOUND_SPEED * CLOCK_HZ / (2.0 * (looks - 1) * pri)
-        say(f"M {looks}: envelope walk limit for 1 dB, v < {walk / rate * 1e9:.2f} ns c 64 MHz / "
-            f"(2 (M - 1) T) = {speed:.4f} m/s at T {pri} cycles, {speed / aliasing:.3f} of the "
-            f"aliasing velocity", speed, speed / aliasing)
+        say(f"M {looks}: envelope walk limit for 1 dB of {measure}, {walk * f0:.3f} periods of "
+            f"f0, v < {walk / rate * 1e9:.2f} ns c 64 MHz / (2 (M - 1) T) = {speed:.4f} m/s at T "
+            f"{pri} cycles, {speed / aliasing:.3f} of the aliasing velocity",
+            walk * f0, speed, speed / aliasing)
 
     # SNR gain on noise
     plain = [line for line in lines if line.kind == "noise_plain"]

@@ -223,8 +223,11 @@ def figures(run, build):
              rf"([+-]\d+\.\d+) dB against it, phase words all 0$", 4),
             (rf"{prefix} M (2|4|8|16) rotation (on|off) motion {NUMBER} of a quarter wavelength a "
              rf"look \({NUMBER} samples, walk {NUMBER} samples\): gain ([+-]\d+\.\d+) dB against "
-             rf"the ideal {NUMBER} dB, float model ([+-]\d+\.\d+) dB$", 84),
-            (rf"{prefix} M (2|4|8|16) rotation on: {loss} (an envelope walk of|a walk of) "
+             rf"the ideal {NUMBER} dB, float model ([+-]\d+\.\d+) dB, peak loss {NUMBER} dB$",
+             84),
+            (rf"{prefix} M (2|4|8|16) rotation on: peak {loss} (an envelope walk of|a walk of) "
+             rf"{NUMBER} samples", 8),
+            (rf"{prefix} M (2|4|8|16) rotation on: energy {loss} (an envelope walk of|a walk of) "
              rf"{NUMBER} samples", 8),
             (rf"{prefix} phase estimate against the true displacement: worst {NUMBER} rad "
              rf"\({NUMBER} samples of delay\), {NUMBER} rad against the aperture's share, over "
@@ -233,9 +236,12 @@ def figures(run, build):
              rf"the true phase \(least squares over (\d+) looks\), worst {NUMBER} rad from that "
              r"share$", 1),
             (rf"{prefix} aliasing velocity c PRF / \(4 f0\) {NUMBER} m/s at T (\d+) cycles", 1),
-            (rf"{prefix} M (2|4|8|16): envelope walk limit for 1 dB(, v < {NUMBER} ns .* = "
-             rf"{NUMBER} m/s at T \d+ cycles, {NUMBER} of the aliasing velocity| not reached "
-             r"within the sweep)$", 4),
+            (rf"{prefix} M (2|4|8|16): envelope walk limit for 1 dB of peak(, {NUMBER} periods "
+             rf"of f0, v < {NUMBER} ns .* = {NUMBER} m/s at T \d+ cycles, {NUMBER} of the "
+             r"aliasing velocity| not reached within the sweep)$", 4),
+            (rf"{prefix} M (2|4|8|16): envelope walk limit for 1 dB of energy(, {NUMBER} periods "
+             rf"of f0, v < {NUMBER} ns .* = {NUMBER} m/s at T \d+ cycles, {NUMBER} of the "
+             r"aliasing velocity| not reached within the sweep)$", 4),
             (rf"{prefix} noise: one look SNR {NUMBER} dB over (\d+) plain IQ lines", 1),
             (rf"{prefix} noise M (2|4|8|16): SNR gain {NUMBER} dB against 10 log10 M = {NUMBER} "
              rf"dB, ([+-]\d+\.\d+) dB", 4),

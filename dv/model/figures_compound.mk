@@ -38,8 +38,9 @@ LINE_RATE_COMPOUND_RUN = \
 # =============================================================================
 
 # Coherent gain against the ideal M with axial motion, rotation on and off,
-# the envelope walk of a 1 dB loss, the phase estimate against the true
-# displacement, the SNR gain on noise and the loss with lateral probe motion.
+# the envelope walks at which the target's peak and the output energy lose
+# 1 dB, the phase estimate against the true displacement, the SNR gain on
+# noise and the loss with lateral probe motion.
 # The requirements set no figure for them, so the target fails only when a run
 # fails, the float model disagrees or a figure is missing.
 compound:
