@@ -330,10 +330,12 @@ endtask
 // ---------------------------------------------------------------------------
 // Walk limit
 // ---------------------------------------------------------------------------
-// Looks and the envelope walk over the line at which the rotated sum loses
-// 1 dB, in periods of f0, from the table of axial motion limits
+// Looks and the envelope walk over the line at which the peak of the target
+// loses 1 dB, in periods of f0, from the peak column of the table "Axial
+// motion limits for a loss of 1 dB" of the Alaotra-BF Interface
+// Specification, section 4.19
 localparam int COMPOUND_WALK_LOOKS[3] = '{4, 16, 8};
-localparam real COMPOUND_WALK_PERIODS[3] = '{0.91, 1.11, 1.04};
+localparam real COMPOUND_WALK_PERIODS[3] = '{0.56, 0.65, 0.62};
 
 // The extra 0.05 dB covers the table's walk rounded to two digits and the
 // error of the peak fit below.
