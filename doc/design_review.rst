@@ -408,8 +408,8 @@ for four looks. The findings are listed below.
    * - DR-49
      - The plan gave c PRF / (4 f\ :sub:`0`) as the velocity limit and claimed a gain of M for a compensated target, but the rotation corrects the phase only. In the large build at f\ :sub:`0` = 30 MHz each look shifts the echo by 4.27 samples at the aliasing velocity, so with 16 looks at half that velocity look 15 lies 32 samples deeper than look 0, and with a pulse of 15 MHz bandwidth the peak of the sum falls 6.6 dB below M. The float model uses the same phase-only rule, so an accuracy test cannot see it.
      - major
-     - The limit is the envelope walk over the line, (M - 1) 2 v T / (c 64 MHz), against the pulse. The specification gives the walk for a loss of 1 dB for each M from measured figures and keeps the aliasing velocity as a second bound.
-     - ``make compound`` (gain against M for M = 2, 4, 8 and 16 over axial motion, rotation on and off, and the walk at which each M loses 1 dB), top-level test ``compound_walk_limit``
+     - The limit is the envelope walk over the line, (M - 1) 2 v T / (c 64 MHz), against the pulse. The specification gives the walk for a loss of 1 dB of the target's peak and of the output energy for each M from measured figures and keeps the aliasing velocity as a second bound.
+     - ``make compound`` (gain against M for M = 2, 4, 8 and 16 over axial motion, rotation on and off, and the walks at which each M loses 1 dB of peak and of energy), top-level test ``compound_walk_limit`` (peak at the peak limit and at twice that walk)
    * - DR-50
      - M = 16 and h = 4 with a still cell at (-131,072, -131,072) in every look, Theta\ :sub:`1` = pi / 4 and theta = 0 after it. Looks 1 to 15 each rotate to a real part of -185,364, and the output (-131,072 - 15 x 185,364) / 16 = -181,973 saturates. The worst output at h = 4 is M sqrt(2) / 16 of full scale, so no shift of the plan kept 12 or more looks below full scale.
      - minor

@@ -952,28 +952,37 @@ seconds between looks, which turns its phase by
 wavelength per look, so v must stay below c PRF / (4 f\ :sub:`0`), with
 PRF = 64 MHz / T. The rotation corrects the phase only, and the envelope of
 the echo still walks by (M - 1) 2 v T / (c 64 MHz) seconds over the line.
-That walk, not the aliasing velocity, is the tighter limit for M >= 4.
+That walk, not the aliasing velocity, is the tighter limit.
 
 ``make compound`` measures both bounds on a point target on the axis whose
 echo is a pulse at f\ :sub:`0` = 0.15 of the sample rate under the Gaussian
 window exp(-(t / 4)\ :sup:`2`), t in samples.
-The limits below hold for both builds, with the walk in periods of
-f\ :sub:`0`.
+The walk is given for two measures of the loss. The peak limit is the walk at
+which the peak magnitude of the target in the output falls 1 dB below M times
+the peak of look 0, with both peaks taken from a parabola through the logs of
+the largest cell and its two neighbours. The energy limit is the walk at which
+the energy of all output cells falls 1 dB below that of the still line of the
+same M. The walk spreads the sum over more cells, so the peak falls faster
+than the energy, and an envelope-detected image of a point target shows the
+peak loss. The limits below hold for both builds, with the walk in periods of
+f\ :sub:`0` and the smaller figure of the two builds rounded down.
 
 .. table:: Axial motion limits for a loss of 1 dB
 
-   ====== ============================ ===================================
-   M      Envelope walk                Velocity, share of c PRF / (4 f0)
-   ====== ============================ ===================================
-   2      not reached                  1 (aliasing), 0.6 dB loss there
-   4      0.91 periods                 0.61
-   8      1.04 periods                 0.30
-   16     1.11 periods                 0.15
-   ====== ============================ ===================================
+   ====== ================ =================================== ================
+   M      Walk, peak       Velocity, share of c PRF / (4 f0)   Walk, energy
+   ====== ================ =================================== ================
+   2      0.43 periods     0.86                                not reached
+   4      0.56 periods     0.37                                0.91 periods
+   8      0.62 periods     0.17                                1.04 periods
+   16     0.65 periods     0.086                               1.10 periods
+   ====== ================ =================================== ================
 
-The velocity share is 2 w / (M - 1) for a walk of w periods. Off-axis rings see
-only part of the axial motion (section 4.17), so the estimate reads about 0.93
-of the phase turn of a target seen from the axis alone.
+The velocity share is that of the peak limit, 2 w / (M - 1) for a walk of
+w periods. With two looks the energy loses 0.6 dB at the aliasing velocity.
+Off-axis rings see only part of the axial motion (section 4.17), so the
+estimate reads about 0.93 of the phase turn of a target seen from the axis
+alone.
 
 **Probe motion.** The swept probe moves the target across the receive beam
 during the line, so later looks see it off their axis and the sum loses

@@ -64,7 +64,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - A compound line runs far below 32 kHz
      - A compound line fires M looks at the Doppler interval and is one line in flight until its flush has ended, so ``make line-rate`` measures a 4,096-sample line of four looks at the shortest never-late interval in flight for 5,607 cycles (11.41 kHz) in the large build and 9,990 cycles (6.41 kHz) in the small build, and one of sixteen looks for 19,113 cycles (3.35 kHz) and 36,636 cycles (1.75 kHz). The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
    * - A compound line needs slow axial motion and a slow sweep
-     - The rotation corrects the phase of each look but not its envelope. ``make compound`` measures a loss of 1 dB of the coherent gain when the envelope walks by 0.91, 1.04 and 1.11 periods of f\ :sub:`0` over a line of 4, 8 and 16 looks, that is at 0.61, 0.30 and 0.15 of the aliasing velocity, and with lateral probe motion at a shift over the line of W / 1.85 (4 looks) and W / 1.53 (16 looks) of the receive beam width in the large build. The specification gives both limits, and firmware keeps the sweep and the look count within them.
+     - The rotation corrects the phase of each look but not its envelope. ``make compound`` measures a loss of 1 dB of the target's peak against M times look 0 when the envelope walks by 0.56, 0.62 and 0.65 periods of f\ :sub:`0` over a line of 4, 8 and 16 looks, that is at 0.37, 0.17 and 0.086 of the aliasing velocity, and of the output energy at 0.91, 1.04 and 1.10 periods. It measures a loss of 1 dB with lateral probe motion at a shift over the line of W / 1.85 (4 looks) and W / 1.53 (16 looks) of the receive beam width in the large build. The specification gives the axial limits on both measures and the lateral limit, and firmware keeps the sweep and the look count within the axial limit on the peak and the lateral limit.
    * - The phase words read low over a wide aperture
      - Off-axis rings see only the share cos theta of an axial motion, so ``make compound`` measures the phase words at 0.927 (large build) and 0.930 (small build) of the phase turn of a target seen from the axis. The rotation applies the phase that the beam itself shows, so the sum is not affected, but a host that reads the phase words as an axial displacement must apply the aperture's mean cosine, as for Doppler lines.
    * - The full-scale corners of compound lines are reached only below the top level

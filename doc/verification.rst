@@ -259,7 +259,7 @@ requirements and the design review as below.
    * - ``compound_moving``
      - a target on the axis ring turning 0 to 1.6 pi a look, past the aliasing limit, each phase step against the turn expected from the echo's band, and the output peak within 0.85 to 1.1 of look 0 where the envelope walks three samples or less
    * - ``compound_walk_limit``
-     - the point target and bench of ``make compound`` moving away with M = 4, 8 and 16 so that the envelope walks over the line by the 1 dB limit of the axial motion table, then by twice that walk. The output peak near the target, fitted through three cells, must lie within 1.05 dB of M times the peak of look 0 from the model at the limit and more than 1 dB below it at twice the walk
+     - the point target and bench of ``make compound`` moving away with M = 4, 8 and 16 so that the envelope walks over the line by the peak limit for 1 dB of the axial motion table, then by twice that walk. The output peak near the target, fitted through three cells, must lie within 1.05 dB of M times the peak of look 0 from the model at the limit and more than 1 dB below it at twice the walk
    * - ``compound_rotate_off``
      - moving targets with ``ROTATE_OFF``, every output word equal to the plain sum formed in the test from the look pairs, and the phase words still the estimates
    * - ``compound_windows``
@@ -427,7 +427,7 @@ random state of ``SEED``, as the tests do.
    * - ``make sta``
      - lateral -6 dB width and peak sidelobe of point targets at seven depths from 500 to 3,500 samples over 29 lateral offsets out to six nominal beam widths, for an STA line of every ring, a single-zone line and a four-zone line, then the loss of the STA peak when the targets move by W/8 to 2 W between the first and the last firing (W the STA line's own width), and the lines captured with their acquisitions against the float model. The requirements set no figure for them.
    * - ``make compound``
-     - coherent gain of a point target on the axis against the still line of the same M, for M = 2, 4, 8 and 16 with axial motion of 0 to a quarter wavelength a look, rotation on and off, the envelope walk at which the gain falls by 1 and 3 dB, the phase words against the true displacement, the SNR gain of a still target in noise against 10 log10 M, and the loss with lateral probe motion of W/8 to 2 W over the line for 4 and 16 looks, every line against the float model. The requirements set no figure for them.
+     - coherent gain of a point target on the axis against the still line of the same M, for M = 2, 4, 8 and 16 with axial motion of 0 to a quarter wavelength a look, rotation on and off, the envelope walks at which the gain (output energy) and the peak of the target against M times look 0 fall by 1 and 3 dB, the phase words against the true displacement, the SNR gain of a still target in noise against 10 log10 M, and the loss with lateral probe motion of W/8 to 2 W over the line for 4 and 16 looks, every line against the float model. The requirements set no figure for them.
    * - ``make mutants``
      - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived and known rows
    * - ``make gls``

@@ -337,8 +337,8 @@ endtask
 localparam int COMPOUND_WALK_LOOKS[3] = '{4, 16, 8};
 localparam real COMPOUND_WALK_PERIODS[3] = '{0.56, 0.65, 0.62};
 
-// The extra 0.05 dB covers the table's walk rounded to two digits and the
-// error of the peak fit below.
+// The extra 0.05 dB covers the table's walk, interpolated between the sweep
+// points of the figures and rounded to two digits.
 localparam real COMPOUND_WALK_LOSS_DB = 1.05;
 
 // cells on each side of the target searched for the peak

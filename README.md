@@ -139,7 +139,7 @@ target named with it. The targets are the requirements' figures.
 | Compound look timing and latency, 1,000 lines (750 compound, 40 configurations), random stalls and APB traffic, then 8 line-done probes | each documented count, zero variation | T0 26 cycles; 20,225 firings on their timing counts and 5,425 looks at m T, 0 cycles off; first record beat 4 cycles after the first payload word at P + 64, as for RF lines; line done at P + 67 + C + ceil((M - 1) / 2), a crossing refused in its cycle and fired in the next | 18,650 firings and 5,325 looks, 0 cycles off; first payload word at P + 64; line done on its count | `make latency` |
 | Best rate of a compound line, M = 4 and 16, N = 4,096, D = 4, at the shortest never-late PRI (one cycle less is late), 60% random ready | reported | T = 1,125 cycles; M = 4: 5,607 cycles in flight (11.41 kHz); M = 16: 19,113 cycles (3.35 kHz), 0 dropped | T = 2,220 cycles; M = 4: 9,990 cycles (6.41 kHz); M = 16: 36,636 cycles (1.75 kHz), 0 dropped | `make line-rate` |
 | Coherent gain of a compound line against the ideal M, point target on the axis (pulse at 0.15 fs), M = 2 / 4 / 8 / 16 | reported, no figure in the requirements | still lines: phase words 0, output energy that of one float look within 0.0002 dB; rotation on at a quarter wavelength a look: -0.57 / -2.12 / -4.58 / -7.67 dB; rotation off at a sixteenth of a wavelength a look: -0.63 / -3.12 / -11.15 / -17.13 dB; float model error of 122 lines at most -107.0 dBFS RMS | -0.56 / -2.13 / -4.62 / -7.78 dB; rotation off -0.63 / -3.14 / -11.19 / -17.17 dB; at most -107.6 dBFS RMS | `make compound` |
-| Envelope walk (M - 1) 2 v T / (c 64 MHz) at which the rotated sum loses 1 dB, M = 2 / 4 / 8 / 16 | reported, no figure in the requirements | not reached up to the aliasing velocity (0.57 dB there) / 0.91 / 1.04 / 1.11 periods of f0, that is 0.61 / 0.30 / 0.15 of the aliasing velocity c PRF / (4 f0) | not reached (0.56 dB) / 0.91 / 1.04 / 1.11 periods, 0.61 / 0.30 / 0.15 of the aliasing velocity | `make compound` |
+| Envelope walk (M - 1) 2 v T / (c 64 MHz) at which the rotated sum loses 1 dB, M = 2 / 4 / 8 / 16, on the peak of the target (three-cell log fit) against M times look 0 and on the output energy against the still line | reported, no figure in the requirements | peak 0.441 / 0.573 / 0.634 / 0.663 periods of f0, that is 0.88 / 0.38 / 0.18 / 0.088 of the aliasing velocity c PRF / (4 f0); energy not reached up to the aliasing velocity (0.57 dB there) / 0.912 / 1.042 / 1.111 periods, 0.61 / 0.30 / 0.15 of the aliasing velocity | peak 0.435 / 0.562 / 0.620 / 0.651 periods, 0.87 / 0.37 / 0.18 / 0.087 of the aliasing velocity; energy not reached (0.56 dB) / 0.910 / 1.040 / 1.108 periods, 0.61 / 0.30 / 0.15 | `make compound` |
 | Phase words against the true displacement, 0 to a quarter wavelength a look | reported, no figure in the requirements | estimate 0.927 of the phase turn on the axis (aperture mean cosine 0.934), within 0.063 rad of that share up to 3/4 of a quarter wavelength; worst 0.37 rad against the axis at a quarter wavelength | 0.930 (mean cosine 0.939), within 0.077 rad; worst 0.39 rad | `make compound` |
 | SNR gain of a still target in noise, rotation on, 6 lines per M, M = 2 / 4 / 8 / 16 | reported against 10 log10 M | 3.15 / 6.20 / 9.38 / 12.06 dB (ideal 3.01 / 6.02 / 9.03 / 12.04) | 2.95 / 5.91 / 9.13 / 12.15 dB | `make compound` |
 | Loss of a compound line with lateral probe motion during the line, as a shift over the line in units of the receive beam width W | reported, no figure in the requirements | W 7.10 samples; 1 dB at W / 1.85 (M = 4) and W / 1.53 (M = 16), 3 dB at W / 0.99 and W / 0.80 | W 7.53 samples; 1 dB at W / 1.88 and W / 1.55, 3 dB at W / 0.99 and W / 0.81 | `make compound` |
