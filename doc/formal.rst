@@ -15,9 +15,9 @@ assertion of one expression for the proof (under ``FORMAL``), and as a
 concurrent assertion (``ALB_ASSERT``) for simulation, where a bind file
 attaches it to the unit inside its own testbench.
 
-The proofs are listed below with the results of ``make formal`` on release
-1.4 for the fifo and commit proofs and on release 1.5, with the compound
-properties, for the packer and scan proofs. An unbounded result holds for every reachable state. A bounded result
+The proofs are listed below with the results of ``make formal`` on the final
+RTL of release 1.5, with the compound properties in the packer and scan
+proofs. An unbounded result holds for every reachable state. A bounded result
 holds for the stated number of cycles after reset. The depth of a k-induction
 task is the length of its induction step, and PDR needs none.
 
@@ -368,7 +368,10 @@ after the tool settings. Results go to ``build/formal``. On release 1.4
 47 minutes, and every task passed. On release 1.5 the packer and scan proofs
 (``make formal FORMAL_PROOFS="packer scan"``) ran their 8 proof tasks and 3
 cover tasks in 6 minutes, and every task passed, as did ``make formal-sim``
-for both proofs in both builds. The packer proof was run again on its own
+for both proofs in both builds. On the merged RTL of release 1.5
+``make formal`` ran all 16 tasks in about 10 minutes on a shared machine,
+and every task passed, as did ``make formal-sim`` for every proof in both
+builds. The packer proof was run again on its own
 (``make formal FORMAL_PROOFS=packer``) after its ``done`` tasks were made to
 keep their assertions, and its times above are from that run.
 
