@@ -1235,7 +1235,11 @@ module tb_model_selftest
       '{12345, -54321}
   };
 
-  // angle of P against atan2, in units of 2 pi / 65,536, within one unit around the circle
+  // Angle of P against atan2, in units of 2 pi / 65,536. The steps round the
+  // table and the final angle, so theta strays just past one unit (1.16 units
+  // at most over six million random estimates of a separate model of the
+  // steps). The hand-worked values of compound_arithmetic check the steps bit
+  // for bit.
   function automatic bit angle_near(int seen, longint re, longint im);
     real pi = 3.14159265358979323846;
     real ideal = $atan2(real'(im), real'(re)) * 65536.0 / (2.0 * pi);
@@ -1244,7 +1248,7 @@ module tb_model_selftest
     error = real'(seen) - ideal;
     if (error > 32768.0) error -= 65536.0;
     if (error < -32768.0) error += 65536.0;
-    return error <= 1.0 && error >= -1.0;
+    return error <= 1.5 && error >= -1.5;
   endfunction
 
   task automatic compound_arithmetic();

@@ -1162,7 +1162,10 @@ task automatic test_compound_random();
   for (int i = 0; i < sets; i++) begin
     int samples = random_samples(64, ($urandom_range(3) == 0) ? 1024 : 320);
     int decim = $urandom_range(DECIM_8, DECIM_4);
-    int looks = (i == 0) ? MEMBERS_MAX : $urandom_range(MEMBERS_MAX, 2);
+    // The first two sets take 16 looks and 9 to 15, so both builds cover the
+    // upper look counts whatever the seed
+    int looks = (i == 0) ? MEMBERS_MAX :
+        (i == 1) ? $urandom_range(MEMBERS_MAX - 1, 9) : $urandom_range(MEMBERS_MAX, 2);
     int zone_count = $urandom_range(ZONES, 1);
     int window_start, window_end;
     int mask;
