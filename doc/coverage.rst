@@ -81,12 +81,11 @@ The runs of the CI run of this revision on a clean clone are listed below.
    ================================= ====== ====== ====== ======
    Unit testbenches (15)             LARGE  15     15     0
    Unit testbenches (15)             SMALL  15     15     0
-   Top-level tests (100)             LARGE  100    99     1
-   Top-level tests (100)             SMALL  100    99     1
+   Top-level tests (118)             LARGE  118    118    0
+   Top-level tests (118)             SMALL  118    118    0
    ================================= ====== ====== ====== ======
 
-Every run passed but ``sta_reset_encoder`` in each build, a known failure
-(Alaotra-BF Known Issues, section 1), whose points count as any run's. The
+Every run passed. The
 unit testbenches include ``tb_model_selftest``, which runs no RTL and adds no
 point.
 
@@ -96,22 +95,22 @@ other builds kept the load average between 20 and 40 they took 19 to 35
 minutes, and one of them ran past the 3,000 s limit of ``COMPILE_TIMEOUT``.
 The limit of both targets is therefore 4,800 s. For release 1.4 both builds
 took about 75 minutes with ``JOBS=3``, at a load average between 24 and 41,
-and the 192 runs then took 20 minutes. In the CI run that measured the
-figures below, on a clean clone of this revision with little other work, both
-builds took 32 minutes side by side, and the 230 runs took 8 minutes.
+and the 192 runs then took 20 minutes. In the CI run of release 1.5 that
+measured the figures below, on a clean clone with nothing else running on an
+8-core machine, both builds took 18 minutes side by side, and the 266 runs
+took 3 minutes after them.
 
 4. Figures
 ==========
 
 The figures per unit folder and in total are listed below. They were
-measured on release 1.4 by ``make coverage`` with ``SEED=1`` in both builds,
-over the Verilator runs of ``make test SIMS=verilator JOBS=3`` (``COV_RUNS``
-set to the test target's ``verilator`` folder, as in CI), with the exclusions
-of section 5. Both targets were run on a working copy of this revision, not
-in a CI run, with 81 top-level tests in each build. The CI run of section 3,
-with 100, gave the same figures for every unit and build and hit all 236
-cover points, and the hit counts of section 6 are those of the working copy.
-The 90 % limit is checked on every CI run.
+measured on release 1.5 by ``make coverage`` over the Verilator runs of the
+CI run of section 3 (``COV_RUNS`` set to the test target's ``verilator``
+folder, as in CI), with the exclusions of section 5. The exclusions were
+brought up to date after that run, because the release moved four excluded
+lines and added three points that Verilator does not count or no input
+reaches, and the report was made again from the same runs. All 284 cover
+points were hit. The 90 % limit is checked on every CI run.
 
 .. table:: Coverage
 
@@ -123,17 +122,17 @@ The 90 % limit is checked on every CI run.
    common     12 / 12 (100.0 %)         20 / 20 (100.0 %)         ``coverage``
    comp       83 / 83 (100.0 %)         28 / 28 (100.0 %)         ``coverage``
    delay      79 / 79 (100.0 %)         41 / 41 (100.0 %)         ``coverage``
-   doppler    103 / 103 (100.0 %)       50 / 50 (100.0 %)         ``coverage``
+   doppler    245 / 245 (100.0 %)       170 / 170 (100.0 %)       ``coverage``
    fir        38 / 38 (100.0 %)         12 / 12 (100.0 %)         ``coverage``
    focus      99 / 99 (100.0 %)         67 / 67 (100.0 %)         ``coverage``
    ingest     55 / 55 (100.0 %)         34 / 34 (100.0 %)         ``coverage``
-   iq         108 / 114 (94.7 %)        66 / 66 (100.0 %)         ``coverage``
-   packer     36 / 36 (100.0 %)         50 / 50 (100.0 %)         ``coverage``
-   regfile    194 / 194 (100.0 %)       182 / 182 (100.0 %)       ``coverage``
+   iq         114 / 114 (100.0 %)       66 / 66 (100.0 %)         ``coverage``
+   packer     39 / 39 (100.0 %)         56 / 56 (100.0 %)         ``coverage``
+   regfile    203 / 203 (100.0 %)       186 / 186 (100.0 %)       ``coverage``
    scan       66 / 66 (100.0 %)         139 / 140 (99.3 %)        ``coverage``
    top        6 / 6 (100.0 %)           0 / 0                     ``coverage``
-   tx         33 / 36 (91.7 %)          46 / 46 (100.0 %)         ``coverage``
-   total      1009 / 1018 (99.1 %)      779 / 780 (99.9 %)        ``coverage``
+   tx         37 / 37 (100.0 %)         48 / 48 (100.0 %)         ``coverage``
+   total      1173 / 1173 (100.0 %)     911 / 912 (99.9 %)        ``coverage``
    ========== ========================= ========================= ================
 
 The figures of each build alone are listed below.
@@ -143,8 +142,8 @@ The figures of each build alone are listed below.
    ========== ========================= ========================= ================
    Build      Lines reached             Branches reached          Target
    ========== ========================= ========================= ================
-   LARGE      1003 / 1012 (99.1 %)      769 / 772 (99.6 %)        ``coverage``
-   SMALL      1007 / 1016 (99.1 %)      777 / 778 (99.9 %)        ``coverage``
+   LARGE      1167 / 1167 (100.0 %)     901 / 904 (99.7 %)        ``coverage``
+   SMALL      1171 / 1171 (100.0 %)     909 / 910 (99.9 %)        ``coverage``
    ========== ========================= ========================= ================
 
 The large build alone misses two branch points that the small build
@@ -155,15 +154,16 @@ number of samples per clock.
 
 The unit ``top`` is ``rtl/alb_top.sv`` and ``common`` holds the RAM and
 synchronizer wrappers. The package files carry no point. The exclusions of
-section 5 remove 55 points. The nine line points not reached in the figures
-above are the case arms of the two functions of ``alb_iq_decim`` that give the
+section 5 remove 58 points. In release 1.4 nine line points were not
+reached, the case arms of the two functions of ``alb_iq_decim`` that give the
 slot and flush counts of each decimation factor and the case arms of the
 chip-sign function of ``alb_tx_gen``. Each of these arms held only a
 ``return``, which Verilator does not count (section 5). The arms now assign a
-result that the function returns at its end, and in the Verilator runs of
-``tb_iq`` and ``tb_tx`` every one of them is reached in both builds. The
+result that the function returns at its end, as does the angle table of the
+compound CORDIC, and every one of them is reached in both builds. The
 one branch point not reached is the hold at 2\ :sup:`24` - 1 of the cycle
-count that times the members of an ensemble (line 332 of ``alb_scan_seq``),
+count that times the members of an ensemble or the looks of a compound line
+(line 334 of ``alb_scan_seq``),
 which a line reaches only after 0.26 s in flight, far longer than any test
 runs. The macro path of the RAM
 wrappers is reached only by the RAM unit testbench, which maps the arrays to
@@ -181,23 +181,25 @@ The exclusions are listed below.
 
 .. table:: Exclusions
 
-   ===================================== ======== ======= ==========================================================
-   File                                  Lines    Points  Reason
-   ===================================== ======== ======= ==========================================================
-   ``rtl/common/alb_ram_1p.sv``          37-74    22      macro table and tiling search, evaluated only for localparams
-   ``rtl/common/alb_ram_2p.sv``          38-66    13      macro table and tiling search, evaluated only for localparams
-   ``rtl/iq/alb_iq_fir.sv``              47-62    8       tap map and factor decode, evaluated only for localparams
-   ``rtl/iq/alb_iq_mixer.sv``            138-144  2       quarter-wave table, evaluated only for a localparam
-   ``rtl/delay/alb_delay_mem.sv``        436      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
-   ``rtl/ingest/alb_adc_ingest.sv``      189      1       default of a three-state enum, the fourth encoding is never assigned
-   ``rtl/regfile/alb_regfile_commit.sv`` 372      1       default of a four-state enum in two bits
-   ``rtl/regfile/alb_regfile_decode.sv`` 327      1       ring field default, address bits 1:0 are always zero
-   ``rtl/regfile/alb_regfile_tables.sv`` 200      1       ring field default, address bits 1:0 are always zero
-   ``rtl/focus/alb_focus_root.sv``       100      1       implicit ``else`` of the stage guard, one digit per stage
-   ``rtl/apod/alb_apod_sum.sv``          253      1       upper saturation of the ring sum, unreachable
-   ``rtl/apod/alb_apod_sum.sv``          255      1       lower saturation of the ring sum, unreachable
-   ``rtl/iq/alb_iq_demod.sv``            166-167  2       clipping arms of ``sat18``, not counted by Verilator
-   ===================================== ======== ======= ==========================================================
+   ======================================= ======== ======= ==========================================================
+   File                                    Lines    Points  Reason
+   ======================================= ======== ======= ==========================================================
+   ``rtl/common/alb_ram_1p.sv``            37-74    22      macro table and tiling search, evaluated only for localparams
+   ``rtl/common/alb_ram_2p.sv``            38-66    13      macro table and tiling search, evaluated only for localparams
+   ``rtl/iq/alb_iq_fir.sv``                47-62    8       tap map and factor decode, evaluated only for localparams
+   ``rtl/iq/alb_iq_mixer.sv``              138-144  2       quarter-wave table, evaluated only for a localparam
+   ``rtl/delay/alb_delay_mem.sv``          436      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
+   ``rtl/ingest/alb_adc_ingest.sv``        189      1       default of a three-state enum, the fourth encoding is never assigned
+   ``rtl/regfile/alb_regfile_commit.sv``   393      1       default of a four-state enum in two bits
+   ``rtl/regfile/alb_regfile_decode.sv``   336      1       ring field default, address bits 1:0 are always zero
+   ``rtl/regfile/alb_regfile_tables.sv``   206      1       ring field default, address bits 1:0 are always zero
+   ``rtl/doppler/alb_compound_cordic.sv``  122      1       default of a thirteen-step enum in four bits
+   ``rtl/focus/alb_focus_root.sv``         100      1       implicit ``else`` of the stage guard, one digit per stage
+   ``rtl/apod/alb_apod_sum.sv``            253      1       upper saturation of the ring sum, unreachable
+   ``rtl/apod/alb_apod_sum.sv``            255      1       lower saturation of the ring sum, unreachable
+   ``rtl/iq/alb_iq_demod.sv``              166-167  2       clipping arms of ``sat18``, not counted by Verilator
+   ``rtl/doppler/alb_compound_flush.sv``   114-115  2       clipping arms of ``sat18``, not counted by Verilator
+   ======================================= ======== ======= ==========================================================
 
 The saturation limits of ``alb_apod_sum`` stay in the RTL as part of the
 rounding rule. With FIR data from -32768 to 32767 and weights up to 32768,
@@ -219,9 +221,10 @@ past both limits, shows the clipped values at the output and a count of 0 on
 both arms. A second reduced case drives one ``case`` statement through every
 arm in two functions. The arms that return count 0, and the same arms written
 as assignments to a result count every call. The two arms of ``sat18`` in
-``alb_iq_demod`` are excluded. Their
+``alb_iq_demod`` and in ``alb_compound_flush`` are excluded. Their
 behavior is checked by ``tb_iq``, which clips 19 IQ lines in each build and
-compares every sample with its model.
+compares every sample with its model, and by ``tb_doppler``, which saturates
+compound outputs at both limits against its model.
 
 The root of ``alb_focus_root`` takes one digit per stage (``DIGITS_PER_STAGE``
 is 1), so the guard at line 100 holds on every stage and its implicit ``else``
@@ -325,9 +328,11 @@ counts from the coverage data.
 6.3 Results
 -----------
 
-Every one of the 236 cover points is hit in each build that has it, and none
-is waived. The counts below were read from the report of section 4, on
-release 1.4. They
+Every one of the 284 cover points is hit in each build that has it, and none
+is waived. The counts below were read from the report of release 1.4 and
+list its 236 points. The 48 points that release 1.5 added, most of them for
+compound lines, are counted in the report of ``make coverage`` and were
+all hit in the CI run of section 3. The counts of the table
 are summed over the runs of each build, and ``-`` marks a point that the
 build does not have.
 

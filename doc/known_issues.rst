@@ -67,5 +67,3 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - Off-axis rings see only the share cos theta of an axial motion, so ``make compound`` measures the phase words at 0.927 (large build) and 0.930 (small build) of the phase turn of a target seen from the axis. The rotation applies the phase that the beam itself shows, so the sum is not affected, but a host that reads the phase words as an axial displacement must apply the aperture's mean cosine, as for Doppler lines.
    * - The full-scale corners of compound lines are reached only below the top level
      - The IQ filter passes about half the amplitude of a tone, so no echo reaches pairs of -2\ :sup:`17` at the Doppler processor. The top-level test ``compound_full_scale`` reaches pairs of about 0.48 of full scale (large build) and 0.3 (small build), and ``compound_dr51`` an estimate of about 2\ :sup:`43.7` and 2\ :sup:`42.3` against the bound of 2\ :sup:`45`. The exact corners of the design review (every pair at -2\ :sup:`17` over 1,024 cells, and sixteen full-scale looks at a phase of pi / 4 with h = 5) are checked in the Doppler processor unit test and the model self-test.
-   * - CI runs past half an hour
-     - ``.ci/run`` took 42 minutes on a clean clone of this revision on an 8-core machine with little other work. ``make test`` took 39 of them, 32 in its two top-level Verilator builds, which run side by side, and 8 in the 200 top-level Verilator runs after them. A run of the revision before the STA reset, scan and data tests took 113 minutes while six other simulation jobs shared the machine, close to the two-hour limit of a CI run.

@@ -144,7 +144,7 @@ target named with it. The targets are the requirements' figures.
 | SNR gain of a still target in noise, rotation on, 6 lines per M, M = 2 / 4 / 8 / 16 | reported against 10 log10 M | 3.15 / 6.20 / 9.38 / 12.06 dB (ideal 3.01 / 6.02 / 9.03 / 12.04) | 2.95 / 5.91 / 9.13 / 12.15 dB | `make compound` |
 | Loss of a compound line with lateral probe motion during the line, as a shift over the line in units of the receive beam width W | reported, no figure in the requirements | W 7.10 samples; 1 dB at W / 1.85 (M = 4) and W / 1.53 (M = 16), 3 dB at W / 0.99 and W / 0.80 | W 7.53 samples; 1 dB at W / 1.88 and W / 1.55, 3 dB at W / 0.99 and W / 0.81 | `make compound` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 88 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor), 16 on the lines of the STA revision and 15 on the lines of release 1.5 (8 in the Doppler processor); 83 killed, 2 waived and proved equivalent, 3 more survivors proved equivalent beyond the waivers (rows 62, 64 and 83, a known issue) | | `make mutants`, `make mutant-proofs` |
-| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,009 of 1,018 line points (99.1%) and 779 of 780 branch points (99.9%) after 13 exclusions, 236 cover points and bins all hit in each build that has them | | `make coverage` |
+| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,173 of 1,173 line points (100.0%) and 911 of 912 branch points (99.9%) after 15 exclusions, 284 cover points and bins all hit in each build that has them | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,194,425 cells, 21.42 mm2 with SRAM macros, worst setup slack +0.98 ns (compare stage of the two-way law) | 556,124 cells, 12.74 mm2, worst setup slack +0.89 ns (compare stage of the two-way law) | `make synth` |
 | Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.29 ns (sequencer), worst hold +0.06 ns (Doppler processor) | 13 of 13 units pass, worst setup +0.95 ns (sequencer), worst hold +0.05 ns (Doppler processor) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 13 of 13 equal, every x of the reference kept free | 13 of 13 equal, every x kept free | `make equiv` |
@@ -183,10 +183,11 @@ The repository holds the folders below.
 ## 6. Use
 
 `make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
-`make mutants` and `make coverage` are what CI runs through `.ci/run` (42
-minutes on a clean clone on an 8-core machine with little other work, 39
-minutes of them in `make test` and its two top-level Verilator builds), which
-installs what they need. Every test starts from a random state drawn from
+`make mutants` and `make coverage` are what CI runs through `.ci/run` (23
+minutes on a clean clone with an empty home folder on an 8-core machine with
+nothing else running, 21 minutes of them in `make test` and its two top-level
+Verilator builds, which took 18 minutes side by side), which installs what
+they need. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
