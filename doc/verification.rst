@@ -84,10 +84,11 @@ coverage counters, in ``build/verilator``, and every Verilator run of ``make
 test`` writes its coverage data, which CI measures (``COV_RUNS``) instead of
 running the tests again. Verilator's lifetime optimizations are skipped, and
 files that hold coroutines are compiled without optimization. In a CI run of
-this revision on a clean clone, the whole run took 42 minutes on the 8-core
-machine with little other work, and the longest lane was ``make test`` (2,362
-s, with 522 runs passed and the 4 runs of ``sta_reset_encoder`` failing as
-known failures) followed by ``make coverage`` (151 s).
+release 1.5 on a clean clone with an empty home folder, the whole run took
+1,365 s on the 8-core machine with nothing else running, and the longest lane
+was ``make test`` (1,279 s, with 604 runs passed, none failed and no known
+failure) followed by ``make coverage`` (82 s). The lane of ``make formal``
+took 521 s and that of ``make mutants`` 207 s.
 
 A new line mode must leave the older modes as they were. ``make
 release-compare`` runs every short top-level test of an older release
