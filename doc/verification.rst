@@ -87,8 +87,8 @@ files that hold coroutines are compiled without optimization. In a CI run of
 release 1.5 on a clean clone with an empty home folder, the whole run took
 1,365 s on the 8-core machine with nothing else running, and the longest lane
 was ``make test`` (1,279 s, with 604 runs passed, none failed and no known
-failure) followed by ``make coverage`` (82 s). The lane of ``make formal``
-took 521 s and that of ``make mutants`` 207 s.
+failure) followed by ``make coverage`` (82 s). ``make formal``
+took 521 s and ``make mutants`` 207 s.
 
 A new line mode must leave the older modes as they were. ``make
 release-compare`` runs every short top-level test of an older release
