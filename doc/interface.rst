@@ -17,7 +17,8 @@ firings as an ensemble and carries autocorrelations per depth cell instead
 of a transmit mask and focuses every firing with its two-way law
 (section 4.18). A compound line fires several looks, estimates
 the phase drift between them and sums them coherently after rotating each
-onto the first (section 4.19).
+onto the first (section 4.19). A B-mode line detects each IQ pair, applies a
+depth gain and log compression and carries one byte per pair (section 4.20).
 
 Two builds share one RTL and are selected by the top-level parameter
 ``BUILD``. No other build exists, and an elaboration check refuses any other
@@ -761,7 +762,7 @@ done follows the last output word of the last firing by the counts of
 section 9. The whole line is one line in flight (section 4.2), so crossings
 during it are refused and counted. For example, an RF line of 4,096 samples
 with every ring transmitting, ``rx_origin`` 0 and no dead time has its line
-done in cycle D + 9,008 in the large build and D + 11,108 in the small build,
+done in cycle D + 9,024 in the large build and D + 11,124 in the small build,
 so such lines run at 7.1 kHz and 5.8 kHz at most. ``make line-rate`` measures
 the best rate of this line.
 
@@ -936,10 +937,10 @@ A record of 2,063 words is 581 beats and fits the output FIFO.
 
 **Timing.** Let P be the cycle in which the last IQ pair of the last look
 reaches the processor. Cell c of the flush reaches the line packer in cycle
-P + 64 + c, both of its words in the one cycle, and the phase words follow two
-a cycle, Theta\ :sub:`2j+1` and Theta\ :sub:`2j+2` in cycle P + 64 + C + j
+P + 80 + c, both of its words in the one cycle, and the phase words follow two
+a cycle, Theta\ :sub:`2j+1` and Theta\ :sub:`2j+2` in cycle P + 80 + C + j
 (Theta\ :sub:`M-1` alone in the last cycle when M is even). Line done follows
-by the count of section 9, in cycle P + 67 + C + ceil((M - 1) / 2). A compound
+by the count of section 9, in cycle P + 83 + C + ceil((M - 1) / 2). A compound
 line of N = 4,096 samples, D = 4 and M = 4 in the large build, with a PRI of
 1,125 cycles that is never late, lasts about 5,600 cycles and runs at about
 11 kHz at most.
@@ -998,6 +999,121 @@ bit 16 and ``COMPOUND`` reset to 0, so the reset set fires no compound line.
 A reset during a compound line, its flush included, ends it without a record
 (section 3).
 
+4.20 B-mode line
+----------------
+
+A line with ``LINE_MODE.BMODE`` set is a B-mode line. It is an IQ line whose
+pairs are detected on chip: the B-mode detector takes the power of each pair,
+its logarithm, adds a gain that depends on depth and maps the result to one
+byte. The record then carries one byte per pair instead of two 18-bit words,
+so an IQ line of 4,096 samples at D = 2 shrinks from 1,152 to 256 payload
+beats and the probe's link to its host can carry full-rate lines. BMODE
+combines with zones, coded, paired and inverted zones, STA lines and compound
+lines, but not with Doppler lines. Lines without the flag keep their samples,
+and every line, with or without the flag, passes the detector's stages with
+the same latency (section 9).
+
+The detector is set by the fields below.
+
+.. table:: B-mode parameters
+
+   ============== ======================== ================================================
+   Symbol         Field                    Range
+   ============== ======================== ================================================
+   A              ``BMODE.SLOPE``          0 .. 4,095, unsigned
+   F              ``BMODE.FLOOR``          0 .. 65,535, unsigned
+   g\ :sub:`j`    ``GAIN[j]``              -32,768 .. 32,767, j = 0 .. 32
+   ============== ======================== ================================================
+
+**Pairs and depth.** Let (I\ :sub:`c`, Q\ :sub:`c`) be pair c of the line,
+c = 0 .. C - 1 with C = N / D, as section 4.10 gives it, or out(c) of
+section 4.19 on a compound line. Pair c lies at depth k = c D samples.
+
+**Power.** p = I\ :sub:`c`\ :sup:`2` + Q\ :sub:`c`\ :sup:`2`, exactly. p lies
+in 0 .. 2\ :sup:`35`, and 2\ :sup:`35` is reached only at
+I = Q = -131,072.
+
+**Logarithm.** For p >= 1 the detector computes lambda, an approximation of
+1024 log2 p in integer units, by the steps below. Section 4.21 gives the
+table T.
+
+1. e is the position of the leading one of p, 0 .. 35.
+2. x = p << (35 - e), a 36-bit value with bit 35 set.
+3. s = x[34:30] and t = x[29:20], so s selects one of 32 segments of the
+   mantissa and t is the position inside it.
+4. lambda = 1024 e + T[s] + (((T[s + 1] - T[s]) t + 512) >> 10).
+
+lambda lies in 0 .. 35,840, is never more than one unit from
+round(1024 log2 p) for any p from 1 to 2\ :sup:`35`, and never more than
+1.11 units from 1024 log2 p. One decibel of power is 340.2 units.
+
+**Depth gain.** With j = k >> 7 and r = k mod 128,
+
+   G = g\ :sub:`j` + (((g\ :sub:`j+1` - g\ :sub:`j`) r + 64) >> 7),
+
+where >> is an arithmetic shift to the right. Since k < 4,096, j lies in
+0 .. 31, and the gain is interpolated linearly between the table points at
+depths 128 j and 128 (j + 1). The last pair of every line has j = 31 and uses
+g\ :sub:`32`. G lies between g\ :sub:`j` and g\ :sub:`j+1`, and the table
+spans about plus and minus 96 dB.
+
+**Byte.** With v = lambda + G - F, which lies in -98,303 .. 68,607,
+
+   byte = clamp( (A v + 2\ :sup:`15`) >> 16, 0, 255 ),
+
+and byte = 0 when p = 0. The product A v is exact and fits 30 bits signed. A
+clamp at 0 or at 255 is normal operation and sets no flag. The displayed
+range is 255 x 2\ :sup:`16` / A units, 60 dB at A = 818 and 12 dB at
+A = 4,095, and F sets the level that maps to byte 0. Against the real
+mapping clamp((A (1024 log2 p + G\ :sub:`real` - F)) / 2\ :sup:`16`), with
+G\ :sub:`real` the exact linear interpolation of the gain table, a byte is off
+by at most 0.5 + 1.61 A / 2\ :sup:`16`, which is below one LSB for every legal
+setting.
+
+**Record.** Header beat 0 bit 13 marks a B-mode line, in line and drop records
+alike, and the payload word count field gives the payload size in bytes. The
+payload is a byte stream: byte i occupies stream bits 8 i to 8 i + 7, so
+payload beat b carries bytes 8 b to 8 b + 7, and the last payload beat is
+padded with zeros. Byte c is the byte of pair c, for c = 0 .. C - 1. A
+compound B-mode record follows its C bytes with the M - 1 phase words
+Theta\ :sub:`1` .. Theta\ :sub:`M-1` of section 4.19, each as two bytes, low
+byte first, so it carries C + 2 (M - 1) bytes. The header fields of a
+compound or STA line (section 5.1) and the trailer are those of the same line
+without the flag, and the trailer's saturation flag still reports a
+saturation of the 18-bit chain before the detector. A B-mode record of
+N = 4,096 samples at D = 2 is 2,048 bytes, 256 payload beats.
+
+**Timing.** The bytes of a line leave the detector in the cycles in which the
+words of the same line without the flag would leave it, one byte per pair,
+and the two bytes of each phase word in the cycle of that word. Every count of
+section 9 therefore holds for B-mode lines as it does for IQ lines.
+
+**Errors and reset.** A B-mode line adds no error bit. A commit that breaks
+its rules is refused under the BMODE cause (section 7.3). ``LINE_MODE`` bit 20,
+``BMODE`` and every ``GAIN`` entry reset to 0, so the reset set fires no
+B-mode line. A reset during a B-mode line ends it without a record
+(section 3).
+
+4.21 Logarithm table
+--------------------
+
+The table holds T[i] = round(1024 log2(1 + i / 32)) for i = 0 .. 32. It is a
+constant of the design and is listed below.
+
+.. table:: Logarithm table
+
+   ==== ====== ==== ====== ==== ====== ==== ====== ==== ======
+   i    T      i    T      i    T      i    T      i    T
+   ==== ====== ==== ====== ==== ====== ==== ====== ==== ======
+   0    0      7    292    14   536    21   745    28   929
+   1    45     8    330    15   568    22   773    29   953
+   2    90     9    366    16   599    23   800    30   977
+   3    132    10   402    17   629    24   827    31   1001
+   4    174    11   436    18   659    25   853    32   1024
+   5    214    12   470    19   689    26   879
+   6    254    13   504    20   717    27   904
+   ==== ====== ==== ====== ==== ====== ==== ====== ==== ======
+
 5. Records
 ==========
 
@@ -1024,7 +1140,8 @@ The header and trailer fields are listed below. Unlisted bits are 0.
    0      7       compound line (section 4.19)
    0      11:8    zone mask of the line
    0      12      direction of the crossing, 1 reverse
-   0      31:16   payload word count (N in RF mode, 2 N / D in IQ mode, 4 C / G for a Doppler line, 2 C + M - 1 for a compound line)
+   0      13      B-mode line (section 4.20)
+   0      31:16   payload word count (N in RF mode, 2 N / D in IQ mode, 4 C / G for a Doppler line, 2 C + M - 1 for a compound line), or payload byte count of a B-mode line (C, or C + 2 (M - 1) for a compound B-mode line)
    0      63:32   line number
    1      23:0    encoder position of the crossing (the scan entry value)
    1      31:24   sign extension of the position, the transmit mask of an STA line, or M of a compound line
@@ -1261,6 +1378,7 @@ that fails.
    DOPPLER      ``LINE_MODE.DOPPLER`` is set and the mode is RF, or D = 2, or C = N / D > 512, or C is not a multiple of G, or M < K + 2, or M > 16 (with decimation code 3 the MODE cause applies and the rules on C are not checked)
    STA          ``LINE_MODE.STA`` is set and ``LINE_STA.MASK`` is 0, or ``LINE_ZONE_MASK`` has other than one bit set, or a zone of the mask has ``CODE.CODED``, ``CODE.PAIR`` or ``CODE.INVERT`` set, or ``LINE_MODE.DOPPLER`` is set
    COMPOUND     ``LINE_MODE.COMPOUND`` is set and the mode is RF, or D = 2, or M < 2, or M > 16, or W\ :sub:`1` <= W\ :sub:`0`, or W\ :sub:`1` > C = N / D, or h > 5, or ``LINE_MODE.DOPPLER`` or ``LINE_MODE.STA`` is set (with decimation code 3 the MODE cause applies and the rule on C is not checked)
+   BMODE        ``LINE_MODE.BMODE`` is set and the mode is RF, or ``LINE_MODE.DOPPLER`` is set
    ============ ====================================================================================
 
 8. Registers
@@ -1314,7 +1432,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    Offset     Name                Access Fields
    ========== =================== ====== ============================================================
    0x0000     ID                  RO     0x414C4246
-   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.5)
+   0x0004     BUILD               RO     3:0 rings, 7:4 SPC, 23:20 major and 19:16 minor version (1.6)
    0x0008     CTRL                RW     0 SCAN_ENABLE, 1 INDEX_PRESET, 2 TP_ENABLE
    0x000C     CMD                 WO     0 COMMIT, 1 ENC_PRESET
    0x0010     STATUS              RO     0 BUSY, 1 ARMED, 2 REFILL, 3 IN_FLIGHT, 4 SCAN_ARMED, 5 REVERSE
@@ -1323,7 +1441,8 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
                                          9 FOCUS, 10 PRI_LATE
    0x0018     IRQ_ENABLE          RW     10:0, one bit for each ERROR bit
    0x001C     CONFIG_CAUSE        RO     0 EMPTY_MASK, 1 ZONE_ORDER, 2 OVERLAP, 3 LENGTH, 4 MODE,
-                                         5 SCAN, 6 GEOMETRY, 7 CODE, 8 DOPPLER, 9 STA, 10 COMPOUND
+                                         5 SCAN, 6 GEOMETRY, 7 CODE, 8 DOPPLER, 9 STA, 10 COMPOUND,
+                                         11 BMODE
    0x0020     ENC_POSITION        RO     31:0 count, sign-extended
    0x0024     ENC_PRESET          RW     23:0
    0x0028     ENC_INDEX_POSITION  RO     31:0 count at the last index edge, sign-extended
@@ -1339,7 +1458,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0054     CNT_CLEAR           WO     0 FIRED, 1 REFUSED, 2 DROPPED, 3 OVERRANGE, 4 ILLEGAL, 5 TP
    0x0060+4r  TP_ERRORS[r]        RO     15:0
    0x0100     LINE_SAMPLES        SH     12:0 N
-   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8), 8 DOPPLER, 12 STA, 16 COMPOUND
+   0x0104     LINE_MODE           SH     0 mode (1 IQ), 5:4 decimation (0 by 2, 1 by 4, 2 by 8), 8 DOPPLER, 12 STA, 16 COMPOUND, 20 BMODE
    0x0108     LINE_NCO            SH     15:0
    0x010C     LINE_ZONE_MASK      SH     3:0
    0x0110     LINE_MIN_PERIOD     SH     19:0 cycles
@@ -1352,6 +1471,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0138     LINE_STA            SH     7:0 MASK, bit t for ring t of the build, 9:8 SHIFT (h)
    0x013C     COMPOUND            SH     9:0 W0, 26:16 W1, 30:28 SHIFT (h), 31 ROTATE_OFF
    0x0140+4r  DESKEW[r]           SH     4:0 samples
+   0x0160     BMODE               SH     11:0 SLOPE (A), 31:16 FLOOR (F)
    0x0200+16r RING[r].RHO_SQ      SH     23:0
    +0x4       RING[r].SAG         SH     15:0, two's complement
    +0x8       RING[r].JOIN        SH     11:0 join_depth
@@ -1367,6 +1487,7 @@ WO, W1C (write 1 to clear) and SH (shadowed, read returns the shadow).
    0x0400+32p PATTERN[p].LENGTH   SH     6:0, 0 to 64
    +0x10+4w   PATTERN[p].CODE[w]  SH     31:0, code of sample 16 w + i in bits 2 i + 1 : 2 i
    0x0500     CHIP[z][t]          SH     15:0 at 0x0500 + 64 z + 4 t, two's complement
+   0x0600     GAIN[j]             SH     15:0 at 0x0600 + 4 j, j = 0 .. 32, two's complement
    0x1000     FIR[b][p][t]        SH     15:0 at 0x1000 + 4 (128 b + 8 p + t)
    0x2000     SCAN[i]             SH     23:0 at 0x2000 + 4 i, two's complement
    ========== =================== ====== ============================================================
@@ -1428,24 +1549,25 @@ edges of ``clk_i``.
    Compressor lead          output word w at the blender output, coded firing       LARGE 80, SMALL 144
                             against an uncoded firing (256 / SPC + 16)
    IQ pair latency          line word that holds sample m D + 4 D - 1, to pair m    13
-                            at the line packer (at the Doppler processor for a
-                            Doppler or compound line)
+                            at the Doppler processor
    Member spacing           first firing of member 0 of a Doppler or compound       m T
                             line, to the first firing of member m, unless a
                             member is late
    Doppler latency          last IQ pair of output cell q at the Doppler            24
                             processor, to the first payload word of cell q at the
-                            line packer
+                            processor's output
    Next firing              last output word of a firing, to the start of the       ``LINE_DEAD_TIME`` + 1
                             next firing of the line
    RF latency               line word w at the blender output, to word w at the     2
-                            line packer (RF line)
+                            Doppler processor (RF line)
    IQ tail                  last line word at the blender output, to the last IQ    14 + floor((3 D - 1) / SPC)
-                            pair at the line packer (at the Doppler processor for a
-                            Doppler or compound line)
+                            pair at the Doppler processor
    Compound latency         last IQ pair of the last look of a compound line at     64
                             the Doppler processor, to the first payload word at
-                            the line packer
+                            the processor's output
+   Detector latency         payload word at the Doppler processor's output, to      16
+                            that word, or its byte on a B-mode line, at the line
+                            packer (every line)
    Line done                last payload word of a record at the line packer, to    4
                             line done
    ======================== ======================================================= ===================
@@ -1464,14 +1586,20 @@ a Doppler line keeps the counts of its firings, so C\ :sub:`T0` of member m is
 m T cycles after that of member 0 when no member is late (section 4.17). In
 the small build the four words of a Doppler output cell reach the line packer
 two at a time in two consecutive cycles, and in the large build in one.
+A line that is neither a Doppler nor a compound line passes the Doppler
+processor in the cycle in which it arrives, so its words are at the
+processor's output in the cycle they reach it. Every record then passes the
+B-mode detector (section 4.20) with the detector latency, whether its line is
+a B-mode line or not, so no register setting changes the counts below.
 
 Let L be the cycle in which the last output word of a line's last firing
-leaves the blender. Line done then falls in cycle L + 6 for an RF line and in
-cycle L + 18 + floor((3 D - 1) / SPC) for an IQ line. For a Doppler line it
-falls in cycle P + 28 in the large build and P + 29 in the small build, where
+leaves the blender. Line done then falls in cycle L + 22 for an RF line and in
+cycle L + 34 + floor((3 D - 1) / SPC) for an IQ line, B-mode lines included.
+For a Doppler line it
+falls in cycle P + 44 in the large build and P + 45 in the small build, where
 P is the cycle in which the last IQ pair of the last member reaches the Doppler
 processor. For a compound line it falls in cycle
-P + 67 + C + ceil((M - 1) / 2), with P the same cycle for its last look
+P + 83 + C + ceil((M - 1) / 2), with P the same cycle for its last look
 (section 4.19). A line is in flight through the cycle of its line done
 (section 4.2), so a crossing whose step is decided in that cycle is refused,
 and one decided in the next cycle can fire.
@@ -1480,7 +1608,7 @@ and one decided in the next cycle can fire.
 ================
 
 Every register resets to 0 except those below. The FIR coefficients, ring,
-zone, code, chip-filter, pattern and scan tables reset to 0 in both copies.
+zone, code, chip-filter, pattern, gain and scan tables reset to 0 in both copies.
 The reset set is therefore valid, every zone is uncoded and not inverted, and a line fired
 with it transmits nothing. The scan table halves are
 cleared in the 512 cycles after reset, during which ``STATUS.REFILL`` is set and

@@ -273,6 +273,31 @@ package alb_pkg;
   } compound_cfg_t;
 
   // ---------------------------------------------------------------------------
+  // B-mode detection
+  // ---------------------------------------------------------------------------
+  localparam int BMODE_SLOPE_W  = 12;  // A, unsigned
+  localparam int BMODE_FLOOR_W  = 16;  // F, unsigned
+  localparam int GAIN_W         = 16;  // g_j, two's complement
+  localparam int GAIN_POINTS    = 33;  // g_0 .. g_32 at depths 0, 128, .. 4096
+  localparam int GAIN_SEG_SHIFT = 7;   // 128 samples a gain segment
+  localparam int POWER_W        = 36;  // p = I^2 + Q^2, 0 .. 2^35
+  localparam int LOG_W          = 16;  // lambda, 0 .. 35,840
+  localparam int LOG_SEGMENTS   = 32;  // log table segments of the mantissa
+  localparam int LOG_FRAC_W     = 10;  // mantissa bits of the interpolation step
+  localparam int BYTE_W         = 8;
+  localparam int BMODE_BYTES    = 4;   // bytes a cycle into the line packer
+
+  // word at the Doppler processor output to the same word, or its byte, at
+  // the line packer, for every record
+  localparam int BMODE_LATENCY = 16;
+
+  typedef struct packed {
+    logic [BMODE_SLOPE_W-1:0]              slope;
+    logic [BMODE_FLOOR_W-1:0]              floor_level;
+    logic [GAIN_POINTS-1:0][GAIN_W-1:0]    gain;
+  } bmode_cfg_t;
+
+  // ---------------------------------------------------------------------------
   // Stream and records
   // ---------------------------------------------------------------------------
   localparam int AXIS_W      = 64;
@@ -314,6 +339,7 @@ package alb_pkg;
     logic [MAX_RINGS-1:0] sta_mask;
     logic [STA_SHIFT_W-1:0] sta_shift;
     logic                compound;
+    logic                bmode;
   } line_cfg_t;
 
   // ramp_inc is derived at commit, it is no register field
@@ -399,6 +425,7 @@ package alb_pkg;
     logic [MAX_RINGS-1:0]    sta_mask;
     logic                    compound;
     logic [ENSEMBLE_W-1:0]   ensemble;
+    logic                    bmode;
   } line_meta_t;
 
   // member and last_member are set from the blender on, zero before it

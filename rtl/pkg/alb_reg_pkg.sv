@@ -8,7 +8,7 @@ package alb_reg_pkg;
   localparam int APB_DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE      = 32'h414C_4246;
-  localparam int          BLOCK_VERSION = 'h15;
+  localparam int          BLOCK_VERSION = 'h16;
 
   // ---------------------------------------------------------------------------
   // Control, status and counters
@@ -53,6 +53,7 @@ package alb_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LINE_STA        = 16'h0138;
   localparam logic [APB_ADDR_W-1:0] REG_COMPOUND        = 16'h013C;
   localparam logic [APB_ADDR_W-1:0] REG_DESKEW          = 16'h0140;  // + 4 r
+  localparam logic [APB_ADDR_W-1:0] REG_BMODE           = 16'h0160;
 
   // ---------------------------------------------------------------------------
   // Shadowed tables
@@ -61,6 +62,7 @@ package alb_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] TBL_ZONE    = 16'h0300;  // + 64 z
   localparam logic [APB_ADDR_W-1:0] TBL_PATTERN = 16'h0400;  // + 32 p
   localparam logic [APB_ADDR_W-1:0] TBL_CHIP    = 16'h0500;  // + 64 z + 4 t
+  localparam logic [APB_ADDR_W-1:0] TBL_GAIN    = 16'h0600;  // + 4 j, j = 0 .. 32
   localparam logic [APB_ADDR_W-1:0] TBL_FIR     = 16'h1000;  // + 4 (128 bank + 8 phase + tap)
   localparam logic [APB_ADDR_W-1:0] TBL_SCAN    = 16'h2000;  // + 4 i
 
@@ -130,7 +132,8 @@ package alb_reg_pkg;
   localparam int CAUSE_DOPPLER    = 8;
   localparam int CAUSE_STA        = 9;
   localparam int CAUSE_COMPOUND   = 10;
-  localparam int CAUSE_BITS       = 11;
+  localparam int CAUSE_BMODE      = 11;
+  localparam int CAUSE_BITS       = 12;
 
   localparam int CLEAR_FIRED     = 0;
   localparam int CLEAR_REFUSED   = 1;
@@ -151,6 +154,7 @@ package alb_reg_pkg;
   localparam int DOPPLER_BIT  = 8;
   localparam int STA_BIT      = 12;
   localparam int COMPOUND_BIT = 16;
+  localparam int BMODE_BIT    = 20;
 
   localparam int STA_MASK  = 0;  // 7:0, one bit per ring of the build
   localparam int STA_SHIFT = 8;  // 9:8 output shift h
@@ -159,6 +163,9 @@ package alb_reg_pkg;
   localparam int COMPOUND_W1         = 16;  // 26:16 end of the window
   localparam int COMPOUND_SHIFT      = 28;  // 30:28 output shift h
   localparam int COMPOUND_ROTATE_OFF = 31;
+
+  localparam int BMODE_SLOPE = 0;   // 11:0 A
+  localparam int BMODE_FLOOR = 16;  // 31:16 F
 
   localparam int DOPPLER_ENSEMBLE = 0;   // 4:0 M
   localparam int DOPPLER_GATE     = 8;   // 9:8, G = 1 << GATE
