@@ -420,3 +420,47 @@ for four looks. The findings are listed below.
      - minor
      - P is kept in 47 bits, and the specification bounds abs(P) by 2\ :sup:`45`.
      - top-level test ``compound_dr51``, Doppler processor unit test (estimates near 2\ :sup:`45` over 1,024 cells)
+
+10. Findings of the review of B-mode lines
+==========================================
+
+The addition of B-mode detection was reviewed before its design,
+independently of it and with the requirements, the plan and the specification
+of the built block. Cases of ordinary operation, limits, mode changes and
+budgets were worked through. The review confirmed that the power reaches
+2\ :sup:`35` only at I = Q = -131,072, that lambda fits 16 bits and
+lambda + G - F 18 bits signed, that the last cell of every line uses
+g\ :sub:`32` and never indexes past it, that 32 table segments with one
+interpolation step keep lambda within one unit of the rounded logarithm, that
+a phase word loses nothing as two bytes, and that a B-mode record of at most
+2,048 bytes takes about 432 of a line's 2,000 cycles at 60 % ready. The
+findings are listed below.
+
+.. list-table:: Review of B-mode lines
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-52
+     - With a 16-bit slope, A = 65,535, g\ :sub:`j` = 0, g\ :sub:`j+1` = 1 and r = 64, the block's G = (64 + 64) >> 7 = 1 against the exact 0.5. With lambda 1.49 units from the real logarithm the byte was up to 2.5 LSB from the float mapping, so the one-LSB target failed for every A above 2\ :sup:`14` (displayed ranges under 3 dB).
+     - major
+     - A is 12 bits. A byte is then off by at most 0.5 + 1.61 A / 2\ :sup:`16`, 0.6 LSB at the largest A, and the smallest displayed range is 12 dB.
+     - ``make bmode`` (byte error against the float mapping on the block's own pairs over random A, F and gain tables, at most one LSB), top-level test ``bmode_slope`` (A = 4,095 with gain steps of one unit across segments)
+   * - DR-53
+     - The plan's float model used 10 log10 p in place of lambda, 340 times too small. p = 2\ :sup:`16`, A = 818 and G = F = 0 gave 205 in the block and about 1 in the model, so the target failed on every pair.
+     - minor
+     - The float model uses the real 1024 log2 p.
+     - ``make bmode``, hand-worked bytes in the model self-test
+   * - DR-54
+     - The plan let a line without the flag bypass the detector with a shorter latency. In the latency run with commits that toggle BMODE, the first record beat and line done, and so the earliest crossing that is accepted, moved by the difference, so timing depended on a register setting.
+     - minor
+     - Every record passes the detector's 16 stages, so the timing counts grew once and are the same for every line.
+     - ``make latency`` (commits that toggle BMODE between lines, every count on its value, zero variation)
+   * - DR-55
+     - The plan gave an IQ line of 4,096 samples at D = 2 as 2,048 words (576 beats) and 1.2 Gbit/s at 32 kHz. It is 2,048 pairs, 4,096 words (1,152 beats) and 2.4 Gbit/s, so the B-mode record of 256 beats is 4.5 times smaller, not 2.25. The plan also said that pairs arrive at SPC / D per cycle at most, but a compound flush gives one per cycle at every D.
+     - minor
+     - Figures corrected. One lane per pair a cycle still suffices, two in the large build.
+     - record sizes reported by ``make bmode`` and checked in the top-level test ``bmode_decim``
