@@ -26,6 +26,7 @@ the parameters ``NUM_RINGS`` and ``SPC`` of the build.
    Zone blender         alb_zone_blend        4,096-sample line buffer, crossfades, STA sums, line streaming
    IQ demodulator       alb_iq_demod          NCO mixer, decimation by 2, 4 or 8, RF bypass
    Doppler processor    alb_doppler           wall filter, lag-0 and lag-1 sums, range gate, exponent, compound looks
+   B-mode detector      alb_bmode             power, logarithm, depth gain, byte mapping, fixed-latency bypass
    Line packer          alb_line_packer       records, dense packing, output FIFO, drops, AXI4-Stream
    ==================== ===================== ====================================================================
 
@@ -650,3 +651,48 @@ Every beat carries member M - 1, last_member and the beat index as its word
 index. The delay-range and saturation flags of the input pairs are held from
 look 0 on, and the flush adds its own saturation, so the last beat carries the
 OR over every look and the flush.
+
+5.15 B-mode detector
+--------------------
+
+``alb_bmode`` sits between ``alb_doppler`` and ``alb_line_packer``, and every
+word of every record passes it in exactly ``BMODE_LATENCY`` (16) cycles. A line
+without the B-mode flag runs through a word delay line of 15 registers and the
+output register, so its words are unchanged. On a B-mode line the unit counts
+the pairs of the record from the word tag's first flag, gives each pair its
+depth k = c D, and turns it into a byte in one of ``SPC / 2`` lanes
+(``alb_bmode_lane``), so the large build has two lanes and the small build one.
+On a compound B-mode line every word after the first C pairs is a phase word,
+and its two bytes are taken from the delay line at the output. The tag and the
+range and saturation flags take the delay line on every line. The lane
+pipeline is given below, counted from the input pair in cycle t.
+
+.. table:: B-mode lane pipeline
+
+   ========== ======================================= =====================================
+   Cycle      Power and logarithm                     Depth gain
+   ========== ======================================= =====================================
+   t + 1      input pair, pair index                  depth k, segment j and offset r
+   t + 2      partial squares of 10 x 10 bits, p = 0  j and r registered
+   t + 3      I\ :sup:`2` and Q\ :sup:`2`             g\ :sub:`j` and g\ :sub:`j+1`
+   t + 4      p in halves of 18 bits                  g\ :sub:`j+1` - g\ :sub:`j`
+   t + 5      p with the low half's carry             partial products with r
+   t + 6      leading one, e and 35 - e               rounded step, >> 7
+   t + 7      normalising shift, s and t              G
+   t + 8      T[s] and T[s + 1] - T[s]                G - F
+   t + 9      interpolation partial products          held
+   t + 10     rounded interpolation step              held
+   t + 11     lambda                                  held
+   t + 12     v = lambda + G - F                      \
+   t + 13     partial products of A v                 \
+   t + 14     A v + 2\ :sup:`15` cut at bit 16        \
+   t + 15     carry added, clamp, 0 for p = 0         \
+   t + 16     output byte or passed word              \
+   ========== ======================================= =====================================
+
+The two gain points are read from two 32-entry slices of the table, shifted by
+one, so the segment index never passes the end of the table. The slope, floor
+and gain table are read at the stage that needs them, not at the input. This is
+safe because a commit is applied only after line done, which follows the last
+byte of a record. An assertion checks that they stay stable while a pair is in
+the pipeline.
