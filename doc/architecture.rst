@@ -683,11 +683,11 @@ pipeline is given below, counted from the input pair in cycle t.
    t + 9      interpolation partial products          held
    t + 10     rounded interpolation step              held
    t + 11     lambda                                  held
-   t + 12     v = lambda + G - F                      \
-   t + 13     partial products of A v                 \
-   t + 14     A v + 2\ :sup:`15` cut at bit 16        \
-   t + 15     carry added, clamp, 0 for p = 0         \
-   t + 16     output byte or passed word              \
+   t + 12     v = lambda + G - F
+   t + 13     partial products of A v
+   t + 14     A v + 2\ :sup:`15` cut at bit 16
+   t + 15     carry added, clamp, 0 for p = 0
+   t + 16     output byte or passed word
    ========== ======================================= =====================================
 
 The two gain points are read from two 32-entry slices of the table, shifted by
