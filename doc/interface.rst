@@ -1053,8 +1053,8 @@ round(1024 log2 p) for any p from 1 to 2\ :sup:`35`, and never more than
 
 where >> is an arithmetic shift to the right. Since k < 4,096, j lies in
 0 .. 31, and the gain is interpolated linearly between the table points at
-depths 128 j and 128 (j + 1). The last pair of every line has j = 31 and uses
-g\ :sub:`32`. G lies between g\ :sub:`j` and g\ :sub:`j+1`, and the table
+depths 128 j and 128 (j + 1). The last pair of a line of more than 3,968
+samples has j = 31 and uses g\ :sub:`32`, and no pair reads past it. G lies between g\ :sub:`j` and g\ :sub:`j+1`, and the table
 spans about plus and minus 96 dB.
 
 **Byte.** With v = lambda + G - F, which lies in -98,303 .. 68,607,
