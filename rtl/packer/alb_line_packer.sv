@@ -10,34 +10,35 @@ module alb_line_packer
     parameter int NUM_RINGS = 8,
     parameter int SPC       = 4
 ) (
-    input  logic                                    clk_i,
+    input  logic                                      clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a sync use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                    rst_ni,
+    input  logic                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Only the line-first strobe opens a line, the others are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fire_t                                   fire_i,
+    input  fire_t                                     fire_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  line_meta_t                              meta_i,
+    input  line_meta_t                                meta_i,
     // The member index of a word is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  word_tag_t                               in_tag_i,
+    input  word_tag_t                                 in_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [      SPC-1:0][BEAM_W-1:0] in_data_i,
-    input  logic        [          2:0]             in_count_i,
-    input  logic                                    in_range_i,
-    input  logic                                    in_sat_i,
-    input  logic        [NUM_RINGS-1:0]             line_overrange_i,
-    input  logic                                    pri_late_i,
-    output logic        [   AXIS_W-1:0]             m_axis_tdata_o,
-    output logic                                    m_axis_tvalid_o,
-    input  logic                                    m_axis_tready_i,
-    output logic                                    m_axis_tlast_o,
-    output logic                                    credit_o,
-    output logic                                    line_done_o,
-    output logic                                    line_dropped_o,
-    output line_flags_t                             line_flags_o
+    input  logic signed [        SPC-1:0][BEAM_W-1:0] in_data_i,
+    input  logic        [            2:0]             in_count_i,
+    input  logic        [BMODE_BYTES-1:0][BYTE_W-1:0] in_byte_i,
+    input  logic                                      in_range_i,
+    input  logic                                      in_sat_i,
+    input  logic        [  NUM_RINGS-1:0]             line_overrange_i,
+    input  logic                                      pri_late_i,
+    output logic        [     AXIS_W-1:0]             m_axis_tdata_o,
+    output logic                                      m_axis_tvalid_o,
+    input  logic                                      m_axis_tready_i,
+    output logic                                      m_axis_tlast_o,
+    output logic                                      credit_o,
+    output logic                                      line_done_o,
+    output logic                                      line_dropped_o,
+    output line_flags_t                               line_flags_o
 );
 
   // ---------------------------------------------------------------------------
@@ -46,6 +47,7 @@ module alb_line_packer
   localparam int FIFO_BEATS = 2 * FIFO_WORDS;
   localparam int SPACE_W = $clog2(FIFO_BEATS) + 1;
   localparam int BITS_W = $clog2(PAYLOAD_W * LINE_MAX + AXIS_W);
+  localparam int BYTE_SHIFT = $clog2(BYTE_W);
   localparam int BEAT_SHIFT = $clog2(AXIS_W);
   localparam int COUNT_W = 3;
   localparam int SHIFT_W = 3;
@@ -56,6 +58,7 @@ module alb_line_packer
   localparam int PAIRED_LSB = CODED_LSB + ZONES;
   localparam int INVERTED_LSB = PAIRED_LSB + ZONES;
   localparam int PRI_LATE_BIT = MAX_RINGS + 2;
+  localparam int BMODE_BIT = 13;
 
   localparam logic [SPACE_W-1:0] DROP_BEATS = SPACE_W'(RECORD_HDR);
 
@@ -67,8 +70,9 @@ module alb_line_packer
   line_meta_t               meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [SHIFT_W-1:0] payload_shift;
-  logic       [DEPTH_W-1:0] payload_words;
-  logic       [DEPTH_W-1:0] payload_words_q;
+  logic       [DEPTH_W-1:0] phase_count;
+  logic       [DEPTH_W-1:0] payload_count;
+  logic       [DEPTH_W-1:0] payload_count_q;
   logic       [SPACE_W-1:0] record_beats_q;
   logic                     line_open_q;
   logic                     awaiting_first_q;
@@ -80,15 +84,15 @@ module alb_line_packer
   logic       [SPACE_W-1:0] free_q;
   logic       [ BITS_W-1:0] payload_bits;
 
-  assign line_fire    = fire_i.valid && fire_i.line_first;
-  assign first_word   = in_tag_i.valid && awaiting_first_q;
-  assign admit        = first_word && (free_q >= record_beats_q);
-  assign last_word    = in_tag_i.valid && in_tag_i.last;
-  assign payload_bits = BITS_W'(payload_words) * BITS_W'(PAYLOAD_W) + BITS_W'(AXIS_W - 1);
+  assign line_fire  = fire_i.valid && fire_i.line_first;
+  assign first_word = in_tag_i.valid && awaiting_first_q;
+  assign admit      = first_word && (free_q >= record_beats_q);
+  assign last_word  = in_tag_i.valid && in_tag_i.last;
 
   // An IQ line carries 2N/D words and a Doppler line 4C/G words, both N shifted
   // right. A Doppler line has D of 4 or 8, so its shift never goes below zero.
   // A compound line adds its M - 1 phase words to the 2C words of its cells.
+  // A B-mode line counts bytes, one a cell and two a phase word.
   always_comb begin
     payload_shift = '0;
     if (meta_i.mode == MODE_IQ) begin
@@ -97,16 +101,31 @@ module alb_line_packer
     if (meta_i.doppler) begin
       payload_shift = SHIFT_W'(meta_i.decim) + SHIFT_W'(meta_i.gate) - SHIFT_W'(1);
     end
-    payload_words = meta_i.samples >> payload_shift;
+    if (meta_i.bmode) begin
+      payload_shift = SHIFT_W'(meta_i.decim) + SHIFT_W'(1);
+    end
+
+    phase_count = DEPTH_W'(meta_i.ensemble) - DEPTH_W'(1);
+    if (meta_i.bmode) begin
+      phase_count = phase_count << 1;
+    end
+
+    payload_count = meta_i.samples >> payload_shift;
     if (meta_i.compound) begin
-      payload_words = payload_words + DEPTH_W'(meta_i.ensemble) - DEPTH_W'(1);
+      payload_count = payload_count + phase_count;
+    end
+
+    if (meta_i.bmode) begin
+      payload_bits = (BITS_W'(payload_count) << BYTE_SHIFT) + BITS_W'(AXIS_W - 1);
+    end else begin
+      payload_bits = BITS_W'(payload_count) * BITS_W'(PAYLOAD_W) + BITS_W'(AXIS_W - 1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_q           <= '0;
-      payload_words_q  <= '0;
+      payload_count_q  <= '0;
       record_beats_q   <= '0;
       line_open_q      <= 1'b0;
       awaiting_first_q <= 1'b0;
@@ -114,7 +133,7 @@ module alb_line_packer
     end else begin
       if (line_fire) begin
         meta_q           <= meta_i;
-        payload_words_q  <= payload_words;
+        payload_count_q  <= payload_count;
         record_beats_q   <= SPACE_W'(payload_bits >> BEAT_SHIFT) + SPACE_W'(RECORD_HDR + TRAILER);
         line_open_q      <= 1'b1;
         awaiting_first_q <= 1'b1;
@@ -134,11 +153,12 @@ module alb_line_packer
   // ---------------------------------------------------------------------------
   // Payload stage
   // ---------------------------------------------------------------------------
-  logic                           word_valid_q;
-  logic [    SPC-1:0][BEAM_W-1:0] word_data_q;
-  logic [COUNT_W-1:0]             word_count_q;
-  logic [        1:0]             pack_count;
-  logic [        1:0][AXIS_W-1:0] pack_data;
+  logic                               word_valid_q;
+  logic [        SPC-1:0][BEAM_W-1:0] word_data_q;
+  logic [BMODE_BYTES-1:0][BYTE_W-1:0] word_bytes_q;
+  logic [    COUNT_W-1:0]             word_count_q;
+  logic [            1:0]             pack_count;
+  logic [            1:0][AXIS_W-1:0] pack_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,6 +170,7 @@ module alb_line_packer
 
   always_ff @(posedge clk_i) begin
     word_data_q  <= in_data_i;
+    word_bytes_q <= in_byte_i;
     word_count_q <= in_count_i;
   end
 
@@ -211,7 +232,9 @@ module alb_line_packer
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .word_valid_i(word_valid_q),
+      .byte_mode_i (meta_q.bmode),
       .word_data_i (word_data_q),
+      .byte_data_i (word_bytes_q),
       .word_count_i(word_count_q),
       .flush_i     (end_flush_admitted),
       .beat_count_o(pack_count),
@@ -233,7 +256,8 @@ module alb_line_packer
     header_type[7] = meta_q.compound;
     header_type[8+:ZONES] = meta_q.zone_mask;
     header_type[12] = meta_q.reverse;
-    header_type[FIELD_W+:FIELD_W] = admit ? FIELD_W'(payload_words_q) : '0;
+    header_type[BMODE_BIT] = meta_q.bmode;
+    header_type[FIELD_W+:FIELD_W] = admit ? FIELD_W'(payload_count_q) : '0;
     header_type[HALF_W+:HALF_W] = meta_q.line_number;
 
     header_place = '0;
@@ -361,7 +385,7 @@ module alb_line_packer
               in_tag_i.valid && meta_q.mode == MODE_RF |-> in_count_i == COUNT_W'(SPC))
   `ALB_ASSERT(
       iq_word_count_a,
-      in_tag_i.valid && meta_q.mode == MODE_IQ |-> in_count_i != '0 && in_count_i <= COUNT_W'(SPC))
+      in_tag_i.valid && meta_q.mode == MODE_IQ && !meta_q.bmode |-> in_count_i != '0 && in_count_i <= COUNT_W'(SPC))
 
   // STA lines
   localparam logic [MAX_RINGS-1:0] BUILD_RINGS = MAX_RINGS'((1 << NUM_RINGS) - 1);
@@ -396,44 +420,64 @@ module alb_line_packer
   `ALB_ASSERT(doppler_word_count_a,
               doppler_word |-> in_count_i == COUNT_W'(2) || in_count_i == COUNT_W'(4))
   `ALB_ASSERT(doppler_last_word_a,
-              doppler_word && in_tag_i.last |-> words_through == 32'(payload_words_q))
+              doppler_word && in_tag_i.last |-> words_through == 32'(payload_count_q))
   `ALB_ASSERT(doppler_last_member_a, doppler_word |-> in_tag_i.last_member)
   `ALB_ASSERT(pri_late_ensemble_only_a,
               last_word && !meta_q.doppler && !meta_q.compound |-> !pri_late_i)
   `ALB_ASSERT(pri_late_held_a, tail_busy |-> $stable(pri_late_i))
 
-  // Compound records, two words a cycle and one in the last cycle when M is even
+  // Compound and B-mode records, counted in words or bytes
 `ifndef SYNTHESIS
   logic        compound_word;
   logic        compound_decim;
-  logic [31:0] compound_words_q;
-  logic [31:0] compound_words;
+  logic        bmode_word;
+  logic        bmode_cells_done;
+  logic [31:0] record_units_q;
+  logic [31:0] record_units;
 
-  assign compound_word  = in_tag_i.valid && meta_q.compound;
-  assign compound_decim = meta_i.decim == DECIM_4 || meta_i.decim == DECIM_8;
-  assign compound_words = compound_words_q + 32'(in_count_i);
+  assign compound_word    = in_tag_i.valid && meta_q.compound;
+  assign compound_decim   = meta_i.decim == DECIM_4 || meta_i.decim == DECIM_8;
+  assign bmode_word       = in_tag_i.valid && meta_q.bmode;
+  assign bmode_cells_done = record_units_q >= 32'(meta_q.samples >> (int'(meta_q.decim) + 1));
+  assign record_units     = record_units_q + 32'(in_count_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      compound_words_q <= '0;
+      record_units_q <= '0;
     end else if (line_fire) begin
-      compound_words_q <= '0;
-    end else if (compound_word) begin
-      compound_words_q <= compound_words;
+      record_units_q <= '0;
+    end else if (compound_word || bmode_word) begin
+      record_units_q <= record_units;
     end
   end
 `endif
 
+  `ALB_ASSERT(units_within_record_a,
+              compound_word || bmode_word |-> record_units <= 32'(payload_count_q))
+  `ALB_ASSERT(
+      units_end_record_a,
+      (compound_word || bmode_word) && in_tag_i.last |-> record_units == 32'(payload_count_q))
+
+  // Compound records, two words a cycle and one in the last cycle when M is even
   `ALB_ASSERT(
       compound_line_legal_a,
       line_fire && meta_i.compound |-> meta_i.mode == MODE_IQ && compound_decim && !meta_i.doppler && !meta_i.sta && meta_i.ensemble inside {[2 : MEMBERS_MAX]})
   `ALB_ASSERT(
       compound_word_count_a,
-      compound_word |-> in_count_i == COUNT_W'(2) || (in_count_i == COUNT_W'(1) && in_tag_i.last))
-  `ALB_ASSERT(compound_within_record_a, compound_word |-> compound_words <= 32'(payload_words_q))
-  `ALB_ASSERT(compound_last_word_a,
-              compound_word && in_tag_i.last |-> compound_words == 32'(payload_words_q))
+      compound_word && !meta_q.bmode |-> in_count_i == COUNT_W'(2) || (in_count_i == COUNT_W'(1) && in_tag_i.last))
   `ALB_ASSERT(compound_last_member_a, compound_word |-> in_tag_i.last_member)
+
+  // B-mode records, a byte a pair and two a phase word
+  `ALB_ASSERT(bmode_line_legal_a,
+              line_fire && meta_i.bmode |-> meta_i.mode == MODE_IQ && !meta_i.doppler)
+  `ALB_ASSERT(
+      bmode_pair_count_a,
+      bmode_word && !meta_q.compound |-> in_count_i != '0 && in_count_i <= COUNT_W'(SPC / 2))
+  `ALB_ASSERT(bmode_cell_count_a,
+              bmode_word && meta_q.compound && !bmode_cells_done |-> in_count_i == COUNT_W'(1))
+  `ALB_ASSERT(
+      bmode_phase_count_a,
+      bmode_word && meta_q.compound && bmode_cells_done |-> in_count_i == COUNT_W'(4) || (in_count_i == COUNT_W'(2) && in_tag_i.last))
 
   // Level, promised beats and free space add up to the FIFO size
   `ALB_ASSERT(space_accounting_a, 32'(level_q) + 32'(pending_q) + 32'(free_q) == FIFO_BEATS)
@@ -459,5 +503,15 @@ module alb_line_packer
   `ALB_COVER(cov_compound_drop, first_word && !admit && meta_q.compound)
   `ALB_COVER(cov_compound_pri_late, end_flush_admitted && meta_q.compound && tail_pri_late_q)
   `ALB_COVER(cov_compound_odd_end, compound_word && in_tag_i.last && in_count_i == COUNT_W'(1))
+  `ALB_COVER(cov_bmode_record, end_flush_admitted && meta_q.bmode && !meta_q.compound)
+  `ALB_COVER(cov_bmode_drop, first_word && !admit && meta_q.bmode)
+  `ALB_COVER(cov_bmode_padded_beat, end_flush_admitted && meta_q.bmode && pack_count != '0)
+  `ALB_COVER(cov_bmode_whole_beats, end_flush_admitted && meta_q.bmode && pack_count == '0)
+  `ALB_COVER(cov_bmode_full_pairs,
+             bmode_word && !meta_q.compound && in_count_i == COUNT_W'(SPC / 2))
+  `ALB_COVER(cov_bmode_compound_record, end_flush_admitted && meta_q.bmode && meta_q.compound)
+  `ALB_COVER(cov_bmode_compound_odd_end,
+             bmode_word && meta_q.compound && in_tag_i.last && in_count_i == COUNT_W'(2))
+  `ALB_COVER(cov_bmode_sta_record, end_flush_admitted && meta_q.bmode && meta_q.sta)
 
 endmodule

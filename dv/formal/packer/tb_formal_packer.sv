@@ -10,17 +10,18 @@ module tb_formal_packer
     localparam int     NUM_RINGS   = rings_of(BUILD),
     localparam int     SPC         = spc_of(BUILD)
 ) (
-    input logic                                    clk_i,
-    input fire_t                                   fire_in,
-    input line_meta_t                              meta_in,
-    input logic                                    word_in,
-    input logic        [          2:0]             count_in,
-    input logic signed [      SPC-1:0][BEAM_W-1:0] data_in,
-    input logic                                    range_in,
-    input logic                                    sat_in,
-    input logic        [NUM_RINGS-1:0]             overrange_in,
-    input logic                                    pri_late_in,
-    input logic                                    tready
+    input logic                                      clk_i,
+    input fire_t                                     fire_in,
+    input line_meta_t                                meta_in,
+    input logic                                      word_in,
+    input logic        [            2:0]             count_in,
+    input logic signed [        SPC-1:0][BEAM_W-1:0] data_in,
+    input logic        [BMODE_BYTES-1:0][BYTE_W-1:0] byte_in,
+    input logic                                      range_in,
+    input logic                                      sat_in,
+    input logic        [  NUM_RINGS-1:0]             overrange_in,
+    input logic                                      pri_late_in,
+    input logic                                      tready
 );
 
   localparam int COUNT_W = 3;
@@ -51,6 +52,7 @@ module tb_formal_packer
   phase_e                    phase_q;
   line_meta_t                meta_q;
   logic        [DEPTH_W-1:0] total_q;
+  logic        [DEPTH_W-1:0] cells_q;
   logic        [DEPTH_W-1:0] sent_q;
   logic        [ WORD_W-1:0] word_q;
   logic                      pri_late_q;
@@ -67,6 +69,7 @@ module tb_formal_packer
   logic        [DEPTH_W-1:0] cells;
   logic        [DEPTH_W-1:0] cells_legal;
   logic        [DEPTH_W-1:0] gate_mask;
+  logic        [COUNT_W-1:0] count_max;
 
   // N/D cells and 4C/G Doppler words, which the commit keeps to at most 512
   // cells and a whole number of gates
@@ -85,6 +88,12 @@ module tb_formal_packer
     if (meta_in.compound) begin
       total = (cells << 1) + DEPTH_W'(meta_in.ensemble) - DEPTH_W'(1);
     end
+    if (meta_in.bmode) begin
+      total = cells;
+    end
+    if (meta_in.bmode && meta_in.compound) begin
+      total = cells + ((DEPTH_W'(meta_in.ensemble) - DEPTH_W'(1)) << 1);
+    end
   end
 
   always_comb begin
@@ -98,6 +107,17 @@ module tb_formal_packer
     // I and Q of a cell, then two phase words a cycle, the last alone when M is even
     if (meta.compound) begin
       count = (total_q - sent_q == DEPTH_W'(1)) ? COUNT_W'(1) : COUNT_W'(2);
+    end
+
+    // On a B-mode line a byte a cell, then the two bytes of each phase word
+    if (meta.bmode && meta.compound) begin
+      count = (sent_q < cells_q) ? COUNT_W'(1) :
+          (total_q - sent_q == DEPTH_W'(2)) ? COUNT_W'(2) : COUNT_W'(4);
+    end
+
+    count_max = COUNT_W'(SPC);
+    if (meta.bmode) begin
+      count_max = meta.compound ? COUNT_W'(BMODE_BYTES) : COUNT_W'(SPC / 2);
     end
 
     tag             = '0;
@@ -166,6 +186,7 @@ module tb_formal_packer
                                     !meta_in.doppler && !meta_in.sta &&
                                     meta_in.ensemble >= ENSEMBLE_W'(2) &&
                                     meta_in.ensemble <= ENSEMBLE_W'(MEMBERS_MAX)));
+      bmode_legal_m : assume (!meta_in.bmode || (meta_in.mode == MODE_IQ && !meta_in.doppler));
     end
     if (fire.valid) begin
       sta_firing_m : assume (fire.sta == meta.sta);
@@ -178,7 +199,7 @@ module tb_formal_packer
     end
     if (tag.valid) begin
       count_legal_m :
-      assume (count != '0 && 32'(count) <= SPC && sent_q + DEPTH_W'(count) <= total_q);
+      assume (count != '0 && count <= count_max && sent_q + DEPTH_W'(count) <= total_q);
     end
     if (tag.valid && tag.last && !meta.doppler && !meta.compound) begin
       pri_late_doppler_m : assume (!pri_late_in);
@@ -193,6 +214,7 @@ module tb_formal_packer
       phase_q <= IDLE;
       meta_q  <= '0;
       total_q <= '0;
+      cells_q <= '0;
       sent_q  <= '0;
       word_q  <= '0;
     end else begin
@@ -200,6 +222,7 @@ module tb_formal_packer
       if (line_fire) begin
         phase_q <= LINE;
         total_q <= total;
+        cells_q <= cells;
         sent_q  <= '0;
         word_q  <= '0;
       end else if (tag.valid) begin
@@ -258,6 +281,7 @@ module tb_formal_packer
       .in_tag_i        (tag),
       .in_data_i       (data_in),
       .in_count_i      (count),
+      .in_byte_i       (byte_in),
       .in_range_i      (range_in),
       .in_sat_i        (sat_in),
       .line_overrange_i(overrange_in),
@@ -348,5 +372,15 @@ module tb_formal_packer
   compound_odd_c :
   cover property (@(posedge clk_i)
       rst_ni && line_done && !line_dropped && meta_q.compound && meta_q.ensemble == ENSEMBLE_W'(3));
+  bmode_line_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && meta_q.bmode && !meta_q.compound);
+  bmode_compound_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && meta_q.bmode && meta_q.compound &&
+      meta_q.ensemble == ENSEMBLE_W'(2));
+  bmode_sta_c :
+  cover property (@(posedge clk_i)
+      rst_ni && line_done && !line_dropped && meta_q.bmode && meta_q.sta);
 
 endmodule

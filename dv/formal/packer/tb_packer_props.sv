@@ -31,6 +31,7 @@ module tb_packer_props
   localparam int MODE_LSB = 4;
   localparam int STA_BIT = 6;
   localparam int COMPOUND_BIT = 7;
+  localparam int BMODE_BIT = 13;
   localparam int MASK_LSB = POS_W;
   localparam int PRI_LATE_BIT = 10;
   localparam int MASKS_LSB = 16;
@@ -38,18 +39,22 @@ module tb_packer_props
 
   typedef logic [LEVEL_W-1:0] beats_t;
 
-  function automatic beats_t line_beats(logic [DEPTH_W-1:0] words);
+  // 18-bit words, or bytes on a B-mode line
+  function automatic beats_t line_beats(logic [DEPTH_W-1:0] count, logic bmode);
     int bits;
-    bits = int'(words) * PAYLOAD_W;
+    bits = int'(count) * (bmode ? BYTE_W : PAYLOAD_W);
     return beats_t'(RECORD_HDR + (bits + AXIS_W - 1) / AXIS_W + TRAILER);
   endfunction
 
   // 2N/D payload words in IQ mode, with D = 2, 4 or 8 for codes 0, 1 and 2,
   // 4C/G in a Doppler line, with C = N/D cells and G = 1, 2, 4 or 8, and
-  // 2C + M - 1 in a compound line
+  // 2C + M - 1 in a compound line. A B-mode line has C bytes, or C + 2 (M - 1)
+  // on a compound line.
   function automatic logic [DEPTH_W-1:0] payload_words(line_meta_t meta);
     int cells;
     cells = int'(meta.samples) >> (int'(meta.decim) + 1);
+    if (meta.bmode && meta.compound) return DEPTH_W'(cells + 2 * (int'(meta.ensemble) - 1));
+    if (meta.bmode) return DEPTH_W'(cells);
     if (meta.mode == MODE_RF) return meta.samples;
     if (meta.doppler) return DEPTH_W'((4 * cells) >> meta.gate);
     if (meta.compound) return DEPTH_W'(2 * cells + int'(meta.ensemble) - 1);
@@ -65,16 +70,18 @@ module tb_packer_props
   // ---------------------------------------------------------------------------
   // Line state
   // ---------------------------------------------------------------------------
-  logic                         open_q;
-  logic [          DEPTH_W-1:0] words_q;
-  logic [                  1:0] mode_q;
-  logic [          MASKS_W-1:0] masks_q;
-  logic                         late_q;
-  logic                         sta_q;
-  logic                         compound_q;
-  logic [        MAX_RINGS-1:0] place_top_q;
-  logic [        MAX_RINGS-1:0] place_top;
-  logic [LINE_DONE_LATENCY-1:0] last_hist_q;
+  logic                           open_q;
+  logic   [          DEPTH_W-1:0] words_q;
+  beats_t                         line_beats_q;
+  logic   [                  1:0] mode_q;
+  logic   [          MASKS_W-1:0] masks_q;
+  logic                           late_q;
+  logic                           sta_q;
+  logic                           compound_q;
+  logic                           bmode_q;
+  logic   [        MAX_RINGS-1:0] place_top_q;
+  logic   [        MAX_RINGS-1:0] place_top;
+  logic   [LINE_DONE_LATENCY-1:0] last_hist_q;
 
   // header beat 1 bits 31:24
   always_comb begin
@@ -84,25 +91,29 @@ module tb_packer_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q      <= 1'b0;
-      words_q     <= '0;
-      mode_q      <= '0;
-      masks_q     <= '0;
-      late_q      <= 1'b0;
-      sta_q       <= 1'b0;
-      compound_q  <= 1'b0;
-      place_top_q <= '0;
-      last_hist_q <= '0;
+      open_q       <= 1'b0;
+      words_q      <= '0;
+      line_beats_q <= '0;
+      mode_q       <= '0;
+      masks_q      <= '0;
+      late_q       <= 1'b0;
+      sta_q        <= 1'b0;
+      compound_q   <= 1'b0;
+      bmode_q      <= 1'b0;
+      place_top_q  <= '0;
+      last_hist_q  <= '0;
     end else begin
       last_hist_q <= {last_hist_q[LINE_DONE_LATENCY-2:0], last_word};
       if (line_fire) begin
-        open_q      <= 1'b1;
-        words_q     <= payload_words(meta_i);
-        mode_q      <= {meta_i.doppler, meta_i.mode};
-        masks_q     <= {meta_i.inverted_mask, meta_i.paired_mask, meta_i.coded_mask};
-        sta_q       <= meta_i.sta;
-        compound_q  <= meta_i.compound;
-        place_top_q <= place_top;
+        open_q       <= 1'b1;
+        words_q      <= payload_words(meta_i);
+        line_beats_q <= line_beats(payload_words(meta_i), meta_i.bmode);
+        mode_q       <= {meta_i.doppler, meta_i.mode};
+        masks_q      <= {meta_i.inverted_mask, meta_i.paired_mask, meta_i.coded_mask};
+        sta_q        <= meta_i.sta;
+        compound_q   <= meta_i.compound;
+        bmode_q      <= meta_i.bmode;
+        place_top_q  <= place_top;
       end else if (line_done_o) begin
         open_q <= 1'b0;
       end
@@ -128,6 +139,7 @@ module tb_packer_props
   logic                header_error;
   logic                sta_error;
   logic                compound_error;
+  logic                bmode_error;
   logic                trailer_error;
   logic                extra_record;
 
@@ -140,6 +152,7 @@ module tb_packer_props
     header_error   = 1'b0;
     sta_error      = 1'b0;
     compound_error = 1'b0;
+    bmode_error    = 1'b0;
     trailer_error  = 1'b0;
     extra_record   = 1'b0;
     for (int slot = 0; slot < 2; slot++) begin
@@ -156,6 +169,7 @@ module tb_packer_props
           end
           sta_error = sta_error || wr_data_q[slot][STA_BIT] != sta_q;
           compound_error = compound_error || wr_data_q[slot][COMPOUND_BIT] != compound_q;
+          bmode_error = bmode_error || wr_data_q[slot][BMODE_BIT] != bmode_q;
         end
         if (beats == beats_t'(1)) begin
           sta_error = sta_error || (!compound_q &&
@@ -165,7 +179,8 @@ module tb_packer_props
         end
         beats = beats + 1'b1;
         frame_error = frame_error || wr_last_q[slot] !=
-            (beats == ((rec_type == REC_LINE) ? line_beats(words_q) : beats_t'(RECORD_HDR)));
+            (beats == ((rec_type == REC_LINE) ? line_beats_q :
+            beats_t'(RECORD_HDR)));
         // trailer bits 31:16, the masks and zeros above them, and the PRI-late bit
         if (wr_last_q[slot] && rec_type == REC_LINE) begin
           trailer_error = trailer_error || wr_data_q[slot][MASKS_LSB+:FIELD_W] != FIELD_W'(masks_q) ||
@@ -223,6 +238,8 @@ module tb_packer_props
   assert property (@(posedge clk_i) !rst_ni || !sta_error);
   record_compound_f :
   assert property (@(posedge clk_i) !rst_ni || !compound_error);
+  record_bmode_f :
+  assert property (@(posedge clk_i) !rst_ni || !bmode_error);
   record_trailer_f :
   assert property (@(posedge clk_i) !rst_ni || !trailer_error);
   one_record_f :
@@ -240,6 +257,7 @@ module tb_packer_props
   `ALB_ASSERT(record_header_a, !header_error)
   `ALB_ASSERT(record_sta_a, !sta_error)
   `ALB_ASSERT(record_compound_a, !compound_error)
+  `ALB_ASSERT(record_bmode_a, !bmode_error)
   `ALB_ASSERT(record_trailer_a, !trailer_error)
   `ALB_ASSERT(one_record_a, !extra_record)
   `ALB_ASSERT(record_at_done_a,

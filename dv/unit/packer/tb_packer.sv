@@ -25,25 +25,26 @@ module tb_packer
   // ---------------------------------------------------------------------------
   // Clock, reset and device
   // ---------------------------------------------------------------------------
-  logic                                    clk_i = 1'b0;
-  logic                                    rst_ni;
-  fire_t                                   fire_i;
-  line_meta_t                              meta_i;
-  word_tag_t                               in_tag_i;
-  logic signed [      SPC-1:0][BEAM_W-1:0] in_data_i;
-  logic        [          2:0]             in_count_i;
-  logic                                    in_range_i;
-  logic                                    in_sat_i;
-  logic        [NUM_RINGS-1:0]             line_overrange_i;
-  logic                                    pri_late_i;
-  logic        [   AXIS_W-1:0]             m_axis_tdata_o;
-  logic                                    m_axis_tvalid_o;
-  logic                                    m_axis_tready_i;
-  logic                                    m_axis_tlast_o;
-  logic                                    credit_o;
-  logic                                    line_done_o;
-  logic                                    line_dropped_o;
-  line_flags_t                             line_flags_o;
+  logic                                      clk_i = 1'b0;
+  logic                                      rst_ni;
+  fire_t                                     fire_i;
+  line_meta_t                                meta_i;
+  word_tag_t                                 in_tag_i;
+  logic signed [        SPC-1:0][BEAM_W-1:0] in_data_i;
+  logic        [            2:0]             in_count_i;
+  logic        [BMODE_BYTES-1:0][BYTE_W-1:0] in_byte_i;
+  logic                                      in_range_i;
+  logic                                      in_sat_i;
+  logic        [  NUM_RINGS-1:0]             line_overrange_i;
+  logic                                      pri_late_i;
+  logic        [     AXIS_W-1:0]             m_axis_tdata_o;
+  logic                                      m_axis_tvalid_o;
+  logic                                      m_axis_tready_i;
+  logic                                      m_axis_tlast_o;
+  logic                                      credit_o;
+  logic                                      line_done_o;
+  logic                                      line_dropped_o;
+  line_flags_t                               line_flags_o;
 
   always #5 clk_i = ~clk_i;
 
@@ -58,6 +59,7 @@ module tb_packer
       .in_tag_i        (in_tag_i),
       .in_data_i       (in_data_i),
       .in_count_i      (in_count_i),
+      .in_byte_i       (in_byte_i),
       .in_range_i      (in_range_i),
       .in_sat_i        (in_sat_i),
       .line_overrange_i(line_overrange_i),
@@ -124,6 +126,11 @@ module tb_packer
     int          words;
   } compound_record_t;
 
+  typedef struct {
+    logic [31:0] line_number;
+    int          bytes;
+  } bmode_record_t;
+
   beat_t            expected_beats                      [$];
   done_t            expected_done                       [$];
   int               cycle = 0;
@@ -163,11 +170,25 @@ module tb_packer
   int               most_looks = 0;
   bit               compound_shapes                     [2] [2];
   compound_record_t expected_compound                   [$];
+  int               bmode_admitted = 0;
+  int               bmode_dropped = 0;
+  int               bmode_compound_admitted = 0;
+  int               bmode_compound_dropped = 0;
+  int               bmode_sta_admitted = 0;
+  int               bmode_padded = 0;
+  int               bmode_whole = 0;
+  int               bmode_full_pair_cycles = 0;
+  int               bmode_headers_read = 0;
+  int               bmode_drops_read = 0;
+  int               bmode_records_reset = 0;
+  bit               bmode_shapes                        [3];
+  bit               bmode_compound_shapes               [2] [2];
+  bmode_record_t    expected_bmode                      [$];
   ready_e           ready_mode = READY_ALWAYS;
   string            line_text = "before the first line";
 
-  function automatic int record_beats(int words);
-    return RECORD_HDR + (PAYLOAD_W * words + AXIS_W - 1) / AXIS_W + 1;
+  function automatic int record_beats(int count, int width = PAYLOAD_W);
+    return RECORD_HDR + (width * count + AXIS_W - 1) / AXIS_W + 1;
   endfunction
 
   function automatic int decimation(decim_e decim);
@@ -179,13 +200,19 @@ module tb_packer
   endfunction
 
   // Payload words of a line, 2N/D in IQ mode, 4C/G with C = N/D in a
-  // Doppler line and 2C + M - 1 in a compound line
+  // Doppler line and 2C + M - 1 in a compound line. A B-mode line counts
+  // bytes, C, or C + 2 (M - 1) on a compound line.
   function automatic int payload_words(line_meta_t meta);
     int cells = int'(meta.samples) / decimation(meta.decim);
+    if (meta.bmode) return cells + (meta.compound ? 2 * (int'(meta.ensemble) - 1) : 0);
     if (meta.mode == MODE_RF) return int'(meta.samples);
     if (meta.doppler) return DOP_WORDS * cells / (1 << meta.gate);
     if (meta.compound) return 2 * cells + int'(meta.ensemble) - 1;
     return 2 * cells;
+  endfunction
+
+  function automatic int unit_width(line_meta_t meta);
+    return meta.bmode ? BYTE_W : PAYLOAD_W;
   endfunction
 
   // Builds the record as the consumer must see it
@@ -193,7 +220,8 @@ module tb_packer
                              line_flags_t flags, bit pri_late);
     beat_t beat;
     int    count = payload_words(meta);
-    int    payload_beats = (PAYLOAD_W * count + AXIS_W - 1) / AXIS_W;
+    int    width = unit_width(meta);
+    int    payload_beats = (width * count + AXIS_W - 1) / AXIS_W;
 
     beat.data = '0;
     beat.data[3:0] = admitted ? 4'd1 : 4'd2;
@@ -203,6 +231,7 @@ module tb_packer
     beat.data[7] = meta.compound;
     beat.data[11:8] = meta.zone_mask;
     beat.data[12] = meta.reverse;
+    beat.data[13] = meta.bmode;
     beat.data[31:16] = admitted ? 16'(count) : 16'd0;
     beat.data[63:32] = meta.line_number;
     beat.last = 1'b0;
@@ -219,6 +248,7 @@ module tb_packer
     if (meta.compound) begin
       expected_compound.push_back('{meta.line_number, int'(meta.ensemble), admitted ? count : 0});
     end
+    if (meta.bmode) expected_bmode.push_back('{meta.line_number, admitted ? count : 0});
     if (!admitted) return;
 
     for (int b = 0; b < payload_beats; b++) begin
@@ -226,8 +256,8 @@ module tb_packer
       beat.last = 1'b0;
       for (int bit_index = 0; bit_index < AXIS_W; bit_index++) begin
         int position = AXIS_W * b + bit_index;
-        int word = position / PAYLOAD_W;
-        if (word < count) beat.data[bit_index] = words[word][position%PAYLOAD_W];
+        int word = position / width;
+        if (word < count) beat.data[bit_index] = words[word][position%width];
       end
       expected_beats.push_back(beat);
     end
@@ -262,6 +292,7 @@ module tb_packer
   int          record_beat = 0;
   bit          header_sta;
   bit          header_compound;
+  bit          header_bmode;
   logic [ 3:0] header_type;
   logic [15:0] header_count;
   logic [31:0] header_line;
@@ -269,9 +300,11 @@ module tb_packer
   task automatic read_header(logic [AXIS_W-1:0] data, logic last);
     sta_record_t      want;
     compound_record_t want_compound;
+    bmode_record_t    want_bmode;
     if (record_beat == 0) begin
       header_sta      = data[6];
       header_compound = data[7];
+      header_bmode    = data[13];
       header_type     = data[3:0];
       header_count    = data[31:16];
       header_line     = data[63:32];
@@ -281,6 +314,25 @@ module tb_packer
           header_compound == (expected_compound.size() != 0 &&
                                 expected_compound[0].line_number == header_line),
           $sformatf("header compound bit %0d of line %0d", header_compound, header_line));
+      check(
+          header_bmode == (expected_bmode.size() != 0 &&
+                             expected_bmode[0].line_number == header_line),
+          $sformatf("header B-mode bit %0d of line %0d", header_bmode, header_line));
+      if (header_bmode && expected_bmode.size() != 0) begin
+        want_bmode = expected_bmode.pop_front();
+        check(
+            header_type == ((want_bmode.bytes != 0) ? REC_LINE : REC_DROP) &&
+                header_count == 16'(want_bmode.bytes),
+            $sformatf(
+            "line %0d: B-mode header type %0d, %0d bytes, expected %0d bytes",
+            header_line,
+            header_type,
+            header_count,
+            want_bmode.bytes
+            ));
+        bmode_headers_read++;
+        if (header_type == REC_DROP) bmode_drops_read++;
+      end
     end else if (record_beat == 1 && header_compound && expected_compound.size() != 0) begin
       want_compound = expected_compound.pop_front();
       check(
@@ -406,6 +458,7 @@ module tb_packer
     in_tag_i   = '0;
     in_data_i  = '0;
     in_count_i = '0;
+    in_byte_i  = '0;
     in_range_i = 1'b0;
     in_sat_i   = 1'b0;
   endtask
@@ -421,6 +474,8 @@ module tb_packer
     expected_sta.delete();
     compound_records_reset += expected_compound.size();
     expected_compound.delete();
+    bmode_records_reset += expected_bmode.size();
+    expected_bmode.delete();
     consumed = 0;
     promised = 0;
     promised_next = 0;
@@ -446,12 +501,18 @@ module tb_packer
   // 2C + M - 1 words follow the last look without a gap, I and Q of a cell
   // in one cycle, then the phase words two a cycle, the last one alone when
   // M is even. Other lines carry a stale look count.
+  // A B-mode line is an IQ line of C = N/D bytes, one a pair, in beats of up
+  // to SPC/2 bytes at D = 2 and of one byte otherwise, with random bytes on the
+  // unused lanes and random words on in_data_i. A compound B-mode line sends
+  // one byte a cell, then the two bytes of each phase word, low byte first,
+  // four a cycle and the last two alone when M is even. Other lines carry
+  // random bytes on in_byte_i.
   task automatic run_line(int samples, int firings = 1, int reset_word = -1,
                           bit back_to_back = 1'b0, mode_e mode = MODE_RF, decim_e decim = DECIM_2,
                           logic [ZONES-1:0] zones = '0, logic [ZONES-1:0] pairs = '0,
                           logic [ZONES-1:0] inverts = '0, int members = 0,
                           logic [GATE_W-1:0] gate = '0, bit late = 1'b0,
-                          logic [MAX_RINGS-1:0] sta_mask = '0, int looks = 0);
+                          logic [MAX_RINGS-1:0] sta_mask = '0, int looks = 0, bit bmode = 1'b0);
     line_meta_t                  meta;
     fire_t                       pattern     [ $];
     fire_t                       strobes     [ $];
@@ -496,7 +557,8 @@ module tb_packer
     if (sta) meta.coded_mask = '0;
     meta.sta = sta;
     meta.sta_mask = sta ? sta_mask : meta.timestamp[31:24];
-    meta.mode = (doppler || compound) ? MODE_IQ : mode;
+    meta.mode = (doppler || compound || bmode) ? MODE_IQ : mode;
+    meta.bmode = bmode;
     meta.doppler = doppler;
     meta.compound = compound;
     meta.ensemble = compound ? ENSEMBLE_W'(looks) : ENSEMBLE_W'(rnd());
@@ -504,11 +566,21 @@ module tb_packer
     meta.gate = doppler ? gate : GATE_W'(rnd());
     meta.samples = DEPTH_W'(samples);
     total = payload_words(meta);
-    need = record_beats(total);
-    if (doppler) begin
+    need = record_beats(total, unit_width(meta));
+    cells = samples / decimation(decim);
+    if (bmode && compound) begin
+      for (int c = 0; c < cells; c++) chunk.push_back(1);
+      for (int left = looks - 1; left > 0; left -= 2) chunk.push_back((left > 1) ? 4 : 2);
+    end else if (bmode) begin
+      for (int left = total; left > 0;) begin
+        int size = (decim == DECIM_2 && rnd() % 4 != 0) ? SPC / 2 : 1;
+        if (size > left) size = left;
+        chunk.push_back(size);
+        left -= size;
+      end
+    end else if (doppler) begin
       for (int w = 0; w < total / group; w++) chunk.push_back(group);
     end else if (compound) begin
-      cells = samples / decimation(decim);
       for (int c = 0; c < cells; c++) chunk.push_back(2);
       for (int left = looks - 1; left > 0; left -= 2) chunk.push_back((left > 1) ? 2 : 1);
     end else if (mode == MODE_RF) begin
@@ -587,12 +659,14 @@ module tb_packer
     end
     if (sta) kind = $sformatf("%s, STA mask %b", kind, sta_mask);
     if (compound) kind = $sformatf("%s, compound M %0d%s", kind, looks, late ? " late" : "");
+    if (bmode) kind = $sformatf("%s, B-mode", kind);
     line_text = $sformatf(
-        "line %0d, %s, N %0d, %0d payload words, %0d firings",
+        "line %0d, %s, N %0d, %0d payload %s, %0d firings",
         meta.line_number,
         kind,
         samples,
         total,
+        bmode ? "bytes" : "words",
         firings
     );
 
@@ -620,8 +694,21 @@ module tb_packer
     word_sat = new[words];
     foreach (payload[i]) payload[i] = PAYLOAD_W'(rnd());
 
-    // phase words of a compound line hold Theta in bits 15:0
-    if (compound) for (int i = total - looks + 1; i < total; i++) payload[i][17:16] = 2'b00;
+    // phase words of a compound line hold Theta in bits 15:0, and a B-mode
+    // line carries bytes, the phase words split low byte first
+    if (compound && !bmode) begin
+      for (int i = total - looks + 1; i < total; i++) payload[i][17:16] = 2'b00;
+    end
+    if (bmode) begin
+      foreach (payload[i]) payload[i] = PAYLOAD_W'(BYTE_W'(payload[i]));
+    end
+    if (bmode && compound) begin
+      for (int m = 1; m < looks; m++) begin
+        logic [15:0] theta = 16'(rnd());
+        payload[cells+2*m-2] = PAYLOAD_W'(theta[7:0]);
+        payload[cells+2*m-1] = PAYLOAD_W'(theta[15:8]);
+      end
+    end
     foreach (word_range[w]) begin
       word_range[w] = 1'(rnd());
       word_sat[w]   = 1'(rnd());
@@ -641,6 +728,7 @@ module tb_packer
       begin
         idle_inputs();
         in_data_i = {SPC{BEAM_W'(rnd())}};
+        in_byte_i = {BMODE_BYTES{BYTE_W'(rnd())}};
         repeat (rnd() % 3) @(negedge clk_i);
       end
       in_tag_i.valid = 1'b1;
@@ -653,8 +741,12 @@ module tb_packer
       in_range_i = word_range[w];
       in_sat_i = word_sat[w];
       for (int lane = 0; lane < SPC; lane++) begin
-        in_data_i[lane] = (lane < chunk[w]) ? payload[sent+lane] : BEAM_W'(rnd());
+        in_data_i[lane] = (lane < chunk[w] && !bmode) ? payload[sent+lane] : BEAM_W'(rnd());
       end
+      for (int lane = 0; lane < BMODE_BYTES; lane++) begin
+        in_byte_i[lane] = (lane < chunk[w] && bmode) ? BYTE_W'(payload[sent+lane]) : BYTE_W'(rnd());
+      end
+      if (bmode && !compound && chunk[w] == SPC / 2) bmode_full_pair_cycles++;
       sent += chunk[w];
       if (w == 0) begin
         admitted = (FIFO_BEATS - (promised - consumed)) >= need;
@@ -675,6 +767,20 @@ module tb_packer
           if (late) compound_late++;
         end
         if (compound && !admitted) compound_dropped++;
+        if (bmode && admitted) begin
+          bmode_admitted++;
+          if (compound) begin
+            bmode_compound_admitted++;
+            bmode_compound_shapes[decim==DECIM_8][looks%2] = 1'b1;
+          end else begin
+            bmode_shapes[decim] = 1'b1;
+          end
+          if (sta) bmode_sta_admitted++;
+          if (total % (AXIS_W / BYTE_W) != 0) bmode_padded++;
+          else bmode_whole++;
+        end
+        if (bmode && !admitted) bmode_dropped++;
+        if (bmode && compound && !admitted) bmode_compound_dropped++;
         if (sta && admitted) sta_admitted++;
         if (sta && !admitted) sta_dropped++;
         if (sta && admitted && meta.mode == MODE_IQ) sta_iq_records++;
@@ -728,6 +834,24 @@ module tb_packer
                                    bit back_to_back = 1'b1, int reset_word = -1);
     run_line(samples, firings, reset_word, back_to_back, MODE_IQ, decim, zones, ZONES'(rnd()),
              ZONES'(rnd()), 0, '0, late, '0, looks);
+  endtask
+
+  // B-mode line of plain firings, of a compound line when looks is set, or of
+  // an STA line of one random zone when the mask is set
+  task automatic run_bmode_line(int samples, decim_e decim, int looks = 0, bit late = 1'b0,
+                                logic [MAX_RINGS-1:0] sta_mask = '0, bit back_to_back = 1'b1,
+                                int reset_word = -1, logic [ZONES-1:0] zones = '0);
+    logic [ZONES-1:0] pairs;
+    logic [ZONES-1:0] inverts;
+    pairs   = ZONES'(rnd());
+    inverts = ZONES'(rnd());
+    if (sta_mask != '0) begin
+      zones   = ZONES'(1) << (rnd() % ZONES);
+      pairs   = '0;
+      inverts = '0;
+    end
+    run_line(samples, 1, reset_word, back_to_back, MODE_IQ, decim, zones, pairs, inverts, 0, '0,
+             late, sta_mask, looks, 1'b1);
   endtask
 
   function automatic decim_e random_compound_decim();
@@ -893,6 +1017,41 @@ module tb_packer
              MEMBERS_MAX - 1);
     drain();
 
+    // B-mode lines of every factor at full rate, 2,048 bytes down to 8, with
+    // whole and padded last beats, between lines of other kinds
+    ready_mode = READY_ALWAYS;
+    run_bmode_line(LINE_MAX, DECIM_2);
+    run_bmode_line(LINE_MIN, DECIM_8);
+    run_bmode_line(LINE_MIN + LINE_STEP, DECIM_4);
+    run_line(LINE_MIN, 1, -1, 1'b1, MODE_IQ, DECIM_2);
+    run_bmode_line(1040, DECIM_8);
+    run_bmode_line(LINE_MAX, DECIM_4);
+    run_line(LINE_MIN, 1, -1, 1'b1);
+    run_bmode_line(1040, DECIM_2);
+
+    // Compound B-mode lines of both parities of M, STA and zoned B-mode lines
+    // under random ready. M = 2 ends on two bytes alone, M = 3 on four.
+    ready_mode = READY_RANDOM;
+    run_bmode_line(LINE_MIN, DECIM_8, 2);
+    run_bmode_line(LINE_MIN, DECIM_4, 3, 1'b1);
+    run_bmode_line(1040, DECIM_8, MEMBERS_MAX, 1'b1);
+    run_bmode_line(LINE_MAX, DECIM_4, MEMBERS_MAX - 1);
+    run_compound_line(LINE_MIN, DECIM_8, 4);
+    run_bmode_line(2048, DECIM_2, 0, 1'b0, all_rings);
+    run_bmode_line(LINE_MIN, DECIM_8, 0, 1'b0, outer_ring, 1'b0);
+    run_bmode_line(1040, DECIM_4, 0, 1'b0, '0, 1'b1, -1, 4'b1111);
+    run_sta_line(LINE_MIN, all_rings, MODE_IQ, DECIM_8);
+    for (int n = 0; n < 8; n++) begin
+      if (rnd() % 3 == 0) begin
+        run_bmode_line(random_samples(), random_compound_decim(), rnd_range(2, MEMBERS_MAX),
+                       1'(rnd()), '0, 1'(rnd()));
+      end else begin
+        run_bmode_line(random_samples(), decim_e'(rnd() % 3), 0, 1'b0,
+                       (rnd() % 3 == 0) ? random_sta_mask() : '0, 1'(rnd()));
+      end
+    end
+    drain();
+
     // Full stop that fills the FIFO, drops whole lines and runs out of credit
     ready_mode = READY_STOP;
     run_line(LINE_MAX);
@@ -910,6 +1069,13 @@ module tb_packer
     dropped = compound_dropped;
     run_compound_line(LINE_MAX, DECIM_4, 5, 1'b1, 1, '0, 1'b0);
     check(compound_dropped == dropped + 1, "the compound line after a full stop must be dropped");
+    dropped = bmode_dropped;
+    run_bmode_line(LINE_MAX, DECIM_2, 0, 1'b0, '0, 1'b0);
+    check(bmode_dropped == dropped, "the B-mode line of 259 beats must fit the stopped FIFO");
+    run_bmode_line(LINE_MAX, DECIM_4, 0, 1'b0, '0, 1'b0);
+    run_bmode_line(LINE_MAX, DECIM_8, MEMBERS_MAX, 1'b1, '0, 1'b0);
+    check(bmode_dropped == dropped + 2 && bmode_compound_dropped > 0,
+          "the B-mode lines after a full stop must be dropped");
     while (credit_o) run_line(LINE_MIN, 1, -1, 1'b1);
     repeat (200) @(negedge clk_i);
     check(!credit_o && FIFO_BEATS - (promised - consumed) < RECORD_HDR,
@@ -922,6 +1088,23 @@ module tb_packer
     run_line(LINE_MIN);
     run_line(3088);
     check(!credit_o && promised - consumed == FIFO_BEATS, "FIFO filled exactly");
+    drain();
+
+    // B-mode admission at the exact beat count. After 1,994 beats a record of
+    // 410 bytes needs 55 and is dropped, and then a compound record of 386
+    // bytes, 52 beats, fills the FIFO exactly.
+    ready_mode = READY_STOP;
+    run_line(LINE_MAX);
+    run_line(2048);
+    run_line(LINE_MIN);
+    run_bmode_line(3776, DECIM_2, 0, 1'b0, '0, 1'b0);
+    check(promised - consumed == FIFO_BEATS - 54, "1,994 beats before the B-mode boundary");
+    dropped = bmode_dropped;
+    run_bmode_line(3280, DECIM_8, 0, 1'b0, '0, 1'b0);
+    check(bmode_dropped == dropped + 1, "a B-mode record of 55 beats must not fit in 54");
+    run_bmode_line(1536, DECIM_4, 2, 1'b0, '0, 1'b0);
+    check(bmode_dropped == dropped + 1 && !credit_o && promised - consumed == FIFO_BEATS,
+          "a compound B-mode record of 52 beats must fill the last 52");
     drain();
 
     // IQ admission against a stopped stream, the third line is dropped
@@ -957,6 +1140,15 @@ module tb_packer
     run_compound_line(LINE_MIN, DECIM_8, 2);
     run_line(LINE_MIN);
     drain();
+    ready_mode = READY_STOP;
+    run_bmode_line(LINE_MIN, DECIM_4);
+    run_bmode_line(LINE_MAX, DECIM_2, 0, 1'b0, '0, 1'b1, 300);
+    ready_mode = READY_RANDOM;
+    run_bmode_line(LINE_MIN, DECIM_8, 3);
+    run_bmode_line(1040, DECIM_4, 9, 1'b1, '0, 1'b1, 1040 / 4 + 2);
+    run_bmode_line(LINE_MIN, DECIM_8);
+    run_line(LINE_MIN);
+    drain();
 
     // Random lines of every kind with random stops
     for (int n = 0; n < RANDOM_LINES; n++) begin
@@ -979,6 +1171,14 @@ module tb_packer
       end else if (rnd() % 3 == 0) begin
         run_sta_line(samples, random_sta_mask(), mode_e'(rnd() % 2), decim_e'(rnd() % 3),
                      1'(rnd()));
+      end else if (rnd() % 3 == 0) begin
+        if (rnd() % 3 == 0) begin
+          run_bmode_line(samples, random_compound_decim(), rnd_range(2, MEMBERS_MAX), 1'(rnd()), '0,
+                         1'(rnd()), -1, zones);
+        end else begin
+          run_bmode_line(samples, (rnd() % 2 == 0) ? decim_e'(rnd() % 3) : DECIM_2, 0, 1'b0, '0,
+                         1'(rnd()), -1, zones);
+        end
       end else begin
         run_line(samples, firings, -1, 1'(rnd()), mode_e'(rnd() % 2), decim_e'(rnd() % 3), zones,
                  ZONES'(rnd()), ZONES'(rnd()));
@@ -1062,6 +1262,44 @@ module tb_packer
               ));
       end
     end
+    check(
+        bmode_admitted > 0 && bmode_dropped > 0 && bmode_compound_admitted > 0 &&
+          bmode_compound_dropped > 0 && bmode_sta_admitted > 0 && bmode_padded > 0 &&
+          bmode_whole > 0 && bmode_full_pair_cycles > 0,
+        $sformatf(
+        "coverage: B-mode lines %0d admitted (%0d compound, %0d STA, %0d padded, %0d whole), %0d dropped (%0d compound), %0d full pair cycles",
+        bmode_admitted,
+        bmode_compound_admitted,
+        bmode_sta_admitted,
+        bmode_padded,
+        bmode_whole,
+        bmode_dropped,
+        bmode_compound_dropped,
+        bmode_full_pair_cycles
+        ));
+    check(
+        bmode_headers_read + bmode_records_reset == bmode_admitted + bmode_dropped &&
+          expected_bmode.size() == 0 && bmode_drops_read > 0,
+        $sformatf(
+        "B-mode headers read %0d of %0d (%0d drops), %0d lost to a reset, %0d left",
+        bmode_headers_read,
+        bmode_admitted + bmode_dropped,
+        bmode_drops_read,
+        bmode_records_reset,
+        expected_bmode.size()
+        ));
+    for (int d = 0; d < 3; d++) begin
+      check(bmode_shapes[d], $sformatf("coverage: no B-mode record with D %0d", 2 << d));
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        check(bmode_compound_shapes[d][parity], $sformatf(
+              "coverage: no compound B-mode record with D %0d and M %s",
+              (d == 0) ? 4 : 8,
+              (parity == 0) ? "even" : "odd"
+              ));
+      end
+    end
     for (int d = 1; d <= 2; d++) begin
       for (int g = 0; g < 4; g++) begin
         check(doppler_shapes[d][g], $sformatf(
@@ -1073,6 +1311,8 @@ module tb_packer
              sta_admitted, sta_dropped, sta_headers_read);
     $display("tb_packer: %0d compound lines admitted, %0d dropped, %0d compound headers read back",
              compound_admitted, compound_dropped, compound_headers_read);
+    $display("tb_packer: %0d B-mode lines admitted, %0d dropped, %0d B-mode headers read back",
+             bmode_admitted, bmode_dropped, bmode_headers_read);
     $display("tb_packer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
