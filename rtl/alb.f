@@ -16,5 +16,6 @@ ${ALB_ROOT}/rtl/common/alb_ram_2p.sv
 -F ${ALB_ROOT}/rtl/blend/blend.f
 -F ${ALB_ROOT}/rtl/iq/iq.f
 -F ${ALB_ROOT}/rtl/doppler/doppler.f
+-F ${ALB_ROOT}/rtl/bmode/bmode.f
 -F ${ALB_ROOT}/rtl/packer/packer.f
 ${ALB_ROOT}/rtl/alb_top.sv
