@@ -53,8 +53,8 @@ module alb_bmode
   // ===========================================================================
   // Input register
   // ===========================================================================
-  // Every input is registered before any logic, which keeps the unit's input
-  // paths short
+  // The words, tag and line fields are registered before they are decoded, to
+  // keep the paths from the ports short
   bmode_ctl_t   in_ctl;
   bmode_ctl_t   first_ctl_q;
   line_fields_t line_q;
@@ -335,8 +335,8 @@ module alb_bmode
   end
 
   // timing of every word
-  `ALB_ASSERT(tag_latency_a, out_tag_o == seen.tag)
-  `ALB_ASSERT(flag_latency_a, seen.tag.valid |-> out_range_o == seen.range && out_sat_o == seen.sat)
+  `ALB_ASSERT(tag_latency_a,
+              out_tag_o == seen.tag && out_range_o == seen.range && out_sat_o == seen.sat)
 
   // B-mode lines and their input words
   `ALB_ASSERT(line_iq_a, in_bmode |-> line_cfg_i.mode == MODE_IQ && !line_cfg_i.doppler)

@@ -121,7 +121,7 @@ module alb_bmode_lane
   end
 
   // ===========================================================================
-  // Power, low half
+  // Power, split sum
   // ===========================================================================
   logic [POWER_LOW:0]    power_low_q;
   logic [POWER_HIGH-1:0] power_high_q;
