@@ -39,6 +39,7 @@ module alb_regfile
     output scan_cfg_t                                                scan_cfg_o,
     output doppler_cfg_t                                             doppler_cfg_o,
     output compound_cfg_t                                            compound_cfg_o,
+    output bmode_cfg_t                                               bmode_cfg_o,
     // Immediate controls
     output enc_cfg_t                                                 enc_cfg_o,
     output logic                                                     scan_enable_o,
@@ -121,6 +122,7 @@ module alb_regfile
   scan_cfg_t                                                scan_cfg_shadow;
   doppler_cfg_t                                             doppler_shadow;
   compound_cfg_t                                            compound_shadow;
+  bmode_cfg_t                                               bmode_shadow;
 
   // Active set
   line_cfg_t                                                line_active;
@@ -133,6 +135,7 @@ module alb_regfile
   scan_cfg_t                                                scan_cfg_active;
   doppler_cfg_t                                             doppler_active;
   compound_cfg_t                                            compound_active;
+  bmode_cfg_t                                               bmode_active;
 
   // Commit, scan table and event state
   logic                                                     armed;
@@ -209,6 +212,7 @@ module alb_regfile
       .scan_cfg_shadow_i(scan_cfg_shadow),
       .doppler_shadow_i (doppler_shadow),
       .compound_shadow_i(compound_shadow),
+      .bmode_shadow_i   (bmode_shadow),
       .mapped_o         (dec_mapped),
       .read_only_o      (dec_read_only),
       .shadow_o         (dec_shadow),
@@ -378,6 +382,7 @@ module alb_regfile
       .scan_cfg_shadow_o(scan_cfg_shadow),
       .doppler_shadow_o (doppler_shadow),
       .compound_shadow_o(compound_shadow),
+      .bmode_shadow_o   (bmode_shadow),
       .line_active_o    (line_active),
       .ring_active_o    (ring_active),
       .zone_active_o    (zone_active),
@@ -387,7 +392,8 @@ module alb_regfile
       .deskew_active_o  (deskew_active),
       .scan_cfg_active_o(scan_cfg_active),
       .doppler_active_o (doppler_active),
-      .compound_active_o(compound_active)
+      .compound_active_o(compound_active),
+      .bmode_active_o   (bmode_active)
   );
 
   assign line_cfg_o = line_active;
@@ -400,6 +406,7 @@ module alb_regfile
   assign scan_cfg_o = scan_cfg_active;
   assign doppler_cfg_o = doppler_active;
   assign compound_cfg_o = compound_active;
+  assign bmode_cfg_o = bmode_active;
 
   assign enc_cfg_o = '{
           filter: enc_filter_q,

@@ -67,6 +67,7 @@ module alb_regfile_commit
   logic                  doppler_bad;
   logic                  sta_bad;
   logic                  compound_bad;
+  logic                  bmode_bad;
 
   // The first fired zone starts at depth 0 whatever its start_depth holds.
   always_comb begin
@@ -148,6 +149,8 @@ module alb_regfile_commit
     static_cause[CAUSE_STA] = line_cfg_i.sta && sta_bad;
 
     static_cause[CAUSE_COMPOUND] = line_cfg_i.compound && compound_bad;
+
+    static_cause[CAUSE_BMODE] = line_cfg_i.bmode && bmode_bad;
   end
 
   // ---------------------------------------------------------------------------
@@ -222,6 +225,11 @@ module alb_regfile_commit
       (doppler_cfg_i.ensemble > ENSEMBLE_W'(MEMBERS_MAX)) || window_bad ||
       (compound_cfg_i.shift > COMPOUND_SHIFT_W'(COMPOUND_SHIFT_MAX)) || line_cfg_i.doppler ||
       line_cfg_i.sta;
+
+  // ---------------------------------------------------------------------------
+  // B-mode line
+  // ---------------------------------------------------------------------------
+  assign bmode_bad = (line_cfg_i.mode == MODE_RF) || line_cfg_i.doppler;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -444,6 +452,7 @@ module alb_regfile_commit
   `ALB_ASSERT(ready_in_state_a, ready_q == (state_q == ST_READY))
   `ALB_ASSERT(sta_applied_legal_a, apply_o && line_cfg_i.sta |-> !sta_bad)
   `ALB_ASSERT(compound_applied_legal_a, apply_o && line_cfg_i.compound |-> !compound_bad)
+  `ALB_ASSERT(bmode_applied_legal_a, apply_o && line_cfg_i.bmode |-> !bmode_bad)
 
   `ALB_COVER(cov_commit_applied, apply_o)
   `ALB_COVER(cov_refused_empty_mask, refused_q && cause_q[CAUSE_EMPTY_MASK])
@@ -463,6 +472,10 @@ module alb_regfile_commit
   `ALB_COVER(cov_refused_compound_beside_other,
              refused_q && cause_q[CAUSE_COMPOUND] && (cause_q[CAUSE_COMPOUND-1:0] != '0))
   `ALB_COVER(cov_applied_compound, apply_o && line_cfg_i.compound)
+  `ALB_COVER(cov_refused_bmode, refused_q && cause_q[CAUSE_BMODE])
+  `ALB_COVER(cov_refused_bmode_beside_other,
+             refused_q && cause_q[CAUSE_BMODE] && (cause_q[CAUSE_BMODE-1:0] != '0))
+  `ALB_COVER(cov_applied_bmode, apply_o && line_cfg_i.bmode)
 
 `ifndef SYNTHESIS
   // fired zones that are coded and inverted, or inverted with chip fields

@@ -48,6 +48,7 @@ module alb_regfile_decode
     input  scan_cfg_t                                                  scan_cfg_shadow_i,
     input  doppler_cfg_t                                               doppler_shadow_i,
     input  compound_cfg_t                                              compound_shadow_i,
+    input  bmode_cfg_t                                                 bmode_shadow_i,
     // Decode
     output logic                                                       mapped_o,
     output logic                                                       read_only_o,
@@ -72,6 +73,7 @@ module alb_regfile_decode
   localparam int CODE_WORDS = PATTERN_LEN_MAX / CODES_PER_WORD;
   localparam int CODE_WORD_W = $clog2(CODE_WORDS);
   localparam int CHIP_TAP_W = $clog2(CHIP_TAPS);
+  localparam int GAIN_IDX_W = $clog2(GAIN_POINTS);
 
   localparam int RING_ARRAY_SPAN = MAX_RINGS * WORD_BYTES;
   localparam int RING_SPAN = MAX_RINGS * RING_STRIDE;
@@ -83,6 +85,7 @@ module alb_regfile_decode
   localparam int CODE_SPAN = CODE_WORDS * WORD_BYTES;
   localparam int CHIP_SPAN = ZONES * CHIP_STRIDE;
   localparam int CHIP_FILTER_SPAN = CHIP_TAPS * WORD_BYTES;
+  localparam int GAIN_SPAN = GAIN_POINTS * WORD_BYTES;
 
   localparam int RING_LSB = $clog2(RING_STRIDE);
   localparam int ZONE_LSB = $clog2(ZONE_STRIDE);
@@ -115,6 +118,7 @@ module alb_regfile_decode
     logic [CODE_WORD_W-1:0]      code_word;
     logic [ZONE_IDX_W-1:0]       chip_zone;
     logic [CHIP_TAP_W-1:0]       chip_tap;
+    logic [GAIN_IDX_W-1:0]       gain;
     logic [FIR_IDX_W-1:0]        fir;
   } fields_t;
 
@@ -130,6 +134,7 @@ module alb_regfile_decode
     f.code_word     = low[WORD_LSB+:CODE_WORD_W];
     f.chip_zone     = low[CHIP_LSB+:ZONE_IDX_W];
     f.chip_tap      = low[WORD_LSB+:CHIP_TAP_W];
+    f.gain          = low[WORD_LSB+:GAIN_IDX_W];
     f.fir           = low[WORD_LSB+:FIR_IDX_W];
     return f;
   endfunction
@@ -141,10 +146,12 @@ module alb_regfile_decode
 
   assign bus_fields = split(addr_i[FIELD_BITS-1:0]);
 
-  // Ring entries are picked by a loop so that no read passes the last ring
+  // Ring and gain entries are picked by a loop so that no read passes the
+  // last entry
   logic      [TP_COUNT_W-1:0] tp_errors_sel;
   logic      [  DESKEW_W-1:0] deskew_sel;
   ring_cfg_t                  ring_sel;
+  logic      [    GAIN_W-1:0] gain_sel;
 
   always_comb begin
     tp_errors_sel = '0;
@@ -157,6 +164,15 @@ module alb_regfile_decode
       end
       if (int'(bus_fields.ring) == r) begin
         ring_sel = ring_shadow_i[r];
+      end
+    end
+  end
+
+  always_comb begin
+    gain_sel = '0;
+    for (int j = 0; j < GAIN_POINTS; j++) begin
+      if (int'(bus_fields.gain) == j) begin
+        gain_sel = bmode_shadow_i.gain[j];
       end
     end
   end
@@ -245,6 +261,7 @@ module alb_regfile_decode
         rdata_o[DOPPLER_BIT]               = line_shadow_i.doppler;
         rdata_o[STA_BIT]                   = line_shadow_i.sta;
         rdata_o[COMPOUND_BIT]              = line_shadow_i.compound;
+        rdata_o[BMODE_BIT]                 = line_shadow_i.bmode;
       end
       REG_LINE_NCO: begin
         shadow_o = 1'b1;
@@ -292,6 +309,11 @@ module alb_regfile_decode
         rdata_o[COMPOUND_W1+:CCELL_COUNT_W]       = compound_shadow_i.win_end;
         rdata_o[COMPOUND_SHIFT+:COMPOUND_SHIFT_W] = compound_shadow_i.shift;
         rdata_o[COMPOUND_ROTATE_OFF]              = compound_shadow_i.rotate_off;
+      end
+      REG_BMODE: begin
+        shadow_o                            = 1'b1;
+        rdata_o[BMODE_SLOPE+:BMODE_SLOPE_W] = bmode_shadow_i.slope;
+        rdata_o[BMODE_FLOOR+:BMODE_FLOOR_W] = bmode_shadow_i.floor_level;
       end
 
       default: begin
@@ -392,6 +414,13 @@ module alb_regfile_decode
           rdata_o  = APB_DATA_W'(code_shadow_i[bus_fields.chip_zone].filter[bus_fields.chip_tap]);
         end
 
+        // Depth gain table
+        if (in_block(addr_i, TBL_GAIN, addr_t'(GAIN_SPAN))) begin
+          mapped_o = 1'b1;
+          shadow_o = 1'b1;
+          rdata_o  = APB_DATA_W'(gain_sel);
+        end
+
         // Pattern table
         if (in_block(addr_i, TBL_PATTERN, addr_t'(PATTERN_SPAN))) begin
           shadow_o = 1'b1;
@@ -443,6 +472,9 @@ module alb_regfile_decode
   `ALB_ASSERT_INIT(
       compound_fields_fit_a,
       (COMPOUND_W0 + CCELL_W <= COMPOUND_W1) && (COMPOUND_W1 + CCELL_COUNT_W <= COMPOUND_SHIFT) && (COMPOUND_SHIFT + COMPOUND_SHIFT_W <= COMPOUND_ROTATE_OFF) && (COMPOUND_ROTATE_OFF < APB_DATA_W))
+  `ALB_ASSERT_INIT(
+      bmode_fields_fit_a,
+      (int'(REG_DESKEW) + RING_ARRAY_SPAN <= int'(REG_BMODE)) && (REG_BMODE < TBL_RING) && (BMODE_SLOPE + BMODE_SLOPE_W <= BMODE_FLOOR) && (BMODE_FLOOR + BMODE_FLOOR_W <= APB_DATA_W) && (int'(TBL_CHIP) + CHIP_SPAN <= int'(TBL_GAIN)) && (int'(TBL_GAIN) + GAIN_SPAN <= int'(TBL_FIR)) && ((int'(TBL_GAIN) % (WORD_BYTES << GAIN_IDX_W)) == 0))
 
   `ALB_ASSERT(scan_is_shadow_a, scan_o |-> mapped_o && shadow_o)
   `ALB_ASSERT(shadow_writable_a, shadow_o |-> !read_only_o)

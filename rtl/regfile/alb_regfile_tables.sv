@@ -33,6 +33,7 @@ module alb_regfile_tables
     output scan_cfg_t                                              scan_cfg_shadow_o,
     output doppler_cfg_t                                           doppler_shadow_o,
     output compound_cfg_t                                          compound_shadow_o,
+    output bmode_cfg_t                                             bmode_shadow_o,
     // Active set
     output line_cfg_t                                              line_active_o,
     output ring_cfg_t     [ NUM_RINGS-1:0]                         ring_active_o,
@@ -43,7 +44,8 @@ module alb_regfile_tables
     output logic          [ NUM_RINGS-1:0][DESKEW_W-1:0]           deskew_active_o,
     output scan_cfg_t                                              scan_cfg_active_o,
     output doppler_cfg_t                                           doppler_active_o,
-    output compound_cfg_t                                          compound_active_o
+    output compound_cfg_t                                          compound_active_o,
+    output bmode_cfg_t                                             bmode_active_o
 );
 
   localparam int WORD_LSB = 2;
@@ -61,6 +63,7 @@ module alb_regfile_tables
   localparam int PATTERN_LSB = $clog2(PATTERN_STRIDE);
   localparam int CHIP_LSB = $clog2(CHIP_STRIDE);
   localparam int CHIP_TAP_W = $clog2(CHIP_TAPS);
+  localparam int GAIN_IDX_W = $clog2(GAIN_POINTS);
 
   localparam int RING_ARRAY_SPAN = MAX_RINGS * WORD_BYTES;
   localparam int RING_SPAN = MAX_RINGS * RING_STRIDE;
@@ -68,6 +71,7 @@ module alb_regfile_tables
   localparam int PATTERN_SPAN = PATTERNS * PATTERN_STRIDE;
   localparam int FIR_SPAN = FIR_ENTRIES * WORD_BYTES;
   localparam int CHIP_SPAN = ZONES * CHIP_STRIDE;
+  localparam int GAIN_SPAN = GAIN_POINTS * WORD_BYTES;
 
   localparam int LINE_SAMPLES_RESET = 1024;
   localparam int ZONE_MASK_RESET = 1;
@@ -86,7 +90,8 @@ module alb_regfile_tables
       sta: 1'b0,
       sta_mask: '0,
       sta_shift: '0,
-      compound: 1'b0
+      compound: 1'b0,
+      bmode: 1'b0
   };
 
   typedef logic [APB_ADDR_W-1:0] addr_t;
@@ -105,6 +110,7 @@ module alb_regfile_tables
   logic                        sel_pattern;
   logic                        sel_fir;
   logic                        sel_chip;
+  logic                        sel_gain;
   logic [      RING_IDX_W-1:0] ring;
   logic [        RING_LSB-1:0] ring_field;
   logic [      ZONE_IDX_W-1:0] zone;
@@ -116,6 +122,7 @@ module alb_regfile_tables
   logic [       FIR_IDX_W-1:0] fir;
   logic [      ZONE_IDX_W-1:0] chip_zone;
   logic [      CHIP_TAP_W-1:0] chip_tap;
+  logic [      GAIN_IDX_W-1:0] gain;
 
   assign sel_deskew    = in_block(addr_i, REG_DESKEW, addr_t'(RING_ARRAY_SPAN));
   assign sel_ring      = in_block(addr_i, TBL_RING, addr_t'(RING_SPAN));
@@ -123,6 +130,7 @@ module alb_regfile_tables
   assign sel_pattern   = in_block(addr_i, TBL_PATTERN, addr_t'(PATTERN_SPAN));
   assign sel_fir       = in_block(addr_i, TBL_FIR, addr_t'(FIR_SPAN));
   assign sel_chip      = in_block(addr_i, TBL_CHIP, addr_t'(CHIP_SPAN));
+  assign sel_gain      = in_block(addr_i, TBL_GAIN, addr_t'(GAIN_SPAN));
   assign ring          = addr_i[RING_LSB+:RING_IDX_W];
   assign ring_field    = addr_i[RING_LSB-1:0];
   assign zone          = addr_i[ZONE_LSB+:ZONE_IDX_W];
@@ -134,6 +142,7 @@ module alb_regfile_tables
   assign fir           = addr_i[WORD_LSB+:FIR_IDX_W];
   assign chip_zone     = addr_i[CHIP_LSB+:ZONE_IDX_W];
   assign chip_tap      = addr_i[WORD_LSB+:CHIP_TAP_W];
+  assign gain          = addr_i[WORD_LSB+:GAIN_IDX_W];
 
   // ---------------------------------------------------------------------------
   // Shadow set
@@ -148,6 +157,7 @@ module alb_regfile_tables
   scan_cfg_t                                             scan_cfg_shadow_q;
   doppler_cfg_t                                          doppler_shadow_q;
   compound_cfg_t                                         compound_shadow_q;
+  bmode_cfg_t                                            bmode_shadow_q;
   line_cfg_t                                             line_active_q;
   ring_cfg_t     [NUM_RINGS-1:0]                         ring_active_q;
   zone_cfg_t     [    ZONES-1:0]                         zone_active_q;
@@ -158,6 +168,7 @@ module alb_regfile_tables
   scan_cfg_t                                             scan_cfg_active_q;
   doppler_cfg_t                                          doppler_active_q;
   compound_cfg_t                                         compound_active_q;
+  bmode_cfg_t                                            bmode_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,6 +187,7 @@ module alb_regfile_tables
           line_shadow_q.decim    <= decim_e'(wdata_i[DECIM_LSB+:$bits(decim_e)]);
           line_shadow_q.sta      <= wdata_i[STA_BIT];
           line_shadow_q.compound <= wdata_i[COMPOUND_BIT];
+          line_shadow_q.bmode    <= wdata_i[BMODE_BIT];
         end
         REG_LINE_NCO:        line_shadow_q.nco <= wdata_i[NCO_W-1:0];
         REG_LINE_ZONE_MASK:  line_shadow_q.zone_mask <= wdata_i[ZONES-1:0];
@@ -306,6 +318,23 @@ module alb_regfile_tables
     end
   end
 
+  // B-mode detector
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bmode_shadow_q <= '0;
+    end else if (write_i) begin
+      if (addr_i == REG_BMODE) begin
+        bmode_shadow_q.slope       <= wdata_i[BMODE_SLOPE+:BMODE_SLOPE_W];
+        bmode_shadow_q.floor_level <= wdata_i[BMODE_FLOOR+:BMODE_FLOOR_W];
+      end
+      for (int j = 0; j < GAIN_POINTS; j++) begin
+        if (sel_gain && (int'(gain) == j)) begin
+          bmode_shadow_q.gain[j] <= wdata_i[GAIN_W-1:0];
+        end
+      end
+    end
+  end
+
   // The coefficient flops are written entry by entry to avoid a write mux.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,6 +367,7 @@ module alb_regfile_tables
       scan_cfg_active_q <= '0;
       doppler_active_q  <= '0;
       compound_active_q <= '0;
+      bmode_active_q    <= '0;
     end else if (apply_i) begin
       line_active_q     <= line_shadow_q;
       code_active_q     <= code_shadow_q;
@@ -347,6 +377,7 @@ module alb_regfile_tables
       scan_cfg_active_q <= scan_cfg_shadow_q;
       doppler_active_q  <= doppler_shadow_q;
       compound_active_q <= compound_shadow_q;
+      bmode_active_q    <= bmode_shadow_q;
       for (int r = 0; r < NUM_RINGS; r++) begin
         ring_active_q[r]          <= ring_shadow_q[r];
         ring_active_q[r].ramp_inc <= ramp_inc_i[r];
@@ -368,6 +399,7 @@ module alb_regfile_tables
   assign scan_cfg_shadow_o = scan_cfg_shadow_q;
   assign doppler_shadow_o  = doppler_shadow_q;
   assign compound_shadow_o = compound_shadow_q;
+  assign bmode_shadow_o    = bmode_shadow_q;
   assign line_active_o     = line_active_q;
   assign ring_active_o     = ring_active_q;
   assign zone_active_o     = zone_active_q;
@@ -378,6 +410,7 @@ module alb_regfile_tables
   assign scan_cfg_active_o = scan_cfg_active_q;
   assign doppler_active_o  = doppler_active_q;
   assign compound_active_o = compound_active_q;
+  assign bmode_active_o    = bmode_active_q;
 
   // Bits that carry no function here
   logic unused_bits;
@@ -386,11 +419,12 @@ module alb_regfile_tables
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `ALB_ASSERT(active_stable_a, !apply_i |=> $stable(line_active_q) && $stable(ring_active_q)
-                               && $stable(zone_active_q) && $stable(code_active_q) && $stable
-                               (pattern_active_q) && $stable(fir_active_q) && $stable
-                               (deskew_active_q) && $stable(scan_cfg_active_q) && $stable
-                               (doppler_active_q) && $stable(compound_active_q))
+  `ALB_ASSERT(active_stable_a,
+              !apply_i |=> $stable(line_active_q) && $stable(ring_active_q) && $stable
+              (zone_active_q) && $stable(code_active_q) && $stable(pattern_active_q) && $stable
+              (fir_active_q) && $stable(deskew_active_q) && $stable(scan_cfg_active_q) && $stable
+              (doppler_active_q) && $stable(compound_active_q) && $stable(bmode_active_q))
+  `ALB_ASSERT_INIT(gain_base_aligned_a, (int'(TBL_GAIN) % (WORD_BYTES << GAIN_IDX_W)) == 0)
   `ALB_ASSERT(sta_mask_in_build_a, (line_shadow_q.sta_mask & ~BUILD_RINGS) == '0)
 
 endmodule

@@ -34,7 +34,7 @@ module tb_regfile
 
   // Block version in BUILD
   localparam int VERSION_MAJOR = 1;
-  localparam int VERSION_MINOR = 5;
+  localparam int VERSION_MINOR = 6;
 
   // Bits added for the Doppler ensemble
   localparam int PRI_LATE_BIT = 10;
@@ -53,6 +53,16 @@ module tb_regfile
   localparam int COMPOUND_MODE_BIT = 16;
   localparam int COMPOUND_REG = 'h13C;
   localparam logic [31:0] COMPOUND_FIELDS = 32'hF7FF_03FF;
+
+  // Bits added for the B-mode line
+  localparam int BMODE_CAUSE = 11;
+  localparam int BMODE_MODE_BIT = 20;
+  localparam int BMODE_REG = 'h160;
+  localparam int GAIN_BASE = 'h600;
+  localparam int GAIN_ENTRIES = 33;
+  localparam logic [31:0] BMODE_FIELDS = 32'hFFFF_0FFF;
+  localparam logic [31:0] GAIN_FIELDS = 32'h0000_FFFF;
+  localparam logic [31:0] LINE_MODE_FIELDS = 32'h0011_1131;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -86,6 +96,7 @@ module tb_regfile
   scan_cfg_t                                                scan_cfg;
   doppler_cfg_t                                             doppler_cfg;
   compound_cfg_t                                            compound_cfg;
+  bmode_cfg_t                                               bmode_cfg;
   enc_cfg_t                                                 enc_cfg;
   logic                                                     scan_enable;
   logic                                                     enc_preset;
@@ -145,6 +156,7 @@ module tb_regfile
       .scan_cfg_o       (scan_cfg),
       .doppler_cfg_o    (doppler_cfg),
       .compound_cfg_o   (compound_cfg),
+      .bmode_cfg_o      (bmode_cfg),
       .enc_cfg_o        (enc_cfg),
       .scan_enable_o    (scan_enable),
       .enc_preset_o     (enc_preset),
@@ -229,6 +241,7 @@ module tb_regfile
         'h0014: return K_W1C;
         'h0100, 'h0104, 'h0108, 'h010C, 'h0110, 'h0114, 'h0118, 'h011C: return K_SH;
         'h0120, 'h0124, 'h0128, 'h012C, 'h0130, 'h0134, 'h0138, 'h013C: return K_SH;
+        BMODE_REG: return K_SH;
         default: ;
       endcase
       if (addr >= 'h0060 && addr < 'h0080)
@@ -248,6 +261,7 @@ module tb_regfile
         return (offset == 0 || offset >= 'h10) ? K_SH : K_UNMAPPED;
       end
       if (addr >= 'h0500 && addr < 'h0600) return K_SH;
+      if (addr >= GAIN_BASE && addr < GAIN_BASE + 4 * GAIN_ENTRIES) return K_SH;
       if (addr >= 'h1000 && addr < 'h1800) return K_SH;
       if (addr >= 'h2000 && addr < 'h2800) return K_SCAN;
       return K_UNMAPPED;
@@ -262,7 +276,7 @@ module tb_regfile
         'h002C: return 32'hF;
         'h0030: return 32'hFF;
         'h0100: return 32'h1FFF;
-        'h0104: return 32'h1_1131;
+        'h0104: return LINE_MODE_FIELDS;
         'h0108: return 32'hFFFF;
         'h010C: return 32'hF;
         'h0110: return 32'hF_FFFF;
@@ -274,6 +288,7 @@ module tb_regfile
         'h0128, 'h012C, 'h0130, 'h0134: return 32'hFFFF;
         'h0138: return STA_FIELDS;
         'h013C: return COMPOUND_FIELDS;
+        BMODE_REG: return BMODE_FIELDS;
         default: ;
       endcase
       if (addr >= 'h0140 && addr < 'h0160) return 32'h1F;
@@ -296,6 +311,7 @@ module tb_regfile
         return ((addr - 'h400) % 32 == 0) ? 32'h7F : 32'hFFFF_FFFF;
       end
       if (addr >= 'h0500 && addr < 'h0600) return 32'hFFFF;
+      if (addr >= GAIN_BASE && addr < GAIN_BASE + 4 * GAIN_ENTRIES) return GAIN_FIELDS;
       if (addr >= 'h1000 && addr < 'h1800) return 32'hFFFF;
       if (addr >= 'h2000 && addr < 'h2800) return 32'hFF_FFFF;
       return 32'h0;
@@ -313,8 +329,8 @@ module tb_regfile
     bit          scan_dirty_m;
     bit          committed_dirty_m;
     bit          armed_m;
-    logic [10:0] cause_m;
-    logic [10:0] predicted_cause_m;
+    logic [11:0] cause_m;
+    logic [11:0] predicted_cause_m;
     logic [10:0] error_m;
     logic [31:0] cnt_m             [ COUNTERS];
     logic [15:0] tp_m              [NUM_RINGS];
@@ -412,9 +428,17 @@ module tb_regfile
       return int'(fields[26:16]) > cells;
     endfunction
 
+    // B-mode rule, applied only to a line with LINE_MODE.BMODE set
+    function bit bmode_refused();
+      logic [31:0] mode;
+      mode = shadow_m['h104/4];
+      if (!mode[BMODE_MODE_BIT]) return 0;
+      return !mode[0] || mode[8];
+    endfunction
+
     // Commit checks of the specification, on the shadow copy of the model
-    function logic [10:0] model_causes();
-      logic [10:0] cause;
+    function logic [11:0] model_causes();
+      logic [11:0] cause;
       int          samples;
       int          mask;
       int          fired;
@@ -478,6 +502,7 @@ module tb_regfile
       cause[DOPPLER_CAUSE]  = doppler_refused();
       cause[STA_CAUSE]      = sta_refused();
       cause[COMPOUND_CAUSE] = compound_refused();
+      cause[BMODE_CAUSE]    = bmode_refused();
       return cause;
     endfunction
 
@@ -569,6 +594,7 @@ module tb_regfile
   scan_cfg_t                                             exp_scan_cfg;
   doppler_cfg_t                                          exp_doppler;
   compound_cfg_t                                         exp_compound;
+  bmode_cfg_t                                            exp_bmode;
 
   function automatic logic [15:0] ramp_increment(int length);
     return (length == 0) ? 16'd0 : 16'(32768 / length);
@@ -589,7 +615,16 @@ module tb_regfile
     line.sta_mask    = map[LINE_STA/4][7:0];
     line.sta_shift   = map[LINE_STA/4][9:8];
     line.compound    = map['h104/4][COMPOUND_MODE_BIT];
+    line.bmode       = map['h104/4][BMODE_MODE_BIT];
     return line;
+  endfunction
+
+  function automatic bmode_cfg_t bmode_of(input logic [31:0] map[MAP_WORDS]);
+    bmode_cfg_t bmode;
+    bmode.slope       = map[BMODE_REG/4][11:0];
+    bmode.floor_level = map[BMODE_REG/4][31:16];
+    for (int j = 0; j < GAIN_ENTRIES; j++) bmode.gain[j] = map[(GAIN_BASE+4*j)/4][15:0];
+    return bmode;
   endfunction
 
   function automatic compound_cfg_t compound_of(input logic [31:0] map[MAP_WORDS]);
@@ -635,6 +670,7 @@ module tb_regfile
     exp_scan_cfg = scan_cfg_of(m.active_m);
     exp_doppler  = doppler_of(m.active_m);
     exp_compound = compound_of(m.active_m);
+    exp_bmode    = bmode_of(m.active_m);
     for (int r = 0; r < NUM_RINGS; r++) begin
       exp_deskew[r]          = m.active_m[('h140+4*r)/4][4:0];
       exp_ring[r].rho_sq     = m.active_m[('h200+16*r)/4][23:0];
@@ -757,6 +793,8 @@ module tb_regfile
             "doppler_cfg_o %h, expected %h", doppler_cfg, exp_doppler));
       check(compound_cfg === exp_compound, $sformatf(
             "compound_cfg_o %h, expected %h", compound_cfg, exp_compound));
+      check(bmode_cfg === exp_bmode, $sformatf("bmode_cfg_o %h, expected %h", bmode_cfg, exp_bmode
+            ));
       check(
           scan_enable === m.shadow_m['h08/4][0] && enc_cfg.index_preset === m.shadow_m['h08/4][1] &&
                 tp_enable === m.shadow_m['h08/4][2],
@@ -1149,7 +1187,7 @@ module tb_regfile
     check((m.predicted_cause_m != '0) == refused, $sformatf(
           "commit %s with causes %b, predicted causes %b",
           refused ? "refused" : "ready",
-          refused ? last_rdata[10:0] : 11'b0,
+          refused ? last_rdata[11:0] : 12'b0,
           m.predicted_cause_m
           ));
     if (refused) begin
@@ -1174,7 +1212,7 @@ module tb_regfile
     end
   endtask
 
-  task automatic commit_expect_refusal(logic [10:0] cause_bit, string what);
+  task automatic commit_expect_refusal(logic [11:0] cause_bit, string what);
     bit refused;
     int cycles;
     commit_and_wait(refused, cycles);
@@ -1217,6 +1255,7 @@ module tb_regfile
     apb_read('h104);
     check(last_rdata[STA_MODE_BIT] === 1'b0, "LINE_MODE.STA set after reset");
     compound_reset_checks();
+    bmode_reset_checks();
   endtask
 
   task automatic test_map_sweep();
@@ -1504,8 +1543,8 @@ module tb_regfile
       apb_read('h31C + 64 * z);
       check(last_err === 1'b1, "read of the hole after CODE_B without PSLVERR");
     end
-    apb_read('h600);
-    apb_write('h600, $urandom());
+    apb_read(GAIN_BASE + 4 * GAIN_ENTRIES);
+    apb_write(GAIN_BASE + 4 * GAIN_ENTRIES, $urandom());
 
     // Writes while armed are locked
     for (int z = 0; z < ZONES; z++) write_legal_code(z);
@@ -2195,6 +2234,7 @@ module tb_regfile
 
   task automatic test_access_around_apply();
     int          cycles;
+    int          pick;
     int          waits;
     int          want_waits;
     int          addr;
@@ -2220,7 +2260,12 @@ module tb_regfile
 
         case (kind)
           AROUND_SCAN_WRITE, AROUND_SCAN_READ: addr = SCAN_BASE + 4 * $urandom_range(511);
-          AROUND_SHADOW_WRITE: addr = 'h108;
+          AROUND_SHADOW_WRITE: begin
+            pick = $urandom_range(2);
+            if (pick == 0) addr = 'h108;
+            else if (pick == 1) addr = BMODE_REG;
+            else addr = GAIN_BASE + 4 * $urandom_range(GAIN_ENTRIES - 1);
+          end
           default: addr = 'h010;
         endcase
         data     = $urandom();
@@ -3052,6 +3097,11 @@ module tb_regfile
   // ---------------------------------------------------------------------------
   `include "tb_regfile_compound.svh"
 
+  // ---------------------------------------------------------------------------
+  // B-mode line
+  // ---------------------------------------------------------------------------
+  `include "tb_regfile_bmode.svh"
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -3116,6 +3166,9 @@ module tb_regfile
     test_compound_registers();
     test_compound_causes();
     test_compound_random();
+    test_bmode_registers();
+    test_bmode_causes();
+    test_bmode_random();
     test_pri_late();
     test_in_flight();
     test_back_to_back();

@@ -51,7 +51,7 @@ task automatic compound_reset_checks();
   apb_read('h104);
   check(last_rdata[COMPOUND_MODE_BIT] === 1'b0, "LINE_MODE.COMPOUND set after reset");
   apb_read('h0004);
-  check(last_rdata[23:16] === 8'h15, $sformatf("BUILD reads %h, version 1.5 expected", last_rdata));
+  check(last_rdata[23:16] === 8'h16, $sformatf("BUILD reads %h, version 1.6 expected", last_rdata));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -137,10 +137,11 @@ task automatic test_compound_registers();
         "LINE_MODE reads %h after ones in bytes 3, 1 and 0", last_rdata));
   apb_write('h104, '1);
   apb_read('h104);
-  check(last_rdata === 32'h1_1131, $sformatf("LINE_MODE written with ones reads %h", last_rdata));
+  check(last_rdata === LINE_MODE_FIELDS, $sformatf(
+        "LINE_MODE written with ones reads %h", last_rdata));
   apb_write('h104, 32'hFFFE_FFFF, 4'b0100);
   apb_read('h104);
-  check(last_rdata === 32'h1131, $sformatf(
+  check(last_rdata === (LINE_MODE_FIELDS & ~MODE_COMPOUND), $sformatf(
         "LINE_MODE reads %h after COMPOUND cleared through byte 2", last_rdata));
   apb_write('h104, 0);
 
