@@ -483,7 +483,8 @@ module alb_scan_seq
             sta: line_cfg_i.sta,
             sta_mask: sta_mask,
             compound: line_cfg_i.compound,
-            ensemble: line_cfg_i.compound ? doppler_cfg_i.ensemble : '0
+            ensemble: line_cfg_i.compound ? doppler_cfg_i.ensemble : '0,
+            bmode: line_cfg_i.bmode
         };
         line_number_q <= line_number_q + 1'b1;
       end

@@ -444,6 +444,7 @@ module tb_scan
     first.meta.sta_mask = model_cfg.line.sta ? build_rings(model_cfg.line.sta_mask) : '0;
     first.meta.compound = model_cfg.line.compound;
     first.meta.ensemble = model_cfg.line.compound ? model_cfg.doppler.ensemble : '0;
+    first.meta.bmode = model_cfg.line.bmode;
     for (int z = 0; z < ZONES; z++) begin
       first.meta.coded_mask[z] = model_cfg.line.zone_mask[z] && zone_coded(z);
       first.meta.paired_mask[z] = model_cfg.line.zone_mask[z] && zone_paired(z);
@@ -2429,6 +2430,7 @@ module tb_scan
           else clear_doppler();
           if ($urandom_range(0, 3) == 0) set_sta(random_sta_mask(), $urandom_range(0, ZONES - 1));
           else clear_sta();
+          set_bmode(!shadow.line.doppler && ($urandom_range(0, 2) == 0));
           shadow.scan.bidirectional = 1'($urandom);
           request_commit($urandom_range(1, 50));
         end
@@ -2444,6 +2446,7 @@ module tb_scan
     shadow.line.dead_time = '0;
     clear_doppler();
     clear_sta();
+    set_bmode(1'b0);
   endtask
 
   task automatic case_table_end();
@@ -2627,6 +2630,7 @@ module tb_scan
   endtask
 
   `include "tb_scan_compound.svh"
+  `include "tb_scan_bmode.svh"
 
   // ===========================================================================
   // Main
@@ -2667,6 +2671,7 @@ module tb_scan
     case_doppler_shots();
     case_doppler_refusals();
     case_compound();
+    case_bmode();
     case_sta_masks();
     case_sta_refusals();
     case_sta_alternate();
