@@ -37,6 +37,7 @@
 #define ALB_DOPPLER_TAPS           4u
 #define ALB_COMPOUND_CELLS_MAX     1024u
 #define ALB_COMPOUND_SHIFT_MAX     5u
+#define ALB_GAIN_POINTS            33u
 
 // =============================================================================
 // Control, status and counters
@@ -56,7 +57,7 @@
 #define ALB_BUILD_MAJOR_MASK          0x00F00000u
 #define ALB_BUILD_MINOR_SHIFT         16u
 #define ALB_BUILD_MINOR_MASK          0x000F0000u
-#define ALB_BLOCK_VERSION             0x15u
+#define ALB_BLOCK_VERSION             0x16u
 
 #define ALB_CTRL_OFFSET               0x0008u
 #define ALB_CTRL_SCAN_ENABLE_SHIFT    0u
@@ -138,6 +139,8 @@
 #define ALB_CAUSE_STA_MASK            0x00000200u
 #define ALB_CAUSE_COMPOUND_SHIFT      10u
 #define ALB_CAUSE_COMPOUND_MASK       0x00000400u
+#define ALB_CAUSE_BMODE_SHIFT         11u
+#define ALB_CAUSE_BMODE_MASK          0x00000800u
 
 #define ALB_ENC_POSITION_OFFSET       0x0020u
 #define ALB_ENC_PRESET_OFFSET         0x0024u
@@ -185,6 +188,8 @@
 #define ALB_LINE_MODE_STA_MASK        0x00001000u
 #define ALB_LINE_MODE_COMPOUND_SHIFT  16u
 #define ALB_LINE_MODE_COMPOUND_MASK   0x00010000u
+#define ALB_LINE_MODE_BMODE_SHIFT     20u
+#define ALB_LINE_MODE_BMODE_MASK      0x00100000u
 #define ALB_DECIM_BY_2                0u
 #define ALB_DECIM_BY_4                1u
 #define ALB_DECIM_BY_8                2u
@@ -239,6 +244,12 @@
 
 #define ALB_DESKEW_OFFSET(r)          (0x0140u + 4u * (r))
 #define ALB_DESKEW_MASK               0x0000001Fu
+
+#define ALB_BMODE_OFFSET              0x0160u
+#define ALB_BMODE_SLOPE_SHIFT         0u
+#define ALB_BMODE_SLOPE_MASK          0x00000FFFu
+#define ALB_BMODE_FLOOR_SHIFT         16u
+#define ALB_BMODE_FLOOR_MASK          0xFFFF0000u
 
 // =============================================================================
 // Shadowed tables
@@ -295,6 +306,10 @@
 
 #define ALB_CHIP_OFFSET(z, t)         (0x0500u + 64u * (z) + 4u * (t))
 #define ALB_CHIP_MASK                 0x0000FFFFu
+
+// Gain j applies at depth 128 j samples, two's complement
+#define ALB_GAIN_OFFSET(j)            (0x0600u + 4u * (j))
+#define ALB_GAIN_MASK                 0x0000FFFFu
 
 #define ALB_FIR_OFFSET(b, p, t)       (0x1000u + 4u * (128u * (b) + 8u * (p) + (t)))
 #define ALB_FIR_MASK                  0x0000FFFFu
