@@ -1146,7 +1146,9 @@ task automatic test_regs();
   u_apb.read_check(REG_ID, ID_VALUE);
   u_apb.write(16'h0FFC, 32'h1, 4'hF, 1);
   u_apb.read(16'h0FFC, data, 1);
-  u_apb.write(REG_DESKEW + 16'(4 * NUM_RINGS), 32'h1, 4'hF, 1);
+  // In the large build the word after the last deskew entry is BMODE
+  if (NUM_RINGS < MAX_RINGS) u_apb.write(REG_DESKEW + 16'(4 * NUM_RINGS), 32'h1, 4'hF, 1);
+  u_apb.write(REG_BMODE + 16'h4, 32'h1, 4'hF, 1);
   u_apb.write(TBL_RING + 16'(RING_STRIDE * NUM_RINGS), 32'h1, 4'hF, 1);
   u_apb.read_check(REG_CMD, 32'h0);
 
@@ -1264,7 +1266,7 @@ function automatic void access_list(ref logic [APB_ADDR_W-1:0] addresses[$], ref
       16'h003C,
       16'h0058,
       16'h0FFC,
-      REG_DESKEW + 16'(4 * NUM_RINGS),
+      REG_BMODE + 16'h4,
       TBL_RING + 16'(RING_STRIDE * NUM_RINGS),
       REG_TP_ERRORS + 16'(4 * NUM_RINGS),
       TBL_ZONE + 16'h001C,
@@ -1312,6 +1314,8 @@ function automatic void access_list(ref logic [APB_ADDR_W-1:0] addresses[$], ref
   end
   if (NUM_RINGS < MAX_RINGS) begin
     addresses.push_back(TBL_ZONE + 16'(ZONE_STRIDE * zone) + 16'(ZONE_TX_DELAY + 4 * NUM_RINGS));
+    kinds.push_back(ACCESS_UNMAPPED);
+    addresses.push_back(REG_DESKEW + 16'(4 * NUM_RINGS));
     kinds.push_back(ACCESS_UNMAPPED);
   end
 endfunction
