@@ -154,7 +154,7 @@ are don't-care.
 
 ``alb_regfile`` drives the active set (``line_cfg_o``, ``ring_cfg_o``,
 ``zone_cfg_o``, ``code_cfg_o``, ``pattern_o``, ``fir_coef_o``, ``deskew_o``, ``scan_cfg_o``,
-``doppler_cfg_o``, ``compound_cfg_o``)
+``doppler_cfg_o``, ``compound_cfg_o``, ``bmode_cfg_o``)
 and the immediate controls (``enc_cfg_o``, ``scan_enable_o``,
 ``tp_enable_o``, and the one-cycle strobe ``enc_preset_o`` for
 ``CMD.ENC_PRESET``). The derived fields ``ring_cfg_o[r].ramp_inc`` and
@@ -164,7 +164,10 @@ because the shadow register never stores them. The STA check is computed from
 the frozen shadow and registered with the other register checks, and it adds
 no cycle to the commit check. The COMPOUND check is built the same way. It
 shares the cell count C = N / D of the Doppler check and compares the window
-end with it only for a defined decimation code.
+end with it only for a defined decimation code. The BMODE check reads only
+the mode and the Doppler flag of ``LINE_MODE`` and is registered with the
+other register checks. The ``BMODE`` register and the 33 ``GAIN`` words are a
+table like the others, and ``bmode_cfg_o`` carries their active copy.
 
 The commit state machine computes its next state, cause, ready and refused
 values in one combinational block in which every arm and the default assign
@@ -250,6 +253,10 @@ in flight until ``line_done_i``, which the packer gives after the flush of the
 Doppler processor, so the sequencer makes no assumption on the delay from the
 last look to the line done. At the start of every compound line it asserts
 what the commit check guarantees, no Doppler or STA flag and M from 2 to 16.
+
+The metadata of every line carries ``LINE_MODE.BMODE`` of the active set in
+``bmode``, latched with its other fields. Nothing else in the sequencer
+depends on the flag.
 
 5.3 Transmit generator
 ----------------------
