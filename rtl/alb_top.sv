@@ -49,6 +49,7 @@ module alb_top
   line_cfg_t                                line_cfg;
   doppler_cfg_t                             doppler_cfg;
   compound_cfg_t                            compound_cfg;
+  bmode_cfg_t                               bmode_cfg;
   ring_cfg_t [NUM_RINGS-1:0]                ring_cfg;
   zone_cfg_t [ZONES-1:0]                    zone_cfg;
   code_cfg_t [ZONES-1:0]                    code_cfg;
@@ -139,6 +140,13 @@ module alb_top
   logic                                     dop_range;
   logic                                     dop_sat;
 
+  word_tag_t                                det_tag;
+  logic signed [SPC-1:0][BEAM_W-1:0]        det_data;
+  logic [2:0]                               det_count;
+  logic [BMODE_BYTES-1:0][BYTE_W-1:0]       det_byte;
+  logic                                     det_range;
+  logic                                     det_sat;
+
   // ---------------------------------------------------------------------------
   // Events and status
   // ---------------------------------------------------------------------------
@@ -179,6 +187,7 @@ module alb_top
       .line_cfg_o      (line_cfg),
       .doppler_cfg_o   (doppler_cfg),
       .compound_cfg_o  (compound_cfg),
+      .bmode_cfg_o     (bmode_cfg),
       .ring_cfg_o      (ring_cfg),
       .zone_cfg_o      (zone_cfg),
       .code_cfg_o      (code_cfg),
@@ -480,6 +489,30 @@ module alb_top
   );
 
   // ---------------------------------------------------------------------------
+  // B-mode detector
+  // ---------------------------------------------------------------------------
+  alb_bmode #(
+      .NUM_RINGS(NUM_RINGS),
+      .SPC      (SPC)
+  ) u_bmode (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .line_cfg_i (line_cfg),
+      .bmode_cfg_i(bmode_cfg),
+      .in_tag_i   (dop_tag),
+      .in_data_i  (dop_data),
+      .in_count_i (dop_count),
+      .in_range_i (dop_range),
+      .in_sat_i   (dop_sat),
+      .out_tag_o  (det_tag),
+      .out_data_o (det_data),
+      .out_count_o(det_count),
+      .out_byte_o (det_byte),
+      .out_range_o(det_range),
+      .out_sat_o  (det_sat)
+  );
+
+  // ---------------------------------------------------------------------------
   // Line packer and output stream
   // ---------------------------------------------------------------------------
   alb_line_packer #(
@@ -490,11 +523,12 @@ module alb_top
       .rst_ni          (rst_ni),
       .fire_i          (fire),
       .meta_i          (line_meta),
-      .in_tag_i        (dop_tag),
-      .in_data_i       (dop_data),
-      .in_count_i      (dop_count),
-      .in_range_i      (dop_range),
-      .in_sat_i        (dop_sat),
+      .in_tag_i        (det_tag),
+      .in_data_i       (det_data),
+      .in_count_i      (det_count),
+      .in_byte_i       (det_byte),
+      .in_range_i      (det_range),
+      .in_sat_i        (det_sat),
       .line_overrange_i(line_overrange),
       .pri_late_i      (pri_late),
       .m_axis_tdata_o  (m_axis_tdata_o),
@@ -516,6 +550,7 @@ module alb_top
   `ALB_ASSERT(swap_between_lines_a, commit_apply |-> !line_in_flight)
   `ALB_ASSERT(first_fire_idle_a, fire.valid && fire.line_first |-> !line_in_flight)
   `ALB_ASSERT(member_fire_in_line_a, fire.valid && !fire.line_first |-> line_in_flight)
+  `ALB_ASSERT(bmode_line_legal_a, line_cfg.bmode |-> line_cfg.mode == MODE_IQ && !line_cfg.doppler)
   `ALB_ASSERT(axis_hold_a, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
               m_axis_tdata_o) && $stable(m_axis_tlast_o))
 
@@ -524,6 +559,11 @@ module alb_top
   // Reset is the event watched here, so this cover has no disable iff
   cov_reset_in_stalled_line :
   cover property (@(posedge clk_i) rst_ni && line_in_flight && !m_axis_tready_i ##1 !rst_ni);
+  cov_reset_in_bmode_line :
+  cover property (@(posedge clk_i) rst_ni && line_in_flight && line_cfg.bmode ##1 !rst_ni);
 `endif
+
+  `ALB_COVER(cov_bmode_commit_on, commit_apply && commit_line.bmode && !line_cfg.bmode)
+  `ALB_COVER(cov_bmode_commit_off, commit_apply && !commit_line.bmode && line_cfg.bmode)
 
 endmodule
