@@ -50,6 +50,7 @@ vl_random  = +verilator+rand+reset+2 +verilator+seed+$(call vl_seed,$(1))
 DUT_tb_top     := alb_top
 DUT_tb_apod    := alb_apod_sum
 DUT_tb_blend   := alb_zone_blend alb_iq_demod
+DUT_tb_bmode   := alb_bmode alb_bmode_lane
 DUT_tb_comp    := alb_pulse_comp
 DUT_tb_delay   := alb_delay_mem
 DUT_tb_doppler := alb_doppler alb_doppler_state alb_doppler_wall alb_doppler_acc alb_doppler_norm \
