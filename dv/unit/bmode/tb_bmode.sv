@@ -420,8 +420,9 @@ module tb_bmode
 
   function automatic void check_byte(expect_t entry, int n);
     int seen = int'(out_byte_o[n]);
+    bit same = out_byte_o[n] === BYTE_W'(entry.value[n]);
     if (entry.kind[n] == BYTE_PHASE) begin
-      if (seen == entry.value[n]) passed++;
+      if (same) passed++;
       else
         fail($sformatf(
              "byte %0d, %s byte of phase word %0d: expected %0d, seen %0d, %s",
@@ -436,7 +437,7 @@ module tb_bmode
              ));
       phase_bytes++;
     end else begin
-      if (seen == entry.value[n]) begin
+      if (same) begin
         passed++;
       end else begin
         longint p = power_of(entry.pair_i[n], entry.pair_q[n]);
@@ -1107,7 +1108,6 @@ module tb_bmode
   initial begin
     int lambda;
     int base;
-    int samples;
     int gap;
     decim_e decim;
 
@@ -1314,8 +1314,9 @@ module tb_bmode
           "%0d records driven whole, %0d last words checked", records_completed, last_words_checked
           ));
 
-    $display("tb_bmode: %0d records, %0d pair bytes, %0d phase bytes, %0d passed words",
-             records_completed, pair_bytes, phase_bytes, pass_words);
+    $display(
+        "tb_bmode: %0d records, %0d cut by a reset, %0d pair bytes, %0d phase bytes, %0d passed words",
+        records_completed, records_cut, pair_bytes, phase_bytes, pass_words);
     $display("tb_bmode: %0d clamped at 0, %0d at 255, %0d resets, %0d with a flag set after reset",
              low_clamp_bytes, high_clamp_bytes, resets, flags_after_reset);
     $display("tb_bmode: %0d passed, %0d failed", passed, failed);
