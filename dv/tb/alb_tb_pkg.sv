@@ -19,8 +19,12 @@ package alb_tb_pkg;
   localparam int DECODER_SETTLE = 32;
   localparam int SCAN_CLEAR_CYCLES = 512;
 
-  // major and minor version that BUILD shows, release 1.5
-  localparam int SPEC_VERSION = 'h15;
+  // major and minor version that BUILD shows, release 1.6
+  localparam int SPEC_VERSION = 'h16;
+
+  // Every record passes the B-mode detector between the Doppler processor and
+  // the line packer, whether its line is a B-mode line or not.
+  localparam int DETECTOR_LATENCY = 16;
 
   // IQ path
   localparam int NCO_STEPS = 1024;
@@ -333,6 +337,10 @@ package alb_tb_pkg;
     int     window_end;
     int     compound_shift;
     bit     rotate_off;
+    bit     bmode;
+    int unsigned bmode_slope;
+    int unsigned bmode_floor;
+    int     gain          [ GAIN_POINTS];
 
     // rings of the build, which bound the transmit mask
     int     build_rings;
@@ -398,6 +406,10 @@ package alb_tb_pkg;
       window_end     = 0;
       compound_shift = 0;
       rotate_off     = 0;
+      bmode       = 0;
+      bmode_slope = 0;
+      bmode_floor = 0;
+      foreach (gain[j]) gain[j] = 0;
     endfunction
 
     function tb_config copy();
@@ -449,6 +461,10 @@ package alb_tb_pkg;
       twin.window_end    = window_end;
       twin.compound_shift = compound_shift;
       twin.rotate_off    = rotate_off;
+      twin.bmode         = bmode;
+      twin.bmode_slope   = bmode_slope;
+      twin.bmode_floor   = bmode_floor;
+      twin.gain          = gain;
       return twin;
     endfunction
 
@@ -473,11 +489,26 @@ package alb_tb_pkg;
       return cells() / gate_cells();
     endfunction
 
-    // payload words of a line record
+    // payload words of a line record, or of the same line without the B-mode flag
     function int words();
       if (doppler) return DOP_WORDS * output_cells();
       if (compound) return 2 * cells() + ensemble - 1;
       return (mode == MODE_IQ) ? 2 * samples / factor() : samples;
+    endfunction
+
+    // payload bytes of a B-mode record, one a pair and two a phase word
+    function int bytes();
+      return compound ? cells() + 2 * (ensemble - 1) : cells();
+    endfunction
+
+    // payload count field of header beat 0
+    function int payload_count();
+      return bmode ? bytes() : words();
+    endfunction
+
+    function int payload_beats();
+      if (bmode) return (BYTE_W * bytes() + AXIS_W - 1) / AXIS_W;
+      return (PAYLOAD_W * words() + AXIS_W - 1) / AXIS_W;
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -486,7 +517,19 @@ package alb_tb_pkg;
     function logic [31:0] line_mode_word();
       return (32'(mode & 1) << alb_reg_pkg::MODE_BIT) | (32'(decim & 3) << alb_reg_pkg::DECIM_LSB) |
           (32'(doppler) << alb_reg_pkg::DOPPLER_BIT) | (32'(sta) << alb_reg_pkg::STA_BIT) |
-          (32'(compound) << alb_reg_pkg::COMPOUND_BIT);
+          (32'(compound) << alb_reg_pkg::COMPOUND_BIT) | (32'(bmode) << alb_reg_pkg::BMODE_BIT);
+    endfunction
+
+    function logic [31:0] bmode_word();
+      return (32'(bmode_slope & ((1 << BMODE_SLOPE_W) - 1)) << alb_reg_pkg::BMODE_SLOPE) |
+          (32'(bmode_floor & ((1 << BMODE_FLOOR_W) - 1)) << alb_reg_pkg::BMODE_FLOOR);
+    endfunction
+
+    // GAIN[j] at TBL_GAIN + 4 j, or -1 for any other address
+    function int gain_index(logic [15:0] address);
+      for (int j = 0; j < GAIN_POINTS; j++)
+        if (address == alb_reg_pkg::TBL_GAIN + 16'(4 * j)) return j;
+      return -1;
     endfunction
 
     function logic [31:0] compound_word();
@@ -517,10 +560,12 @@ package alb_tb_pkg;
         alb_reg_pkg::REG_DOPPLER_PRI:    return 32'(pri & ((1 << PRI_W) - 1));
         alb_reg_pkg::REG_LINE_STA:       return line_sta_word();
         alb_reg_pkg::REG_COMPOUND:       return compound_word();
+        alb_reg_pkg::REG_BMODE:          return bmode_word();
         default: begin
           for (int j = 0; j < WALL_TAPS; j++)
             if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
               return 32'(wall_tap[j] & 16'hFFFF);
+          if (gain_index(address) >= 0) return 32'(gain[gain_index(address)] & 16'hFFFF);
           return 0;
         end
       endcase
@@ -531,7 +576,8 @@ package alb_tb_pkg;
       logic [31:0] value = register_value(address);
       bit known = address == alb_reg_pkg::REG_LINE_MODE ||
           address == alb_reg_pkg::REG_DOPPLER_CONFIG || address == alb_reg_pkg::REG_DOPPLER_PRI ||
-          address == alb_reg_pkg::REG_LINE_STA || address == alb_reg_pkg::REG_COMPOUND;
+          address == alb_reg_pkg::REG_LINE_STA || address == alb_reg_pkg::REG_COMPOUND ||
+          address == alb_reg_pkg::REG_BMODE || gain_index(address) >= 0;
       for (int j = 0; j < WALL_TAPS; j++)
         if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j)) known = 1;
       if (!known) return 0;
@@ -543,6 +589,7 @@ package alb_tb_pkg;
           doppler = value[alb_reg_pkg::DOPPLER_BIT];
           sta     = value[alb_reg_pkg::STA_BIT];
           compound = value[alb_reg_pkg::COMPOUND_BIT];
+          bmode    = value[alb_reg_pkg::BMODE_BIT];
         end
         alb_reg_pkg::REG_DOPPLER_CONFIG: begin
           ensemble = int'(value[alb_reg_pkg::DOPPLER_ENSEMBLE+:ENSEMBLE_W]);
@@ -560,10 +607,16 @@ package alb_tb_pkg;
           compound_shift = int'(value[alb_reg_pkg::COMPOUND_SHIFT+:COMPOUND_SHIFT_W]);
           rotate_off     = value[alb_reg_pkg::COMPOUND_ROTATE_OFF];
         end
+        alb_reg_pkg::REG_BMODE: begin
+          bmode_slope = int'(value[alb_reg_pkg::BMODE_SLOPE+:BMODE_SLOPE_W]);
+          bmode_floor = int'(value[alb_reg_pkg::BMODE_FLOOR+:BMODE_FLOOR_W]);
+        end
         default: begin
           for (int j = 0; j < WALL_TAPS; j++)
             if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
               wall_tap[j] = int'(sign_extend(longint'(value[WALL_COEF_W-1:0]), WALL_COEF_W));
+          if (gain_index(address) >= 0)
+            gain[gain_index(address)] = int'(sign_extend(longint'(value[GAIN_W-1:0]), GAIN_W));
         end
       endcase
       return 1;
@@ -591,6 +644,12 @@ package alb_tb_pkg;
       return 1;
     endfunction
 
+    // an IQ line without DOPPLER, whatever its decimation code
+    function bit bmode_legal();
+      if (!bmode) return 1;
+      return mode == MODE_IQ && !doppler;
+    endfunction
+
     // transmitting rings of an STA line, in firing order
     function void sta_rings(ref int rings[$]);
       rings.delete();
@@ -607,7 +666,7 @@ package alb_tb_pkg;
     endfunction
 
     function int record_beats();
-      return RECORD_HDR + (PAYLOAD_W * words() + AXIS_W - 1) / AXIS_W + 1;
+      return RECORD_HDR + payload_beats() + 1;
     endfunction
 
     function int played_length(int p);
@@ -688,6 +747,7 @@ package alb_tb_pkg;
       if (!doppler_legal()) result |= 1 << 8;
       if (!sta_legal()) result |= 1 << 9;
       if (!compound_legal()) result |= 1 << alb_reg_pkg::CAUSE_COMPOUND;
+      if (!bmode_legal()) result |= 1 << alb_reg_pkg::CAUSE_BMODE;
       return result;
     endfunction
   endclass

@@ -1190,9 +1190,9 @@ module tb_model_selftest
 
     // register words, unused bits dropped, strobes respected
     check(cfg.register_write(alb_reg_pkg::REG_LINE_MODE, 32'hFFFF_FF21), "LINE_MODE is known");
-    check(cfg.doppler && cfg.sta && cfg.compound && cfg.mode == MODE_IQ && cfg.decim == DECIM_8,
-          "LINE_MODE fields");
-    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h0001_1121, "LINE_MODE read");
+    check(cfg.doppler && cfg.sta && cfg.compound && cfg.bmode && cfg.mode == MODE_IQ &&
+            cfg.decim == DECIM_8, "LINE_MODE fields");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h0011_1121, "LINE_MODE read");
     void'(cfg.register_write(alb_reg_pkg::REG_DOPPLER_CONFIG, 32'hFFFF_FFFF));
     expect_value(cfg.register_value(alb_reg_pkg::REG_DOPPLER_CONFIG), 32'h331F,
                  "DOPPLER_CONFIG read");

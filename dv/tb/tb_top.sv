@@ -1011,6 +1011,21 @@ module tb_top
     u_apb.write(REG_LINE_STA, shadow.line_sta_word());
   endtask
 
+  // LINE_MODE keeps the shadow's other fields, so call this after bf_line
+  task automatic set_bmode(int slope, int floor_level, int gains[GAIN_POINTS], bit enable = 1);
+    tb_config shadow = u_apb.shadow;
+    shadow.bmode       = enable;
+    shadow.bmode_slope = slope & ((1 << BMODE_SLOPE_W) - 1);
+    shadow.bmode_floor = floor_level & ((1 << BMODE_FLOOR_W) - 1);
+    foreach (gains[j]) shadow.gain[j] = int'(sign_extend(gains[j], GAIN_W));
+    u_apb.write(REG_LINE_MODE, shadow.line_mode_word());
+    u_apb.write(REG_BMODE, shadow.bmode_word());
+    for (int j = 0; j < GAIN_POINTS; j++) begin
+      logic [APB_ADDR_W-1:0] address = TBL_GAIN + 16'(4 * j);
+      u_apb.write(address, shadow.register_value(address));
+    end
+  endtask
+
   // Uncoded zone of an STA line, the only one in the zone mask. Its transmit
   // delays, start and blend are random, because the line must ignore them.
   task automatic sta_zone(int zone, int pattern, int rx_origin);
