@@ -15,16 +15,17 @@ package alb_tb_pkg;
   localparam int ACQ_TAIL = L_WIN;
   localparam int TX_TO_DECODE = 16;
   localparam int STEP_DECISION = 19;
-  localparam int DONE_AFTER = IQ_RF_LATENCY + LINE_DONE_LATENCY;
+
+  // Every record passes the B-mode detector between the Doppler processor and
+  // the line packer, whether its line is a B-mode line or not.
+  localparam int DETECTOR_LATENCY = 16;
+  localparam int DONE_AFTER = IQ_RF_LATENCY + DETECTOR_LATENCY + LINE_DONE_LATENCY;
+
   localparam int DECODER_SETTLE = 32;
   localparam int SCAN_CLEAR_CYCLES = 512;
 
   // major and minor version that BUILD shows, release 1.6
   localparam int SPEC_VERSION = 'h16;
-
-  // Every record passes the B-mode detector between the Doppler processor and
-  // the line packer, whether its line is a B-mode line or not.
-  localparam int DETECTOR_LATENCY = 16;
 
   // IQ path
   localparam int NCO_STEPS = 1024;
@@ -753,6 +754,64 @@ package alb_tb_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // B-mode detector
+  // ---------------------------------------------------------------------------
+  localparam int BMODE_LOG_ONE = 1 << LOG_FRAC_W;
+  localparam int BMODE_TOP_BIT = POWER_W - 1;
+  localparam int BMODE_BYTE_MAX = (1 << BYTE_W) - 1;
+  localparam int BMODE_SLOPE_SHIFT = 16;
+  localparam int BMODE_SEGMENT_BITS = $clog2(LOG_SEGMENTS);
+  localparam int BMODE_BEAT_BYTES = AXIS_W / BYTE_W;
+
+  // T[i] = round(1024 log2(1 + i / 32)), from its definition
+  function automatic int bmode_log_table(int i);
+    real value = real'(BMODE_LOG_ONE) * $ln(1.0 + real'(i) / real'(LOG_SEGMENTS)) / $ln(2.0);
+    return int'($floor(value + 0.5));
+  endfunction
+
+  // lambda, about 1024 log2 p, for 1 <= p <= 2^35
+  function automatic longint bmode_lambda(longint p);
+    int lead = 0;
+    longint x;
+    int segment, position, low, high;
+    if (p <= 0) return 0;
+    while ((p >> (lead + 1)) != 0) lead++;
+    x        = p << (BMODE_TOP_BIT - lead);
+    segment  = int'((x >> (BMODE_TOP_BIT - BMODE_SEGMENT_BITS)) & (LOG_SEGMENTS - 1));
+    position = int'((x >> (BMODE_TOP_BIT - BMODE_SEGMENT_BITS - LOG_FRAC_W)) & (BMODE_LOG_ONE - 1));
+    low      = bmode_log_table(segment);
+    high     = bmode_log_table(segment + 1);
+    return longint'(BMODE_LOG_ONE) * lead + low +
+        ((longint'(high - low) * position + BMODE_LOG_ONE / 2) >>> LOG_FRAC_W);
+  endfunction
+
+  // depth gain G at depth k, interpolated between GAIN[k >> 7] and the next point
+  function automatic longint bmode_gain(int depth, tb_config cfg);
+    int j = depth >> GAIN_SEG_SHIFT;
+    int r = depth & ((1 << GAIN_SEG_SHIFT) - 1);
+    longint step = longint'(cfg.gain[j+1]) - longint'(cfg.gain[j]);
+    return longint'(cfg.gain[j]) + ((step * r + (1 << (GAIN_SEG_SHIFT - 1))) >>> GAIN_SEG_SHIFT);
+  endfunction
+
+  // byte of pair (I, Q) at depth k before the clamp, or 0 for p = 0
+  function automatic longint bmode_level(longint i_value, longint q_value, int depth,
+                                         tb_config cfg);
+    longint p = i_value * i_value + q_value * q_value;
+    longint v;
+    if (p == 0) return 0;
+    v = bmode_lambda(p) + bmode_gain(depth, cfg) - longint'(cfg.bmode_floor);
+    return (longint'(cfg.bmode_slope) * v + (longint'(1) << (BMODE_SLOPE_SHIFT - 1))) >>>
+        BMODE_SLOPE_SHIFT;
+  endfunction
+
+  function automatic int bmode_byte(longint i_value, longint q_value, int depth, tb_config cfg);
+    longint level = bmode_level(i_value, q_value, depth, cfg);
+    if (level < 0) return 0;
+    if (level > BMODE_BYTE_MAX) return BMODE_BYTE_MAX;
+    return int'(level);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // ADC pin history
   // ---------------------------------------------------------------------------
   // pins of one cycle, held while a fired line still needs them
@@ -953,6 +1012,17 @@ package alb_tb_pkg;
     bit            flush_sat;
     bit            sum_overflow;
 
+    // last B-mode line: power, lambda and gain of each pair, its bytes, the
+    // clamps met and the gain segments used with a non-zero weight on g_(j+1)
+    longint        bmode_power [];
+    longint        bmode_log   [];
+    longint        bmode_depth_gain[];
+    int            bmode_out   [];
+    bit            bmode_clamp_low;
+    bit            bmode_clamp_high;
+    bit            bmode_zero_power;
+    bit [GAIN_POINTS-2:0] bmode_segments;
+
     // NCO tables from their definition, not from the generated package
     int            cos_tab    [NCO_STEPS];
     int            sin_tab    [NCO_STEPS];
@@ -1101,31 +1171,31 @@ package alb_tb_pkg;
         end
       end
       line.done_cycle = line.firings[$].last_word_cycle + DONE_AFTER;
-      line.admit_cycle = first_word_cycle(line) + IQ_RF_LATENCY;
+      line.admit_cycle = first_word_cycle(line) + IQ_RF_LATENCY + DETECTOR_LATENCY;
 
       // the first pair waits for sample 4 D - 1, the last for 3 D - 1 samples of zeros
       if (cfg.mode == MODE_IQ && !cfg.doppler) begin
         int factor = cfg.factor();
         line.done_cycle = line.firings[$].last_word_cycle + IQ_PAIR_LATENCY +
-            (3 * factor - 1) / spc + 1 + LINE_DONE_LATENCY;
+            (3 * factor - 1) / spc + 1 + DETECTOR_LATENCY + LINE_DONE_LATENCY;
         line.admit_cycle += IQ_PAIR_LATENCY - IQ_RF_LATENCY + (4 * factor - 1) / spc;
       end
 
       // the flush starts 64 cycles after the last pair of the last look
       if (cfg.compound) begin
         longint last_pair = pair_cycle(line, cfg.cells() - 1);
-        line.admit_cycle = last_pair + COMPOUND_LATENCY;
+        line.admit_cycle = last_pair + COMPOUND_LATENCY + DETECTOR_LATENCY;
         line.done_cycle = last_pair + COMPOUND_LATENCY + cfg.cells() + cfg.ensemble / 2 - 1 +
-            LINE_DONE_LATENCY;
+            DETECTOR_LATENCY + LINE_DONE_LATENCY;
       end
 
       // an output cell leaves after the last pair of its gate in the last member
       if (cfg.doppler) begin
         int cells = cfg.cells();
         int gate = cfg.gate_cells();
-        line.admit_cycle = pair_cycle(line, gate - 1) + DOPPLER_LATENCY;
+        line.admit_cycle = pair_cycle(line, gate - 1) + DOPPLER_LATENCY + DETECTOR_LATENCY;
         line.done_cycle = pair_cycle(line, cells - 1) + DOPPLER_LATENCY + DOP_WORDS / spc - 1 +
-            LINE_DONE_LATENCY;
+            DETECTOR_LATENCY + LINE_DONE_LATENCY;
       end
     endfunction
 
@@ -1145,7 +1215,7 @@ package alb_tb_pkg;
       return last.t0_cycle + line.cfg.rx_origin[last.zone] / spc + output_latency(last);
     endfunction
 
-    // IQ pair m of the last member at the Doppler processor (at the packer otherwise)
+    // IQ pair m of the last member at the Doppler processor
     function longint pair_cycle(tb_line line, int pair);
       int factor = line.cfg.factor();
       return first_word_cycle(line) + (pair * factor + 4 * factor - 1) / spc + IQ_PAIR_LATENCY;
@@ -1555,6 +1625,46 @@ package alb_tb_pkg;
       for (int m = 1; m < looks; m++) words[2*cells+m-1] = applied[m];
     endfunction
 
+    // ---------------------------------------------------------------------------
+    // B-mode line
+    // ---------------------------------------------------------------------------
+    // bytes of a B-mode record from the words of the same line without the
+    // flag, one a pair, then two a phase word of a compound line, low byte first
+    function void bmode_bytes(tb_config cfg, longint words[], ref int bytes[]);
+      int cells = cfg.cells();
+      int factor = cfg.factor();
+      bytes = new[cfg.bytes()];
+      bmode_power      = new[cells];
+      bmode_log        = new[cells];
+      bmode_depth_gain = new[cells];
+      bmode_clamp_low  = 0;
+      bmode_clamp_high = 0;
+      bmode_zero_power = 0;
+      bmode_segments   = '0;
+      for (int c = 0; c < cells; c++) begin
+        longint i_value = words[2*c];
+        longint q_value = words[2*c+1];
+        int depth = c * factor;
+        longint level = bmode_level(i_value, q_value, depth, cfg);
+        bmode_power[c]      = i_value * i_value + q_value * q_value;
+        bmode_log[c]        = bmode_lambda(bmode_power[c]);
+        bmode_depth_gain[c] = bmode_gain(depth, cfg);
+        bytes[c]            = bmode_byte(i_value, q_value, depth, cfg);
+        if (bmode_power[c] == 0) bmode_zero_power = 1;
+        else if (level < 0) bmode_clamp_low = 1;
+        else if (level > BMODE_BYTE_MAX) bmode_clamp_high = 1;
+        if ((depth & ((1 << GAIN_SEG_SHIFT) - 1)) != 0) bmode_segments[depth>>GAIN_SEG_SHIFT] = 1;
+      end
+      if (cfg.compound) begin
+        for (int m = 1; m < cfg.ensemble; m++) begin
+          longint theta = words[2*cells+m-1];
+          bytes[cells+2*(m-1)]   = int'(theta & BMODE_BYTE_MAX);
+          bytes[cells+2*(m-1)+1] = int'((theta >> BYTE_W) & BMODE_BYTE_MAX);
+        end
+      end
+      bmode_out = bytes;
+    endfunction
+
     function logic [AXIS_W-1:0] header0(tb_line line);
       logic [AXIS_W-1:0] beat = '0;
       beat[3:0]   = line.dropped ? REC_DROP : REC_LINE;
@@ -1564,7 +1674,8 @@ package alb_tb_pkg;
       beat[7]     = line.cfg.compound;
       beat[11:8]  = line.cfg.zone_mask[3:0];
       beat[12]    = line.reverse;
-      beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.words());
+      beat[13]    = line.cfg.bmode;
+      beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.payload_count());
       beat[63:32] = 32'(line.number);
       return beat;
     endfunction
@@ -1600,14 +1711,20 @@ package alb_tb_pkg;
         end
       end
       begin
-        int payload_beats = (PAYLOAD_W * line.cfg.words() + AXIS_W - 1) / AXIS_W;
-        logic [AXIS_W-1:0] payload[] = new[payload_beats];
+        logic [AXIS_W-1:0] payload[] = new[line.cfg.payload_beats()];
         foreach (payload[b]) payload[b] = '0;
-        foreach (out[i]) begin
-          logic [PAYLOAD_W-1:0] word = PAYLOAD_W'(out[i]);
-          for (int bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
-            int position = PAYLOAD_W * i + bit_index;
-            payload[position/AXIS_W][position%AXIS_W] = word[bit_index];
+        if (line.cfg.bmode) begin
+          int bytes[];
+          bmode_bytes(line.cfg, out, bytes);
+          foreach (bytes[i]) payload[i/BMODE_BEAT_BYTES][BYTE_W*(i%BMODE_BEAT_BYTES)+:BYTE_W] =
+              BYTE_W'(bytes[i]);
+        end else begin
+          foreach (out[i]) begin
+            logic [PAYLOAD_W-1:0] word = PAYLOAD_W'(out[i]);
+            for (int bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
+              int position = PAYLOAD_W * i + bit_index;
+              payload[position/AXIS_W][position%AXIS_W] = word[bit_index];
+            end
           end
         end
         foreach (payload[b]) beats.push_back(payload[b]);
@@ -1666,6 +1783,17 @@ package alb_tb_pkg;
         word[bit_index] = (beat < beats.size()) ? beats[beat][position%AXIS_W] : 1'b0;
       end
       words[i] = sign_extend(longint'(word), PAYLOAD_W);
+    end
+  endfunction
+
+  // bytes of a B-mode record
+  function automatic void payload_bytes(input logic [AXIS_W-1:0] beats[$], input int count,
+                                        output int bytes[]);
+    bytes = new[count];
+    for (int i = 0; i < count; i++) begin
+      int beat = RECORD_HDR + i / BMODE_BEAT_BYTES;
+      bytes[i] = (beat < beats.size()) ?
+          int'(beats[beat][BYTE_W*(i%BMODE_BEAT_BYTES)+:BYTE_W]) : 0;
     end
   endfunction
 

@@ -232,7 +232,7 @@ module tb_model_selftest
     check(!line.firings[0].shot_b && line.firings[1].shot_b, "shot order of a pair");
     expect_value(line.firings[1].t0_cycle, line.firings[0].last_word_cycle + 3 + 1 + 4,
                  "T0 of shot B");
-    expect_value(line.done_cycle, line.firings[1].last_word_cycle + DONE_AFTER, "line done");
+    expect_value(line.done_cycle, line.firings[1].last_word_cycle + 22, "line done, L + 22");
     model.line_samples(line, out, 0);
     offset = SPC * (line.firings[1].t0_cycle - 100);
     for (int k = 0; k < 64; k++)
@@ -402,8 +402,8 @@ module tb_model_selftest
                  "T0 of inverted shot B");
     expect_value(line.firings[1].last_word_cycle, line.firings[1].t0_cycle + receive_latency(SPC
                  ) + 64 / SPC - 1, "last word of inverted shot B");
-    expect_value(line.done_cycle, line.firings[1].last_word_cycle + DONE_AFTER,
-                 "line done of an inverted zone");
+    expect_value(line.done_cycle, line.firings[1].last_word_cycle + 22,
+                 "line done of an inverted zone, L + 22");
 
     // shot B swaps the polarity, off and reserved stay off
     for (int s = -1; s < 7; s++) begin
@@ -1047,16 +1047,19 @@ module tb_model_selftest
     model.schedule(line, 100);
     begin
       longint word0 = 100 + 3 * 4000 + 20 / SPC + WORD0_LATENCY;
-      expect_value(line.admit_cycle, word0 + (7 * 8 + 31) / SPC + 13 + 24, "Doppler admission, G 8");
-      expect_value(line.done_cycle, word0 + (31 * 8 + 31) / SPC + 13 + 24 + (4 / SPC - 1) +
-                   LINE_DONE_LATENCY, "Doppler line done");
+      expect_value(line.admit_cycle, word0 + (7 * 8 + 31) / SPC + 13 + 24 + 16,
+                   "Doppler admission, G 8");
+      expect_value(line.done_cycle, word0 + (31 * 8 + 31) / SPC + 13 + ((SPC == 4) ? 44 : 45),
+                   "Doppler line done, P + 44 or P + 45");
       line.cfg.gate = 0;
       model.schedule(line, 100);
-      expect_value(line.admit_cycle, word0 + 31 / SPC + 13 + 24, "Doppler admission, G 1");
+      expect_value(line.admit_cycle, word0 + 31 / SPC + 13 + 24 + 16, "Doppler admission, G 1");
       line.cfg.doppler = 0;
       model.schedule(line, 100);
       word0 = 100 + 20 / SPC + WORD0_LATENCY;
-      expect_value(line.admit_cycle, word0 + 31 / SPC + 13, "IQ admission by 8");
+      expect_value(line.admit_cycle, word0 + 31 / SPC + 13 + 16, "IQ admission by 8");
+      expect_value(line.done_cycle, word0 + 256 / SPC - 1 + 34 + 23 / SPC,
+                   "IQ line done by 8, L + 34 + floor(23 / SPC)");
     end
   endtask
 
@@ -1489,12 +1492,12 @@ module tb_model_selftest
       expect_value(line.firings[j].t0_cycle, 100 + j * pri, $sformatf("T0 of look %0d", j));
     begin
       longint last_pair = 100 + 3 * pri + 6 / SPC + WORD0_LATENCY + (15 * 4 + 15) / SPC + 13;
-      expect_value(line.admit_cycle, last_pair + 64, "compound admission, P + 64");
-      expect_value(line.done_cycle, last_pair + 67 + 16 + 2, "compound line done, M = 4");
+      expect_value(line.admit_cycle, last_pair + 80, "compound admission, P + 80");
+      expect_value(line.done_cycle, last_pair + 83 + 16 + 2, "compound line done, M = 4");
       line.cfg.ensemble = 3;
       model.schedule(line, 100);
       expect_value(line.done_cycle, 100 + 2 * pri + 6 / SPC + WORD0_LATENCY + (15 * 4 + 15) / SPC +
-                   13 + 67 + 16 + 1, "compound line done, M = 3");
+                   13 + 83 + 16 + 1, "compound line done, M = 3");
       line.cfg.ensemble = 4;
       model.schedule(line, 100);
     end

@@ -563,9 +563,15 @@ module tb_top
       if (model.flag_over != 0) overrange_lines++;
       if (model.flag_comp_sat) comp_sat_lines++;
     end
+    // a B-mode record is kept as its bytes, one word each
     if (keep_seen && !line.dropped && seen.size() == expected.size()) begin
       longint words[];
-      payload_words(seen, line.cfg.words(), words);
+      if (line.cfg.bmode) begin
+        int bytes[];
+        payload_bytes(seen, line.cfg.bytes(), bytes);
+        words = new[bytes.size()];
+        foreach (bytes[i]) words[i] = bytes[i];
+      end else payload_words(seen, line.cfg.words(), words);
       seen_lines.push_back(line);
       seen_words.push_back(words);
       seen_trailer.push_back(seen[$]);
@@ -616,7 +622,18 @@ module tb_top
       $display("%s", doppler_summary(line));
     if (mismatches > 0 && line.cfg.compound) $display("%s", compound_summary(line));
     if (mismatches > 0 && line.cfg.sta) $display("%s", sta_summary(line));
+    if (mismatches > 0 && line.cfg.bmode) $display("%s", bmode_summary(line));
   endtask
+
+  // detector settings of a B-mode line, printed with a mismatch
+  function automatic string bmode_summary(tb_line line);
+    tb_config cfg = line.cfg;
+    string text = $sformatf("  line %0d: B-mode A %0d F %0d, D %0d, C %0d, %0d bytes, gains",
+                            line.number, cfg.bmode_slope, cfg.bmode_floor, cfg.factor(),
+                            cfg.cells(), cfg.bytes());
+    foreach (cfg.gain[j]) text = {text, $sformatf(" %0d", cfg.gain[j])};
+    return text;
+  endfunction
 
   // transmit mask, shift and firings of an STA line, printed with a mismatch
   function automatic string sta_summary(tb_line line);
@@ -738,6 +755,7 @@ module tb_top
     int first;
     longint seen_words[], expected_words[];
     if (b < RECORD_HDR || b == expected.size() - 1) return "";
+    if (line.cfg.bmode) return bmode_beat(line, b, seen, expected);
     first = ((b - RECORD_HDR) * AXIS_W) / PAYLOAD_W;
     payload_words(seen, first + 1, seen_words);
     payload_words(expected, first + 1, expected_words);
@@ -767,6 +785,34 @@ module tb_top
     return $sformatf(
         " (sample %0d: %0d, expected %0d)", first, seen_words[first], expected_words[first]
     );
+  endfunction
+
+  // first byte of the beat that differs, with the detector's steps for a pair
+  function automatic string bmode_beat(tb_line line, int b, logic [AXIS_W-1:0] seen[$],
+                                       logic [AXIS_W-1:0] expected[$]);
+    int first = (b - RECORD_HDR) * BMODE_BEAT_BYTES;
+    int cells = line.cfg.cells();
+    int seen_bytes[], expected_bytes[];
+    payload_bytes(seen, line.cfg.bytes(), seen_bytes);
+    payload_bytes(expected, line.cfg.bytes(), expected_bytes);
+    for (int i = first; i < first + BMODE_BEAT_BYTES && i < line.cfg.bytes(); i++) begin
+      if (seen_bytes[i] == expected_bytes[i]) continue;
+      if (i >= cells)
+        return $sformatf(" (Theta %0d byte %0d: %0d, expected %0d)", (i - cells) / 2 + 1,
+                         (i - cells) % 2, seen_bytes[i], expected_bytes[i]);
+      if (model.bmode_power.size() != cells) break;
+      return $sformatf(
+          " (pair %0d at depth %0d: byte %0d, expected %0d from p %0d, lambda %0d, G %0d)",
+          i,
+          i * line.cfg.factor(),
+          seen_bytes[i],
+          expected_bytes[i],
+          model.bmode_power[i],
+          model.bmode_log[i],
+          model.bmode_depth_gain[i]
+      );
+    end
+    return " (padding)";
   endfunction
 
   // ---------------------------------------------------------------------------
