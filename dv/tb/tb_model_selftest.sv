@@ -1608,6 +1608,355 @@ module tb_model_selftest
   endtask
 
   // ---------------------------------------------------------------------------
+  // B-mode detector
+  // ---------------------------------------------------------------------------
+  // logarithm table as printed in the specification
+  localparam int PRINTED_LOG[GAIN_POINTS] = '{
+      0, 45, 90, 132, 174, 214, 254, 292, 330, 366, 402, 436, 470, 504, 536, 568, 599,
+      629, 659, 689, 717, 745, 773, 800, 827, 853, 879, 904, 929, 953, 977, 1001, 1024
+  };
+
+  function automatic tb_config bmode_config(int slope, int floor_level, int flat_gain);
+    tb_config cfg = new(NUM_RINGS);
+    cfg.mode        = MODE_IQ;
+    cfg.bmode       = 1;
+    cfg.bmode_slope = slope;
+    cfg.bmode_floor = floor_level;
+    foreach (cfg.gain[j]) cfg.gain[j] = flat_gain;
+    return cfg;
+  endfunction
+
+  function automatic real log_units(longint p);
+    return 1024.0 * $ln(real'(p)) / $ln(2.0);
+  endfunction
+
+  // lambda against round(1024 log2 p) and the real value
+  function automatic void near_log(longint p, ref int misses, ref real worst);
+    real exact = log_units(p);
+    longint rounded = longint'($floor(exact + 0.5));
+    longint lambda = bmode_lambda(p);
+    real error = (real'(lambda) > exact) ? real'(lambda) - exact : exact - real'(lambda);
+    if (lambda - rounded > 1 || rounded - lambda > 1 || error > 1.11) begin
+      misses++;
+      if (misses <= 4)
+        check(0, $sformatf("lambda(%0d) = %0d, 1024 log2 p = %0.3f", p, lambda, exact));
+    end
+    if (error > worst) worst = error;
+  endfunction
+
+  task automatic bmode_logarithm();
+    int misses = 0;
+    real worst = 0.0;
+
+    // table from its definition against the printed one
+    for (int i = 0; i < GAIN_POINTS; i++)
+      expect_value(bmode_log_table(i), PRINTED_LOG[i], $sformatf("T[%0d]", i));
+
+    // e = 0 and 1, s = 16 for p = 3, and the top of the range
+    expect_value(bmode_lambda(1), 0, "lambda(1)");
+    expect_value(bmode_lambda(2), 1024, "lambda(2)");
+    expect_value(bmode_lambda(3), 1024 + 599, "lambda(3), s 16, t 0");
+    expect_value(bmode_lambda(25), 4096 + 659, "lambda(25), s 18, t 0");
+    expect_value(bmode_lambda(longint'(1) << 35), 35840, "lambda(2^35)");
+    expect_value(bmode_lambda((longint'(1) << 35) - 1), 35840, "lambda(2^35 - 1), s 31, t 1023");
+
+    // Segment boundary at e = 10: 1535 has s 15 and t 992, 1536 starts
+    // segment 16, and 1537 has t 32.
+    expect_value(bmode_lambda(1535), 10240 + 568 + ((31 * 992 + 512) >> 10), "lambda(1535)");
+    expect_value(bmode_lambda(1536), 10240 + 599, "lambda(1536)");
+    expect_value(bmode_lambda(1537), 10240 + 599 + ((30 * 32 + 512) >> 10), "lambda(1537)");
+
+    // at e = 20 the bits below t are dropped, so both sides give T[16]
+    expect_value(bmode_lambda(1572863), 20480 + 568 + ((31 * 1023 + 512) >> 10),
+                 "lambda(1.5 2^20 - 1)");
+    expect_value(bmode_lambda(1572865), 20480 + 599, "lambda(1.5 2^20 + 1)");
+    expect_value(bmode_lambda(64'd12345678901), 34328, "lambda(12345678901)");
+
+    // every power of two exactly, its neighbours within a unit
+    for (int e = 0; e <= 35; e++) begin
+      longint p = longint'(1) << e;
+      expect_value(bmode_lambda(p), 1024 * e, $sformatf("lambda(2^%0d)", e));
+      near_log(p + 1, misses, worst);
+      if (e > 0) near_log(p - 1, misses, worst);
+    end
+
+    // a random mantissa under every exponent
+    for (int n = 0; n < 200000; n++) begin
+      int e = $urandom_range(35);
+      longint mantissa = {$urandom, $urandom};
+      longint p = (longint'(1) << e) | (mantissa & ((longint'(1) << e) - 1));
+      near_log(p, misses, worst);
+    end
+    for (longint p = 1; p <= 5000; p++) near_log(p, misses, worst);
+    expect_value(misses, 0, "lambda off round(1024 log2 p) by more than one unit");
+    $display("tb_model_selftest: lambda within %0.3f units of 1024 log2 p", worst);
+  endtask
+
+  task automatic bmode_bytes();
+    tb_config cfg = bmode_config(818, 0, 0);
+
+    // p = 25 gives lambda 4755, and 818 x 4755 + 2^15 >> 16 = 59
+    expect_value(bmode_byte(3, 4, 0, cfg), 59, "byte of (3, 4)");
+    expect_value(bmode_byte(-4, 3, 2, cfg), 59, "byte of (-4, 3)");
+
+    // p = 0 is byte 0 whatever the settings
+    cfg = bmode_config(4095, 0, 32767);
+    expect_value(bmode_byte(0, 0, 0, cfg), 0, "byte of p = 0");
+    expect_value(bmode_level(0, 0, 100, cfg), 0, "level of p = 0");
+
+    // gain at r = 0, r = 64 and r = 127 with g_2 = 1000 and g_3 = -3000
+    cfg = bmode_config(0, 0, 0);
+    cfg.gain[2] = 1000;
+    cfg.gain[3] = -3000;
+    expect_value(bmode_gain(256, cfg), 1000, "G at r = 0");
+    expect_value(bmode_gain(320, cfg), 1000 - 2000, "G at r = 64");
+    expect_value(bmode_gain(383, cfg), 1000 - 3969, "G at r = 127, -3968.25 floored");
+    expect_value(bmode_gain(384, cfg), -3000, "G at j = 3, r = 0");
+
+    // a step of -1 rounds to 0 up to r = 64 and to -1 from r = 65
+    cfg.gain[5] = 0;
+    cfg.gain[6] = -1;
+    expect_value(bmode_gain(704, cfg), 0, "G of a step of -1 at r = 64");
+    expect_value(bmode_gain(705, cfg), -1, "G of a step of -1 at r = 65");
+    expect_value(bmode_gain(767, cfg), -1, "G of a step of -1 at r = 127");
+
+    // the last pair of a line uses g_32: 100 - 28100 x 126 / 128
+    cfg.gain[31] = 100;
+    cfg.gain[32] = -28000;
+    expect_value(bmode_gain(3968, cfg), 100, "G at j = 31, r = 0");
+    expect_value(bmode_gain(4094, cfg), 100 - 27661, "G at j = 31, r = 126");
+
+    // A = 0 maps everything to 0
+    cfg = bmode_config(0, 0, 32767);
+    expect_value(bmode_byte(-131072, -131072, 0, cfg), 0, "byte at A = 0");
+
+    // A = 4095, F = 0: p = 2^35 with G = 0 gives 2239, clamped
+    cfg = bmode_config(4095, 0, 0);
+    expect_value(bmode_level(-131072, -131072, 0, cfg), 2239, "level of 2^35 at A = 4095");
+    expect_value(bmode_byte(-131072, -131072, 0, cfg), 255, "byte of 2^35 at A = 4095");
+
+    // p = 1 gives v = G - F, so the clamp edges are set by the table alone
+    cfg = bmode_config(4095, 0, 4088);
+    expect_value(bmode_level(1, 0, 0, cfg), 255, "level of v = 4088");
+    cfg = bmode_config(4095, 0, 4089);
+    expect_value(bmode_level(1, 0, 0, cfg), 256, "level of v = 4089");
+    expect_value(bmode_byte(1, 0, 0, cfg), 255, "byte of v = 4089, clamped at 255");
+    cfg = bmode_config(4095, 8, 0);
+    expect_value(bmode_level(0, -1, 0, cfg), 0, "level of v = -8");
+    cfg = bmode_config(4095, 9, 0);
+    expect_value(bmode_level(0, -1, 0, cfg), -1, "level of v = -9");
+    expect_value(bmode_byte(0, -1, 0, cfg), 0, "byte of v = -9, clamped at 0");
+
+    // F = 65535: 35840 - 65535 is clamped at 0, with G = 32767 it is 3072
+    cfg = bmode_config(4095, 65535, 0);
+    expect_value(bmode_level(-131072, -131072, 0, cfg), -1855, "level at F = 65535");
+    expect_value(bmode_byte(-131072, -131072, 0, cfg), 0, "byte at F = 65535");
+    cfg = bmode_config(4095, 65535, 32767);
+    expect_value(bmode_byte(-131072, -131072, 0, cfg), 192, "byte of v = 3072 at A = 4095");
+
+    // ends of v: -98303 and 68607
+    cfg = bmode_config(4095, 65535, -32768);
+    expect_value(bmode_level(1, 0, 0, cfg), -6142, "level of v = -98303");
+    cfg = bmode_config(4095, 0, 32767);
+    expect_value(bmode_level(-131072, -131072, 4095, cfg), 4287, "level of v = 68607");
+
+    // p = 5,000,000 (lambda 22788) at depth 1000: j 7, r 104, G = -241 + 30,
+    // v = 12577 and 818 v + 2^15 >> 16 = 157
+    cfg = bmode_config(818, 10000, 0);
+    foreach (cfg.gain[j]) cfg.gain[j] = 37 * j - 500;
+    expect_value(bmode_lambda(5000000), 22788, "lambda(5,000,000)");
+    expect_value(bmode_gain(1000, cfg), -211, "G at depth 1000");
+    expect_value(bmode_byte(1000, -2000, 1000, cfg), 157, "byte of (1000, -2000) at depth 1000");
+  endtask
+
+  // bytes of pairs and phase words, and their record
+  task automatic bmode_records();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    tb_line plain = new();
+    logic [AXIS_W-1:0] beats[$];
+    logic [AXIS_W-1:0] plain_beats[$];
+    longint words[];
+    int bytes[];
+    longint done_cycle, admit_cycle;
+
+    // compound words: phase words 0xABCD and 0x0102 follow the pairs low byte first
+    line.cfg = compound_config(3, 1, DECIM_4, 64);
+    line.cfg.bmode = 1;
+    line.cfg.bmode_slope = 4095;
+    line.cfg.gain[0] = 4088;
+    words = new[2 * 16 + 2];
+    foreach (words[i]) words[i] = 0;
+    words[2] = 1;
+    words[5] = -1;
+    words[6] = -131072;
+    words[7] = -131072;
+    words[32] = 'hABCD;
+    words[33] = 'h0102;
+    model.bmode_bytes(line.cfg, words, bytes);
+    expect_value(bytes.size(), 16 + 4, "bytes of 16 cells and M = 3");
+    expect_value(bytes[0], 0, "byte of a zero pair");
+    expect_value(bytes[1], 247, "byte of (1, 0) at depth 4, v = 4088 - 128");
+    expect_value(bytes[2], 240, "byte of (0, -1) at depth 8, v = 4088 - 255");
+    expect_value(bytes[3], 255, "byte of 2^35 at depth 12");
+    expect_value(bytes[16], 'hCD, "Theta 1 low byte");
+    expect_value(bytes[17], 'hAB, "Theta 1 high byte");
+    expect_value(bytes[18], 'h02, "Theta 2 low byte");
+    expect_value(bytes[19], 'h01, "Theta 2 high byte");
+    check(model.bmode_zero_power && !model.bmode_clamp_low && model.bmode_clamp_high,
+          "zero power and a clamp at 255 seen");
+    expect_value(model.bmode_segments, 1, "gain segments of 16 cells by 4");
+
+    // an IQ line of 200 samples by 2: 100 bytes, 13 beats, the last padded
+    for (longint c = 0; c < 3000; c++)
+      for (int r = 0; r < NUM_RINGS; r++)
+        for (int lane = 0; lane < SPC; lane++)
+          history.put(c, r, lane, int'(((SPC * c + lane) * 97 + r * 13) % 1901) - 950, 0);
+    plain.cfg = centre_config(200);
+    plain.cfg.mode = MODE_IQ;
+    plain.cfg.nco = 16'h1C00;
+    plain.number = 9;
+    plain.position = 77;
+    plain.timestamp = 1234;
+    line.cfg = plain.cfg.copy();
+    line.cfg.bmode = 1;
+    line.cfg.bmode_slope = 600;
+    line.cfg.bmode_floor = 5000;
+    foreach (line.cfg.gain[j]) line.cfg.gain[j] = 300 * j - 2000;
+    line.number = 9;
+    line.position = 77;
+    line.timestamp = 1234;
+    model.schedule(plain, 100);
+    model.schedule(line, 100);
+    expect_value(line.done_cycle, plain.done_cycle, "line done of a B-mode line");
+    expect_value(line.admit_cycle, plain.admit_cycle, "admission of a B-mode line");
+    expect_value(line.done_cycle, line.firings[0].last_word_cycle + 34 + 5 / SPC,
+                 "B-mode line done, L + 34 + floor(5 / SPC)");
+    model.expected_record(plain, plain_beats);
+    payload_words(plain_beats, 200, words);
+    model.expected_record(line, beats);
+    expect_value(beats.size(), 2 + 13 + 1, "beats of 100 bytes");
+    expect_value(line.cfg.record_beats(), 16, "record beats of 100 bytes");
+    expect_value(beats[0][3:0], REC_LINE, "B-mode record type");
+    expect_value(beats[0][13], 1, "B-mode bit");
+    expect_value(beats[0][4], 1, "IQ bit of a B-mode line");
+    expect_value(beats[0][12:5], plain_beats[0][12:5], "header bits 12:5 of a B-mode line");
+    expect_value(beats[0][31:16], 100, "payload byte count");
+    expect_value(beats[0][63:32], 9, "line number");
+    expect_value(beats[1], plain_beats[1], "header beat 1 of a B-mode line");
+    expect_value(beats[$], plain_beats[$], "trailer of a B-mode line");
+    payload_bytes(beats, 104, bytes);
+    for (int c = 0; c < 100; c++)
+      expect_value(bytes[c], bmode_byte(words[2*c], words[2*c+1], 2 * c, line.cfg), $sformatf(
+                   "byte %0d of the record", c));
+    for (int i = 100; i < 104; i++) expect_value(bytes[i], 0, $sformatf("padding byte %0d", i));
+    check(model.bmode_segments == 2'b11, "gain segments of 200 samples by 2");
+
+    // a drop record keeps the flag and counts nothing
+    line.dropped = 1;
+    model.expected_record(line, beats);
+    expect_value(beats.size(), 2, "beats of a B-mode drop record");
+    expect_value(beats[0][15:0], 16'h2112, "drop type with the IQ and B-mode bits");
+    expect_value(beats[0][31:16], 0, "count of a B-mode drop record");
+
+    // sizes of a full line by 2 and of a compound line of 16 looks
+    line.cfg = bmode_config(818, 0, 0);
+    line.cfg.samples = 4096;
+    expect_value(line.cfg.payload_count(), 2048, "bytes of 4,096 samples by 2");
+    expect_value(line.cfg.record_beats(), 2 + 256 + 1, "beats of 4,096 samples by 2");
+    line.cfg.compound = 1;
+    line.cfg.decim = DECIM_4;
+    line.cfg.ensemble = 16;
+    expect_value(line.cfg.payload_count(), 1024 + 30, "bytes of a compound B-mode line");
+    expect_value(line.cfg.record_beats(), 2 + 132 + 1, "beats of a compound B-mode line");
+    line.cfg.bmode = 0;
+    expect_value(line.cfg.payload_count(), 2048 + 15, "words of the same line without the flag");
+  endtask
+
+  // the counts of every record kind move by the detector latency alone
+  task automatic bmode_timing();
+    tb_adc_history history = new(NUM_RINGS, SPC);
+    tb_ref_model model = new(NUM_RINGS, SPC, history);
+    tb_line line = new();
+    bit is_large = BUILD == BUILD_LARGE;
+
+    // RF line: L + 22, first word at the packer 2 + 16 after the blender
+    line.cfg = centre_config(256);
+    line.cfg.rx_origin[0] = 13;
+    model.schedule(line, 500);
+    expect_value(line.done_cycle, line.firings[0].last_word_cycle + 22, "RF line done, L + 22");
+    expect_value(line.admit_cycle, 500 + 13 / SPC + WORD0_LATENCY + 18, "RF admission");
+
+    // STA line of 4,096 samples, every ring, decided in cycle D = 1000
+    line.cfg = sta_config((1 << NUM_RINGS) - 1, 2);
+    line.cfg.samples = 4096;
+    model.schedule(line, 1000 + 7);
+    expect_value(line.done_cycle, 1000 + (is_large ? 9024 : 11124), "STA line done, D + 9,024");
+    line.cfg.mode = MODE_IQ;
+    line.cfg.bmode = 1;
+    model.schedule(line, 1000 + 7);
+    expect_value(line.done_cycle, line.firings[$].last_word_cycle + 34 + 5 / SPC,
+                 "STA B-mode line done");
+
+    // BMODE with RF or DOPPLER is refused under its own cause
+    line.cfg = bmode_config(100, 200, 0);
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of an IQ B-mode line");
+    line.cfg.decim = DECIM_RSVD;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 4, "causes of a B-mode line by code 3");
+    line.cfg.decim = DECIM_8;
+    line.cfg.mode = MODE_RF;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 11, "causes of an RF B-mode line");
+    line.cfg.mode = MODE_IQ;
+    line.cfg.doppler = 1;
+    line.cfg.ensemble = 4;
+    expect_value(line.cfg.causes(NUM_RINGS), 1 << 11, "causes of a Doppler B-mode line");
+    line.cfg.doppler = 0;
+    line.cfg.compound = 1;
+    line.cfg.window_end = 4;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of a compound B-mode line");
+    line.cfg.compound = 0;
+    line.cfg.sta = 1;
+    line.cfg.sta_mask = 3;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "causes of an STA B-mode line");
+    line.cfg.sta = 0;
+    line.cfg.mode = MODE_RF;
+    line.cfg.bmode = 0;
+    expect_value(line.cfg.causes(NUM_RINGS), 0, "B-mode fields ignored without the flag");
+  endtask
+
+  // BMODE and GAIN words, strobes and reset values
+  task automatic bmode_registers();
+    tb_config cfg = new(NUM_RINGS);
+    logic [15:0] last_gain = alb_reg_pkg::TBL_GAIN + 16'(4 * (GAIN_POINTS - 1));
+    check(cfg.register_write(alb_reg_pkg::REG_BMODE, 32'hFFFF_FFFF), "BMODE is known");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_BMODE), 32'hFFFF_0FFF, "BMODE read");
+    check(cfg.bmode_slope == 4095 && cfg.bmode_floor == 65535, "BMODE fields");
+    void'(cfg.register_write(alb_reg_pkg::REG_BMODE, 32'h1234_0567, 4'b0101));
+    check(cfg.bmode_slope == 'hF67 && cfg.bmode_floor == 'hFF34, $sformatf(
+          "BMODE bytes 0 and 2: A %0d, F %0d", cfg.bmode_slope, cfg.bmode_floor));
+    check(cfg.register_write(last_gain, 32'h1234_8000), "GAIN[32] is known");
+    expect_value(cfg.gain[32], -32768, "GAIN[32]");
+    expect_value(cfg.register_value(last_gain), 32'h8000, "GAIN[32] read");
+    void'(cfg.register_write(alb_reg_pkg::TBL_GAIN + 16'd28, 32'h0000_7FFF));
+    void'(cfg.register_write(alb_reg_pkg::TBL_GAIN + 16'd28, 32'h0000_FF00, 4'b0010));
+    expect_value(cfg.gain[7], -1, "GAIN[7] after a write of byte 1");
+    check(!cfg.register_write(last_gain + 16'd4, 32'h1), "no GAIN[33]");
+    void'(cfg.register_write(alb_reg_pkg::REG_LINE_MODE, 32'h0010_0001));
+    check(cfg.bmode && cfg.mode == MODE_IQ && !cfg.compound, "LINE_MODE bit 20");
+    expect_value(cfg.register_value(alb_reg_pkg::REG_LINE_MODE), 32'h0010_0001, "LINE_MODE read");
+    begin
+      tb_config twin = cfg.copy();
+      check(twin.bmode && twin.bmode_slope == cfg.bmode_slope &&
+              twin.bmode_floor == cfg.bmode_floor && twin.gain == cfg.gain, "copy of B-mode fields");
+    end
+    cfg.reset();
+    check(!cfg.bmode && cfg.bmode_slope == 0 && cfg.bmode_floor == 0 && cfg.gain[7] == 0 &&
+            cfg.gain[32] == 0, "B-mode reset values");
+    expect_value(SPEC_VERSION, 'h16, "BUILD version 1.6");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // STA registers and commit check
   // ---------------------------------------------------------------------------
   task automatic sta_registers();
@@ -2003,6 +2352,11 @@ module tb_model_selftest
     compound_full_scale();
     compound_records();
     compound_registers();
+    bmode_logarithm();
+    bmode_bytes();
+    bmode_records();
+    bmode_timing();
+    bmode_registers();
     sta_registers();
     sta_law();
     sta_lines();
