@@ -226,6 +226,67 @@ module tb_cover
     cp_drop: coverpoint compound_dropped {bins compound_drop = {1};}
   endgroup
 
+  // one sample for every B-mode record, line or drop
+  localparam int BMODE_PLAIN = 0;
+  localparam int BMODE_COMPOUND = 1;
+  localparam int BMODE_STA = 2;
+
+  // The large build has two detector lanes, the small build one
+  localparam int BMODE_LANES = (NUM_RINGS == MAX_RINGS) ? 2 : 1;
+
+  int bmode_factor;
+  int bmode_lanes;
+  int bmode_kind;
+  int bmode_zones;
+  bit bmode_coded;
+  bit bmode_inverted;
+  bit bmode_dropped;
+
+  covergroup cg_bmode_line;
+    cp_decim: coverpoint bmode_factor {bins two = {2}; bins four = {4}; bins eight = {8};}
+    cp_lanes: coverpoint bmode_lanes {bins lanes[] = {[1 : BMODE_LANES]};}
+    cp_kind: coverpoint bmode_kind {
+      bins plain = {BMODE_PLAIN};
+      bins compound = {BMODE_COMPOUND};
+      bins sta = {BMODE_STA};
+    }
+    cp_zones: coverpoint bmode_zones {bins one = {1}; bins several = {[2 : 4]};}
+    cp_coded: coverpoint bmode_coded {bins coded = {1};}
+    cp_inverted: coverpoint bmode_inverted {bins inverted = {1};}
+    cp_drop: coverpoint bmode_dropped {bins bmode_drop = {1};}
+  endgroup
+
+  // one sample for every checked B-mode line record
+  int bmode_slope;
+  int bmode_floor;
+  bit byte_low;
+  bit byte_high;
+  bit power_zero;
+
+  covergroup cg_bmode_bytes;
+    cp_slope: coverpoint bmode_slope {
+      bins zero = {0};
+      bins mid = {[1 : 4094]};
+      bins largest = {4095};
+    }
+    cp_floor: coverpoint bmode_floor {
+      bins zero = {0};
+      bins mid = {[1 : 65534]};
+      bins largest = {65535};
+    }
+    cp_clamp_low: coverpoint byte_low {bins clamped = {1};}
+    cp_clamp_high: coverpoint byte_high {bins clamped = {1};}
+    cp_zero_power: coverpoint power_zero {bins zero = {1};}
+  endgroup
+
+  // one sample for every gain segment of a checked B-mode line in which a
+  // pair gives g_(j+1) a non-zero weight, so segment 31 is the use of g_32
+  int gain_segment;
+
+  covergroup cg_bmode_gain;
+    cp_segment: coverpoint gain_segment {bins segment[] = {[0 : GAIN_POINTS - 2]};}
+  endgroup
+
   cg_line         line_cover;
   cg_record       record_cover;
   cg_code         code_cover;
@@ -234,6 +295,9 @@ module tb_cover
   cg_doppler_line doppler_line_cover;
   cg_sta_line     sta_line_cover;
   cg_compound_line compound_line_cover;
+  cg_bmode_line   bmode_line_cover;
+  cg_bmode_bytes  bmode_bytes_cover;
+  cg_bmode_gain   bmode_gain_cover;
 
   initial begin
     line_cover         = new();
@@ -244,6 +308,9 @@ module tb_cover
     doppler_line_cover = new();
     sta_line_cover     = new();
     compound_line_cover = new();
+    bmode_line_cover    = new();
+    bmode_bytes_cover   = new();
+    bmode_gain_cover    = new();
   end
 
   // ---------------------------------------------------------------------------
@@ -342,6 +409,34 @@ module tb_cover
     flush_saturated  = !line.dropped && saturated;
     compound_dropped = line.dropped;
     compound_line_cover.sample();
+  endfunction
+
+  // The shape comes from the model's copy of the active set, and the clamps,
+  // zero powers and gain segments from its last record, because a byte shows
+  // none of them.
+  function automatic void bmode_record(tb_line line, tb_ref_model model);
+    tb_config cfg = line.cfg;
+    if (!cfg.bmode) return;
+    bmode_factor   = cfg.factor();
+    bmode_lanes    = (cfg.compound || model.spc < 2 * cfg.factor()) ? 1 : 2;
+    bmode_kind     = cfg.compound ? BMODE_COMPOUND : cfg.sta ? BMODE_STA : BMODE_PLAIN;
+    bmode_zones    = $countones(cfg.zone_mask & 4'hF);
+    bmode_coded    = cfg.coded_mask() != 0;
+    bmode_inverted = cfg.inverted_mask() != 0;
+    bmode_dropped  = line.dropped;
+    bmode_line_cover.sample();
+    if (line.dropped) return;
+    bmode_slope = int'(cfg.bmode_slope);
+    bmode_floor = int'(cfg.bmode_floor);
+    byte_low    = model.bmode_clamp_low;
+    byte_high   = model.bmode_clamp_high;
+    power_zero  = model.bmode_zero_power;
+    bmode_bytes_cover.sample();
+    for (int j = 0; j < GAIN_POINTS - 1; j++) begin
+      if (!model.bmode_segments[j]) continue;
+      gain_segment = j;
+      bmode_gain_cover.sample();
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -475,6 +570,7 @@ module tb_cover
   int                  drop_records;
   int                  doppler_records;
   int                  compound_records;
+  int                  bmode_records;
   int                  unsampled;
 
   initial begin
@@ -483,6 +579,7 @@ module tb_cover
     drop_records    = 0;
     doppler_records = 0;
     compound_records = 0;
+    bmode_records   = 0;
     unsampled       = 0;
   end
 
@@ -564,6 +661,12 @@ module tb_cover
       return;
     end
 
+    // A B-mode record counts bytes, so cg_bmode_line covers it
+    if (header[13]) begin
+      bmode_records++;
+      return;
+    end
+
     // RF words are samples, IQ words are N >> decimation code
     if (header[4] == MODE_RF) begin
       format  = FORMAT_RF;
@@ -601,8 +704,9 @@ module tb_cover
 
   final begin
     $display(
-        "tb_cover: %0d line records (%0d Doppler, %0d compound), %0d drop records, %0d IQ records not sampled, %0d STA records sampled",
-        line_records, doppler_records, compound_records, drop_records, unsampled, sta_records);
+        "tb_cover: %0d line records (%0d Doppler, %0d compound, %0d B-mode), %0d drop records, %0d IQ records not sampled, %0d STA records sampled",
+        line_records, doppler_records, compound_records, bmode_records, drop_records, unsampled,
+        sta_records);
   end
 
 endmodule

@@ -554,6 +554,7 @@ module tb_top
     if (model.history_lost)
       check(0, $sformatf("line %0d: pins no longer held by the history", line.number));
     u_cover.code_record(line, model.flag_comp_sat, line.cfg.compound && model.flush_sat);
+    u_cover.bmode_record(line, model);
     if (capture_on && !line.dropped) write_capture(line, seen);
     if (line.dropped) begin
       drops_checked++;
