@@ -5,12 +5,15 @@
 // ---------------------------------------------------------------------------
 // Line done from the timing counts
 // ---------------------------------------------------------------------------
-// Counts of the specification's timing table, kept apart from the model's
-localparam int LINEDONE_STEP    = 19;
-localparam int LINEDONE_RF      = 6;
-localparam int LINEDONE_IQ      = 18;
-localparam int LINEDONE_IQ_TAIL = 14;
-localparam int LINEDONE_PERIOD  = 20;
+// Counts of the specification's timing table, kept apart from the model's.
+// Every line done includes the detector latency of the B-mode detector.
+localparam int LINEDONE_STEP          = 19;
+localparam int LINEDONE_RF            = 6 + DETECTOR_LATENCY;
+localparam int LINEDONE_IQ            = 18 + DETECTOR_LATENCY;
+localparam int LINEDONE_IQ_TAIL       = 14;
+localparam int LINEDONE_DOPPLER_LARGE = 28 + DETECTOR_LATENCY;
+localparam int LINEDONE_DOPPLER_SMALL = 29 + DETECTOR_LATENCY;
+localparam int LINEDONE_PERIOD        = 20;
 
 localparam int LINEDONE_ZONED   = 0;
 localparam int LINEDONE_PAIR    = 1;
@@ -30,7 +33,9 @@ function automatic longint linedone_cycle(tb_config cfg, int zone, longint last_
   longint last_word = last_t0 + cfg.rx_origin[zone] / SPC + linedone_blender(cfg.coded[zone]) +
       cfg.samples / SPC - 1;
   longint tail = LINEDONE_IQ_TAIL + (3 * factor - 1) / SPC;
-  if (cfg.doppler) return last_word + tail + ((BUILD == BUILD_LARGE) ? 28 : 29);
+  if (cfg.doppler)
+    return last_word + tail + ((BUILD == BUILD_LARGE) ? LINEDONE_DOPPLER_LARGE :
+                               LINEDONE_DOPPLER_SMALL);
   if (cfg.mode == MODE_IQ) return last_word + LINEDONE_IQ + (3 * factor - 1) / SPC;
   return last_word + LINEDONE_RF;
 endfunction

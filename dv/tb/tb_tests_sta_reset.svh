@@ -386,7 +386,7 @@ endtask
 task automatic test_sta_reset_line_done();
   int all_rings = (1 << NUM_RINGS) - 1;
   for (int round = 0; round < 12; round++) begin
-    int offset = round / 2;
+    int offset = (round / 2) * (LINEDONE_RF - 1) / 5;
     bit stalled = (round % 2) == 0;
     tb_line line;
     longint last_word, at;
