@@ -15,12 +15,17 @@ package alb_tb_pkg;
   localparam int ACQ_TAIL = L_WIN;
   localparam int TX_TO_DECODE = 16;
   localparam int STEP_DECISION = 19;
-  localparam int DONE_AFTER = IQ_RF_LATENCY + LINE_DONE_LATENCY;
+
+  // Every record passes the B-mode detector between the Doppler processor and
+  // the line packer, whether its line is a B-mode line or not.
+  localparam int DETECTOR_LATENCY = 16;
+  localparam int DONE_AFTER = IQ_RF_LATENCY + DETECTOR_LATENCY + LINE_DONE_LATENCY;
+
   localparam int DECODER_SETTLE = 32;
   localparam int SCAN_CLEAR_CYCLES = 512;
 
-  // major and minor version that BUILD shows, release 1.5
-  localparam int SPEC_VERSION = 'h15;
+  // major and minor version that BUILD shows, release 1.6
+  localparam int SPEC_VERSION = 'h16;
 
   // IQ path
   localparam int NCO_STEPS = 1024;
@@ -333,6 +338,10 @@ package alb_tb_pkg;
     int     window_end;
     int     compound_shift;
     bit     rotate_off;
+    bit     bmode;
+    int unsigned bmode_slope;
+    int unsigned bmode_floor;
+    int     gain          [ GAIN_POINTS];
 
     // rings of the build, which bound the transmit mask
     int     build_rings;
@@ -398,6 +407,10 @@ package alb_tb_pkg;
       window_end     = 0;
       compound_shift = 0;
       rotate_off     = 0;
+      bmode       = 0;
+      bmode_slope = 0;
+      bmode_floor = 0;
+      foreach (gain[j]) gain[j] = 0;
     endfunction
 
     function tb_config copy();
@@ -449,6 +462,10 @@ package alb_tb_pkg;
       twin.window_end    = window_end;
       twin.compound_shift = compound_shift;
       twin.rotate_off    = rotate_off;
+      twin.bmode         = bmode;
+      twin.bmode_slope   = bmode_slope;
+      twin.bmode_floor   = bmode_floor;
+      twin.gain          = gain;
       return twin;
     endfunction
 
@@ -473,11 +490,26 @@ package alb_tb_pkg;
       return cells() / gate_cells();
     endfunction
 
-    // payload words of a line record
+    // payload words of a line record, or of the same line without the B-mode flag
     function int words();
       if (doppler) return DOP_WORDS * output_cells();
       if (compound) return 2 * cells() + ensemble - 1;
       return (mode == MODE_IQ) ? 2 * samples / factor() : samples;
+    endfunction
+
+    // payload bytes of a B-mode record, one a pair and two a phase word
+    function int bytes();
+      return compound ? cells() + 2 * (ensemble - 1) : cells();
+    endfunction
+
+    // payload count field of header beat 0
+    function int payload_count();
+      return bmode ? bytes() : words();
+    endfunction
+
+    function int payload_beats();
+      if (bmode) return (BYTE_W * bytes() + AXIS_W - 1) / AXIS_W;
+      return (PAYLOAD_W * words() + AXIS_W - 1) / AXIS_W;
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -486,7 +518,19 @@ package alb_tb_pkg;
     function logic [31:0] line_mode_word();
       return (32'(mode & 1) << alb_reg_pkg::MODE_BIT) | (32'(decim & 3) << alb_reg_pkg::DECIM_LSB) |
           (32'(doppler) << alb_reg_pkg::DOPPLER_BIT) | (32'(sta) << alb_reg_pkg::STA_BIT) |
-          (32'(compound) << alb_reg_pkg::COMPOUND_BIT);
+          (32'(compound) << alb_reg_pkg::COMPOUND_BIT) | (32'(bmode) << alb_reg_pkg::BMODE_BIT);
+    endfunction
+
+    function logic [31:0] bmode_word();
+      return (32'(bmode_slope & ((1 << BMODE_SLOPE_W) - 1)) << alb_reg_pkg::BMODE_SLOPE) |
+          (32'(bmode_floor & ((1 << BMODE_FLOOR_W) - 1)) << alb_reg_pkg::BMODE_FLOOR);
+    endfunction
+
+    // GAIN[j] at TBL_GAIN + 4 j, or -1 for any other address
+    function int gain_index(logic [15:0] address);
+      for (int j = 0; j < GAIN_POINTS; j++)
+        if (address == alb_reg_pkg::TBL_GAIN + 16'(4 * j)) return j;
+      return -1;
     endfunction
 
     function logic [31:0] compound_word();
@@ -517,10 +561,12 @@ package alb_tb_pkg;
         alb_reg_pkg::REG_DOPPLER_PRI:    return 32'(pri & ((1 << PRI_W) - 1));
         alb_reg_pkg::REG_LINE_STA:       return line_sta_word();
         alb_reg_pkg::REG_COMPOUND:       return compound_word();
+        alb_reg_pkg::REG_BMODE:          return bmode_word();
         default: begin
           for (int j = 0; j < WALL_TAPS; j++)
             if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
               return 32'(wall_tap[j] & 16'hFFFF);
+          if (gain_index(address) >= 0) return 32'(gain[gain_index(address)] & 16'hFFFF);
           return 0;
         end
       endcase
@@ -531,7 +577,8 @@ package alb_tb_pkg;
       logic [31:0] value = register_value(address);
       bit known = address == alb_reg_pkg::REG_LINE_MODE ||
           address == alb_reg_pkg::REG_DOPPLER_CONFIG || address == alb_reg_pkg::REG_DOPPLER_PRI ||
-          address == alb_reg_pkg::REG_LINE_STA || address == alb_reg_pkg::REG_COMPOUND;
+          address == alb_reg_pkg::REG_LINE_STA || address == alb_reg_pkg::REG_COMPOUND ||
+          address == alb_reg_pkg::REG_BMODE || gain_index(address) >= 0;
       for (int j = 0; j < WALL_TAPS; j++)
         if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j)) known = 1;
       if (!known) return 0;
@@ -543,6 +590,7 @@ package alb_tb_pkg;
           doppler = value[alb_reg_pkg::DOPPLER_BIT];
           sta     = value[alb_reg_pkg::STA_BIT];
           compound = value[alb_reg_pkg::COMPOUND_BIT];
+          bmode    = value[alb_reg_pkg::BMODE_BIT];
         end
         alb_reg_pkg::REG_DOPPLER_CONFIG: begin
           ensemble = int'(value[alb_reg_pkg::DOPPLER_ENSEMBLE+:ENSEMBLE_W]);
@@ -560,10 +608,16 @@ package alb_tb_pkg;
           compound_shift = int'(value[alb_reg_pkg::COMPOUND_SHIFT+:COMPOUND_SHIFT_W]);
           rotate_off     = value[alb_reg_pkg::COMPOUND_ROTATE_OFF];
         end
+        alb_reg_pkg::REG_BMODE: begin
+          bmode_slope = int'(value[alb_reg_pkg::BMODE_SLOPE+:BMODE_SLOPE_W]);
+          bmode_floor = int'(value[alb_reg_pkg::BMODE_FLOOR+:BMODE_FLOOR_W]);
+        end
         default: begin
           for (int j = 0; j < WALL_TAPS; j++)
             if (address == alb_reg_pkg::REG_DOPPLER_TAP + 16'(4 * j))
               wall_tap[j] = int'(sign_extend(longint'(value[WALL_COEF_W-1:0]), WALL_COEF_W));
+          if (gain_index(address) >= 0)
+            gain[gain_index(address)] = int'(sign_extend(longint'(value[GAIN_W-1:0]), GAIN_W));
         end
       endcase
       return 1;
@@ -591,6 +645,12 @@ package alb_tb_pkg;
       return 1;
     endfunction
 
+    // an IQ line without DOPPLER, whatever its decimation code
+    function bit bmode_legal();
+      if (!bmode) return 1;
+      return mode == MODE_IQ && !doppler;
+    endfunction
+
     // transmitting rings of an STA line, in firing order
     function void sta_rings(ref int rings[$]);
       rings.delete();
@@ -607,7 +667,7 @@ package alb_tb_pkg;
     endfunction
 
     function int record_beats();
-      return RECORD_HDR + (PAYLOAD_W * words() + AXIS_W - 1) / AXIS_W + 1;
+      return RECORD_HDR + payload_beats() + 1;
     endfunction
 
     function int played_length(int p);
@@ -688,9 +748,68 @@ package alb_tb_pkg;
       if (!doppler_legal()) result |= 1 << 8;
       if (!sta_legal()) result |= 1 << 9;
       if (!compound_legal()) result |= 1 << alb_reg_pkg::CAUSE_COMPOUND;
+      if (!bmode_legal()) result |= 1 << alb_reg_pkg::CAUSE_BMODE;
       return result;
     endfunction
   endclass
+
+  // ---------------------------------------------------------------------------
+  // B-mode detector
+  // ---------------------------------------------------------------------------
+  localparam int BMODE_LOG_ONE = 1 << LOG_FRAC_W;
+  localparam int BMODE_TOP_BIT = POWER_W - 1;
+  localparam int BMODE_BYTE_MAX = (1 << BYTE_W) - 1;
+  localparam int BMODE_SLOPE_SHIFT = 16;
+  localparam int BMODE_SEGMENT_BITS = $clog2(LOG_SEGMENTS);
+  localparam int BMODE_BEAT_BYTES = AXIS_W / BYTE_W;
+
+  // T[i] = round(1024 log2(1 + i / 32)), from its definition
+  function automatic int bmode_log_table(int i);
+    real value = real'(BMODE_LOG_ONE) * $ln(1.0 + real'(i) / real'(LOG_SEGMENTS)) / $ln(2.0);
+    return int'($floor(value + 0.5));
+  endfunction
+
+  // lambda, about 1024 log2 p, for 1 <= p <= 2^35
+  function automatic longint bmode_lambda(longint p);
+    int lead = 0;
+    longint x;
+    int segment, position, low, high;
+    if (p <= 0) return 0;
+    while ((p >> (lead + 1)) != 0) lead++;
+    x        = p << (BMODE_TOP_BIT - lead);
+    segment  = int'((x >> (BMODE_TOP_BIT - BMODE_SEGMENT_BITS)) & (LOG_SEGMENTS - 1));
+    position = int'((x >> (BMODE_TOP_BIT - BMODE_SEGMENT_BITS - LOG_FRAC_W)) & (BMODE_LOG_ONE - 1));
+    low      = bmode_log_table(segment);
+    high     = bmode_log_table(segment + 1);
+    return longint'(BMODE_LOG_ONE) * lead + low +
+        ((longint'(high - low) * position + BMODE_LOG_ONE / 2) >>> LOG_FRAC_W);
+  endfunction
+
+  // depth gain G at depth k, interpolated between GAIN[k >> 7] and the next point
+  function automatic longint bmode_gain(int depth, tb_config cfg);
+    int j = depth >> GAIN_SEG_SHIFT;
+    int r = depth & ((1 << GAIN_SEG_SHIFT) - 1);
+    longint step = longint'(cfg.gain[j+1]) - longint'(cfg.gain[j]);
+    return longint'(cfg.gain[j]) + ((step * r + (1 << (GAIN_SEG_SHIFT - 1))) >>> GAIN_SEG_SHIFT);
+  endfunction
+
+  // byte of pair (I, Q) at depth k before the clamp, or 0 for p = 0
+  function automatic longint bmode_level(longint i_value, longint q_value, int depth,
+                                         tb_config cfg);
+    longint p = i_value * i_value + q_value * q_value;
+    longint v;
+    if (p == 0) return 0;
+    v = bmode_lambda(p) + bmode_gain(depth, cfg) - longint'(cfg.bmode_floor);
+    return (longint'(cfg.bmode_slope) * v + (longint'(1) << (BMODE_SLOPE_SHIFT - 1))) >>>
+        BMODE_SLOPE_SHIFT;
+  endfunction
+
+  function automatic int bmode_byte(longint i_value, longint q_value, int depth, tb_config cfg);
+    longint level = bmode_level(i_value, q_value, depth, cfg);
+    if (level < 0) return 0;
+    if (level > BMODE_BYTE_MAX) return BMODE_BYTE_MAX;
+    return int'(level);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // ADC pin history
@@ -893,6 +1012,17 @@ package alb_tb_pkg;
     bit            flush_sat;
     bit            sum_overflow;
 
+    // last B-mode line: power, lambda and gain of each pair, its bytes, the
+    // clamps met and the gain segments used with a non-zero weight on g_(j+1)
+    longint        bmode_power [];
+    longint        bmode_log   [];
+    longint        bmode_depth_gain[];
+    int            bmode_out   [];
+    bit            bmode_clamp_low;
+    bit            bmode_clamp_high;
+    bit            bmode_zero_power;
+    bit [GAIN_POINTS-2:0] bmode_segments;
+
     // NCO tables from their definition, not from the generated package
     int            cos_tab    [NCO_STEPS];
     int            sin_tab    [NCO_STEPS];
@@ -1041,31 +1171,31 @@ package alb_tb_pkg;
         end
       end
       line.done_cycle = line.firings[$].last_word_cycle + DONE_AFTER;
-      line.admit_cycle = first_word_cycle(line) + IQ_RF_LATENCY;
+      line.admit_cycle = first_word_cycle(line) + IQ_RF_LATENCY + DETECTOR_LATENCY;
 
       // the first pair waits for sample 4 D - 1, the last for 3 D - 1 samples of zeros
       if (cfg.mode == MODE_IQ && !cfg.doppler) begin
         int factor = cfg.factor();
         line.done_cycle = line.firings[$].last_word_cycle + IQ_PAIR_LATENCY +
-            (3 * factor - 1) / spc + 1 + LINE_DONE_LATENCY;
+            (3 * factor - 1) / spc + 1 + DETECTOR_LATENCY + LINE_DONE_LATENCY;
         line.admit_cycle += IQ_PAIR_LATENCY - IQ_RF_LATENCY + (4 * factor - 1) / spc;
       end
 
       // the flush starts 64 cycles after the last pair of the last look
       if (cfg.compound) begin
         longint last_pair = pair_cycle(line, cfg.cells() - 1);
-        line.admit_cycle = last_pair + COMPOUND_LATENCY;
+        line.admit_cycle = last_pair + COMPOUND_LATENCY + DETECTOR_LATENCY;
         line.done_cycle = last_pair + COMPOUND_LATENCY + cfg.cells() + cfg.ensemble / 2 - 1 +
-            LINE_DONE_LATENCY;
+            DETECTOR_LATENCY + LINE_DONE_LATENCY;
       end
 
       // an output cell leaves after the last pair of its gate in the last member
       if (cfg.doppler) begin
         int cells = cfg.cells();
         int gate = cfg.gate_cells();
-        line.admit_cycle = pair_cycle(line, gate - 1) + DOPPLER_LATENCY;
+        line.admit_cycle = pair_cycle(line, gate - 1) + DOPPLER_LATENCY + DETECTOR_LATENCY;
         line.done_cycle = pair_cycle(line, cells - 1) + DOPPLER_LATENCY + DOP_WORDS / spc - 1 +
-            LINE_DONE_LATENCY;
+            DETECTOR_LATENCY + LINE_DONE_LATENCY;
       end
     endfunction
 
@@ -1085,7 +1215,7 @@ package alb_tb_pkg;
       return last.t0_cycle + line.cfg.rx_origin[last.zone] / spc + output_latency(last);
     endfunction
 
-    // IQ pair m of the last member at the Doppler processor (at the packer otherwise)
+    // IQ pair m of the last member at the Doppler processor
     function longint pair_cycle(tb_line line, int pair);
       int factor = line.cfg.factor();
       return first_word_cycle(line) + (pair * factor + 4 * factor - 1) / spc + IQ_PAIR_LATENCY;
@@ -1495,6 +1625,46 @@ package alb_tb_pkg;
       for (int m = 1; m < looks; m++) words[2*cells+m-1] = applied[m];
     endfunction
 
+    // ---------------------------------------------------------------------------
+    // B-mode line
+    // ---------------------------------------------------------------------------
+    // bytes of a B-mode record from the words of the same line without the
+    // flag, one a pair, then two a phase word of a compound line, low byte first
+    function void bmode_bytes(tb_config cfg, longint words[], ref int bytes[]);
+      int cells = cfg.cells();
+      int factor = cfg.factor();
+      bytes = new[cfg.bytes()];
+      bmode_power      = new[cells];
+      bmode_log        = new[cells];
+      bmode_depth_gain = new[cells];
+      bmode_clamp_low  = 0;
+      bmode_clamp_high = 0;
+      bmode_zero_power = 0;
+      bmode_segments   = '0;
+      for (int c = 0; c < cells; c++) begin
+        longint i_value = words[2*c];
+        longint q_value = words[2*c+1];
+        int depth = c * factor;
+        longint level = bmode_level(i_value, q_value, depth, cfg);
+        bmode_power[c]      = i_value * i_value + q_value * q_value;
+        bmode_log[c]        = bmode_lambda(bmode_power[c]);
+        bmode_depth_gain[c] = bmode_gain(depth, cfg);
+        bytes[c]            = bmode_byte(i_value, q_value, depth, cfg);
+        if (bmode_power[c] == 0) bmode_zero_power = 1;
+        else if (level < 0) bmode_clamp_low = 1;
+        else if (level > BMODE_BYTE_MAX) bmode_clamp_high = 1;
+        if ((depth & ((1 << GAIN_SEG_SHIFT) - 1)) != 0) bmode_segments[depth>>GAIN_SEG_SHIFT] = 1;
+      end
+      if (cfg.compound) begin
+        for (int m = 1; m < cfg.ensemble; m++) begin
+          longint theta = words[2*cells+m-1];
+          bytes[cells+2*(m-1)]   = int'(theta & BMODE_BYTE_MAX);
+          bytes[cells+2*(m-1)+1] = int'((theta >> BYTE_W) & BMODE_BYTE_MAX);
+        end
+      end
+      bmode_out = bytes;
+    endfunction
+
     function logic [AXIS_W-1:0] header0(tb_line line);
       logic [AXIS_W-1:0] beat = '0;
       beat[3:0]   = line.dropped ? REC_DROP : REC_LINE;
@@ -1504,7 +1674,8 @@ package alb_tb_pkg;
       beat[7]     = line.cfg.compound;
       beat[11:8]  = line.cfg.zone_mask[3:0];
       beat[12]    = line.reverse;
-      beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.words());
+      beat[13]    = line.cfg.bmode;
+      beat[31:16] = line.dropped ? 16'd0 : 16'(line.cfg.payload_count());
       beat[63:32] = 32'(line.number);
       return beat;
     endfunction
@@ -1540,14 +1711,20 @@ package alb_tb_pkg;
         end
       end
       begin
-        int payload_beats = (PAYLOAD_W * line.cfg.words() + AXIS_W - 1) / AXIS_W;
-        logic [AXIS_W-1:0] payload[] = new[payload_beats];
+        logic [AXIS_W-1:0] payload[] = new[line.cfg.payload_beats()];
         foreach (payload[b]) payload[b] = '0;
-        foreach (out[i]) begin
-          logic [PAYLOAD_W-1:0] word = PAYLOAD_W'(out[i]);
-          for (int bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
-            int position = PAYLOAD_W * i + bit_index;
-            payload[position/AXIS_W][position%AXIS_W] = word[bit_index];
+        if (line.cfg.bmode) begin
+          int bytes[];
+          bmode_bytes(line.cfg, out, bytes);
+          foreach (bytes[i]) payload[i/BMODE_BEAT_BYTES][BYTE_W*(i%BMODE_BEAT_BYTES)+:BYTE_W] =
+              BYTE_W'(bytes[i]);
+        end else begin
+          foreach (out[i]) begin
+            logic [PAYLOAD_W-1:0] word = PAYLOAD_W'(out[i]);
+            for (int bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
+              int position = PAYLOAD_W * i + bit_index;
+              payload[position/AXIS_W][position%AXIS_W] = word[bit_index];
+            end
           end
         end
         foreach (payload[b]) beats.push_back(payload[b]);
@@ -1606,6 +1783,17 @@ package alb_tb_pkg;
         word[bit_index] = (beat < beats.size()) ? beats[beat][position%AXIS_W] : 1'b0;
       end
       words[i] = sign_extend(longint'(word), PAYLOAD_W);
+    end
+  endfunction
+
+  // bytes of a B-mode record
+  function automatic void payload_bytes(input logic [AXIS_W-1:0] beats[$], input int count,
+                                        output int bytes[]);
+    bytes = new[count];
+    for (int i = 0; i < count; i++) begin
+      int beat = RECORD_HDR + i / BMODE_BEAT_BYTES;
+      bytes[i] = (beat < beats.size()) ?
+          int'(beats[beat][BYTE_W*(i%BMODE_BEAT_BYTES)+:BYTE_W]) : 0;
     end
   endfunction
 
