@@ -6,14 +6,14 @@
 // Detector rule
 // ---------------------------------------------------------------------------
 localparam int BMODE_FLAG_BIT = 13;
-localparam int BMODE_BYTE_MAX = (1 << BYTE_W) - 1;
+localparam int RULE_BYTE_MAX = (1 << BYTE_W) - 1;
 localparam int BMODE_SLOPE_MAX = (1 << BMODE_SLOPE_W) - 1;
 localparam int BMODE_FLOOR_MAX = (1 << BMODE_FLOOR_W) - 1;
 localparam int BMODE_GAIN_MAX = (1 << (GAIN_W - 1)) - 1;
 localparam int BMODE_GAIN_MIN = -(1 << (GAIN_W - 1));
 localparam int BMODE_SEGMENT = 1 << GAIN_SEG_SHIFT;
-localparam int BMODE_SEGMENT_BITS = $clog2(LOG_SEGMENTS);
-localparam int BMODE_BEAT_BYTES = AXIS_W / BYTE_W;
+localparam int RULE_SEGMENT_BITS = $clog2(LOG_SEGMENTS);
+localparam int RECORD_BEAT_BYTES = AXIS_W / BYTE_W;
 localparam int BMODE_PRODUCT_SHIFT = 16;
 localparam int BMODE_PHASE_BYTES = 2;
 localparam logic [31:0] BMODE_REG_BITS = (32'(BMODE_SLOPE_MAX) << BMODE_SLOPE) |
@@ -45,8 +45,8 @@ function automatic longint bmode_rule_lambda(longint power);
   longint mantissa, low, high;
   for (int b = 0; b < POWER_W; b++) if (power[b]) lead = b;
   mantissa = power << (POWER_W - 1 - lead);
-  segment  = int'(mantissa[POWER_W-2-:BMODE_SEGMENT_BITS]);
-  offset   = int'(mantissa[POWER_W-2-BMODE_SEGMENT_BITS-:LOG_FRAC_W]);
+  segment  = int'(mantissa[POWER_W-2-:RULE_SEGMENT_BITS]);
+  offset   = int'(mantissa[POWER_W-2-RULE_SEGMENT_BITS-:LOG_FRAC_W]);
   low      = BMODE_LOG_TABLE[segment];
   high     = BMODE_LOG_TABLE[segment+1];
   return (longint'(lead) << LOG_FRAC_W) + low +
@@ -70,17 +70,17 @@ endfunction
 
 function automatic int bmode_rule_clamp(longint power, longint raw);
   if (power == 0 || raw < 0) return 0;
-  if (raw > BMODE_BYTE_MAX) return BMODE_BYTE_MAX;
+  if (raw > RULE_BYTE_MAX) return RULE_BYTE_MAX;
   return int'(raw);
 endfunction
 
-function automatic longint bmode_power(longint words[], int cell);
-  return words[2*cell] * words[2*cell] + words[2*cell+1] * words[2*cell+1];
+function automatic longint bmode_power(longint words[], int pair);
+  return words[2*pair] * words[2*pair] + words[2*pair+1] * words[2*pair+1];
 endfunction
 
-function automatic int bmode_rule_pair(longint words[], int cell, int depth, int slope,
+function automatic int bmode_rule_pair(longint words[], int pair, int depth, int slope,
                                        int floor_level, int gain[GAIN_POINTS]);
-  longint power = bmode_power(words, cell);
+  longint power = bmode_power(words, pair);
   return bmode_rule_clamp(power, bmode_rule_raw(power, bmode_rule_gain(gain, depth), slope,
                                                 floor_level));
 endfunction
@@ -99,8 +99,8 @@ function automatic void bmode_rule_bytes(tb_config cfg, longint words[], int slo
     bytes[c] = bmode_rule_pair(words, c, c * cfg.factor(), slope, floor_level, gain);
   for (int m = 0; m < phases; m++) begin
     longint theta = words[2*cells+m];
-    bytes[cells+BMODE_PHASE_BYTES*m]   = int'(theta & BMODE_BYTE_MAX);
-    bytes[cells+BMODE_PHASE_BYTES*m+1] = int'((theta >> BYTE_W) & BMODE_BYTE_MAX);
+    bytes[cells+BMODE_PHASE_BYTES*m]   = int'(theta & RULE_BYTE_MAX);
+    bytes[cells+BMODE_PHASE_BYTES*m+1] = int'((theta >> BYTE_W) & RULE_BYTE_MAX);
   end
 endfunction
 
@@ -234,8 +234,8 @@ function automatic int bmode_check_record(string what, tb_line line);
           tail[31:28] == 4'b0 && tail[63:32] == 32'(line.number),
         $sformatf("%s: line %0d trailer 0x%016h", what, line.number, tail));
   if (cfg.bmode) begin
-    for (int n = count; n < BMODE_BEAT_BYTES * payload; n++)
-      if (record[RECORD_HDR+n/BMODE_BEAT_BYTES][BYTE_W*(n%BMODE_BEAT_BYTES)+:BYTE_W] != 0)
+    for (int n = count; n < RECORD_BEAT_BYTES * payload; n++)
+      if (record[RECORD_HDR+n/RECORD_BEAT_BYTES][BYTE_W*(n%RECORD_BEAT_BYTES)+:BYTE_W] != 0)
         padding++;
     check(padding == 0, $sformatf(
           "%s: line %0d has %0d padding bytes set after its %0d bytes", what, line.number, padding,
@@ -248,8 +248,8 @@ function automatic void bmode_record_bytes(int index, int count, output int byte
   bmode_record_t record = bmode_pin_records[index];
   bytes = new[count];
   foreach (bytes[n]) begin
-    int beat = RECORD_HDR + n / BMODE_BEAT_BYTES;
-    bytes[n] = (beat < record.size()) ? int'(record[beat][BYTE_W*(n%BMODE_BEAT_BYTES)+:BYTE_W]) :
+    int beat = RECORD_HDR + n / RECORD_BEAT_BYTES;
+    bytes[n] = (beat < record.size()) ? int'(record[beat][BYTE_W*(n%RECORD_BEAT_BYTES)+:BYTE_W]) :
         -1;
   end
 endfunction
@@ -274,7 +274,7 @@ task automatic bmode_write(logic [APB_ADDR_W-1:0] address, logic [31:0] value);
 endtask
 
 // LINE_MODE keeps the shadow's other fields, so call this after bf_line
-task automatic set_bmode(int slope, int floor_level, bit enable = 1);
+task automatic bmode_fields(int slope, int floor_level, bit enable = 1);
   logic [31:0] mode_word = u_apb.shadow.line_mode_word();
   mode_word[BMODE_BIT] = enable;
   bmode_write(REG_LINE_MODE, mode_word);
@@ -287,7 +287,7 @@ task automatic set_bmode(int slope, int floor_level, bit enable = 1);
                   u_apb.shadow.line_mode_word(), enable, slope, floor_level));
 endtask
 
-task automatic set_gain(int gain[GAIN_POINTS]);
+task automatic bmode_gains(int gain[GAIN_POINTS]);
   for (int j = 0; j < GAIN_POINTS; j++) begin
     bmode_write(TBL_GAIN + 16'(4 * j), 32'(gain[j]) & BMODE_GAIN_BITS);
     check(u_apb.shadow.gain[j] == gain[j], $sformatf(
@@ -324,10 +324,14 @@ function automatic int bmode_median_lambda(int cells, longint words[]);
   return int'(values[values.size()/2]);
 endfunction
 
+// displayed range in units of lambda, 255 x 2^16 / A
+function automatic int bmode_span(int slope);
+  return (slope > 0) ? int'((longint'(RULE_BYTE_MAX) << BMODE_PRODUCT_SHIFT) / slope) : 0;
+endfunction
+
 // F that puts the median pair in the middle of the displayed range
 function automatic int bmode_centre_floor(int median, int gain_centre, int slope);
-  longint span = (slope > 0) ? (longint'(BMODE_BYTE_MAX) << BMODE_PRODUCT_SHIFT) / slope : 0;
-  longint value = longint'(median) + gain_centre - span / 2;
+  longint value = longint'(median) + gain_centre - bmode_span(slope) / 2;
   if (value < 0) return 0;
   if (value > BMODE_FLOOR_MAX) return BMODE_FLOOR_MAX;
   return int'(value);
@@ -352,7 +356,7 @@ task automatic bmode_speckle(int samples, int count);
 endtask
 
 // DC level on every ring, which every line acquires alike
-task automatic bmode_level(real amplitude);
+task automatic bmode_dc_level(real amplitude);
   u_front_end.random_data    = 0;
   u_front_end.noise          = 0.0;
   echo_transmit              = 0;
@@ -362,24 +366,25 @@ task automatic bmode_level(real amplitude);
   foreach (u_front_end.tone_phase[r]) u_front_end.tone_phase[r] = -DOPPLER_PI / 2.0;
 endtask
 
-// Zone 0 alone over a DC level. With ramps, ring r joins at depth r N / R
-// over N / R samples, so the level grows along the line and the pairs spread
-// over about 20 log10 R dB.
+// Zone 0 alone over a DC level. With ramps, ring r > 0 joins at depth
+// r N / R over N / R samples, so the level grows along the line and the pairs
+// spread over about 20 log10 R dB.
 task automatic bmode_level_line(int samples, int decim, real amplitude, bit ramps);
   load_banks(0);
   load_patterns();
   for (int r = 0; r < NUM_RINGS; r++) begin
     longint rho_sq = (r == 0) ? 0 : RHO_SQ_MIN + longint'($urandom_range(RHO_SQ_MIN));
     longint sag = (r == 0) ? 0 : longint'($urandom_range(800)) - 400;
-    u_apb.bf_ring(r, rho_sq, sag, ramps ? r * samples / NUM_RINGS : 0,
-                  ramps ? samples / NUM_RINGS : 0);
+    bit joins = ramps && r > 0;
+    u_apb.bf_ring(r, rho_sq, sag, joins ? r * samples / NUM_RINGS : 0,
+                  joins ? samples / NUM_RINGS : 0);
   end
   random_deskew();
   quiet_zone(0, 0, 0, $urandom_range(40), 0);
   u_apb.bf_line(samples, 4'b0001, 0, $urandom_range(8), 0, MODE_IQ, decim, BMODE_SLOW_NCO);
   scan_table(8, 4, 32, 0);
   set_reverse_distance(3);
-  bmode_level(amplitude);
+  bmode_dc_level(amplitude);
 endtask
 
 // IQ line of random uncoded zones
@@ -425,7 +430,7 @@ task automatic bmode_plain(string what, output longint words[]);
   tb_line line;
   int bytes[];
   int index;
-  set_bmode(u_apb.shadow.bmode_slope, u_apb.shadow.bmode_floor, 0);
+  bmode_fields(u_apb.shadow.bmode_slope, u_apb.shadow.bmode_floor, 0);
   commit_now();
   bmode_line($sformatf("%s, without the flag", what), line, bytes, words, index);
   check(words.size() > 0, $sformatf("%s: no words from the line without the flag", what));
@@ -436,8 +441,8 @@ task automatic bmode_detect(string what, int slope, int floor_level, int gain[GA
                             output tb_line line, output int bytes[]);
   longint words[];
   int index;
-  set_gain(gain);
-  set_bmode(slope, floor_level);
+  bmode_gains(gain);
+  bmode_fields(slope, floor_level);
   commit_now();
   bmode_line(what, line, bytes, words, index);
   check(line != null && bytes.size() == bmode_count(line.cfg), $sformatf(
@@ -465,7 +470,7 @@ function automatic void bmode_clamps(tb_config cfg, longint words[], int slope, 
                                  floor_level);
     if (power == 0) continue;
     if (raw < 0) low++;
-    else if (raw > BMODE_BYTE_MAX) high++;
+    else if (raw > RULE_BYTE_MAX) high++;
     else middle++;
   end
 endfunction
@@ -504,14 +509,14 @@ task automatic test_bmode_decim();
     if (line == null || bytes.size() != cells) continue;
     void'(bmode_compare(what, line, words, bytes, slope, floor_level, gain));
     index = bmode_pin_find(line.number);
-    check(bmode_pin_records[index].size() == RECORD_HDR + (cells + BMODE_BEAT_BYTES - 1) /
-            BMODE_BEAT_BYTES + 1 && bmode_pin_records[index][0][BMODE_FLAG_BIT] &&
+    check(bmode_pin_records[index].size() == RECORD_HDR + (cells + RECORD_BEAT_BYTES - 1) /
+            RECORD_BEAT_BYTES + 1 && bmode_pin_records[index][0][BMODE_FLAG_BIT] &&
             bmode_pin_records[index][0][31:16] == 16'(cells),
           $sformatf("%s: record of %0d beats, header 0x%016h, for %0d bytes", what,
                     bmode_pin_records[index].size(), bmode_pin_records[index][0], cells));
 
     // even and odd pairs, the two lanes of the large build at D = 2
-    for (int c = 0; c < cells; c++) if (bytes[c] > 0 && bytes[c] < BMODE_BYTE_MAX) middle[c%2]++;
+    for (int c = 0; c < cells; c++) if (bytes[c] > 0 && bytes[c] < RULE_BYTE_MAX) middle[c%2]++;
     check(middle[0] >= cells / 8 && middle[1] >= cells / 8, $sformatf(
           "%s: %0d even and %0d odd pairs inside the displayed range", what, middle[0], middle[1]
           ));
@@ -529,10 +534,11 @@ endtask
 // ---------------------------------------------------------------------------
 // Depth gain
 // ---------------------------------------------------------------------------
-// Full lines at D = 2 and 8 over a spread level. The table steps by at least
-// 400 units at every boundary, rises to 32,767 and falls to -32,768 in one
-// segment, and g_0 and g_32 are set so that the first and last pairs fall
-// inside the displayed range.
+// Full lines at D = 2 and 8 over a spread level. Each point of the table
+// follows the level down the line, so the bytes stay inside the displayed
+// range, and adds steps of at least 400 units at every boundary. One segment
+// rises to 32,767 and the next falls to -32,768. g_0 and g_32 put the first
+// and last pairs near the middle of the range.
 task automatic test_bmode_gain();
   int decims[2] = '{DECIM_2, DECIM_8};
   int slope = 1024;
@@ -559,9 +565,15 @@ task automatic test_bmode_gain();
     last_gain = median - int'(bmode_rule_lambda(bmode_power(words, last))) +
         $urandom_range(1000) - 500;
 
-    bmode_random_gain(gain, 5000, 400);
     gain[0] = first_gain;
-    if (gain[1] - gain[0] < 400 && gain[0] - gain[1] < 400) gain[1] = gain[0] + 400;
+    for (int j = 1; j < GAIN_POINTS; j++) begin
+      int at = j * BMODE_SEGMENT / factor;
+      int value = median - int'(bmode_rule_lambda(bmode_power(words, (at < last) ? at : last))) +
+          $urandom_range(5000) - 2500;
+      if (value - gain[j-1] < 400 && gain[j-1] - value < 400)
+        value = gain[j-1] + ($urandom_range(1) ? 400 : -400);
+      gain[j] = value;
+    end
     gain[steep]   = BMODE_GAIN_MAX;
     gain[steep+1] = BMODE_GAIN_MIN;
 
@@ -595,12 +607,12 @@ task automatic test_bmode_gain();
       longint power = bmode_power(words, 0);
       int moved = bmode_rule_clamp(power, bmode_rule_raw(power, gain[0] + 1024, slope, floor_level)
       );
-      check(bytes[0] > 0 && bytes[0] < BMODE_BYTE_MAX && moved != bytes[0], $sformatf(
+      check(bytes[0] > 0 && bytes[0] < RULE_BYTE_MAX && moved != bytes[0], $sformatf(
             "%s: byte %0d at depth 0 does not show g_0 = %0d", what, bytes[0], gain[0]));
       power = bmode_power(words, last);
       moved = bmode_rule_clamp(power, bmode_rule_raw(power, gain[GAIN_POINTS-2], slope, floor_level
                                ));
-      check(bytes[last] > 0 && bytes[last] < BMODE_BYTE_MAX && moved != bytes[last], $sformatf(
+      check(bytes[last] > 0 && bytes[last] < RULE_BYTE_MAX && moved != bytes[last], $sformatf(
             "%s: byte %0d of the last pair (G %0d) does not show g_32 = %0d against g_31 = %0d",
             what, bytes[last], bmode_rule_gain(gain, last * factor), gain[GAIN_POINTS-1],
             gain[GAIN_POINTS-2]));
@@ -734,7 +746,7 @@ task automatic test_bmode_slope();
       longint truncated = gain[j] + ((step * (depth % BMODE_SEGMENT)) >>> GAIN_SEG_SHIFT);
       if (bmode_rule_clamp(power, bmode_rule_raw(power, truncated, BMODE_SLOPE_MAX, floor_level)
           ) != bytes[c])
-        shown[(step > 0)?0 : 1]++;
+        shown[(step > 0) ? 0 : 1]++;
     end
     check(shown[0] > 0 && shown[1] > 0, $sformatf(
           "A = 4,095: the rounding of G shows in %0d bytes of rising and %0d of falling segments",
@@ -743,7 +755,7 @@ task automatic test_bmode_slope();
 
   // F = 0 with the gain taking the log down to the displayed range
   bmode_random_gain(gain, 300);
-  foreach (gain[j]) gain[j] += int'((longint'(BMODE_BYTE_MAX) << BMODE_PRODUCT_SHIFT) / 4096) - median;
+  foreach (gain[j]) gain[j] += bmode_span(2048) / 2 - median;
   bmode_detect_compare("F = 0", words, 2048, 0, gain, bytes);
   bmode_clamps(u_apb.shadow, words, 2048, 0, gain, low, high, middle);
   check(middle >= cells / 4, $sformatf(
@@ -794,7 +806,7 @@ task automatic test_bmode_compound();
     if (words.size() != 2 * cells + looks - 1) continue;
     turned = 0;
     for (int m = 1; m < looks; m++)
-      if ((words[2*cells+m-1] & BMODE_BYTE_MAX) != 0 && (words[2*cells+m-1] >> BYTE_W) != 0)
+      if ((words[2*cells+m-1] & RULE_BYTE_MAX) != 0 && (words[2*cells+m-1] >> BYTE_W) != 0)
         turned++;
     check(turned > 0, $sformatf("%s: no phase word with both bytes set", what));
     bmode_random_gain(gain, 2000);
@@ -807,7 +819,7 @@ task automatic test_bmode_compound();
     for (int m = 1; m < looks; m++) begin
       longint theta = words[2*cells+m-1];
       int first = cells + BMODE_PHASE_BYTES * (m - 1);
-      check(bytes[first] == (theta & BMODE_BYTE_MAX) && bytes[first+1] == (theta >> BYTE_W),
+      check(bytes[first] == (theta & RULE_BYTE_MAX) && bytes[first+1] == (theta >> BYTE_W),
             $sformatf("%s: Theta %0d is 0x%04h, its bytes 0x%02h 0x%02h", what, m, theta,
                       bytes[first], bytes[first+1]));
     end
@@ -930,13 +942,13 @@ task automatic test_bmode_stall_drop();
   longint words[];
   bmode_zoned_line(samples, 1, DECIM_2);
   bmode_random_gain(gain, 3000);
-  set_gain(gain);
-  set_bmode(400 + $urandom_range(800), 15000 + $urandom_range(10000));
+  bmode_gains(gain);
+  bmode_fields(400 + $urandom_range(800), 15000 + $urandom_range(10000));
   commit_now();
   source_random();
   beats = RECORD_HDR + bmode_payload_beats(u_apb.shadow) + 1;
   fits  = FIFO_BEATS / beats;
-  check(beats == RECORD_HDR + LINE_MAX / 2 / BMODE_BEAT_BYTES + 1 && fits == 7, $sformatf(
+  check(beats == RECORD_HDR + LINE_MAX / 2 / RECORD_BEAT_BYTES + 1 && fits == 7, $sformatf(
         "%0d beats a record, %0d records fit", beats, fits));
   bmode_pin_clear();
   u_sink.stopped = 1;
@@ -993,8 +1005,8 @@ task automatic test_bmode_reset();
   int fired_before;
   bmode_zoned_line(samples, 1, DECIM_4);
   bmode_random_gain(gain, 3000);
-  set_gain(gain);
-  set_bmode(300 + $urandom_range(1000), 10000 + $urandom_range(20000));
+  bmode_gains(gain);
+  bmode_fields(300 + $urandom_range(1000), 10000 + $urandom_range(20000));
   commit_now();
   source_random();
   u_sink.stopped = 1;
@@ -1042,8 +1054,8 @@ task automatic test_bmode_reset();
   preset_count(u_encoder.position);
   bmode_zoned_line(256, 2, DECIM_8);
   bmode_random_gain(gain, 3000);
-  set_gain(gain);
-  set_bmode(300 + $urandom_range(1000), 10000 + $urandom_range(20000));
+  bmode_gains(gain);
+  bmode_fields(300 + $urandom_range(1000), 10000 + $urandom_range(20000));
   commit_now();
   source_random();
   fired_before = fired_log.size();
@@ -1083,7 +1095,7 @@ task automatic bmode_commit_case(string what, int expected, int mode, int decim,
   set_doppler(3, 0, 0, int'(doppler_member_cycles(u_apb.shadow)), taps, doppler);
   set_sta(1, 0, sta);
   set_compound(4, u_apb.shadow.pri, 0, (cells > 0) ? cells : 1, 2, 0, compound, 1);
-  set_bmode($urandom_range(BMODE_SLOPE_MAX), $urandom_range(BMODE_FLOOR_MAX), bmode);
+  bmode_fields($urandom_range(BMODE_SLOPE_MAX), $urandom_range(BMODE_FLOOR_MAX), bmode);
   model_causes = u_apb.shadow.causes(NUM_RINGS);
   check(model_causes == expected, $sformatf(
         "%s: model causes 0x%0h, expected 0x%0h", what, model_causes, expected));
@@ -1137,7 +1149,7 @@ task automatic test_bmode_commit();
   end
   u_apb.read(TBL_GAIN + 16'(4 * GAIN_POINTS), value, 1);
   bmode_random_gain(gain, 4000);
-  set_gain(gain);
+  bmode_gains(gain);
 
   bmode_commit_case("legal set", 0, MODE_IQ, DECIM_4, 1);
 
@@ -1204,7 +1216,7 @@ task automatic bmode_kind_set(int kind, bit flag, int samples, int dead_time, in
     end
     default: u_apb.bf_line(samples, 4'b0011, 0, dead_time, 0, MODE_IQ, DECIM_4, nco);
   endcase
-  set_bmode(slope, floor_level, flag);
+  bmode_fields(slope, floor_level, flag);
 endtask
 
 // Frames switched by a commit at a frame end: a plain IQ set, the same set
@@ -1236,7 +1248,7 @@ task automatic test_bmode_alternate();
   scan_table(8, 4, 32, 0);
   set_reverse_distance(3);
   bmode_random_gain(gain, 2000);
-  set_gain(gain);
+  bmode_gains(gain);
   bmode_kind_set(kinds[0], flags[0], samples, dead_time, nco, slope, floor_level);
   commit_now();
   bmode_speckle(samples, 20);
@@ -1381,8 +1393,8 @@ task automatic test_bmode_random();
                    $urandom_range(5) == 0);
     end
     watchdog_limit = cycle + 1_000_000 + ((kind == 2) ? 4 * longint'(looks) * pri : 0);
-    set_gain(gain);
-    set_bmode(slope, floor_level);
+    bmode_gains(gain);
+    bmode_fields(slope, floor_level);
     scan_table(8, 4, 32, 0);
     commit_now();
     set_reverse_distance(3);
