@@ -177,7 +177,9 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
   $fwrite(file, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
           NUM_RINGS, SPC);
   $fwrite(file, "  \"samples\": %0d,\n  \"acq_first\": %0d,\n", cfg.samples, ACQ_FIRST);
-  if (tone >= 0.0) $fwrite(file, "  \"tone_freq\": %0.6f,\n", tone);
+  if (tone >= 0.0)
+    $fwrite(file, "  \"tone_freq\": %0.6f,\n  \"tone_amplitude\": %0.6f,\n", tone,
+            u_front_end.tone_amplitude);
   if (scatter_depth.size() > 0) begin
     $fwrite(file, "  \"pulse_freq\": %0.6f,\n  \"pulse_width\": %0.6f,\n", u_front_end.pulse_freq,
             u_front_end.pulse_width);
@@ -203,6 +205,9 @@ task automatic figure_capture(string file_name, tb_line line, longint words[], r
             "  \"compound\": {\"looks\": %0d, \"pri\": %0d, \"w0\": %0d, \"w1\": %0d, \"shift\": %0d, \"rotate_off\": %0d},\n",
             cfg.ensemble, cfg.pri, cfg.window_start, cfg.window_end, cfg.compound_shift,
             cfg.rotate_off);
+  if (cfg.bmode)
+    $fwrite(file, "  \"bmode\": {\"slope\": %0d, \"floor\": %0d, \"gain\": [%s]},\n",
+            cfg.bmode_slope, cfg.bmode_floor, figure_join_gain(cfg.gain));
   $fwrite(file, "  \"rho_sq\": [%s],\n  \"sag\": [%s],\n", join_ring(cfg.rho_sq), join_ring(cfg.sag
           ));
   $fwrite(file, "  \"join\": [%s],\n  \"ramp\": [%s],\n", join_ring_int(cfg.join_depth, 0),
@@ -261,6 +266,12 @@ function automatic string figure_join(int values[CHIPS_MAX], int count);
   string text = "";
   for (int i = 0; i < count; i++)
   text = {text, $sformatf("%0d%s", values[i], (i < count - 1) ? ", " : "")};
+  return text;
+endfunction
+
+function automatic string figure_join_gain(int values[GAIN_POINTS]);
+  string text = "";
+  foreach (values[j]) text = {text, $sformatf("%0d%s", values[j], (j < GAIN_POINTS - 1) ? ", " : "")};
   return text;
 endfunction
 
@@ -3056,9 +3067,26 @@ function automatic longint figure_compound_p(tb_config cfg, longint last_t0);
   ) + cfg.samples / SPC - 1 + LINEDONE_IQ_TAIL + (3 * factor - 1) / SPC;
 endfunction
 
-// line done, P + 67 + C + ceil((M - 1) / 2)
-function automatic longint figure_compound_done(tb_config cfg, longint last_t0);
-  return figure_compound_p(cfg, last_t0) + 67 + cfg.samples / (2 << cfg.decim) + cfg.ensemble / 2;
+// Line done from the timing counts, with the C_T0 of the line's last firing
+// at the pins: L + 22 for an RF line, L + 34 + floor((3 D - 1) / SPC) for an
+// IQ or B-mode line, P + 44 (large) or P + 45 (small) for a Doppler line and
+// P + 83 + C + ceil((M - 1) / 2) for a compound line.
+localparam int FIGURE_DONE_RF = 22;
+localparam int FIGURE_DONE_IQ = 34;
+localparam int FIGURE_DONE_COMPOUND = 83;
+
+function automatic longint figure_done_by_counts(tb_config cfg, longint last_t0);
+  int zone = linedone_last_zone(cfg.zone_mask);
+  int factor = 2 << cfg.decim;
+  longint last_word = last_t0 + cfg.rx_origin[zone] / SPC + linedone_blender(
+      cfg.coded[zone]
+  ) + cfg.samples / SPC - 1;
+  if (cfg.compound)
+    return figure_compound_p(cfg, last_t0) + FIGURE_DONE_COMPOUND + cfg.cells() + cfg.ensemble / 2;
+  if (cfg.doppler)
+    return figure_compound_p(cfg, last_t0) + ((BUILD == BUILD_LARGE) ? 44 : 45);
+  if (cfg.mode == MODE_IQ) return last_word + FIGURE_DONE_IQ + (3 * factor - 1) / SPC;
+  return last_word + FIGURE_DONE_RF;
 endfunction
 
 // A compound line of 64 samples with random looks whose T is at least a
@@ -3090,14 +3118,16 @@ task automatic figure_compound_timing_set(bit compound, bit plain = 0);
   commit_now();
 endtask
 
-// Fires a compound line at the entry, then places the step onto the next
-// entry so that it is decided `offset` cycles after the line done that the
-// counts give from the C_T0 of the last look at the pins. The step is
-// refused at offset 0 and fires a line at offset 1.
-task automatic figure_compound_done_crossing(string what, int entry, int offset,
-                                             output longint seen_offset);
+// Fires a line at the entry, then places the step onto the next entry so
+// that it is decided `offset` cycles after the line done that the counts
+// give from the C_T0 of the last firing at the pins. The step is refused at
+// offset 0 and fires a line at offset 1. Every firing must make one run of
+// pulser words.
+task automatic figure_done_crossing(string what, int entry, int offset,
+                                    output longint seen_offset);
   tb_config cfg = u_apb.shadow;
-  int firings = doppler_firings(cfg) * cfg.ensemble;
+  int firings = cfg.sta ? $countones(cfg.sta_mask & cfg.ring_mask()) :
+      doppler_firings(cfg) * cfg.members();
   int fired_before = scan.count_fired;
   int model_refused = scan.count_refused;
   logic [31:0] fired_count, refused_count;
@@ -3110,7 +3140,7 @@ task automatic figure_compound_done_crossing(string what, int entry, int offset,
   u_encoder.step(1);
   u_encoder.hold(TX_TO_DECODE + 4);
   if (scan.count_fired != fired_before + 1) begin
-    check(0, $sformatf("%s: the compound line did not fire", what));
+    check(0, $sformatf("%s: the line did not fire", what));
     return;
   end
   line = scan.last_fired;
@@ -3126,7 +3156,7 @@ task automatic figure_compound_done_crossing(string what, int entry, int offset,
     return;
   end
   last_t0 = u_pulser.on_cycles[firings-1];
-  done = figure_compound_done(cfg, last_t0);
+  done = figure_done_by_counts(cfg, last_t0);
   sampling_edge = done + offset - LINEDONE_STEP;
   check(line.done_cycle == done, $sformatf(
         "%s: line %0d done in cycle %0d by the model, %0d by the counts",
@@ -3331,8 +3361,7 @@ task automatic test_latency_compound(int lines);
     travel(count_offset + 2, LINEDONE_PERIOD);
     figure_compound_timing_set(1, 1);
     set_scan(1);
-    figure_compound_done_crossing($sformatf("line done probe %0d", probe), 0, probe % 2,
-                                  seen_offset);
+    figure_done_crossing($sformatf("line done probe %0d", probe), 0, probe % 2, seen_offset);
     if (seen_offset < 0) continue;
     if (counted[4] == 0 || seen_offset < low[4]) low[4] = seen_offset;
     if (counted[4] == 0 || seen_offset > high[4]) high[4] = seen_offset;
@@ -3353,7 +3382,7 @@ task automatic test_latency_compound(int lines);
       "tb_top latency_compound %s: first record beat after P + 64, %0d lines %0d..%0d cycles, RF first beat after the first payload word %0d lines %0d..%0d cycles, %0d records behind a busy stream not timed",
       build_name, counted[2], low[2], high[2], counted[3], low[3], high[3], busy_stream);
   $display(
-      "tb_top latency_compound %s: line done at P + 67 + C + ceil((M - 1) / 2), %0d probes, model %0d..%0d cycles off the counts, crossings refused in its cycle and fired in the next",
+      "tb_top latency_compound %s: line done at P + 83 + C + ceil((M - 1) / 2), %0d probes, model %0d..%0d cycles off the counts, crossings refused in its cycle and fired in the next",
       build_name, counted[4], low[4], high[4]);
 endtask
 
@@ -3457,6 +3486,738 @@ task automatic test_line_rate_compound();
 endtask
 
 // ---------------------------------------------------------------------------
+// B-mode lines
+// ---------------------------------------------------------------------------
+// Counts of the timing table, kept apart from the model
+localparam int FIGURE_TRANSMIT = 26;
+localparam int FIGURE_PAIR = 13;
+localparam int FIGURE_RF = 2;
+localparam int FIGURE_DOPPLER = 24;
+localparam int FIGURE_COMPOUND = 64;
+localparam int FIGURE_DETECTOR = 16;
+
+localparam int FIGURE_BMODE_SAMPLES = 4096;
+localparam int FIGURE_BMODE_ECHOES = 90;
+localparam int FIGURE_BMODE_DRAWS = 10;
+localparam int FIGURE_BMODE_COMPOUND_DRAWS = 4;
+localparam int FIGURE_BMODE_LOOKS = 4;
+localparam real FIGURE_BMODE_FREQ = 0.15;
+localparam real FIGURE_BMODE_WIDTH = 3.0;
+localparam real FIGURE_BMODE_TONES[5] = '{0.03, 0.1, 0.17, 0.23, 0.3};
+localparam real FIGURE_BMODE_TONE_LEVELS[5] = '{2040.0, 700.0, 200.0, 60.0, 20.0};
+localparam int FIGURE_BMODE_TONE_DECIM[5] = '{DECIM_2, DECIM_4, DECIM_8, DECIM_2, DECIM_4};
+
+// Echo amplitudes span 2 to 1,000 LSB. No three strong echoes meet often
+// enough to saturate the 18-bit chain, which the figure lines check.
+localparam real FIGURE_BMODE_ECHO_MIN = 2.0;
+localparam real FIGURE_BMODE_ECHO_DECADES = 2.7;
+
+// axial motion of the compound set a look, in quarter wavelengths
+localparam real FIGURE_BMODE_MOTION = 0.3;
+
+string figure_bmode_entries[$];
+
+// beats of each record by line number, counted at the handshake
+bit figure_beat_watch;
+bit figure_beat_open;
+int figure_beat_line;
+int figure_record_beats[int];
+
+always @(negedge clk) begin
+  if (!figure_beat_watch || rst_n !== 1'b1) figure_beat_open = 0;
+  else if (tvalid === 1'b1 && tready === 1'b1) begin
+    if (!figure_beat_open) begin
+      figure_beat_open = 1;
+      figure_beat_line = int'(tdata[63:32]);
+      figure_record_beats[figure_beat_line] = 0;
+    end
+    figure_record_beats[figure_beat_line]++;
+    if (tlast === 1'b1) figure_beat_open = 0;
+  end
+end
+
+function automatic int figure_clamp(longint value, longint low, longint high);
+  if (value < low) return int'(low);
+  if (value > high) return int'(high);
+  return int'(value);
+endfunction
+
+// count field, B-mode bit and beats of a kept record
+class figure_bmode_record;
+  int count;
+  int flag;
+  int beats;
+endclass
+
+// One line of a single zone, or of the looks of a compound line, with its
+// tone phases held to the firings when `held` is set
+task automatic figure_bmode_fire(string what, bit held, real phases[MAX_RINGS], output tb_line line,
+                                 output longint words[], output figure_bmode_record record);
+  bit stop = 0;
+  int firings = u_apb.shadow.compound ? u_apb.shadow.ensemble : 1;
+  record = new();
+  figure_beat_watch = 1;
+  figure_record_beats.delete();
+  if (held) begin
+    fork
+      figure_hold_phase(stop, phases);
+      begin
+        figure_line(what, 0, 0, 0, firings, line, words);
+        stop = 1;
+      end
+    join
+  end else figure_line(what, 0, 0, 0, firings, line, words);
+  figure_beat_watch = 0;
+  if (line == null) return;
+  record.count = int'(seen_header[0][31:16]);
+  record.flag  = int'(seen_header[0][13]);
+  record.beats = figure_record_beats.exists(line.number) ? figure_record_beats[line.number] : 0;
+  check(record.beats > 0, $sformatf("%s: no beat of line %0d counted", what, line.number));
+endtask
+
+// real levels 1024 log2 p of the line's pairs with p > 0, sorted
+function automatic void figure_bmode_levels(longint words[], int cells, ref real levels[$]);
+  levels.delete();
+  for (int c = 0; c < cells; c++) begin
+    longint power = words[2*c] * words[2*c] + words[2*c+1] * words[2*c+1];
+    if (power > 0) levels.push_back(1024.0 * $ln(real'(power)) / $ln(2.0));
+  end
+  levels.sort();
+endfunction
+
+// Random walk of the gain table from g_0 with steps up to `step`
+function automatic void figure_gain_walk(output int gains[GAIN_POINTS], input int start, int step);
+  longint value = start;
+  foreach (gains[j]) begin
+    gains[j] = figure_clamp(value, -32768, 32767);
+    value = gains[j] + longint'($urandom_range(2 * step)) - step;
+  end
+endfunction
+
+function automatic int figure_gain_mean(int gains[GAIN_POINTS]);
+  longint total = 0;
+  foreach (gains[j]) total += gains[j];
+  return int'(total / GAIN_POINTS);
+endfunction
+
+// A, F and the gain table of a B-mode line, by the kind of draw, set against
+// the levels of the line's pairs so that most draws leave bytes between the
+// clamps. A byte of 127 needs v = 127 x 2^16 / A.
+function automatic string figure_bmode_draw(int kind, real levels[$], output int slope,
+                                            output int floor_level, output int gains[GAIN_POINTS]);
+  int size = levels.size();
+  longint low = (size > 0) ? longint'(levels[size*5/100]) : 0;
+  longint high = (size > 0) ? longint'(levels[size*99/100]) : 0;
+  longint middle = (size > 0) ? longint'(levels[size/2]) : 0;
+  longint span = (high - low > 1) ? high - low : 1;
+  int fitted = figure_clamp(255 * 65536 / span, 1, 4095);
+  case (kind)
+    0: begin
+      slope = 4095;
+      gains[0] = int'($urandom_range(4000)) - 2000;
+      for (int j = 1; j < GAIN_POINTS; j++) gains[j] = gains[j-1] + ($urandom_range(1) ? 1 : -1);
+      floor_level = figure_clamp(middle + gains[0] - 127 * 65536 / slope, 0, 65535);
+      return "A 4095 with gain steps of one unit";
+    end
+    1, 3: begin
+      slope = $urandom_range(4095, 1);
+      figure_gain_walk(gains, int'($urandom_range(8000)) - 4000, 3000);
+      floor_level = figure_clamp(low + longint'($urandom_range(int'(span))) + figure_gain_mean(gains
+                                 ) - 127 * 65536 / slope, 0, 65535);
+      return "random A with a gain walk";
+    end
+    2: begin
+      slope = fitted;
+      figure_gain_walk(gains, int'($urandom_range(600)) - 300, 300);
+      floor_level = figure_clamp(low + figure_gain_mean(gains), 0, 65535);
+      return "A fitted to the levels";
+    end
+    4: begin
+      int top = int'($urandom_range(40000)) - 20000;
+      slope = figure_clamp(fitted / 2, 1, 4095);
+      foreach (gains[j]) gains[j] = top * j / (GAIN_POINTS - 1);
+      floor_level = figure_clamp(low + figure_gain_mean(gains), 0, 65535);
+      return "A fitted with a steep gain ramp";
+    end
+    5: begin
+      slope = 0;
+      foreach (gains[j]) gains[j] = int'($urandom_range(65535)) - 32768;
+      floor_level = $urandom_range(65535);
+      return "A 0";
+    end
+    6: begin
+      slope = $urandom_range(4095);
+      foreach (gains[j]) gains[j] = int'($urandom_range(65535)) - 32768;
+      floor_level = $urandom_range(65535);
+      return "every field random";
+    end
+    7: begin
+      slope = $urandom_range(4095);
+      foreach (gains[j]) gains[j] = $urandom_range(32767);
+      floor_level = 0;
+      return "F 0";
+    end
+    8: begin
+      slope = $urandom_range(4095);
+      foreach (gains[j]) gains[j] = -int'($urandom_range(32768));
+      floor_level = 65535;
+      return "F 65535";
+    end
+    default: begin
+      slope = 4095;
+      foreach (gains[j]) gains[j] = (j % 2) ? 32767 : -32768;
+      floor_level = figure_clamp(middle - 127 * 65536 / slope, 0, 65535);
+      return "A 4095 with the largest gain steps";
+    end
+  endcase
+endfunction
+
+function automatic string figure_join_long(longint values[]);
+  string text = "";
+  foreach (values[i]) text = {text, $sformatf("%0d%s", values[i], (i < values.size() - 1) ? ", " : "")};
+  return text;
+endfunction
+
+function automatic string figure_record_text(figure_bmode_record record);
+  return $sformatf("{\"count\": %0d, \"flag\": %0d, \"beats\": %0d}", record.count, record.flag,
+                   record.beats);
+endfunction
+
+// pairs of the IQ line and bytes of the B-mode line, with both records
+task automatic figure_bmode_write(string file_name, tb_config cfg, longint pairs[],
+                                  figure_bmode_record iq, longint bytes[],
+                                  figure_bmode_record bmode);
+  int file = $fopen(file_name, "w");
+  if (file == 0) begin
+    check(0, $sformatf("cannot open %s", file_name));
+    return;
+  end
+  $fwrite(file, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n", build_name,
+          NUM_RINGS, SPC);
+  $fwrite(file, "  \"samples\": %0d,\n  \"decim\": %0d,\n  \"nco\": %0d,\n  \"looks\": %0d,\n",
+          cfg.samples, cfg.decim, cfg.nco, cfg.compound ? cfg.ensemble : 0);
+  $fwrite(file, "  \"slope\": %0d,\n  \"floor\": %0d,\n  \"gain\": [%s],\n", cfg.bmode_slope,
+          cfg.bmode_floor, figure_join_gain(cfg.gain));
+  $fwrite(file, "  \"iq_record\": %s,\n  \"bmode_record\": %s,\n", figure_record_text(iq),
+          figure_record_text(bmode));
+  $fwrite(file, "  \"words\": [%s],\n", figure_join_long(pairs));
+  $fwrite(file, "  \"bytes\": [%s]\n}\n", figure_join_long(bytes));
+  $fclose(file);
+endtask
+
+task automatic figure_bmode_plan();
+  int plan = $fopen({capture_dir, "/bmode_plan.json"}, "w");
+  check(plan != 0, $sformatf("cannot open %s/bmode_plan.json", capture_dir));
+  if (plan == 0) return;
+  $fwrite(plan, "{\n  \"build\": \"%s\",\n  \"rings\": %0d,\n  \"spc\": %0d,\n  \"seed\": %0d,\n",
+          build_name, NUM_RINGS, SPC, seed);
+  $fwrite(plan, "  \"lines\": [\n");
+  foreach (figure_bmode_entries[i])
+    $fwrite(plan, "    %s%s\n", figure_bmode_entries[i],
+            (i < figure_bmode_entries.size() - 1) ? "," : "");
+  $fwrite(plan, "  ]\n}\n");
+  $fclose(plan);
+endtask
+
+// One IQ line and B-mode lines of the same input with the draws of `kinds`.
+// The first B-mode line of a tone set is also captured with its
+// acquisitions for the float delay-and-sum chain.
+task automatic figure_bmode_set(string what, bit held, real phases[MAX_RINGS], int kinds[$]);
+  tb_line line;
+  longint pairs[], bytes[];
+  figure_bmode_record iq, record;
+  real levels[$];
+  int cells = u_apb.shadow.cells();
+  int gains[GAIN_POINTS];
+  foreach (gains[j]) gains[j] = 0;
+  set_bmode(0, 0, gains, 0);
+  commit_now();
+  figure_bmode_fire({what, " IQ line"}, held, phases, line, pairs, iq);
+  if (line == null) return;
+  figure_bmode_levels(pairs, cells, levels);
+  check(levels.size() > cells / 4, $sformatf(
+        "%s: %0d of %0d pairs with p > 0, too few to draw the settings", what, levels.size(), cells));
+  foreach (kinds[b]) begin
+    int slope, floor_level;
+    string draw = figure_bmode_draw(kinds[b], levels, slope, floor_level, gains);
+    string file_name = $sformatf("bmode_%s_%03d.json", build_name, figure_bmode_entries.size());
+    string chain = "";
+    set_bmode(slope, floor_level, gains, 1);
+    commit_now();
+    figure_bmode_fire($sformatf("%s B-mode line, %s", what, draw), held, phases, line, bytes,
+                      record);
+    if (line == null) continue;
+    figure_bmode_write({capture_dir, "/", file_name}, line.cfg, pairs, iq, bytes, record);
+    if (held && b == 0) begin
+      chain = $sformatf("tone_%s_%03d.json", build_name, figure_bmode_entries.size());
+      figure_capture({capture_dir, "/", chain}, line, bytes, u_front_end.tone_freq);
+      chain = $sformatf(", \"chain\": \"%s\"", chain);
+    end
+    figure_bmode_entries.push_back(
+        $sformatf("{\"file\": \"%s\", \"draw\": \"%s\"%s}", file_name, draw, chain));
+  end
+endtask
+
+// Quiet zone and echoes of scatterers on every ring, pulses at 0.15 fs
+task automatic figure_bmode_echoes(int samples);
+  int coef[PHASES][TAPS];
+  sinc_bank(coef, 0.97);
+  for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
+  load_patterns();
+  random_rings();
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    u_apb.bf_deskew(r, 0);
+    u_front_end.latency[r] = 0;
+  end
+  quiet_zone(0, 0, 0, $urandom_range(100), 0);
+  scan_table(8, 4, 16, 0);
+  u_front_end.random_data = 0;
+  u_front_end.noise = 0.0;
+  u_front_end.tone_amplitude = 0.0;
+  u_front_end.pulse_freq = FIGURE_BMODE_FREQ;
+  u_front_end.pulse_width = FIGURE_BMODE_WIDTH;
+  echo_transmit = 0;
+  u_front_end.two_way = 0;
+  clear_scatterers();
+  for (int i = 0; i < FIGURE_BMODE_ECHOES; i++) begin
+    real depth = real'($urandom_range(samples - 32, 16)) + real'($urandom_range(15)) / 16.0;
+    real decades = FIGURE_BMODE_ECHO_DECADES * real'($urandom_range(1000)) / 1000.0;
+    add_scatterer(depth, FIGURE_BMODE_ECHO_MIN * (10.0 ** decades));
+  end
+endtask
+
+task automatic test_bmode_figures();
+  int samples = FIGURE_BMODE_SAMPLES;
+  int nco = int'($floor(FIGURE_BMODE_FREQ * 65536.0 + 0.5));
+  real phases[MAX_RINGS];
+  int kinds[$];
+  int status;
+  foreach (phases[r]) phases[r] = 0.0;
+  figure_bmode_entries.delete();
+
+  // still echoes at D = 2, 4 and 8, every kind of draw
+  figure_bmode_echoes(samples);
+  for (int b = 0; b < FIGURE_BMODE_DRAWS; b++) kinds.push_back(b);
+  for (int decim = DECIM_2; decim <= DECIM_8; decim++) begin
+    u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, decim, nco);
+    figure_bmode_set($sformatf("echoes D %0d", 2 << decim), 0, phases, kinds);
+  end
+
+  // The same echoes moving away by a share of a quarter wavelength a look,
+  // so that the compound line carries phase words other than 0
+  begin
+    real quarter = 1.0 / (2.0 * FIGURE_BMODE_FREQ);
+    real depths[$] = scatter_depth;
+    real amplitudes[$] = scatter_amp;
+    int pri;
+    u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, DECIM_4, nco);
+    pri = int'(model.member_duration(u_apb.shadow)) + 16;
+    clear_scatterers();
+    foreach (depths[i])
+      add_mover(depths[i], amplitudes[i], FIGURE_BMODE_MOTION * quarter / real'(pri));
+    set_compound(FIGURE_BMODE_LOOKS, pri, 0, samples / 4, figure_compound_shift(FIGURE_BMODE_LOOKS));
+    kinds.delete();
+    for (int b = 0; b < FIGURE_BMODE_COMPOUND_DRAWS; b++) kinds.push_back(b);
+    figure_bmode_set("compound echoes", 0, phases, kinds);
+    set_compound(2, 0, 0, 1, 0, 0, 0);
+  end
+  clear_scatterers();
+
+  // Tones held to the firings for the float delay-and-sum chain, on rings
+  // whose weighted taps stay inside the delay window
+  begin
+    longint rho_sq[MAX_RINGS];
+    longint sag[MAX_RINGS];
+    int join_depth[MAX_RINGS];
+    int ramp_len[MAX_RINGS];
+    accuracy_geometry(samples, rho_sq, sag, join_depth, ramp_len);
+    quiet_zone(0, 0, 0, 100, 0);
+    kinds = '{2, 0};
+    foreach (FIGURE_BMODE_TONES[t]) begin
+      real tone = FIGURE_BMODE_TONES[t];
+      u_front_end.tone_freq = tone;
+      u_front_end.tone_amplitude = FIGURE_BMODE_TONE_LEVELS[t];
+      foreach (phases[r]) phases[r] = 2.0 * FIGURE_PI * real'($urandom_range(65535)) / 65536.0;
+      u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, FIGURE_BMODE_TONE_DECIM[t], int'($floor(
+                    tone * 65536.0 + 0.5)));
+      figure_bmode_set($sformatf("tone %0.2f fs", tone), 1, phases, kinds);
+    end
+    u_front_end.tone_amplitude = 0.0;
+  end
+  figure_bmode_plan();
+
+  status = $system($sformatf("python3 \"$ALB_ROOT/dv/model/bmode.py\" report \"%s\"", capture_dir));
+  check(status == 0, $sformatf("B-mode figures exit status %0d on %s", status, capture_dir));
+endtask
+
+// ---------------------------------------------------------------------------
+// Timing of B-mode lines
+// ---------------------------------------------------------------------------
+localparam int FIGURE_TIMING_KINDS = 8;
+
+function automatic string figure_timing_name(int kind);
+  case (kind)
+    0, 2: return "B-mode";
+    1: return "RF";
+    3: return "IQ";
+    4: return "B-mode compound";
+    5: return "Doppler";
+    6: return "B-mode STA";
+    default: return "compound";
+  endcase
+endfunction
+
+// A short line of the kind, written to the shadow and not committed. Even
+// kinds are B-mode lines, so every change of kind toggles BMODE. With `plain`
+// every zone is uncoded and fires once, one run of pulser words a firing.
+task automatic figure_bmode_timing_set(int kind, bit plain = 0);
+  int mask;
+  int taps[WALL_TAPS];
+  int gains[GAIN_POINTS];
+  int decim = $urandom_range(DECIM_8, DECIM_2);
+  int nco = $urandom_range(16'hFFFF);
+  int dead_time = $urandom_range(8);
+  int blank_guard = $urandom_range(12);
+  int samples = 64;
+  int pri, longest;
+  if (plain) begin
+    random_zones(samples, $urandom_range(3, 1), mask);
+    linedone_marker(mask);
+  end else figure_marker_zones(mask);
+  foreach (taps[j]) taps[j] = int'($urandom_range(2 * FIGURE_WALL_ONE)) - FIGURE_WALL_ONE;
+  set_doppler(2, 0, 0, 0, taps, 0);
+  set_compound(2, 0, 0, 1, 0, 0, 0);
+  set_sta(0, 0, 0);
+  if (kind == 4 || kind == 5 || kind == 7) decim = $urandom_range(DECIM_8, DECIM_4);
+  case (kind)
+    1: u_apb.bf_line(samples, mask, 0, dead_time, blank_guard);
+    4, 5, 7: begin
+      int cells = samples / (2 << decim);
+      u_apb.bf_line(samples, mask, 0, dead_time, blank_guard, MODE_IQ, decim, nco);
+      pri = int'(model.member_duration(u_apb.shadow)) + $urandom_range(40);
+      longest = (HISTORY_DEPTH / 2) / pri;
+      if (longest > MEMBERS_MAX) longest = MEMBERS_MAX;
+      if (longest < 2) longest = 2;
+      if (kind == 5) begin
+        int ensemble = $urandom_range(longest, 2);
+        int gate = $urandom_range(3);
+        while (cells % (1 << gate) != 0) gate--;
+        set_doppler(ensemble, gate, $urandom_range((ensemble - 2 < 3) ? ensemble - 2 : 3), pri,
+                    taps);
+      end else begin
+        int first = $urandom_range(cells - 1);
+        set_compound($urandom_range(longest, 2), pri, first, $urandom_range(cells, first + 1),
+                     $urandom_range(COMPOUND_SHIFT_MAX), $urandom_range(1));
+      end
+    end
+    6: begin
+      int zone = linedone_last_zone(mask);
+      int every = (1 << NUM_RINGS) - 1;
+      for (int z = 0; z < ZONES; z++) clear_code(z);
+      samples = random_samples(64, 256);
+      u_apb.bf_line(samples, 1 << zone, 0, dead_time, blank_guard, MODE_IQ, decim, nco);
+      set_sta(($urandom_range(3) == 0) ? every : $urandom_range(every, 1), $urandom_range(3));
+    end
+    default: u_apb.bf_line(samples, mask, 0, dead_time, blank_guard, MODE_IQ, decim, nco);
+  endcase
+  foreach (gains[j]) gains[j] = int'($urandom_range(65535)) - 32768;
+  set_bmode($urandom_range(4095), $urandom_range(65535), gains, kind % 2 == 0);
+  check(u_apb.shadow.causes(NUM_RINGS) == 0, $sformatf(
+        "%s set is refused by the model, causes 0x%0h", figure_timing_name(kind),
+        u_apb.shadow.causes(NUM_RINGS)));
+endtask
+
+// First payload word, or byte, of a record at the line packer by the
+// timing counts, from the C_T0 of the line's last firing at the pins
+function automatic longint figure_first_payload(tb_line line, longint last_t0);
+  tb_config cfg = line.cfg;
+  tb_firing last = line.firings[$];
+  int factor = cfg.factor();
+  longint word0 = last_t0 + cfg.rx_origin[last.zone] / SPC + linedone_blender(last.coded);
+  if (cfg.compound) return figure_compound_p(cfg, last_t0) + FIGURE_COMPOUND + FIGURE_DETECTOR;
+  if (cfg.doppler)
+    return word0 + ((cfg.gate_cells() - 1) * factor + 4 * factor - 1) / SPC + FIGURE_PAIR +
+        FIGURE_DOPPLER + FIGURE_DETECTOR;
+  if (cfg.mode == MODE_IQ) return word0 + (4 * factor - 1) / SPC + FIGURE_PAIR + FIGURE_DETECTOR;
+  return word0 + FIGURE_RF + FIGURE_DETECTOR;
+endfunction
+
+task automatic test_latency_bmode(int lines);
+  int chunk_size = 10;
+  int probes = 3 * FIGURE_TIMING_KINDS;
+  longint low[4], high[4];
+  int counted[4];
+  longint tx_low[2], tx_high[2];
+  int tx_counted[2];
+  int firings = 0;
+  int busy_stream = 0;
+  int configs = 0;
+  int armed = 0;
+  int bmode_lines = 0;
+  int bmode_probes = 0;
+  int kind_lines[FIGURE_TIMING_KINDS];
+  bit stop;
+  void'($value$plusargs("lines=%d", lines));
+  watchdog_limit = 2_000_000 + 6000 * longint'(lines);
+  base_setup(64, 1, 16, 2, 1);
+  source_random();
+  u_sink.ready_percent = 70;
+  u_apb.idle_max = 3;
+  u_pulser.on_cycles.delete();
+  fired_log.delete();
+  figure_first_beat.delete();
+  figure_first_idle.delete();
+  figure_stream_watch = 1;
+  foreach (kind_lines[k]) kind_lines[k] = 0;
+
+  // Odd sets are armed while the scan runs and applied by the sequencer at
+  // the next frame end, between two lines. An armed set must be applied
+  // before the next one is written, because the shadow is locked until then.
+  set_scan(1);
+  for (int done = 0; done < lines; done += chunk_size) begin
+    int chunk = (lines - done > chunk_size) ? chunk_size : lines - done;
+    int kind = configs % FIGURE_TIMING_KINDS;
+    stop = 0;
+    if (configs % 2 == 0) begin
+      set_scan(0);
+      figure_bmode_timing_set(kind);
+      commit_now();
+      set_scan(1);
+    end else begin
+      int applied = scan.commit_applied;
+      int tries = 0;
+      figure_bmode_timing_set(kind);
+      commit_armed();
+      armed++;
+      repeat (scan.READY_BOUND + 200) @(posedge clk);
+      #1;
+      while (scan.commit_applied == applied && tries < 40) begin
+        run_lines(1, 20 + $urandom_range(10), 1, 4);
+        tries++;
+      end
+      check(scan.commit_applied == applied + 1, $sformatf(
+            "armed %s set not applied after %0d lines", figure_timing_name(kind), tries));
+    end
+    configs++;
+    fork
+      apb_traffic(stop);
+      begin
+        run_lines(chunk, 20 + $urandom_range(10), 1, 4);
+        u_encoder.trim(64);
+        glitch_burst();
+        stop = 1;
+      end
+    join
+  end
+  wait_records();
+  figure_stream_watch = 0;
+
+  // groups: 0 firing T0 off the counts, 1 first beat after the first payload
+  // word of a B-mode record, 2 of any other record, 3 line done probes
+  foreach (counted[g]) counted[g] = 0;
+  foreach (tx_counted[g]) tx_counted[g] = 0;
+  foreach (fired_log[i]) begin
+    tb_line line = fired_log[i];
+    tb_config cfg = line.cfg;
+    longint edge_cycle = line.decode_cycle - TX_TO_DECODE;
+    longint t0 = observed_t0(line);
+    longint last_t0 = -1;
+    longint first_payload;
+    longint value;
+    int group;
+    if (t0 < 0) begin
+      check(0, $sformatf("line %0d: no pulse after encoder edge %0d", line.number, edge_cycle));
+      break;
+    end
+    value = t0 - edge_cycle;
+    check(value == FIGURE_TRANSMIT, $sformatf(
+          "line %0d (%s, %0d firings): encoder edge %0d to T0 %0d cycles, expected %0d",
+          line.number, line.reverse ? "reverse" : "forward", line.firings.size(), edge_cycle,
+          value, FIGURE_TRANSMIT));
+    group = line.reverse;
+    if (tx_counted[group] == 0 || value < tx_low[group]) tx_low[group] = value;
+    if (tx_counted[group] == 0 || value > tx_high[group]) tx_high[group] = value;
+    tx_counted[group]++;
+    if (cfg.bmode) bmode_lines++;
+    if (cfg.sta) kind_lines[6]++;
+    else if (cfg.compound) kind_lines[cfg.bmode ? 4 : 7]++;
+    else if (cfg.doppler) kind_lines[5]++;
+    else if (cfg.bmode) kind_lines[0]++;
+    else kind_lines[(cfg.mode == MODE_IQ) ? 3 : 1]++;
+
+    // every firing from the pins, against the model's schedule
+    foreach (line.firings[j]) begin
+      tb_firing firing = line.firings[j];
+      longint seen = figure_first_on(firing.t0_cycle - 32);
+      value = seen - firing.t0_cycle;
+      check(seen >= 0 && value == 0, $sformatf(
+            "line %0d firing %0d: T0 at cycle %0d, %0d cycles off the counts", line.number, j,
+            seen, value));
+      if (counted[0] == 0 || value < low[0]) low[0] = value;
+      if (counted[0] == 0 || value > high[0]) high[0] = value;
+      counted[0]++;
+      firings++;
+      last_t0 = seen;
+    end
+
+    // first beat after the first payload word at the line packer
+    first_payload = figure_first_payload(line, last_t0);
+    check(line.admit_cycle == first_payload, $sformatf(
+          "line %0d (%s): first payload word at the line packer in cycle %0d by the counts, %0d by the model",
+          line.number, cfg.bmode ? "B-mode" : "no B-mode", first_payload, line.admit_cycle));
+    if (!figure_first_beat.exists(line.number)) begin
+      check(0, $sformatf("line %0d: no record seen on the stream", line.number));
+      continue;
+    end
+    if (!figure_first_idle[line.number]) begin
+      busy_stream++;
+      continue;
+    end
+    value = figure_first_beat[line.number] - first_payload;
+    group = cfg.bmode ? 1 : 2;
+    if (counted[group] == 0 || value < low[group]) low[group] = value;
+    if (counted[group] == 0 || value > high[group]) high[group] = value;
+    counted[group]++;
+  end
+  check(tx_counted[0] > 0 && tx_counted[1] > 0, "lines missing in one direction");
+  check(counted[1] > 0 && counted[2] > 0, "no timed B-mode record or no other timed record");
+  foreach (kind_lines[k])
+    check(kind_lines[k] > 0 || k == 2, $sformatf("no %s line fired", figure_timing_name(k)));
+  check(low[1] == high[1] && low[2] == high[2] && low[1] == low[2], $sformatf(
+        "first record beat after the first payload word: B-mode %0d..%0d cycles, other lines %0d..%0d cycles",
+        low[1], high[1], low[2], high[2]));
+
+  // line done of every kind against the counts, by crossings decided in its
+  // cycle and in the next
+  u_sink.ready_percent = 100;
+  u_apb.idle_max = 0;
+  set_scan(0);
+  scan_table(8, 2, 32, 0);
+  for (int probe = 0; probe < probes; probe++) begin
+    longint seen_offset;
+    int kind = probe % FIGURE_TIMING_KINDS;
+    set_scan(0);
+    travel(count_offset + 2, LINEDONE_PERIOD);
+    figure_bmode_timing_set(kind, 1);
+    commit_now();
+    set_scan(1);
+    figure_done_crossing($sformatf("line done probe %0d (%s)", probe, figure_timing_name(kind)), 0,
+                         (probe / FIGURE_TIMING_KINDS) % 2, seen_offset);
+    if (seen_offset < 0) continue;
+    if (kind % 2 == 0) bmode_probes++;
+    if (counted[3] == 0 || seen_offset < low[3]) low[3] = seen_offset;
+    if (counted[3] == 0 || seen_offset > high[3]) high[3] = seen_offset;
+    counted[3]++;
+  end
+  set_scan(0);
+  check(counted[3] == probes, $sformatf("%0d of %0d line done probes completed", counted[3], probes));
+
+  $display(
+      "tb_top latency_bmode %s: %0d configurations, %0d committed with the scan stopped and %0d armed and applied at a frame end, %0d lines (%0d B-mode), transmit forward %0d lines %0d..%0d cycles, reverse %0d lines %0d..%0d cycles",
+      build_name, configs, configs - armed, armed, fired_log.size(), bmode_lines, tx_counted[0],
+      tx_low[0], tx_high[0], tx_counted[1], tx_low[1], tx_high[1]);
+  $display(
+      "tb_top latency_bmode %s: lines by kind: B-mode %0d, B-mode compound %0d, B-mode STA %0d, RF %0d, IQ %0d, Doppler %0d, compound %0d",
+      build_name, kind_lines[0], kind_lines[4], kind_lines[6], kind_lines[1], kind_lines[3],
+      kind_lines[5], kind_lines[7]);
+  $display(
+      "tb_top latency_bmode %s: %0d firings against the timing counts, %0d..%0d cycles off",
+      build_name, firings, low[0], high[0]);
+  $display(
+      "tb_top latency_bmode %s: first record beat after the first payload word at the line packer by the counts (detector latency %0d), B-mode %0d lines %0d..%0d cycles, other lines %0d lines %0d..%0d cycles, %0d records behind a busy stream not timed",
+      build_name, FIGURE_DETECTOR, counted[1], low[1], high[1], counted[2], low[2], high[2],
+      busy_stream);
+  $display(
+      "tb_top latency_bmode %s: line done at L + 22 (RF), L + 34 + floor((3 D - 1) / SPC) (IQ and B-mode), P + %0d (Doppler), P + 83 + C + ceil((M - 1) / 2) (compound), %0d probes (%0d B-mode), model %0d..%0d cycles off the counts, crossings refused in its cycle and fired in the next",
+      build_name, (BUILD == BUILD_LARGE) ? 44 : 45, counted[3], bmode_probes, low[3], high[3]);
+endtask
+
+// ---------------------------------------------------------------------------
+// Line rate of a B-mode line
+// ---------------------------------------------------------------------------
+// 32 kHz crossings of a 4,096-sample line at D = 2 with 60% random ready
+task automatic figure_line_rate_bmode(bit bmode, int lines, output int lost);
+  int fired[2], dropped[2], overranged[2], refused[2];
+  int model_fired[2], model_refused[2];
+  int gains[GAIN_POINTS];
+  longint busy = 0;
+  u_sink.ready_percent = 100;
+  foreach (gains[j]) gains[j] = int'($urandom_range(4000)) - 2000;
+  set_bmode($urandom_range(4095, 1), $urandom_range(40000), gains, bmode);
+  commit_now();
+  fired_log.delete();
+  u_sink.ready_percent = 60;
+
+  // forward from below the table, so that the scan arms going forward
+  u_encoder.move_to(0, 4);
+  u_encoder.move_to(7, 4);
+  set_scan(1);
+  u_encoder.hold(100);
+  u_apb.bf_status(fired[0], dropped[0], overranged[0], refused[0]);
+  model_fired[0]   = scan.count_fired;
+  model_refused[0] = scan.count_refused;
+
+  // one crossing every 2,000 cycles
+  for (int i = 0; i < lines; i++) begin
+    u_encoder.step(1);
+    u_encoder.hold(2000 - 1);
+  end
+  wait_records();
+  u_apb.bf_status(fired[1], dropped[1], overranged[1], refused[1]);
+  model_fired[1]   = scan.count_fired;
+  model_refused[1] = scan.count_refused;
+
+  figure_busy_time(busy);
+  check(fired[1] - fired[0] == model_fired[1] - model_fired[0], $sformatf(
+        "%0d lines fired, the model fired %0d", fired[1] - fired[0], model_fired[1] - model_fired[0]
+        ));
+  check(refused[1] - refused[0] == model_refused[1] - model_refused[0], $sformatf(
+        "%0d crossings refused, the model refused %0d",
+        refused[1] - refused[0],
+        model_refused[1] - model_refused[0]
+        ));
+  check(fired[1] - fired[0] + refused[1] - refused[0] == lines, $sformatf(
+        "%0d crossings, %0d fired and %0d refused", lines, fired[1] - fired[0],
+        refused[1] - refused[0]));
+  check(busy > 0, "no line in flight seen");
+  lost = refused[1] - refused[0] + dropped[1] - dropped[0];
+  $display(
+      "tb_top line_rate_bmode %s: %s line N 4096 D 2, record of %0d beats, rx_origin 0, dead time 0, 60%% random ready, %0d crossings at 32 kHz, %0d fired, %0d refused, %0d dropped, line in flight %0d cycles, best rate %0.1f kHz",
+      build_name, bmode ? "B-mode" : "IQ", u_apb.shadow.record_beats(), lines,
+      fired[1] - fired[0], refused[1] - refused[0], dropped[1] - dropped[0], busy,
+      64000.0 / real'(busy));
+  set_scan(0);
+  u_sink.ready_percent = 100;
+endtask
+
+task automatic test_line_rate_bmode();
+  int lines = 16;
+  int zone;
+  int delays[MAX_RINGS];
+  int lost;
+  void'($value$plusargs("lines=%d", lines));
+  base_setup(4096, 1);
+  pulse_marker();
+  source_random();
+  for (int z = 0; z < ZONES; z++) if (u_apb.shadow.zone_mask[z]) zone = z;
+
+  // the best rate, with no receive origin and no dead time
+  for (int r = 0; r < MAX_RINGS; r++) delays[r] = u_apb.shadow.tx_delay[zone][r];
+  u_apb.bf_zone(zone, delays, 1, 0, 0, 0);
+  u_apb.bf_line(4096, 1 << zone, 0, 0, 0, MODE_IQ, DECIM_2, $urandom_range(16'hFFFF));
+  scan_table(8, 1, 400, 0);
+  figure_line_rate_bmode(1, lines, lost);
+
+  // The small build cannot follow 32 kHz with 4,096-sample lines of any
+  // kind, so only the large build must lose none.
+  if (BUILD == BUILD_LARGE)
+    check(lost == 0, $sformatf("%0d B-mode lines refused or dropped at 32 kHz", lost));
+
+  // the IQ line of the same set, reported for its record of 1,155 beats
+  figure_line_rate_bmode(0, lines, lost);
+endtask
+
+// ---------------------------------------------------------------------------
 // Test selection
 // ---------------------------------------------------------------------------
 `TB_TEST("accuracy_coded", test_accuracy_coded())
@@ -3478,6 +4239,9 @@ endtask
 `TB_TEST("accuracy_compound", test_accuracy_compound())
 `TB_TEST("latency_compound", test_latency_compound(1000))
 `TB_TEST("line_rate_compound", test_line_rate_compound())
+`TB_TEST("bmode", test_bmode_figures())
+`TB_TEST("latency_bmode", test_latency_bmode(2000))
+`TB_TEST("line_rate_bmode", test_line_rate_bmode())
 
 function automatic bit known_figure_test(string name);
   string names[] = '{
@@ -3499,7 +4263,10 @@ function automatic bit known_figure_test(string name);
       "compound",
       "accuracy_compound",
       "latency_compound",
-      "line_rate_compound"
+      "line_rate_compound",
+      "bmode",
+      "latency_bmode",
+      "line_rate_bmode"
   };
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;
