@@ -233,7 +233,8 @@ accuracy:
 
 # Transmit latency over 10,000 lines with stalls and register traffic, then the
 # transmit and output latencies of 10,000 lines with coded and uncoded last zones,
-# and the firing times of inverted, Doppler, STA and compound lines
+# the firing times of inverted, Doppler, STA and compound lines, and B-mode lines
+# among the other kinds
 latency:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -245,11 +246,13 @@ latency:
 	  $(LATENCY_DOPPLER_RUN) \
 	  $(LATENCY_STA_RUN) \
 	  $(LATENCY_COMPOUND_RUN) \
+	  $(LATENCY_BMODE_RUN) \
 	done; \
 	exit $$status
 
 # 32 kHz line rate with 4,096-sample lines and 60% random ready, single firing,
-# then the best rates of coded, inverted, Doppler, STA and compound lines
+# then the best rates of coded, inverted, Doppler, STA and compound lines, and
+# B-mode lines at 32 kHz
 line-rate:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -261,6 +264,7 @@ line-rate:
 	  $(LINE_RATE_DOPPLER_RUN) \
 	  $(LINE_RATE_STA_RUN) \
 	  $(LINE_RATE_COMPOUND_RUN) \
+	  $(LINE_RATE_BMODE_RUN) \
 	done; \
 	exit $$status
 
@@ -287,7 +291,7 @@ delay-accuracy:
 	done; \
 	exit $$status
 
-figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler sta compound
+figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler sta compound bmode
 
 # Outputs of the older release against this one, same tests and seeds
 OLD_RELEASE ?= 19f883b
@@ -394,3 +398,4 @@ include $(ALB_ROOT)/dv/model/figures_invert.mk
 include $(ALB_ROOT)/dv/model/figures_doppler.mk
 include $(ALB_ROOT)/dv/model/figures_sta.mk
 include $(ALB_ROOT)/dv/model/figures_compound.mk
+include $(ALB_ROOT)/dv/model/figures_bmode.mk

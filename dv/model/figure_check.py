@@ -264,7 +264,7 @@ def figures(run, build):
              rf"(-?\d+)\.\.(-?\d+) cycles, RF first beat after the first payload word (\d+) "
              rf"lines (-?\d+)\.\.(-?\d+) cycles, (\d+) records behind a busy stream not timed$",
              1),
-            (rf"^tb_top latency_compound {build}: line done at P \+ 67 \+ C \+ ceil\(\(M - 1\) / "
+            (rf"^tb_top latency_compound {build}: line done at P \+ 83 \+ C \+ ceil\(\(M - 1\) / "
              rf"2\), (\d+) probes, model (-?\d+)\.\.(-?\d+) cycles off the counts", 1),
             (rf"^tb_top latency_compound {build}: (\d+) passed, 0 failed$", 1),
         ]}
@@ -274,6 +274,70 @@ def figures(run, build):
              rf"(\d+) cycles .*, (\d+) crossings at 32 kHz, (\d+) fired, (\d+) refused, (\d+) "
              rf"dropped, line in flight (\d+) cycles, best rate {NUMBER} kHz$", 2),
             (rf"^tb_top line_rate_compound {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "bmode_logarithm":
+        prefix = r"^bmode logarithm:"
+        return {"fixed": [
+            (rf"{prefix} table T\[0\.\.32\] = round\(1024 log2\(1 \+ i / 32\)\), T\[1\] (\d+), "
+             r"T\[16\] (\d+), T\[31\] (\d+), T\[32\] (\d+)$", 1),
+            (rf"{prefix} every p from 1 to 2\^35 in (\d+) runs of equal lambda, both ends of each, "
+             r"(\d+) values near a half unit rounded exactly$", 1),
+            (rf"{prefix} lambda (\d+) \.\. (\d+), specified 0 \.\. 35840, held$", 1),
+            (rf"{prefix} largest \|lambda - 1024 log2 p\| {NUMBER} units \(([+-]\d+\.\d+) at p = "
+             r"(\d+)\), specified 1\.11, held$", 1),
+            (rf"{prefix} largest \|lambda - round\(1024 log2 p\)\| (\d+) units \(([+-]\d+) at p = "
+             r"(\d+)\), specified 1, held$", 1),
+            (rf"{prefix} 0 failed, pass$", 1),
+        ]}
+    if run == "bmode":
+        prefix = rf"^bmode {build}:"
+        return {"fixed": [
+            (rf"{prefix} (\d+) B-mode lines over (\d+) IQ lines of the same input, (\d+) bytes of "
+             r"pairs, (\d+) of them between the clamps by the float mapping$", 1),
+            (rf"{prefix} integer rule of section 4\.20 on the pairs of the IQ lines: every byte "
+             r"equal$", 1),
+            (rf"{prefix} byte against the float mapping on the block's own pairs: largest error "
+             rf"{NUMBER} LSB \(.*\), target <= 1 LSB, pass$", 1),
+            (rf"{prefix} byte against the float mapping, (D [248]|compound): largest error {NUMBER} "
+             r"LSB$", 4),
+            (rf"{prefix} byte against the specified bound 0\.5 \+ 1\.61 A / 2\^16: worst margin "
+             r"([+-]\d+\.\d+) LSB \(A \d+, pair \d+\), held$", 1),
+            (rf"{prefix} tone {NUMBER} fs amplitude {NUMBER} LSB .*: (\d+) bytes between the "
+             rf"clamps, error against the float delay-and-sum chain largest {NUMBER} LSB, RMS "
+             rf"{NUMBER} LSB$", 5),
+            (rf"{prefix} float delay-and-sum chain over (\d+) tone lines: (\d+) bytes between the "
+             rf"clamps, largest error {NUMBER} LSB, RMS {NUMBER} LSB$", 1),
+            (rf"{prefix} record (compound M 4 )?N 4096 D [248]: B-mode (\d+) bytes, (\d+) beats "
+             r"\((\d+) payload\) against IQ (\d+) words, (\d+) beats \((\d+) payload\), "
+             rf"{NUMBER} times fewer payload beats$", 4),
+            (rf"{prefix} (\d+) figures from (\d+) lines, 0 failed, pass$", 1),
+            (rf"^tb_top bmode {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "latency_bmode":
+        prefix = rf"^tb_top latency_bmode {build}:"
+        return {"fixed": [
+            (rf"{prefix} (\d+) configurations, (\d+) committed with the scan stopped and (\d+) armed "
+             r"and applied at a frame end, (\d+) lines \((\d+) B-mode\), transmit forward (\d+) "
+             r"lines (\d+)\.\.(\d+) cycles, reverse (\d+) lines (\d+)\.\.(\d+) cycles$", 1),
+            (rf"{prefix} lines by kind: B-mode (\d+), B-mode compound (\d+), B-mode STA (\d+), RF "
+             r"(\d+), IQ (\d+), Doppler (\d+), compound (\d+)$", 1),
+            (rf"{prefix} (\d+) firings against the timing counts, (-?\d+)\.\.(-?\d+) cycles off$", 1),
+            (rf"{prefix} first record beat after the first payload word at the line packer by the "
+             r"counts \(detector latency 16\), B-mode (\d+) lines (-?\d+)\.\.(-?\d+) cycles, other "
+             r"lines (\d+) lines (-?\d+)\.\.(-?\d+) cycles, (\d+) records behind a busy stream not "
+             r"timed$", 1),
+            (rf"{prefix} line done at L \+ 22 .*, (\d+) probes \((\d+) B-mode\), model "
+             r"(-?\d+)\.\.(-?\d+) cycles off the counts, crossings refused in its cycle and fired "
+             r"in the next$", 1),
+            (rf"^tb_top latency_bmode {build}: (\d+) passed, 0 failed$", 1),
+        ]}
+    if run == "line_rate_bmode":
+        prefix = rf"^tb_top line_rate_bmode {build}:"
+        return {"fixed": [
+            (rf"{prefix} (B-mode|IQ) line N 4096 D 2, record of (\d+) beats, .*, (\d+) crossings at "
+             r"32 kHz, (\d+) fired, (\d+) refused, (\d+) dropped, line in flight (\d+) cycles, best "
+             rf"rate {NUMBER} kHz$", 2),
+            (rf"^tb_top line_rate_bmode {build}: (\d+) passed, 0 failed$", 1),
         ]}
     raise ValueError(f"unknown run {run}")
 
