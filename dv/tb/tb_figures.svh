@@ -3498,8 +3498,10 @@ localparam int FIGURE_DETECTOR = 16;
 
 localparam int FIGURE_BMODE_SAMPLES = 4096;
 localparam int FIGURE_BMODE_ECHOES = 90;
-localparam int FIGURE_BMODE_DRAWS = 10;
-localparam int FIGURE_BMODE_COMPOUND_DRAWS = 4;
+localparam int FIGURE_BMODE_GEOMETRIES = 3;
+localparam int FIGURE_BMODE_KINDS = 10;
+localparam int FIGURE_BMODE_DRAWS = 20;
+localparam int FIGURE_BMODE_COMPOUND_DRAWS = 8;
 localparam int FIGURE_BMODE_LOOKS = 4;
 localparam real FIGURE_BMODE_FREQ = 0.15;
 localparam real FIGURE_BMODE_WIDTH = 3.0;
@@ -3795,12 +3797,14 @@ task automatic test_bmode_figures();
   foreach (phases[r]) phases[r] = 0.0;
   figure_bmode_entries.delete();
 
-  // still echoes at D = 2, 4 and 8, every kind of draw
-  figure_bmode_echoes(samples);
-  for (int b = 0; b < FIGURE_BMODE_DRAWS; b++) kinds.push_back(b);
-  for (int decim = DECIM_2; decim <= DECIM_8; decim++) begin
-    u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, decim, nco);
-    figure_bmode_set($sformatf("echoes D %0d", 2 << decim), 0, phases, kinds);
+  // still echoes at D = 2, 4 and 8, every kind of draw twice
+  for (int b = 0; b < FIGURE_BMODE_DRAWS; b++) kinds.push_back(b % FIGURE_BMODE_KINDS);
+  for (int g = 0; g < FIGURE_BMODE_GEOMETRIES; g++) begin
+    figure_bmode_echoes(samples);
+    for (int decim = DECIM_2; decim <= DECIM_8; decim++) begin
+      u_apb.bf_line(samples, 1, 0, 0, 0, MODE_IQ, decim, nco);
+      figure_bmode_set($sformatf("geometry %0d echoes D %0d", g, 2 << decim), 0, phases, kinds);
+    end
   end
 
   // The same echoes moving away by a share of a quarter wavelength a look,
@@ -3817,7 +3821,7 @@ task automatic test_bmode_figures();
       add_mover(depths[i], amplitudes[i], FIGURE_BMODE_MOTION * quarter / real'(pri));
     set_compound(FIGURE_BMODE_LOOKS, pri, 0, samples / 4, figure_compound_shift(FIGURE_BMODE_LOOKS));
     kinds.delete();
-    for (int b = 0; b < FIGURE_BMODE_COMPOUND_DRAWS; b++) kinds.push_back(b);
+    for (int b = 0; b < FIGURE_BMODE_COMPOUND_DRAWS; b++) kinds.push_back(b % FIGURE_BMODE_KINDS);
     figure_bmode_set("compound echoes", 0, phases, kinds);
     set_compound(2, 0, 0, 1, 0, 0, 0);
   end
@@ -4240,7 +4244,7 @@ endtask
 `TB_TEST("latency_compound", test_latency_compound(1000))
 `TB_TEST("line_rate_compound", test_line_rate_compound())
 `TB_TEST("bmode", test_bmode_figures())
-`TB_TEST("latency_bmode", test_latency_bmode(2000))
+`TB_TEST("latency_bmode", test_latency_bmode(10000))
 `TB_TEST("line_rate_bmode", test_line_rate_bmode())
 
 function automatic bit known_figure_test(string name);
