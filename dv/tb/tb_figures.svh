@@ -3497,7 +3497,7 @@ localparam int FIGURE_COMPOUND = 64;
 localparam int FIGURE_DETECTOR = 16;
 
 localparam int FIGURE_BMODE_SAMPLES = 4096;
-localparam int FIGURE_BMODE_ECHOES = 90;
+localparam int FIGURE_BMODE_ECHOES = 300;
 localparam int FIGURE_BMODE_GEOMETRIES = 3;
 localparam int FIGURE_BMODE_KINDS = 10;
 localparam int FIGURE_BMODE_DRAWS = 20;
@@ -4118,7 +4118,8 @@ task automatic test_latency_bmode(int lines);
 
   $display(
       "tb_top latency_bmode %s: %0d configurations, %0d committed with the scan stopped and %0d armed and applied at a frame end, %0d lines (%0d B-mode), transmit forward %0d lines %0d..%0d cycles, reverse %0d lines %0d..%0d cycles",
-      build_name, configs, configs - armed, armed, fired_log.size(), bmode_lines, tx_counted[0],
+      build_name, configs, configs - armed, armed, tx_counted[0] + tx_counted[1], bmode_lines,
+      tx_counted[0],
       tx_low[0], tx_high[0], tx_counted[1], tx_low[1], tx_high[1]);
   $display(
       "tb_top latency_bmode %s: lines by kind: B-mode %0d, B-mode compound %0d, B-mode STA %0d, RF %0d, IQ %0d, Doppler %0d, compound %0d",
