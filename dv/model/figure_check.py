@@ -335,8 +335,11 @@ def figures(run, build):
         prefix = rf"^tb_top line_rate_bmode {build}:"
         return {"fixed": [
             (rf"{prefix} (B-mode|IQ) line N 4096 D 2, record of (\d+) beats, .*, (\d+) crossings at "
-             r"32 kHz, (\d+) fired, (\d+) refused, (\d+) dropped, line in flight (\d+) cycles, best "
-             rf"rate {NUMBER} kHz$", 2),
+             r"32\.0 kHz, (\d+) fired, (\d+) refused, (\d+) dropped, line in flight (\d+) cycles, "
+             rf"best rate {NUMBER} kHz$", 2),
+            (rf"{prefix} (B-mode|IQ) line N 4096 D 2, record of (\d+) beats, .*, (\d+) crossings at "
+             rf"{NUMBER} kHz, (\d+) fired, (\d+) refused, (\d+) dropped, line in flight (\d+) "
+             rf"cycles, best rate {NUMBER} kHz$", 4),
             (rf"^tb_top line_rate_bmode {build}: (\d+) passed, 0 failed$", 1),
         ]}
     raise ValueError(f"unknown run {run}")

@@ -4140,12 +4140,14 @@ endtask
 // ---------------------------------------------------------------------------
 // Line rate of a B-mode line
 // ---------------------------------------------------------------------------
-// 32 kHz crossings of a 4,096-sample line at D = 2 with 60% random ready
-task automatic figure_line_rate_bmode(bit bmode, int lines, output int lost);
+// Crossings of a 4,096-sample line at D = 2 every `spacing` cycles with 60%
+// random ready, and the line in flight
+task automatic figure_line_rate_bmode(bit bmode, int lines, int spacing, output int lost,
+                                      output longint busy);
   int fired[2], dropped[2], overranged[2], refused[2];
   int model_fired[2], model_refused[2];
   int gains[GAIN_POINTS];
-  longint busy = 0;
+  busy = 0;
   u_sink.ready_percent = 100;
   foreach (gains[j]) gains[j] = int'($urandom_range(4000)) - 2000;
   set_bmode($urandom_range(4095, 1), $urandom_range(40000), gains, bmode);
@@ -4162,10 +4164,9 @@ task automatic figure_line_rate_bmode(bit bmode, int lines, output int lost);
   model_fired[0]   = scan.count_fired;
   model_refused[0] = scan.count_refused;
 
-  // one crossing every 2,000 cycles
   for (int i = 0; i < lines; i++) begin
     u_encoder.step(1);
-    u_encoder.hold(2000 - 1);
+    u_encoder.hold(spacing - 1);
   end
   wait_records();
   u_apb.bf_status(fired[1], dropped[1], overranged[1], refused[1]);
@@ -4187,10 +4188,10 @@ task automatic figure_line_rate_bmode(bit bmode, int lines, output int lost);
   check(busy > 0, "no line in flight seen");
   lost = refused[1] - refused[0] + dropped[1] - dropped[0];
   $display(
-      "tb_top line_rate_bmode %s: %s line N 4096 D 2, record of %0d beats, rx_origin 0, dead time 0, 60%% random ready, %0d crossings at 32 kHz, %0d fired, %0d refused, %0d dropped, line in flight %0d cycles, best rate %0.1f kHz",
+      "tb_top line_rate_bmode %s: %s line N 4096 D 2, record of %0d beats, rx_origin 0, dead time 0, 60%% random ready, %0d crossings at %0.1f kHz, %0d fired, %0d refused, %0d dropped, line in flight %0d cycles, best rate %0.1f kHz",
       build_name, bmode ? "B-mode" : "IQ", u_apb.shadow.record_beats(), lines,
-      fired[1] - fired[0], refused[1] - refused[0], dropped[1] - dropped[0], busy,
-      64000.0 / real'(busy));
+      64000.0 / real'(spacing), fired[1] - fired[0], refused[1] - refused[0],
+      dropped[1] - dropped[0], busy, 64000.0 / real'(busy));
   set_scan(0);
   u_sink.ready_percent = 100;
 endtask
@@ -4200,6 +4201,8 @@ task automatic test_line_rate_bmode();
   int zone;
   int delays[MAX_RINGS];
   int lost;
+  int spacing;
+  longint busy;
   void'($value$plusargs("lines=%d", lines));
   base_setup(4096, 1);
   pulse_marker();
@@ -4211,15 +4214,19 @@ task automatic test_line_rate_bmode();
   u_apb.bf_zone(zone, delays, 1, 0, 0, 0);
   u_apb.bf_line(4096, 1 << zone, 0, 0, 0, MODE_IQ, DECIM_2, $urandom_range(16'hFFFF));
   scan_table(8, 1, 400, 0);
-  figure_line_rate_bmode(1, lines, lost);
+  figure_line_rate_bmode(1, lines, 2000, lost, busy);
 
   // The small build cannot follow 32 kHz with 4,096-sample lines of any
   // kind, so only the large build must lose none.
   if (BUILD == BUILD_LARGE)
     check(lost == 0, $sformatf("%0d B-mode lines refused or dropped at 32 kHz", lost));
 
-  // the IQ line of the same set, reported for its record of 1,155 beats
-  figure_line_rate_bmode(0, lines, lost);
+  // The IQ line of the same set at 32 kHz, then both lines at the best rate,
+  // where 60% ready drains a record of 1,155 beats in about 1,925 cycles
+  figure_line_rate_bmode(0, lines, 2000, lost, busy);
+  spacing = int'((busy + 99) / 100) * 100 + 100;
+  figure_line_rate_bmode(1, 2 * lines, spacing, lost, busy);
+  figure_line_rate_bmode(0, 2 * lines, spacing, lost, busy);
 endtask
 
 // ---------------------------------------------------------------------------
