@@ -169,12 +169,16 @@ module alb_scan_walk
   assign table_changed = table_change_q;
   assign reload_issue = reload_q && (reload_count_q < (SLOT_W + 1)'(ENDS));
 
+  // The end entries are addressed from the count of the previous cycle, so no
+  // path runs from the commit port to the RAM address. That count differs
+  // only in the apply cycle of a new count, whose read is dropped because the
+  // table changed.
   always_comb begin
     unique case (reload_count_q[SLOT_W-1:0])
       2'd0: reload_addr = '0;
-      2'd1: reload_addr = (entries >= 2) ? SCAN_ADDR_W'(1) : '0;
-      2'd2: reload_addr = (entries >= 2) ? SCAN_ADDR_W'(entries - 2) : '0;
-      default: reload_addr = (entries >= 1) ? SCAN_ADDR_W'(entries - 1) : '0;
+      2'd1: reload_addr = (entries_q >= 2) ? SCAN_ADDR_W'(1) : '0;
+      2'd2: reload_addr = (entries_q >= 2) ? SCAN_ADDR_W'(entries_q - 2) : '0;
+      default: reload_addr = (entries_q >= 1) ? SCAN_ADDR_W'(entries_q - 1) : '0;
     endcase
   end
 
@@ -371,6 +375,8 @@ module alb_scan_walk
   `ALB_ASSERT(frame_end_entry_a,
               frame_end |-> (reverse_q ? (entry == '0) : (entry == entries_q - 1'b1)))
   `ALB_ASSERT(count_change_seen_a, armed_q && (entries != entries_q) |-> table_changed)
+  `ALB_ASSERT(reload_count_current_a,
+              reload_issue && (reload_count_q != '0) && !table_changed |-> entries_q == entries)
   `ALB_ASSERT(fire_period_a, fire |-> since_q >= min_period_i)
   `ALB_ASSERT(arm_with_ends_a, !armed_q && armed_d |-> ends_valid_q)
   `ALB_ASSERT(empty_never_armed_a, entries_q == '0 |-> !armed_q)
