@@ -207,6 +207,12 @@ module tb_formal_scan
   assert property (@(posedge clk_i)
       !rst_ni || !line_done || (in_flight && !u_dut.firing_q && !u_dut.pending));
 
+  // An end entry that is kept was addressed from the count in use
+  reload_count_current_f :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.u_walk.reload_issue ||
+      u_dut.u_walk.reload_count_q == '0 || u_dut.u_walk.table_changed ||
+      u_dut.u_walk.entries_q == u_dut.u_walk.entries);
+
   // ---------------------------------------------------------------------------
   // Member lemmas
   // ---------------------------------------------------------------------------
