@@ -198,11 +198,15 @@ back. The sequencer registers the line state and the credit of a step in its
 decision cycle D and evaluates the step's crossing in D + 1. Because the
 active set turns one cycle after the decision, it takes what that crossing
 needs (the minimum period, the zone depths, the scan count and the direction
-flag) from the commit port in the cycle of ``commit_apply_i``. A swap offered
-on ``commit_swap_o`` or a new count, seen at the decision, disarms the scan
-before that crossing. The crossing of the deciding step therefore uses the new
-set, as section 6.6 of the interface specification requires, and a line fired
-by it starts in D + 3 with the new active set.
+flag) from the commit port in the cycle of ``commit_apply_i``. The reads of
+the end entries are addressed from the count of the cycle before, so that
+count reaches no RAM address. It differs from the count in use only in the
+cycle of ``commit_apply_i`` of a new count, and a read of that cycle is
+dropped because the table changed. A swap offered on ``commit_swap_o`` or a
+new count, seen at the decision, disarms the scan before that crossing. The
+crossing of the deciding step therefore uses the new set, as section 6.6 of
+the interface specification requires, and a line fired by it starts in D + 3
+with the new active set.
 
 The APB slave registers each transfer in its setup phase and decodes it in
 the first access cycle, so the APB inputs drive flip-flops only. The write
