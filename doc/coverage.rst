@@ -190,9 +190,9 @@ The exclusions are listed below.
    ``rtl/iq/alb_iq_mixer.sv``              138-144  2       quarter-wave table, evaluated only for a localparam
    ``rtl/delay/alb_delay_mem.sv``          436      1       ``taps_loaded`` serves only the assertion ``taps_loaded_a``
    ``rtl/ingest/alb_adc_ingest.sv``        189      1       default of a three-state enum, the fourth encoding is never assigned
-   ``rtl/regfile/alb_regfile_commit.sv``   393      1       default of a four-state enum in two bits
-   ``rtl/regfile/alb_regfile_decode.sv``   336      1       ring field default, address bits 1:0 are always zero
-   ``rtl/regfile/alb_regfile_tables.sv``   206      1       ring field default, address bits 1:0 are always zero
+   ``rtl/regfile/alb_regfile_commit.sv``   401      1       default of a four-state enum in two bits
+   ``rtl/regfile/alb_regfile_decode.sv``   358      1       ring field default, address bits 1:0 are always zero
+   ``rtl/regfile/alb_regfile_tables.sv``   218      1       ring field default, address bits 1:0 are always zero
    ``rtl/doppler/alb_compound_cordic.sv``  122      1       default of a thirteen-step enum in four bits
    ``rtl/focus/alb_focus_root.sv``         100      1       implicit ``else`` of the stage guard, one digit per stage
    ``rtl/apod/alb_apod_sum.sv``            253      1       upper saturation of the ring sum, unreachable
