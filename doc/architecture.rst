@@ -674,7 +674,9 @@ the pairs of the record from the word tag's first flag, gives each pair its
 depth k = c D, and turns it into a byte in one of ``SPC / 2`` lanes
 (``alb_bmode_lane``), so the large build has two lanes and the small build one.
 On a compound B-mode line every word after the first C pairs is a phase word,
-and its two bytes are taken from the delay line at the output. The tag and the
+and its two bytes are taken from the delay line at the output. On a B-mode line
+the word lanes and every byte lane at or above the byte count are 0, and on
+other lines every byte lane is 0. The tag and the
 range and saturation flags take the delay line on every line. The lane
 pipeline is given below, counted from the input pair in cycle t.
 

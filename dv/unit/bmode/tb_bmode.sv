@@ -515,6 +515,13 @@ module tb_bmode
       if (out_data_o === '0) passed++;
       else fail($sformatf("words %h on a B-mode line, %s", out_data_o, where_text(entry)));
       for (int n = 0; n < entry.count && n < BMODE_BYTES; n++) check_byte(entry, n);
+
+      // unused byte lanes
+      for (int n = entry.count; n < BMODE_BYTES; n++) begin
+        if (out_byte_o[n] === '0) passed++;
+        else fail($sformatf("byte lane %0d above count %0d holds %h, %s", n, entry.count,
+                            out_byte_o[n], where_text(entry)));
+      end
     end
 
     if (entry.tag.first) begin
