@@ -319,7 +319,8 @@ mutants:
 # Equivalence proofs behind the waivers, each on a copy with the row's fault
 mutant-proofs:
 	@rm -rf $(MUTANT_PROOFS)
-	@mkdir -p $(MUTANT_PROOFS)/11 $(MUTANT_PROOFS)/27 $(MUTANT_PROOFS)/62 $(MUTANT_PROOFS)/64 $(MUTANT_PROOFS)/83
+	@mkdir -p $(MUTANT_PROOFS)/11 $(MUTANT_PROOFS)/27 $(MUTANT_PROOFS)/62 $(MUTANT_PROOFS)/64 $(MUTANT_PROOFS)/83 \
+	  $(MUTANT_PROOFS)/101
 	@status=0; \
 	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 11 --out $(MUTANT_PROOFS)/11 && \
 	  sed 's#build/mutants_eqy/11/#$(MUTANT_PROOFS)/11/#' $(EQY_DIR)/11.eqy > $(MUTANT_PROOFS)/11/11.eqy && \
@@ -350,6 +351,11 @@ mutant-proofs:
 	  ( cd $(ALB_ROOT) && eqy -f -j 2 -d $(MUTANT_PROOFS)/83/work $(MUTANT_PROOFS)/83/83.eqy ) \
 	    > $(MUTANT_PROOFS)/83.log 2>&1 || status=1; \
 	echo "mutant 83: $$(grep -h 'DONE' $(MUTANT_PROOFS)/83.log | tail -n 1)"; \
+	python3 $(MUTANT_RUN) --table $(MUTANT_TABLE) --plant 101 --out $(MUTANT_PROOFS)/101 && \
+	  sed 's#build/mutants_eqy/101/#$(MUTANT_PROOFS)/101/#' $(EQY_DIR)/101.eqy > $(MUTANT_PROOFS)/101/101.eqy && \
+	  ( cd $(ALB_ROOT) && eqy -f -j 2 -d $(MUTANT_PROOFS)/101/work $(MUTANT_PROOFS)/101/101.eqy ) \
+	    > $(MUTANT_PROOFS)/101.log 2>&1 || status=1; \
+	echo "mutant 101: $$(grep -h 'DONE' $(MUTANT_PROOFS)/101.log | tail -n 1)"; \
 	exit $$status
 
 # =============================================================================
