@@ -227,7 +227,7 @@ package alb_pkg;
   localparam int DOP_WORDS     = 4;   // e, R0, Re R1, Im R1 per output cell
 
   // last IQ pair of an output cell at the processor input, to the output
-  // cell's first word at the line packer
+  // cell's first word at the processor output
   localparam int DOPPLER_LATENCY = 24;
 
   typedef struct packed {
@@ -262,7 +262,7 @@ package alb_pkg;
   localparam int COMPOUND_SUM_W     = 25;  // S(c), one component, 16 looks
 
   // last IQ pair of the last look at the Doppler processor, to the first
-  // payload word of the record at the line packer
+  // payload word of the record at the processor output
   localparam int COMPOUND_LATENCY = 64;
 
   typedef struct packed {
