@@ -7,10 +7,11 @@ resolution, compresses coded transmissions, sums inverted pulse pairs for tissue
 imaging, blends up to four transmit zones, fires Doppler ensembles with a
 slow-time wall filter and autocorrelation per depth cell, focuses synthetic
 transmit aperture lines in both directions after the fact, compounds several
-looks of one line after correcting their phase drift, and streams each
-line as a record on a 64-bit AXI4-Stream. It is written in
+looks of one line after correcting their phase drift, detects B-mode lines on
+chip with a depth gain and log compression to one byte per pair, and streams
+each line as a record on a 64-bit AXI4-Stream. It is written in
 synthesizable SystemVerilog for one 64 MHz clock and the IHP SG13G2 130 nm kit.
-This revision is release 1.5 of the block, which the BUILD register reports.
+This revision is release 1.6 of the block, which the BUILD register reports.
 
 ## 1. Block diagram
 
@@ -39,6 +40,10 @@ This revision is release 1.5 of the block, which the BUILD register reports.
                                  Doppler processor (wall filter, R0 and R1
                                  per cell; compound looks: phase estimate,
                                  rotation and sum; bypass for other lines)
+                                          │
+                                          ▼
+                                 B-mode detector (power, log, depth gain,
+                                 byte per pair; fixed delay for other lines)
                                           │
                                           ▼
                                  line packer, output FIFO ──► AXI4-Stream
@@ -90,14 +95,22 @@ The build is chosen by the `BUILD` parameter of `alb_top`.
   and streams the IQ line with an output shift of 0 to 5 bits, followed by the
   applied phase of every look. Lines without the flag keep their samples and
   timing counts.
+- B-mode lines: every IQ pair of an ordinary, zoned, coded, inverted, STA or
+  compound line is detected on chip. Its exact power is taken to a
+  logarithm by a 32-segment table with one interpolation step, a depth gain
+  interpolated from 33 table points is added, and a slope and floor map the
+  result to one byte, so a line of 4,096 samples at D = 2 needs 256 payload
+  beats instead of 1,152. Every record passes the detector's 16 stages, so
+  lines without the flag keep their samples, and every record and line done
+  is 16 cycles later than in release 1.5 for every line mode.
 - Per-ring deskew, transmit blanking and overrange collection.
 - Exact dynamic receive focus on every sample from a square-root recurrence
   with periodic exact anchors.
 - Polyphase fractional-delay FIR, 8 taps by 16 phases, four banks.
 - Dynamic apodization ramps and ring summation rounded to 18 bits.
 - Up to four transmit zones blended with linear crossfades.
-- Records with header, densely packed 18-bit payload and trailer, and whole-line
-  drops under backpressure.
+- Records with header, densely packed 18-bit payload (bytes on B-mode lines)
+  and trailer, and whole-line drops under backpressure.
 - APB4 register file with shadow tables and checked, atomic commit at frame
   boundaries.
 - Registered APB4 decode with a fixed number of wait states for each access
