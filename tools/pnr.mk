@@ -8,8 +8,8 @@ PNR_DIR    ?= $(BUILD_DIR)/pnr
 PNR_BUILDS ?= large small
 PNR_JOBS   ?= 1
 PNR_UNITS  ?= alb_tx_gen alb_adc_ingest alb_delay_mem alb_fir_bank alb_apod_sum \
-  alb_pulse_comp alb_zone_blend alb_iq_demod alb_doppler alb_line_packer alb_regfile \
-  alb_scan_seq alb_focus_law
+  alb_pulse_comp alb_zone_blend alb_iq_demod alb_doppler alb_bmode alb_line_packer \
+  alb_regfile alb_scan_seq alb_focus_law
 
 # =============================================================================
 # Run sizes
