@@ -5,10 +5,10 @@ Alaotra-BF Layout and Equivalence Sign-off
 1. Design
 =========
 
-Full-size synthesis of ``alb_top`` gives about 1,192,000 cells in the large
-build and 557,000 in the small build (``make synth``), far past the 40,000
+Full-size synthesis of ``alb_top`` gives about 1,210,000 cells in the large
+build and 568,000 in the small build (``make synth``), far past the 40,000
 cells above which the block is laid out at reduced sizes or unit by unit. It
-is therefore laid out unit by unit. Each of the thirteen unit instances of
+is therefore laid out unit by unit. Each of the fourteen unit instances of
 ``alb_top`` is synthesized on its own with the parameters that ``alb_top``
 gives it for the build, placed and routed by the router under the stock
 OpenROAD-flow-scripts on IHP SG13G2, and its routed netlist is proved equal to
@@ -89,6 +89,7 @@ gives it in that build.
    alb_zone_blend   large  8 x 4          whole
    alb_iq_demod     large  8 x 4          whole
    alb_doppler      large  8 x 4          whole
+   alb_bmode        large  8 x 4          whole
    alb_line_packer  large  8 x 4          whole
    alb_regfile      small  5 x 2          whole
    alb_scan_seq     small  5 x 2          whole
@@ -102,25 +103,29 @@ gives it in that build.
    alb_zone_blend   small  5 x 2          whole
    alb_iq_demod     small  5 x 2          whole
    alb_doppler      small  5 x 2          whole
+   alb_bmode        small  5 x 2          whole
    alb_line_packer  small  5 x 2          whole
    ================ ====== ============== ================================================
 
-Every unit of both builds was laid out and proved again from the final RTL
-of release 1.5. The Doppler processor gained the compound mode, and the
-register file, the scan sequencer with its encoder, the line packer, the
-transmit generator and the IQ demodulator changed in their RTL. The ADC
-ingest changed only in the line configuration at its port, which gained the
-compound bit that the unit does not read. The other six units (focus-law
-engine, delay memory, FIR bank, summation, pulse compressor and zone blender)
-take neither the line configuration nor the line metadata, and no line of
-their RTL changed. Their runs gave the same cells and slacks as in
-release 1.4.
+Release 1.6 adds the B-mode detector, which is placed between the Doppler
+processor and the line packer, and changes the RTL of the line packer, the
+register file and the scan sequencer. The detector, the line packer and the
+scan sequencer of both builds were laid out and proved from the RTL of
+release 1.6. The register file has not been laid out on release 1.6 yet, and
+its rows give the figures of release 1.5. The other ten units keep their runs
+of release 1.5, because no line of their RTL changed. The ADC ingest, the IQ
+demodulator and the Doppler processor take the line configuration, which
+gained the B-mode bit, but none of them reads that bit.
+
+The B-mode detector holds one detector lane for each pair of samples in a
+cycle, two in the large build and one in the small build, and no SRAM macro.
+It is laid out whole in both builds.
 
 The FIR bank holds one lane of eight taps for each ring and sample, so one
 ring keeps every structure of the unit, the mid-word advance of the integer
 delay among them.
 
-The focus-law engine gained the two-way law stages in this release, one set
+The focus-law engine gained the two-way law stages in release 1.5, one set
 for each ring and sample, and grew past what one run takes. It is laid out
 at five rings, which keep the anchor lanes, the two-way stages and the firing
 control. The number of square-root pipelines follows the ring count, because
@@ -140,59 +145,66 @@ past 40,000 cells, but one run takes each of them whole.
 =================
 
 The results of every run are listed below. Cells and area are measured by
-``make pnr``. The cells are those of
-the unit's synthesis, and the area is that of the placed cells and SRAM
-macros after layout. The slacks are the worst setup and hold slacks at each
-corner after detailed routing and extraction, the DRC count is that of the
-router's last iteration, and an unrouted net is a signal net with two or more
-pins and no wire. The equivalence column is the result of ``make equiv`` with
-the exit code of the equivalence checker in parentheses.
+``make pnr``. The cells are those of the unit's synthesis, and the area is
+that of the placed cells and SRAM macros after layout. The slacks are the
+worst setup and hold slacks at each corner after detailed routing and
+extraction, the DRC count is that of the router's last iteration, and an
+unrouted net is a signal net with two or more pins and no wire. The
+equivalence column is the result of ``make equiv`` with the exit code of the
+equivalence checker in parentheses. The release column names the RTL of the
+run.
 
 .. table:: Layout and equivalence results
 
-   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   Unit             Build  Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
-                                    mm2    slow ns fast ns slow ns fast ns
-   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   alb_regfile      large  99,911   2.77   +2.97   +6.84   +0.17   +0.18   0    0    equal (0)
-   alb_scan_seq     large  4,730    0.11   +1.29   +2.46   +0.38   +0.18   0    0    equal (0)
-   alb_tx_gen       large  18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
-   alb_adc_ingest   large  25,175   0.67   +5.92   +7.91   +0.38   +0.17   0    0    equal (0)
-   alb_focus_law    large  191,260  2.71   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
-   alb_delay_mem    large  17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
-   alb_fir_bank     large  49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
-   alb_apod_sum     large  60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
-   alb_pulse_comp   large  141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
-   alb_zone_blend   large  13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
-   alb_iq_demod     large  67,561   1.07   +5.55   +7.82   +0.37   +0.12   0    0    equal (0)
-   alb_doppler      large  52,262   2.49   +1.35   +2.47   +0.40   +0.06   0    0    equal (0)
-   alb_line_packer  large  3,546    1.65   +4.22   +7.22   +0.38   +0.08   0    0    equal (0)
-   alb_regfile      small  96,919   2.67   +3.02   +6.89   +0.21   +0.15   0    0    equal (0)
-   alb_scan_seq     small  4,671    0.11   +0.95   +2.32   +0.47   +0.18   0    0    equal (0)
-   alb_tx_gen       small  8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
-   alb_adc_ingest   small  9,353    0.31   +5.82   +7.89   +0.28   +0.18   0    0    equal (0)
-   alb_focus_law    small  96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
-   alb_delay_mem    small  6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
-   alb_fir_bank     small  113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
-   alb_apod_sum     small  19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
-   alb_pulse_comp   small  74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
-   alb_zone_blend   small  7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
-   alb_iq_demod     small  58,302   0.93   +5.83   +7.91   +0.39   +0.13   0    0    equal (0)
-   alb_doppler      small  52,487   2.49   +1.32   +2.45   +0.38   +0.05   0    0    equal (0)
-   alb_line_packer  small  3,079    1.64   +5.43   +7.73   +0.30   +0.11   0    0    equal (0)
-   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
+   ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
+   Unit             Build  Release Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
+                                            mm2    slow ns fast ns slow ns fast ns
+   ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
+   alb_regfile      large  1.5     99,911   2.77   +2.97   +6.84   +0.17   +0.18   0    0    equal (0)
+   alb_scan_seq     large  1.6     4,653    0.11   +2.12   +2.79   +0.42   +0.18   0    0    equal (0)
+   alb_tx_gen       large  1.5     18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
+   alb_adc_ingest   large  1.5     25,175   0.67   +5.92   +7.91   +0.38   +0.17   0    0    equal (0)
+   alb_focus_law    large  1.5     191,260  2.71   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
+   alb_delay_mem    large  1.5     17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
+   alb_fir_bank     large  1.5     49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
+   alb_apod_sum     large  1.5     60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
+   alb_pulse_comp   large  1.5     141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
+   alb_zone_blend   large  1.5     13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
+   alb_iq_demod     large  1.5     67,561   1.07   +5.55   +7.82   +0.37   +0.12   0    0    equal (0)
+   alb_doppler      large  1.5     52,262   2.49   +1.35   +2.47   +0.40   +0.06   0    0    equal (0)
+   alb_bmode        large  1.6     13,282   0.35   +6.71   +8.20   +0.27   +0.17   0    0    equal (0)
+   alb_line_packer  large  1.6     3,751    1.65   +4.41   +7.31   +0.38   +0.09   0    0    equal (0)
+   alb_regfile      small  1.5     96,919   2.67   +3.02   +6.89   +0.21   +0.15   0    0    equal (0)
+   alb_scan_seq     small  1.6     4,568    0.11   +1.89   +2.70   +0.47   +0.18   0    0    equal (0)
+   alb_tx_gen       small  1.5     8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
+   alb_adc_ingest   small  1.5     9,353    0.31   +5.82   +7.89   +0.28   +0.18   0    0    equal (0)
+   alb_focus_law    small  1.5     96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
+   alb_delay_mem    small  1.5     6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
+   alb_fir_bank     small  1.5     113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
+   alb_apod_sum     small  1.5     19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
+   alb_pulse_comp   small  1.5     74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
+   alb_zone_blend   small  1.5     7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
+   alb_iq_demod     small  1.5     58,302   0.93   +5.83   +7.91   +0.39   +0.13   0    0    equal (0)
+   alb_doppler      small  1.5     52,487   2.49   +1.32   +2.45   +0.38   +0.05   0    0    equal (0)
+   alb_bmode        small  1.6     7,018    0.20   +6.92   +8.28   +0.38   +0.17   0    0    equal (0)
+   alb_line_packer  small  1.6     3,301    1.64   +5.06   +7.57   +0.37   +0.10   0    0    equal (0)
+   ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
 
 Every run ends with every net routed and no DRC violation of the router, and
 meets setup and hold at both corners. Setup slack is large at both corners
 because the unit ports carry the block's external delays of 6 ns, which leave
 most of the period inside the unit, and the synthesis target of 12 ns.
 
+The line packer of release 1.6 grew by 205 cells (large) and 222 cells
+(small) with the byte records, and the scan sequencer shrank by 77 and 103
+cells.
+
 Each run was made from one revision of the RTL, taken after the last change
-of its unit. The Doppler processor was laid out and proved once more after
-its CORDIC's angle table was given a result variable, with the same cells,
-slacks and result in both builds. With two runs of two threads at a time on a shared machine,
-synthesis and layout of one unit took from 1 to 4 minutes, and its
-equivalence check from 1 s to 10 minutes (the IQ demodulator).
+of its unit. With two runs of two threads at a time on a shared machine,
+synthesis and layout of one unit of release 1.6 took from 70 s to 2 minutes,
+and its equivalence check from 2 to 11 s (the large B-mode detector). On
+release 1.5, synthesis and layout of one unit took from 1 to 4 minutes, and
+its equivalence check from 1 s to 10 minutes (the IQ demodulator).
 
 5. Equivalence results
 ======================
@@ -203,24 +215,22 @@ the SRAM macros compared at their pins. Registers are free, not paired one to
 one, and every power-up state of the netlist must act as one of the RTL. A
 run passes only on exit code 0.
 
-Where the reference holds an x, the job lets it take any value. No
-reference of release 1.5 holds an x, so every run is proved with every x kept
-free. In release 1.4 the references of the register file (both builds) and
-of the large transmit generator held x. The commit state machine of the
-register file now gives every arm a defined next value, and the transmit
-generator picks the chip of each sample by compares instead of an index whose
-last value never occurs.
-
-The compound CORDIC of the Doppler processor at first left its datapath
-registers without a value in the steps that do not assign them, and the
-reference of both builds held an x there. Its next values now default to the
-held value, which changes no behaviour, and the reference holds no x.
+Where the reference holds an x, the job lets it take any value. No reference
+of the runs of release 1.6 or 1.5 holds an x, so every run is proved with
+every x kept free. In release 1.4 the references of the register file (both
+builds) and of the large transmit generator held x. The commit state machine
+of the register file now gives every arm a defined next value, and the
+transmit generator picks the chip of each sample by compares instead of an
+index whose last value never occurs. The compound CORDIC of the Doppler
+processor gives its datapath registers the held value in the steps that do
+not assign them, so its reference holds no x either.
 
 6. Full-size synthesis
 ======================
 
 Full-size synthesis times ``alb_top`` at 64 MHz before any buffering or
-sizing, with ideal clocks. The figures of ``make synth`` are listed below.
+sizing, with ideal clocks. The figures of ``make synth`` on release 1.6 are
+listed below.
 
 .. table:: Full-size synthesis
 
@@ -228,20 +238,26 @@ sizing, with ideal clocks. The figures of ``make synth`` are listed below.
    Build  Cells      Area   Setup    Worst path
                      mm2    ns
    ====== ========== ====== ======== ============================================================
-   large  1,194,425  21.42  +0.98    ``u_focus_law.u_twoway.g_ring[7].g_lane[2].cross_low_q[0]`` to ``round_up_q`` (two-way partial product sum and compare)
-   small  556,124    12.74  +0.89    ``u_focus_law.u_twoway.g_ring[1].g_lane[0].cross_low_q[0]`` to ``round_up_q`` (two-way partial product sum and compare)
+   large  1,209,973  21.75  +0.28    ``u_doppler.u_compound_cordic.iteration_q[1]`` to ``y_q[21]`` (CORDIC shift and add)
+   small  567,742    12.96  +0.71    ``u_focus_law.u_twoway.g_ring[0].g_lane[0].cross_low_q[0]`` to ``round_up_q`` (two-way partial product sum and compare)
    ====== ========== ====== ======== ============================================================
 
 Both builds meet 64 MHz, and the total negative slack is 0 ns in each. The
-figures are those of the final RTL of release 1.5. An earlier run of the same
-flow on the RTL before the CORDIC's angle table was given a result variable
-gave 1,191,909 and 556,718 cells with +0.46 and +0.67 ns, so the setup slack
-of these paths moves by about half a nanosecond from run to run. The
-large build grew by about 25,000 cells over release 1.4 and the small build
-by about 21,000, most of them in the compound mode of the Doppler
-processor, whose unit synthesis grew from 31,227 to 52,262 cells (large) and
-from 31,701 to 52,487 cells (small). The worst path of both builds is the
-third two-way stage of the focus-law engine, which sums the four partial
+large build grew by 15,548 cells over release 1.5 (1,194,425 cells, +0.98 ns)
+and the small build by 11,618 (556,124 cells, +0.89 ns), most of them in the
+B-mode detector, whose unit synthesis gives 13,282 cells (large) and 7,018
+cells (small).
+
+The worst path of the large build is in the compound CORDIC of the Doppler
+processor, whose RTL did not change. The step count ``iteration_q`` sets the
+shift of ``x_q`` and ``y_q`` in each CORDIC step, and synthesis drives its
+fanout through a chain of eight inverters of about 4.1 ns before the shift
+and the add into ``y_q``. In release 1.5 its slack was at least the worst
+slack of +0.98 ns, so it moved by 0.7 ns or more with no change of its RTL,
+where two runs of release 1.5 moved the worst slack by about half a
+nanosecond. The same path is the fourth worst of the small build, at
++0.81 ns. The worst path of the small build is still
+the third two-way stage of the focus-law engine, which sums the four partial
 products and takes the sign and zero of the 36-bit total in one clock.
 
 7. Gate-level runs
@@ -249,7 +265,7 @@ products and takes the sign and zero of the 36-bit total in one clock.
 
 The gate-level targets simulate the netlists of ``make synth`` with the kit's
 cell and SRAM models, from unknown values and without timing. Their results
-are listed below.
+on release 1.6 are listed below.
 
 .. table:: Gate-level runs
 
@@ -264,31 +280,47 @@ are listed below.
 
 ``make gls`` runs ``rf_single_zone`` against the reference model, and
 ``make gls-reset`` checks the control outputs in reset and after it
-(Alaotra-BF Verification, section 4).
+(Alaotra-BF Verification, section 4). An RF line passes the B-mode detector
+on its word delay line, so ``rf_single_zone`` runs through the detector's
+netlist but not through its lanes. The check counts are those of
+release 1.5.
 
 8. Failing paths
 ================
 
-No check of this release fails, and no unit layout fails a timing check. The
-smallest setup slack, +0.95 ns at the slow corner in the small scan sequencer
-and +1.29 ns in the large one, is on the combinational paths from
-``commit_scan_cfg_i`` and ``scan_cfg_i`` to ``scan_rd_addr_o``, which carry
-the 6 ns input and output delays at both ends. The Doppler processor follows
-with +1.32 ns (small, ``line_cfg_i[0]`` to ``out_tag_o[3]``) and +1.35 ns
-(large, ``line_cfg_i[78]`` to ``out_data_o[16]``). These run from the
-compound and Doppler flags of the line configuration through the output
-select to the ports, on the unregistered pass of lines without either flag,
-which carries both port delays too.
+No check of this release fails, and no unit layout fails a timing check.
+
+The end-entry reads of the scan walk are addressed from the registered scan
+count in release 1.6. The layout of the sequencer times no path from
+``commit_scan_cfg_i`` or ``scan_cfg_i`` to any output in either build, where
+release 1.5 had its worst path, +1.29 ns (large) and +0.95 ns (small), from
+those ports to ``scan_rd_addr_o``. The sequencer's worst setup path is now
+from ``scan_enable_i`` to ``scan_rd_addr_o``, through the arming of the walk
+and the address of the next window entry, with +2.12 ns (large) and +1.89 ns
+(small) at the slow corner. It carries the 6 ns input and output delays at
+both ends.
+
+The smallest setup slack of the block is then in the Doppler processor of
+release 1.5, with +1.32 ns (small, ``line_cfg_i[0]`` to ``out_tag_o[3]``)
+and +1.35 ns (large, ``line_cfg_i[78]`` to ``out_data_o[16]``). These run
+from the compound and Doppler flags of the line configuration through the
+output select to the ports, on the unregistered pass of lines without either
+flag, which carries both port delays too. The small sequencer and the small
+pulse compressor follow with +1.89 and +1.96 ns. The worst path of the line
+packer runs from the decimation field of the line metadata (``meta_i[41]``)
+to the record beat count ``record_beats_q``, with +4.41 ns (large) and
++5.06 ns (small). That of the B-mode detector is +6.71 ns (large, from the
+input word register to the partial squares of lane 0).
 
 The smallest hold slack is in the Doppler processor at the fast corner, on
 the compound writes to the SRAM macros of its state memory. It is +0.05 ns
 in the small build, from ``u_compound.even_cell_q[39]``, and +0.06 ns in the
 large build, from ``u_compound.pair_q[7][33]``. The small FIR bank follows
-with +0.06 ns, from
-``g_ring[1].g_lane[0].u_lane.coef_q[32]`` to ``low_q[2][0]`` of the same
-lane. In the large build the line packer follows with +0.08 ns, from
-``u_out_fifo.wr_ptr_q[0]`` to an SRAM macro of its output FIFO, and the
-focus-law engine at five rings is as close, with +0.083 ns.
+with +0.06 ns, from ``g_ring[1].g_lane[0].u_lane.coef_q[32]`` to
+``low_q[2][0]`` of the same lane. In the large build the focus-law engine at
+five rings follows with +0.083 ns and the line packer with +0.095 ns, from
+``wr_data_q[103]`` to an SRAM macro of its output FIFO. The B-mode detector
+holds +0.17 ns at the fast corner in both builds.
 
 9. Steps not run
 ================
@@ -300,13 +332,16 @@ The steps below were not run, for the reasons given.
    ========================================== =====================================================
    Step                                       Reason
    ========================================== =====================================================
-   Layout of ``alb_top`` whole                1,194,425 cells (large) and 556,124 (small) in
+   Layout of ``alb_top`` whole                1,209,973 cells (large) and 567,742 (small) in
                                               ``make synth``, far past the size of one run
    Paths between units                        each unit port carries the block's 6 ns external
                                               delays, not the delays of the neighbouring unit
    FIR bank at 8 rings (large)                360,239 cells, laid out at one ring
    Focus-law engine at 8 rings (large)        301,112 cells, laid out at five rings, so the
                                               transmit ring multiplexer is five ways wide
+   Layout of ten units on release 1.6         no line of their RTL changed, and the runs of
+                                              release 1.5 stand
+   Layout of the register file on release 1.6 not run yet, the figures of release 1.5 are given
    GDS merge, kit DRC and LVS                 the flow stops at its final report, and the
                                               router's DRC is the check of ``make pnr``
    Gate-level test of the routed units        the full-size netlists of ``make synth`` are
@@ -316,4 +351,4 @@ The steps below were not run, for the reasons given.
 The cell counts of the FIR bank and the focus-law engine at 8 rings come
 from the same unit synthesis as ``make pnr``, run once on release 1.4 with
 the ring count of the build. The RTL of both units is unchanged in
-release 1.5.
+releases 1.5 and 1.6.
