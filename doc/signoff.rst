@@ -109,13 +109,11 @@ gives it in that build.
 
 Release 1.6 adds the B-mode detector, which is placed between the Doppler
 processor and the line packer, and changes the RTL of the line packer, the
-register file and the scan sequencer. The detector, the line packer and the
-scan sequencer of both builds were laid out and proved from the RTL of
-release 1.6. The register file has not been laid out on release 1.6 yet, and
-its rows give the figures of release 1.5. The other ten units keep their runs
-of release 1.5, because no line of their RTL changed. The ADC ingest, the IQ
-demodulator and the Doppler processor take the line configuration, which
-gained the B-mode bit, but none of them reads that bit.
+register file and the scan sequencer. These four units of both builds were
+laid out and proved from the RTL of release 1.6. The other ten units keep
+their runs of release 1.5, because no line of their RTL changed. The ADC
+ingest, the IQ demodulator and the Doppler processor take the line
+configuration, which gained the B-mode bit, but none of them reads that bit.
 
 The B-mode detector holds one detector lane for each pair of samples in a
 cycle, two in the large build and one in the small build, and no SRAM macro.
@@ -160,7 +158,7 @@ run.
    Unit             Build  Release Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
                                             mm2    slow ns fast ns slow ns fast ns
    ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   alb_regfile      large  1.5     99,911   2.77   +2.97   +6.84   +0.17   +0.18   0    0    equal (0)
+   alb_regfile      large  1.6     104,208  2.88   +2.90   +6.83   +0.36   +0.14   0    0    equal (0)
    alb_scan_seq     large  1.6     4,653    0.11   +2.12   +2.79   +0.42   +0.18   0    0    equal (0)
    alb_tx_gen       large  1.5     18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
    alb_adc_ingest   large  1.5     25,175   0.67   +5.92   +7.91   +0.38   +0.17   0    0    equal (0)
@@ -174,7 +172,7 @@ run.
    alb_doppler      large  1.5     52,262   2.49   +1.35   +2.47   +0.40   +0.06   0    0    equal (0)
    alb_bmode        large  1.6     13,282   0.35   +6.71   +8.20   +0.27   +0.17   0    0    equal (0)
    alb_line_packer  large  1.6     3,751    1.65   +4.41   +7.31   +0.38   +0.09   0    0    equal (0)
-   alb_regfile      small  1.5     96,919   2.67   +3.02   +6.89   +0.21   +0.15   0    0    equal (0)
+   alb_regfile      small  1.6     101,101  2.82   +2.41   +6.62   +0.27   +0.18   0    0    equal (0)
    alb_scan_seq     small  1.6     4,568    0.11   +1.89   +2.70   +0.47   +0.18   0    0    equal (0)
    alb_tx_gen       small  1.5     8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
    alb_adc_ingest   small  1.5     9,353    0.31   +5.82   +7.89   +0.28   +0.18   0    0    equal (0)
@@ -195,16 +193,20 @@ meets setup and hold at both corners. Setup slack is large at both corners
 because the unit ports carry the block's external delays of 6 ns, which leave
 most of the period inside the unit, and the synthesis target of 12 ns.
 
-The line packer of release 1.6 grew by 205 cells (large) and 222 cells
-(small) with the byte records, and the scan sequencer shrank by 77 and 103
-cells.
+The register file of release 1.6 grew by 4,297 cells (large) and 4,182 cells
+(small) with the B-mode register and gain table, and the line packer by 205
+and 222 cells with the byte records. The scan sequencer shrank by 77 and 103
+cells. The worst setup path of the register file runs from an SRAM macro of
+the scan table to ``scan_rd_data_o``, with +2.90 ns (large) and +2.41 ns
+(small).
 
 Each run was made from one revision of the RTL, taken after the last change
 of its unit. With two runs of two threads at a time on a shared machine,
-synthesis and layout of one unit of release 1.6 took from 70 s to 2 minutes,
-and its equivalence check from 2 to 11 s (the large B-mode detector). On
-release 1.5, synthesis and layout of one unit took from 1 to 4 minutes, and
-its equivalence check from 1 s to 10 minutes (the IQ demodulator).
+synthesis and layout of one unit of release 1.6 took from 70 s to 4 minutes
+(the register file), and its equivalence check from 2 to 47 s (the large
+register file). On release 1.5, synthesis and layout of one unit took from 1
+to 4 minutes, and its equivalence check from 1 s to 10 minutes (the IQ
+demodulator).
 
 5. Equivalence results
 ======================
@@ -253,12 +255,12 @@ processor, whose RTL did not change. The step count ``iteration_q`` sets the
 shift of ``x_q`` and ``y_q`` in each CORDIC step, and synthesis drives its
 fanout through a chain of eight inverters of about 4.1 ns before the shift
 and the add into ``y_q``. In release 1.5 its slack was at least the worst
-slack of +0.98 ns, so it moved by 0.7 ns or more with no change of its RTL,
-where two runs of release 1.5 moved the worst slack by about half a
-nanosecond. The same path is the fourth worst of the small build, at
-+0.81 ns. The worst path of the small build is still
-the third two-way stage of the focus-law engine, which sums the four partial
-products and takes the sign and zero of the 36-bit total in one clock.
+slack of +0.98 ns, so it lost 0.7 ns or more with no change of its RTL. Two
+runs of release 1.5 moved the worst slack by about half a nanosecond. The
+same path is the fourth worst of the small build, at +0.81 ns. The worst path
+of the small build is still the third two-way stage of the focus-law engine,
+which sums the four partial products and takes the sign and zero of the
+36-bit total in one clock.
 
 7. Gate-level runs
 ==================
@@ -269,21 +271,26 @@ on release 1.6 are listed below.
 
 .. table:: Gate-level runs
 
-   ==================== ====== ============== ====== ========
-   Target               Build  Checks passed  Failed Result
-   ==================== ====== ============== ====== ========
-   ``make gls``         large  3,914          0      pass
-   ``make gls``         small  3,585          0      pass
-   ``make gls-reset``   large  35,535         0      pass
-   ``make gls-reset``   small  12,875         0      pass
-   ==================== ====== ============== ====== ========
+   ==================== ================ ====== ============== ====== ========
+   Target               Test             Build  Checks passed  Failed Result
+   ==================== ================ ====== ============== ====== ========
+   ``make gls``         rf_single_zone   large  3,914          0      pass
+   ``make gls``         rf_single_zone   small  3,585          0      pass
+   ``make gls``         bmode_random     large  29,344         0      pass
+   ``make gls``         bmode_random     small  31,445         0      pass
+   ``make gls``         bmode_compound   large  4,012          0      pass
+   ``make gls``         bmode_compound   small  3,940          0      pass
+   ``make gls-reset``   tb_gls_reset     large  35,535         0      pass
+   ``make gls-reset``   tb_gls_reset     small  12,875         0      pass
+   ==================== ================ ====== ============== ====== ========
 
 ``make gls`` runs ``rf_single_zone`` against the reference model, and
 ``make gls-reset`` checks the control outputs in reset and after it
-(Alaotra-BF Verification, section 4). An RF line passes the B-mode detector
-on its word delay line, so ``rf_single_zone`` runs through the detector's
-netlist but not through its lanes. The check counts are those of
-release 1.5.
+(Alaotra-BF Verification, section 4). Their check counts are those of
+release 1.5. An RF line passes the B-mode detector on its word delay line and
+not through its lanes, so the B-mode tests ``bmode_random`` and
+``bmode_compound`` were also run on the netlists, with
+``GLS_TESTS="bmode_random bmode_compound"``.
 
 8. Failing paths
 ================
@@ -305,11 +312,12 @@ release 1.5, with +1.32 ns (small, ``line_cfg_i[0]`` to ``out_tag_o[3]``)
 and +1.35 ns (large, ``line_cfg_i[78]`` to ``out_data_o[16]``). These run
 from the compound and Doppler flags of the line configuration through the
 output select to the ports, on the unregistered pass of lines without either
-flag, which carries both port delays too. The small sequencer and the small
-pulse compressor follow with +1.89 and +1.96 ns. The worst path of the line
-packer runs from the decimation field of the line metadata (``meta_i[41]``)
-to the record beat count ``record_beats_q``, with +4.41 ns (large) and
-+5.06 ns (small). That of the B-mode detector is +6.71 ns (large, from the
+flag, which carries both port delays too. Their bit numbers are those of
+release 1.5, before the B-mode bit took bit 0 of ``line_cfg_t``. The small
+sequencer and the small pulse compressor follow with +1.89 and +1.96 ns.
+The worst path of the line packer runs from the gate field of the line
+metadata (``meta_i[41]``) through the payload shift to the record beat count
+``record_beats_q``, with +4.41 ns (large) and +5.06 ns (small). That of the B-mode detector is +6.71 ns (large, from the
 input word register to the partial squares of lane 0).
 
 The smallest hold slack is in the Doppler processor at the fast corner, on
@@ -341,7 +349,6 @@ The steps below were not run, for the reasons given.
                                               transmit ring multiplexer is five ways wide
    Layout of ten units on release 1.6         no line of their RTL changed, and the runs of
                                               release 1.5 stand
-   Layout of the register file on release 1.6 not run yet, the figures of release 1.5 are given
    GDS merge, kit DRC and LVS                 the flow stops at its final report, and the
                                               router's DRC is the check of ``make pnr``
    Gate-level test of the routed units        the full-size netlists of ``make synth`` are
