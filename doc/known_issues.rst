@@ -16,7 +16,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Small build misses the 32 kHz line rate with 4,096-sample lines
      - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. ``make line-rate`` measures a line in flight for 2,307 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.7 kHz.
    * - The block is laid out unit by unit
-     - ``make pnr`` lays out each of the thirteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
+     - ``make pnr`` lays out each of the fourteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
    * - One path from the register file through the sequencer and back stays combinational
      - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +1.29 ns (large build) or +0.95 ns (small build) at the slow corner (``make pnr``).
    * - Packer record proof is bounded
