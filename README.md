@@ -131,31 +131,37 @@ target named with it. The targets are the requirements' figures.
 | Summed RF error of inverted lines in the harmonic band against the float model of the two shots, harmonic-band bank, 6 geometries x 2 targets (linear, harmonic) | < -66 dBFS RMS | worst -108.7 dBFS, linear residual 0 to 2 LSB (bound 0 to 5) | worst -109.6 dBFS, linear residual 0 to 2 LSB (bound 0 to 3) | `make accuracy` |
 | RF error of STA lines against the float model of the summed firings, 4 geometries x 6 masks (every ring, alternate rings, the outermost ring, random sparse masks), the last line of each geometry coherent towards full scale at the smallest shift that cannot saturate | < -66 dBFS RMS | worst -97.7 dBFS over 24 lines, coherent lines at -0.30 dB of full scale | worst -98.1 dBFS over 24 lines, coherent lines at -2.47 dB of full scale (h = 2) | `make accuracy` |
 | Encoder edge to T0 over 10,000 lines, both directions, random stalls and APB traffic | one cycle count, zero variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | `make latency` |
-| Encoder edge to T0 and output latency over 10,000 lines with coded and uncoded last zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on all lines, first record beat 103 cycles (uncoded) and 183 cycles (coded) after C_T0 + floor(rx_origin / SPC) of the last firing, 0 variation | T0 26 cycles on all lines, first record beat 174 cycles (uncoded) and 318 cycles (coded), 0 variation | `make latency` |
-| Encoder edge to T0 and output latency over 10,000 lines with inverted zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles, first record beat 103 cycles (plain or inverted last zone) and 183 cycles (coded), 0 variation | T0 26 cycles, first record beat 174 and 318 cycles, 0 variation | `make latency` |
-| 32 kHz line rate, 4,096-sample lines, 60% random ready | no lost samples | 0 refused, 0 dropped | 8 of 16 crossings refused, line in flight 2,307 cycles (known issue) | `make line-rate` |
-| Best line rate of a coded line and of a coded pair line, 4,096-sample lines, 60% random ready | reported | Barker-13 line 1,209 cycles in flight (52.9 kHz), Golay-16 pair line 2,415 cycles (26.5 kHz), 0 dropped | Barker-13 line 2,370 cycles (27.0 kHz), Golay-16 pair line 4,734 cycles (13.5 kHz), 0 dropped | `make line-rate` |
-| Best line rate of a plain inverted line, 4,096-sample lines, 60% random ready | reported | 2,256 cycles in flight (28.4 kHz), 0 dropped | 4,446 cycles (14.4 kHz), 0 dropped | `make line-rate` |
+| Encoder edge to T0 and output latency over 10,000 lines with coded and uncoded last zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on all lines, first record beat 119 cycles (uncoded) and 199 cycles (coded) after C_T0 + floor(rx_origin / SPC) of the last firing, 0 variation | T0 26 cycles on all lines, first record beat 190 cycles (uncoded) and 334 cycles (coded), 0 variation | `make latency` |
+| Encoder edge to T0 and output latency over 10,000 lines with inverted zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles, first record beat 119 cycles (plain or inverted last zone) and 199 cycles (coded), 0 variation | T0 26 cycles, first record beat 190 and 334 cycles, 0 variation | `make latency` |
+| 32 kHz line rate, 4,096-sample lines, 60% random ready | no lost samples | 0 refused, 0 dropped | 8 of 16 crossings refused, line in flight 2,322 cycles (known issue) | `make line-rate` |
+| Best line rate of a coded line and of a coded pair line, 4,096-sample lines, 60% random ready | reported | Barker-13 line 1,227 cycles in flight (52.2 kHz), Golay-16 pair line 2,430 cycles (26.3 kHz), 0 dropped | Barker-13 line 2,385 cycles (26.8 kHz), Golay-16 pair line 4,749 cycles (13.5 kHz), 0 dropped | `make line-rate` |
+| Best line rate of a plain inverted line, 4,096-sample lines, 60% random ready | reported | 2,271 cycles in flight (28.2 kHz), 0 dropped | 4,461 cycles (14.3 kHz), 0 dropped | `make line-rate` |
 | Harmonic-band FIR bank (least squares, Q1.15) against the ideal delay | reported, no figure in the requirements | worst -32.4 dB over 0.23 to 0.39 fs, -4.2 dB over 0.39 to 0.47 fs | same bank | `make harmonic` |
 | Fundamental cancellation of an inverted point target, two-way echo of every ring, still and with lateral motion between shots of W/17, W/8 and W/4 (W the receive beam width) | reported, no figure in the requirements | W 7.63 samples; still -85.2 dB; on axis -40.3 / -27.1 / -15.7 dB; half a beam off axis -16.5 / -10.4 / -5.4 dB (-20 dB at W/18.0); harmonic peak -25.0 dBFS, 0.10 samples from the target | W 7.91 samples; still -80.6 dB; on axis -39.3 / -26.9 / -15.5 dB; half a beam off axis -16.7 / -10.7 / -5.8 dB (-20 dB at W/18.0); harmonic peak -29.2 dBFS, 0.08 samples from the target | `make harmonic` |
 | Point-target peak sidelobe, Golay-16 pair with 4-sample chips at depths 1,000 / 2,000 / 3,000, two-way echo of every ring, transmit focused at each depth | reported, no figure in the requirements | -20.1 / -31.8 / -34.9 dB (unstretched code -44.5 dB), peak within 0.32 samples of the target | -20.5 / -32.3 / -35.0 dB, peak within 0.23 samples | `make sidelobes` |
 | Doppler member timing and latency, 1,000 lines (750 Doppler, 40 configurations), random stalls and APB traffic | each documented count, zero variation | T0 26 cycles; 19,900 firings on their timing counts and 5,625 members at m T, 0 cycles off; Doppler latency 24 cycles on every line | 16,300 firings and 5,000 members, 0 cycles off; Doppler latency 24 cycles | `make latency` |
-| Best rate of a Doppler line, M = 8, N = 4,096, D = 8, at the shortest never-late PRI (one cycle less is late) | reported | T = 1,125 cycles, 9,045 cycles in flight (7.08 kHz) | T = 2,220 cycles, 17,814 cycles in flight (3.59 kHz) | `make line-rate` |
+| Best rate of a Doppler line, M = 8, N = 4,096, D = 8, at the shortest never-late PRI (one cycle less is late) | reported | T = 1,125 cycles, 9,063 cycles in flight (7.06 kHz) | T = 2,220 cycles, 17,829 cycles in flight (3.59 kHz) | `make line-rate` |
 | Doppler velocity error against the true axial velocity, M = 8, D = 4, sweep to 1.5 times the aliasing velocity v_a | reported, no figure in the requirements | 0.066 v_a (K = 0), 0.031 v_a (K = 1); 0.007 v_a for K = 0 after the aperture's mean-cosine correction | 0.0625 v_a, 0.028 v_a; 0.0075 v_a corrected | `make doppler` |
 | Clutter rejection of the wall filters, still and with lateral probe motion of W/64, W/17, W/8 and W/4 per PRI | reported, no figure in the requirements | still: R0 exactly 0 for K = 1, 2, 3; K = 1: -31.4 / -17.5 / -11.4 / -5.9 dB; K = 2: -43.0 / -33.9 / -21.8 / -11.7 dB; K = 3: -44.0 / -41.8 / -29.2 / -14.6 dB | still exactly 0; K = 1: -28.3 / -15.7 / -11.8 / -6.0 dB; K = 2: -42.1 / -31.9 / -21.8 / -12.2 dB; K = 3: -43.4 / -40.8 / -27.8 / -15.6 dB | `make doppler` |
 | R0 and R1 against the float model of the same wall filter and autocorrelation on float delay-and-sum IQ | reported, no figure in the requirements | within 4.0e-3 of the unfiltered R0, phase within 0.015 rad | within 4.0e-3, phase within 0.013 rad | `make doppler` |
-| Encoder edge to T0, STA firing times and output latency, 2,000 lines (1,500 STA, 80 configurations), random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on 1,280 forward and 720 reverse lines; 7,725 firings against the reference model and 6,225 firing spacings on the timing count, 0 cycles off; first record beat 103 cycles, 0 variation | 4,650 firings and 3,150 spacings, 0 cycles off; first record beat 174 cycles, 0 variation | `make latency` |
-| Best rate of an STA line of every ring, N = 4,096, 60% random ready | reported | firing spacing 1,125 cycles, 9,006 cycles in flight (7.11 kHz), 0 dropped | 2,220 cycles, 11,106 cycles in flight (5.76 kHz), 0 dropped | `make line-rate` |
+| Encoder edge to T0, STA firing times and output latency, 2,000 lines (1,500 STA, 80 configurations), random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on 1,280 forward and 720 reverse lines; 7,725 firings against the reference model and 6,225 firing spacings on the timing count, 0 cycles off; first record beat 119 cycles, 0 variation | 4,650 firings and 3,150 spacings, 0 cycles off; first record beat 190 cycles, 0 variation | `make latency` |
+| Best rate of an STA line of every ring, N = 4,096, 60% random ready | reported | firing spacing 1,125 cycles, 9,021 cycles in flight (7.09 kHz), 0 dropped | 2,220 cycles, 11,121 cycles in flight (5.75 kHz), 0 dropped | `make line-rate` |
 | Lateral -6 dB width (samples) and peak sidelobe of a point target at depths 1,000 / 2,000 / 3,000, STA line of every ring against a single-zone and a four-zone line | reported, no figure in the requirements | STA 9.51 (-31.4 dB) / 16.22 (-33.5 dB) / 24.01 (-33.5 dB); one zone 11.91 (-14.4) / 16.33 (-33.3) / 43.12 (-20.0); four zones 14.42 (-17.5) / 22.50 (-28.4) / 26.03 (-32.4) | STA 11.46 (-22.6) / 17.08 (-26.3) / 25.29 (-26.1); one zone 17.29 (-11.9) / 17.16 (-26.2) / 40.37 (-17.0); four zones 14.13 (-16.1) / 25.16 (-21.5) / 28.37 (-24.8) | `make sta` |
 | Peak loss of an STA line of every ring with probe motion during the line, as a lateral shift over the line in units of the line's -6 dB width W | reported, no figure in the requirements | 1 dB at W / 1.83, 3 dB at W / 0.98 | 1 dB at W / 1.94, 3 dB at W / 1.00 | `make sta` |
 | IQ error of compound lines against the float model of the rotated and summed looks with its own phase estimate, 4 geometries x 5 lines (2, 3, 8 and 16 looks with tones moving up to 0.9 of a quarter wavelength a look, one without rotation, and a coherent line towards full scale), N = 4,096, D = 4, tones 0.03 to 0.3 fs | < -66 dBFS RMS | worst -93.1 dBFS over 20 lines, coherent lines of 3 looks at -2.6 to -2.8 dB of full scale (h = 1) | worst -91.6 dBFS over 20 lines, coherent lines of 5 looks at -2.0 to -2.4 dB (h = 1) | `make accuracy` |
-| Compound look timing and latency, 1,000 lines (750 compound, 40 configurations), random stalls and APB traffic, then 8 line-done probes | each documented count, zero variation | T0 26 cycles; 20,225 firings on their timing counts and 5,425 looks at m T, 0 cycles off; first record beat 4 cycles after the first payload word at P + 64, as for RF lines; line done at P + 67 + C + ceil((M - 1) / 2), a crossing refused in its cycle and fired in the next | 18,650 firings and 5,325 looks, 0 cycles off; first payload word at P + 64; line done on its count | `make latency` |
-| Best rate of a compound line, M = 4 and 16, N = 4,096, D = 4, at the shortest never-late PRI (one cycle less is late), 60% random ready | reported | T = 1,125 cycles; M = 4: 5,607 cycles in flight (11.41 kHz); M = 16: 19,113 cycles (3.35 kHz), 0 dropped | T = 2,220 cycles; M = 4: 9,990 cycles (6.41 kHz); M = 16: 36,636 cycles (1.75 kHz), 0 dropped | `make line-rate` |
+| Compound look timing and latency, 1,000 lines (750 compound, 40 configurations), random stalls and APB traffic, then 8 line-done probes | each documented count, zero variation | T0 26 cycles; 20,225 firings on their timing counts and 5,425 looks at m T, 0 cycles off; first payload word at the line packer at P + 80 and the first record beat 4 cycles after it, as for RF lines; line done at P + 83 + C + ceil((M - 1) / 2), a crossing refused in its cycle and fired in the next | 18,650 firings and 5,325 looks, 0 cycles off; first payload word at P + 80; line done on its count | `make latency` |
+| Best rate of a compound line, M = 4 and 16, N = 4,096, D = 4, at the shortest never-late PRI (one cycle less is late), 60% random ready | reported | T = 1,125 cycles; M = 4: 5,625 cycles in flight (11.38 kHz); M = 16: 19,131 cycles (3.35 kHz), 0 dropped | T = 2,220 cycles; M = 4: 10,008 cycles (6.39 kHz); M = 16: 36,654 cycles (1.75 kHz), 0 dropped | `make line-rate` |
 | Coherent gain of a compound line against the ideal M, point target on the axis (pulse at 0.15 fs), M = 2 / 4 / 8 / 16 | reported, no figure in the requirements | still lines: phase words 0, output energy that of one float look within 0.0002 dB; rotation on at a quarter wavelength a look: -0.57 / -2.12 / -4.58 / -7.67 dB; rotation off at a sixteenth of a wavelength a look: -0.63 / -3.12 / -11.15 / -17.13 dB; float model error of 122 lines at most -107.0 dBFS RMS | -0.56 / -2.13 / -4.62 / -7.78 dB; rotation off -0.63 / -3.14 / -11.19 / -17.17 dB; at most -107.6 dBFS RMS | `make compound` |
 | Envelope walk (M - 1) 2 v T / (c 64 MHz) at which the rotated sum loses 1 dB, M = 2 / 4 / 8 / 16, on the peak of the target (three-cell log fit) against M times look 0 and on the output energy against the still line | reported, no figure in the requirements | peak 0.441 / 0.573 / 0.634 / 0.663 periods of f0, that is 0.88 / 0.38 / 0.18 / 0.088 of the aliasing velocity c PRF / (4 f0); energy not reached up to the aliasing velocity (0.57 dB there) / 0.912 / 1.042 / 1.111 periods, 0.61 / 0.30 / 0.15 of the aliasing velocity | peak 0.435 / 0.562 / 0.620 / 0.651 periods, 0.87 / 0.37 / 0.18 / 0.087 of the aliasing velocity; energy not reached (0.56 dB) / 0.910 / 1.040 / 1.108 periods, 0.61 / 0.30 / 0.15 | `make compound` |
 | Phase words against the true displacement, 0 to a quarter wavelength a look | reported, no figure in the requirements | estimate 0.927 of the phase turn on the axis (aperture mean cosine 0.934), within 0.063 rad of that share up to 3/4 of a quarter wavelength; worst 0.37 rad against the axis at a quarter wavelength | 0.930 (mean cosine 0.939), within 0.077 rad; worst 0.39 rad | `make compound` |
 | SNR gain of a still target in noise, rotation on, 6 lines per M, M = 2 / 4 / 8 / 16 | reported against 10 log10 M | 3.15 / 6.20 / 9.38 / 12.06 dB (ideal 3.01 / 6.02 / 9.03 / 12.04) | 2.95 / 5.91 / 9.13 / 12.15 dB | `make compound` |
 | Loss of a compound line with lateral probe motion during the line, as a shift over the line in units of the receive beam width W | reported, no figure in the requirements | W 7.10 samples; 1 dB at W / 1.85 (M = 4) and W / 1.53 (M = 16), 3 dB at W / 0.99 and W / 0.80 | W 7.53 samples; 1 dB at W / 1.88 and W / 1.55, 3 dB at W / 0.99 and W / 0.81 | `make compound` |
+| lambda against 1024 log2 p, every p from 1 to 2^35 (688,128 runs of equal lambda, both ends of each) | within 1.11 units of 1024 log2 p and one unit of its rounded value (specification) | largest 1.1047 units, at most 1 unit from the rounded value, lambda 0 to 35,840 | same rule | `make bmode` |
+| B-mode byte against the float mapping clamp(A (1024 log2 p + G - F) / 2^16, 0, 255) with the exact gain interpolation, on the block's own IQ pairs: 198 B-mode lines over 15 IQ lines of the same echoes (3 geometries at D = 2, 4 and 8, a compound line, 5 tones), random A from 0 to 4,095, F and gain tables, A = 4,095 with gain steps of one unit, 236,544 bytes | at most 1 LSB on every pair | largest 0.571 LSB (68,438 bytes between the clamps), every byte equal to the integer rule applied to the IQ line's pairs | largest 0.567 LSB (70,789 bytes between the clamps), every byte equal to the integer rule | `make bmode` |
+| B-mode byte against the float delay-and-sum chain, tones at 0.03 / 0.1 / 0.17 / 0.23 / 0.3 fs of 2,040 / 700 / 200 / 60 / 20 LSB, bytes between the floor and the clamp | reported | largest 0.54 / 0.53 / 0.63 / 1.93 / 4.29 LSB, RMS 0.36 LSB over 5,135 bytes | largest 0.54 / 0.55 / 0.62 / 1.26 / 3.32 LSB, RMS 0.36 LSB over 5,562 bytes | `make bmode` |
+| B-mode record against the IQ record of the same line, N = 4,096 | 4.5 times fewer payload beats at D = 2 | D = 2: 2,048 bytes, 256 payload beats against 1,152; D = 4: 128 against 576; D = 8: 64 against 288; compound M = 4, D = 4: 1,030 bytes, 129 against 577 | same | `make bmode` |
+| Timing with commits that toggle BMODE, 13,500 lines of 1,000 configurations (B-mode IQ, compound and STA lines between RF, IQ, Doppler and compound lines), random stalls and APB traffic, then 24 line-done probes | each documented count, zero variation | T0 26 cycles on every line; 159,350 firings on their counts, 0 cycles off; first record beat 4 cycles after the first payload word at the line packer on 8,000 B-mode and 5,500 other lines, 0 variation; line done on its count on every probe | T0 26 cycles; 151,995 firings, 0 cycles off; 0 variation; every probe on its count | `make latency` |
+| 32 kHz line rate of B-mode lines, N = 4,096, D = 2, 60% random ready | no lost line | 16 of 16 fired, 0 refused, 0 dropped, 1,158 cycles in flight (55.3 kHz); at 49.2 kHz 32 of 32 B-mode lines kept against 10 of 32 IQ lines dropped | 8 of 16 refused, 0 dropped, 2,256 cycles in flight (known issue); at 26.7 kHz none dropped | `make line-rate` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 88 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor), 16 on the lines of the STA revision and 15 on the lines of release 1.5 (8 in the Doppler processor); 83 killed, 2 waived and proved equivalent, 3 more survivors proved equivalent beyond the waivers (rows 62, 64 and 83, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,173 of 1,173 line points (100.0%) and 911 of 912 branch points (99.9%) after 15 exclusions, 284 cover points and bins all hit in each build that has them | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,194,425 cells, 21.42 mm2 with SRAM macros, worst setup slack +0.98 ns (compare stage of the two-way law) | 556,124 cells, 12.74 mm2, worst setup slack +0.89 ns (compare stage of the two-way law) | `make synth` |
