@@ -14,11 +14,11 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Issue
      - Reason and figure
    * - Small build misses the 32 kHz line rate with 4,096-sample lines
-     - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. ``make line-rate`` measures a line in flight for 2,307 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.7 kHz.
+     - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. ``make line-rate`` measures a line in flight for 2,322 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.6 kHz. A B-mode line of 4,096 samples at D = 2 is the same (2,256 cycles in flight, 8 of 16 crossings refused).
    * - The block is laid out unit by unit
      - ``make pnr`` lays out each of the fourteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
    * - One path from the register file through the sequencer and back stays combinational
-     - The committed scan count on the commit port (a register of the register file) sets the sequencer's end-entry read address (``scan_rd_addr_o``) in the apply cycle, which addresses the scan-table RAM in the register file. The commit handshake itself is registered at both units. The unit layout of the sequencer, with 6 ns budgets at both ends, has no path under +1.29 ns (large build) or +0.95 ns (small build) at the slow corner (``make pnr``).
+     - The end-entry reads of the scan walk now take their address from the registered scan count, so no path runs from the commit port to the scan-table RAM. ``CTRL.SCAN_ENABLE`` (a register of the register file) still reaches the scan-table read enable and address (``scan_rd_en_o``, ``scan_rd_addr_o``) through the walk's arming in the same cycle. Registering it would delay the effect of a write to ``CTRL`` by a cycle or lengthen the refill, which the timing counts and access rules fix. The unit layout of the sequencer, with 6 ns budgets at both ends, has this path at +2.12 ns (large build) and +1.89 ns (small build) at the slow corner (``make pnr``).
    * - Packer record proof is bounded
      - The record-format properties of the line packer are proved to 14 cycles (large) and 18 cycles (small) with lines of at most 64 words, so drop records are covered by simulation only. The large build's depth does not reach the end of an STA line that fires all eight rings, so the record of such a line is checked by simulation only, while the small build's depth reaches a line of all five. Nor does it reach the end of a compound record, the shortest of which is complete in step 15 of either build, so the large build checks the end of compound records in simulation only.
    * - Accuracy is measured inside the delay window
@@ -36,7 +36,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Two bit-true tests keep the simplified echo model
      - The figure targets (``make harmonic``, ``make sidelobes``, ``make doppler``) use the two-way echo, in which every receive ring hears every ring's transmit along its own paths and the harmonic comes from the transmit field at the scatterer. The top-level tests ``coded_point_targets`` and ``invert_harmonic`` fire unfocused random transmit delays and check peak positions that rest on the older model, in which each ring hears only its own transmit, so they keep it. Their records are still checked bit for bit against the reference model.
    * - Mutant survivors beyond the two waivers
-     - Of the 14 rows drawn on the lines of the Doppler revision, rows 62 and 64 survive and are proved equivalent (``make mutant-proofs``). Row 62 moves the decimator's member label one stage earlier, which no valid pair can see while members come at least 100 idle cycles apart, and row 64 widens an operand of a square that only the checker of abs(R1) <= R0 reads outside synthesis. The two waivers that the requirements allow are used by rows 11 and 27, so the two rows are listed as known survivors (``dv/mutants/known.txt``) and do not fail ``make mutants``. Row 83 of release 1.5 survives as well. It ties low the compound line-end flag of ``alb_doppler``, which only cover points read, and synthesis leaves them out, so it is proved equivalent and listed as a known survivor too.
+     - Of the 14 rows drawn on the lines of the Doppler revision, rows 62 and 64 survive and are proved equivalent (``make mutant-proofs``). Row 62 moves the decimator's member label one stage earlier, which no valid pair can see while members come at least 100 idle cycles apart, and row 64 widens an operand of a square that only the checker of abs(R1) <= R0 reads outside synthesis. The two waivers that the requirements allow are used by rows 11 and 27, so the two rows are listed as known survivors (``dv/mutants/known.txt``) and do not fail ``make mutants``. Row 83 of release 1.5 survives as well. It ties low the compound line-end flag of ``alb_doppler``, which only cover points read, and synthesis leaves them out, so it is proved equivalent and listed as a known survivor too. Row 101 of release 1.6 turns the bound ``entries_q >= 2`` of one end-entry address of the scan walk into ``entries_q > 2``, and at a count of 2 both forms address entry 0, so it is proved equivalent (``make mutant-proofs``) and listed as a known survivor.
    * - The Doppler velocity estimate reads low over a wide aperture
      - Both legs of an off-axis ring see only the share cos theta of the axial motion, so ``make doppler`` measures the estimate about 6 % low (mean cosine 0.934 in the large build and 0.939 in the small) with rings up to 250 samples off axis. The specification states the correction, and the host applies it.
    * - A two-tap wall filter needs a slow sweep
@@ -67,3 +67,9 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - Off-axis rings see only the share cos theta of an axial motion, so ``make compound`` measures the phase words at 0.927 (large build) and 0.930 (small build) of the phase turn of a target seen from the axis. The rotation applies the phase that the beam itself shows, so the sum is not affected, but a host that reads the phase words as an axial displacement must apply the aperture's mean cosine, as for Doppler lines.
    * - The full-scale corners of compound lines are reached only below the top level
      - The IQ filter passes about half the amplitude of a tone, so no echo reaches pairs of -2\ :sup:`17` at the Doppler processor. The top-level test ``compound_full_scale`` reaches pairs of about 0.48 of full scale (large build) and 0.3 (small build), and ``compound_dr51`` an estimate of about 2\ :sup:`43.7` and 2\ :sup:`42.3` against the bound of 2\ :sup:`45`. The exact corners of the design review (every pair at -2\ :sup:`17` over 1,024 cells, and sixteen full-scale looks at a phase of pi / 4 with h = 5) are checked in the Doppler processor unit test and the model self-test.
+   * - The compound CORDIC has the thinnest margin of full-size synthesis
+     - ``make synth`` of the large build measures +0.28 ns on the shift and add of the compound CORDIC, whose step count fans out to the shifters through a chain of buffers. Its RTL did not change in release 1.6, and release 1.5 measured the build's worst path at +0.98 ns elsewhere, so the margin moved with the synthesis of the larger netlist. The path meets 64 MHz, and giving each shifter a registered copy of the step count would widen the margin.
+   * - B-mode bytes near the floor of weak tones differ from the float delay-and-sum chain
+     - The one-LSB target holds against the float mapping of the block's own pairs (0.57 LSB at most, ``make bmode``). Against the float delay-and-sum chain the byte error of a 20 LSB tone reaches 4.3 LSB (large build) and 3.3 LSB (small build) just above the floor, where the rounding of the 18-bit chain before the detector is a large part of a small pair. Tones of 200 LSB and more stay within 0.63 LSB. The figure is reported and has no target.
+   * - The commit proof leaves the B-mode set to simulation
+     - The commit proof covers the zone mask only, so the locking and apply of ``BMODE`` and the gain table rest on the register file's unit test and the top-level tests.
