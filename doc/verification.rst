@@ -43,8 +43,8 @@ rotated and rounded once, the rotated looks are summed exactly, and the output
 shift h is applied with saturation, whose flag joins the flags of the looks.
 The phase words follow the pairs as the unsigned 16-bit values
 Theta\ :sub:`1` to Theta\ :sub:`M-1`, and header beat 1 carries M in line and
-drop records. The model admits the record at P + 64 and gives line done at
-P + 67 + C + ceil((M - 1) / 2), where P is the cycle of the last IQ pair of
+drop records. The model admits the record at P + 80 and gives line done at
+P + 83 + C + ceil((M - 1) / 2), where P is the cycle of the last IQ pair of
 the last look at the processor, and the in-flight rule, the drop decision and
 the refusals follow from these two cycles. The model's commit check adds the
 COMPOUND cause with its rule on C skipped for decimation code 3. The model
@@ -57,6 +57,29 @@ h = 5, the DR-50 corner worked by hand (16 looks whose pairs sit at -2\ :sup:`17
 in both parts, turned by pi / 4 through a one-cell window, summing to
 -11,646,128 inside 25 bits), and the schedule, header, trailer and drop record
 of a compound line.
+
+A B-mode line is modelled as the IQ or compound line of the same set, whose
+pairs the model turns into bytes with the package functions ``bmode_lambda``,
+``bmode_gain``, ``bmode_level`` and ``bmode_byte``. The table T is computed
+by ``bmode_log_table`` from its definition rather than copied from the
+specification. The record carries bit 13 of header beat 0 and a byte count of
+C, or C + 2 (M - 1) on a compound line. The bytes of the pairs come first,
+followed on a compound line by the phase words, low byte first, and the last
+payload beat is padded with zeros. The trailer is that of the same line
+without the flag, and a dropped B-mode line gives a drop record with bit 13
+set. The B-mode tests fire each set once without the flag and once with it,
+over echoes that every line acquires alike, and compare every byte with their
+own evaluation of the detector rule on the pairs of the line without the flag.
+The model's byte function is held to the same rule on those pairs.
+
+Every record passes the detector, whether its line has the flag or not. The
+model therefore moves the admission and the line done of every record kind by
+one constant, ``DETECTOR_LATENCY`` (16 cycles). Line done falls at L + 22 for
+an RF line and at L + 34 + floor((3 D - 1) / SPC) for an IQ line, where L is
+the cycle in which the last output word of the last firing leaves the blender.
+It falls at P + 44 for a Doppler line in the large build and at P + 45 in the
+small build, and at the compound cycles given above. The in-flight rule, the
+drop decision and the refusals of every line kind follow from these cycles.
 
 Every testbench is module-based SystemVerilog with tasks, runs in the simulator
 and in Verilator, in both builds, with fixed seeds and assertions on, and ends
@@ -166,9 +189,9 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - Testbench
      - Checks
    * - ``tb_regfile``
-     - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset, the Doppler registers with their unused bits and byte strobes, every refusal of the Doppler check and its legal neighbour, the Doppler fields left unchecked without the flag, random line and ensemble settings against the model, ``ERROR.PRI_LATE`` from its event with its interrupt and a clear in the event's cycle, ``LINE_MODE.COMPOUND`` and ``COMPOUND`` with their unused bits, byte strobes and the lock while armed, the flag and every field of ``compound_cfg_o`` changing together one cycle after the apply, each term of the COMPOUND check alone with its legal neighbour (M of 1, 2, 16 and 17, W\ :sub:`1` = W\ :sub:`0` and W\ :sub:`0` + 1, W\ :sub:`1` = C and C + 1 for D = 4 and 8, h of 5 and 6, RF mode, D = 2, and DOPPLER or STA beside the flag), decimation code 3 refused under MODE alone, the compound fields left unchecked without the flag, random compound settings against the model, their reset values and version 1.5 in ``BUILD``
+     - every register and table read back, PSLVERR cases, byte strobes, commit at a frame boundary under random APB traffic, every commit check, the freeze while armed, derived ramp increments, counters and flags with events in the clear cycle, reset in mid-access and an access in the first cycle after reset, the Doppler registers with their unused bits and byte strobes, every refusal of the Doppler check and its legal neighbour, the Doppler fields left unchecked without the flag, random line and ensemble settings against the model, ``ERROR.PRI_LATE`` from its event with its interrupt and a clear in the event's cycle, ``LINE_MODE.COMPOUND`` and ``COMPOUND`` with their unused bits, byte strobes and the lock while armed, the flag and every field of ``compound_cfg_o`` changing together one cycle after the apply, each term of the COMPOUND check alone with its legal neighbour (M of 1, 2, 16 and 17, W\ :sub:`1` = W\ :sub:`0` and W\ :sub:`0` + 1, W\ :sub:`1` = C and C + 1 for D = 4 and 8, h of 5 and 6, RF mode, D = 2, and DOPPLER or STA beside the flag), decimation code 3 refused under MODE alone, the compound fields left unchecked without the flag, random compound settings against the model, their reset values, ``LINE_MODE.BMODE`` (bit 20), ``BMODE`` (0x0160, SLOPE in bits 11:0 and FLOOR in bits 31:16) and ``GAIN`` entries 0 to 32 (0x0600 to 0x0680, bits 15:0) read back with their unused bits, byte strobes and reset values, the lock while armed and their apply by the commit, the BMODE cause for RF mode and for DOPPLER, alone and beside other causes, the MODE cause alone for decimation code 3 in IQ mode with the flag, and version 1.6 in ``BUILD``
    * - ``tb_scan``
-     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, a reset in its fourth member, compound lines whose looks follow the same member rules (M of 2, 4 and 16, late looks and the look due after them, four zones with coded, paired and inverted shots), with the compound flag and M in the metadata, crossings refused during the looks and during a flush of 400 cycles before line done, a commit armed in the flush applied after line done, a step decided in the cycle of line done refused and one decided in the next cycle fired, and compound, Doppler and plain lines in turn, and forward and reverse steps, illegal changes and index edges with the index preset first sampled at every edge from 10 to 20 after a reset, a scan enable and a swap decision, at filter settings 0 and 15, whose count, illegal transitions and index position are checked against the adoption rule (adopted up to edge 16 after a reset, counted otherwise)
+     - quadrature decoding with glitches, illegal transitions and index pulses, crossing-to-fire latency in both directions and under filter changes, refusals of each kind, dither with hysteresis and an armed commit, commit at a reversal, arming after enable and after a table swap, zone descriptors and dead time, Doppler ensembles of 2 to 16 members with plain, coded, paired and inverted zones, the start of every member against F\ :sub:`0` + m T and the dead-time rule with T above, equal to and one below a member's duration and T = 0, late members and the members due after them, refusals and an armed commit during an ensemble, a reset in its fourth member, compound lines whose looks follow the same member rules (M of 2, 4 and 16, late looks and the look due after them, four zones with coded, paired and inverted shots), with the compound flag and M in the metadata, crossings refused during the looks and during a flush of 400 cycles before line done, a commit armed in the flush applied after line done, a step decided in the cycle of line done refused and one decided in the next cycle fired, and compound, Doppler and plain lines in turn, and forward and reverse steps, illegal changes and index edges with the index preset first sampled at every edge from 10 to 20 after a reset, a scan enable and a swap decision, at filter settings 0 and 15, whose count, illegal transitions and index position are checked against the adoption rule (adopted up to edge 16 after a reset, counted otherwise), and ``meta.bmode`` equal to the active B-mode flag at the start of every line, also when the shadow flag changes without a commit
    * - ``tb_tx``
      - every zone's pulser words against the pattern table for random delays, and coded firings with one to 16 chips of 1 to 16 samples, negative and zero chips, patterns shorter than the chip, code B for a shot B and codes cut short by the next firing
    * - ``tb_ingest``
@@ -188,13 +211,22 @@ both builds and in both simulators, like the testbenches of the RTL units.
    * - ``tb_iq``
      - NCO, mixer and decimating filters bit-exact for all three factors, random NCO values and line lengths, consecutive RF and IQ lines, output completion time, the IQ pair latency of 13 cycles, and Doppler ensembles whose members start back to back or up to three cycles apart, with saturation carried from member to member and cleared by the next ensemble
    * - ``tb_packer``
-     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled, Doppler records of 4 C / G words for both factors and every gate, the largest record from 16 members of eight firings, the PRI-late trailer bit, drops of Doppler lines, and compound records of 2 C + M - 1 words for D = 4 and 8 and odd and even M, fed as the Doppler processor sends them (one cell a cycle, then two phase words a cycle with the last alone when M is even), with the compound bit and M read back from the header bits of line and drop records, the largest record of 2,063 words from 16 looks of eight firings, late looks, a drop behind a stopped stream and a reset in the cells and in the phase words
+     - records bit-exact under random and long stalls, drop records when the FIFO is full, credit, IQ record sizes, the coded and paired masks of the trailer, lines of up to eight firings, reset in mid-line while the output is stalled, Doppler records of 4 C / G words for both factors and every gate, the largest record from 16 members of eight firings, the PRI-late trailer bit, drops of Doppler lines, and compound records of 2 C + M - 1 words for D = 4 and 8 and odd and even M, fed as the Doppler processor sends them (one cell a cycle, then two phase words a cycle with the last alone when M is even), with the compound bit and M read back from the header bits of line and drop records, the largest record of 2,063 words from 16 looks of eight firings, late looks, a drop behind a stopped stream and a reset in the cells and in the phase words, then B-mode records: plain lines at D = 2, 4 and 8 (two bytes a cycle at D = 2 in the large build), compound lines of even and odd M, STA and zoned B-mode lines, drops behind a stopped stream, the exact admission limit (after 1,994 beats a record of 55 beats and 410 bytes is dropped, then a compound record of 52 beats and 386 bytes fills the FIFO to exactly 2,048 beats), a reset in a plain and in a compound B-mode line, and B-mode lines in the random mix, all with junk on the unused byte and word lanes
    * - ``tb_doppler``
      - the Doppler processor against a bit-true model of its own, written from the specification: random IQ pairs for every K and G with M = 2, 3 and 16, C from 8 to 512, still targets with zero-sum filters, exponents 0 to 24 and R0 in the rounding carry, cells with abs(R1) near R0, full-scale data and taps that take abs(y) to 2\ :sup:`20`, two lines in a row and a line after reset over a state memory left by earlier data, lines without the Doppler flag in bypass, random gaps and pairs timed at the shortest PRI, the exact latency and output rate, and a reset in each part of a line
+   * - ``tb_bmode``
+     - the B-mode detector against a bit-true model of its own, written from the specification (the table T computed from its definition and checked against the printed table, lambda, the depth gain, the byte and the clamps). The inputs are sampled every cycle and the output is expected exactly 16 cycles later: tag, range and saturation flags on every cycle, the words unchanged and the bytes 0 on lines without the flag, and on B-mode lines the words 0, the byte count and the bytes bit for bit, with every byte lane above the count at 0. Pairs come at the IQ demodulator's real rates for D = 2, 4 and 8 (two pairs a cycle at D = 2 in the large build), regrouped and with idle cycles. The cases are every exponent 0 to 35 and every mantissa segment with an unclamped byte, p = 0, 1 and 2\ :sup:`35`, pairs at and beside segment boundaries, uniform and log-uniform pairs, all 32 gain segments with g\ :sub:`32` used, random, lowest, highest, alternating and narrow gain tables, A = 0 and 4,095, F = 0 and 65,535, the extreme values of v, clamps at 0 and 255, compound records with M = 2, 16 and random M and C from 8 to 1,024, RF, IQ, Doppler and compound records without the flag between B-mode lines and back to back, 9 resets inside records and 80 random records. A coverage check at the end of the run fails it when a case was missed
    * - ``tb_ram``
      - the RAM wrappers mapped onto the kit's macro models against their behavioural form
    * - ``tb_model_selftest``
-     - the reference model of the top-level testbench against hand-worked cases (arithmetic, single and multiple zones, coded and inverted firings, echoes of the transmitted waveform, IQ mode, Doppler arithmetic, member times, records and register words, and STA lines with a two-way delay that falls and recovers), with no RTL
+     - the reference model of the top-level testbench against hand-worked cases (arithmetic, single and multiple zones, coded and inverted firings, echoes of the transmitted waveform, IQ mode, Doppler arithmetic, member times, records and register words, and STA lines with a two-way delay that falls and recovers), with no RTL. Its B-mode cases are lambda for p = 1, 2, 3, 25, 2\ :sup:`35` - 1 and 2\ :sup:`35`, for 1,535, 1,536 and 1,537 on both sides of a segment boundary and for a case at e = 20 whose bits below t are dropped, 1,024 e for every power of two, 200,000 random p and every p from 1 to 5,000 within one unit of round(1024 log2 p) and 1.11 units of the logarithm (worst 1.090), G at r = 0, 64 and 127 with negative steps, a step of -1 and the last pair using g\ :sub:`32`, A = 0 and 4,095, F = 0 and 65,535, the clamp edges and both ends of v, B-mode records, the timing (line done of the STA example at D + 9,024 in the large build and D + 11,124 in the small build), the commit causes and the registers
+
+The detector testbench ran 422,264 checks in the large build and 575,434 in
+the small build in ``make test`` (entry ``unit/bmode``), with none failed in
+either simulator. It was itself checked against 17 faults planted in a
+behavioural stand-in for the detector, among them a latency of 15 or 17
+cycles, a dropped rounding, swapped phase bytes, a g\ :sub:`32` that is never
+used and a reset that leaves the output set. It caught every one.
 
 3. Top-level tests
 ==================
@@ -399,6 +431,32 @@ requirements and the design review as below.
      - scatterers at depth 0 and N - 1 with every ring at full weight from 0, for every ring, the centre ring alone and the outermost ring alone, each peaking at its focus in RF, and the IQ records with D = 2 and 8 equal to the demodulated RF record
    * - ``sta_data_overrange``
      - an echo past full scale on one receiving ring, outside the blanking, in the first, a middle and the last firing of a line of every ring and in the second firing of a sparse IQ line, each on a different ring. The trailer mask holds that ring alone, ``CNT_OVERRANGE`` rises by one and ``ERROR.OVERRANGE`` is set, as the reference model gives, and the same echo inside a blanking guard of 60 samples flags nothing
+   * - ``bmode_decim``
+     - the logarithm table against its definition, then a full line of 4,096 samples at D = 2 over a DC level that the ring ramps spread along the line, and lines of 512 to 1,024 samples at D = 4 and 8 over speckle of one or two zones, each with a random gain table, A from 500 to 1,200 and F that centres the median pair. Every byte follows the rule from the pairs of the line without the flag, the record has 3 + ceil(C / 8) beats with bit 13 and a count of C (DR-55), an eighth or more of the even and of the odd pairs lie between the clamps (both lanes of the large build at D = 2), and the next line repeats every byte
+   * - ``bmode_gain``
+     - full lines at D = 2 and 8 over the spread level with A = 1,024 and a gain table that follows the level down the line with steps of at least 400 units, one segment rising to 32,767 and the next falling to -32,768. Every segment must show its interpolation against g\ :sub:`j` alone, the first pair g\ :sub:`0` and the last pair g\ :sub:`32` against g\ :sub:`31`
+   * - ``bmode_silent``
+     - lines of 256 to 1,024 samples of one to four zones at D = 2 and 8 with no echo and no noise, every word 0 without the flag, and every byte 0 with A = 4,095, F = 0 and every gain at 32,767, which would give 255 for any p of 1 or more
+   * - ``bmode_clamp``
+     - a level line at D = 4 whose gain lies far below the floor near the probe and far above it deep, then speckle at D = 2 and A = 4,095, which overfills the displayed range of 12 dB. Every byte follows the rule, and each line has pairs clamped at 0, pairs clamped at 255 and pairs between
+   * - ``bmode_slope``
+     - one level line of 4,096 samples at D = 4 for every setting. A = 0 gives every byte 0, A = 4,095 over gain steps of one unit, up and down in turn, must show the rounding of G in bytes of rising and of falling segments (DR-52), F = 0 keeps a quarter of the pairs between the clamps, and F = 65,535 on a level of 2,047 with the largest gains gives half the bytes or more above 0
+   * - ``bmode_compound``
+     - compound lines of M = 2, 16, 3 and 9 at D = 4 with a target moving 0.3 pi a look beside still scatterers, so that both bytes of a phase word are set. Every byte follows the rule, the count is C + 2 (M - 1), and each Theta\ :sub:`m` is read as two bytes, low byte first
+   * - ``bmode_sta``
+     - STA lines of every ring at D = 2 and of a random mask of three rings at D = 8 over speckle, each with one firing per mask ring and every byte following the rule
+   * - ``bmode_zones``
+     - IQ lines at random D over echoes of the transmitted waveform, of four zones (plain, coded, paired and inverted), of a coded and an inverted zone, and of a paired, an inverted and a plain zone, in shuffled order, every byte following the rule
+   * - ``bmode_stall_drop``
+     - full lines at D = 2 (2,048 bytes in 259 beats, seven to the FIFO) behind a stopped stream, of which the eighth drops, with ``ERROR.DROPPED``, ``CNT_DROPPED`` and the drop record's type, mode bit, bit 13, zero count and line number read from its bits. The next line is admitted whole
+   * - ``bmode_reset``
+     - reset while the pairs of a B-mode line pass the detector and the stalled stream holds the record before it, a write of ``BMODE`` in the first cycle after the release read back without its unused bits, ``LINE_MODE``, every ``GAIN`` entry, the errors, causes and counters at their reset values, nothing on the stream, then two B-mode lines of two zones
+   * - ``bmode_commit``
+     - the unused bits of ``BMODE`` and ``GAIN`` read as 0 and an access past g\ :sub:`32` ending with PSLVERR, then the BMODE cause for RF mode and for DOPPLER, each beside its legal neighbour (D = 2, DOPPLER without the flag, STA and compound IQ lines), and beside the DOPPLER, LENGTH, EMPTY_MASK, COMPOUND and STA causes, the MODE cause alone for decimation code 3, and the detector fields unchecked without the flag. ``CONFIG_CAUSE``, ``ERROR.CONFIG`` and the model's causes are checked, and the header of the next line shows the set last applied
+   * - ``bmode_alternate``
+     - ten frames over the same echoes switched by commits at frame ends: IQ without and with the flag and without it again, RF, STA with the flag, Doppler, compound with and without the flag, STA without it and IQ with it. The IQ line after a B-mode frame repeats the words of the one before, and the bytes of the IQ and compound B-mode frames follow the rule from the words of the frames without the flag
+   * - ``bmode_random``
+     - six sets of plain, coded, paired and inverted zones, STA lines and compound lines in turn, the first at D = 2, with random N, A (0 and 4,095 among them), F, gain tables up to the full range, M, windows and shift, random data or speckle, 30 to 100 % ready and a stall of up to 2,000 cycles, under APB traffic that reads ``BMODE`` and ``GAIN`` against the shadow and writes them while lines are in flight, every line with the flag and every record read from its bits, also on the extra seeds
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
@@ -462,9 +520,9 @@ random state of ``SEED``, as the tests do.
    * - ``make accuracy``
      - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets, then STA lines of four random geometries inside the far-field condition and the delay window with six transmit masks each (every ring, alternate rings, the outermost ring alone and a random sparse mask) against the float model of the summed firings, among them a line that gives every ring one geometry and one tone phase so that its firings add towards full scale at the smallest output shift that cannot saturate, then compound IQ lines of four random geometries with 2, 3, 8 and 16 looks whose tone moves by up to 0.9 of a quarter wavelength a look, one of them summed without rotation, and a coherent line towards full scale, against the float model of the rotated and summed looks with its own float phase estimate over the same window
    * - ``make latency``
-     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives, then 1,000 lines of Doppler and RF sets in both directions under stalls and register traffic, with every firing against the timing counts, the spacing m T of the members and the Doppler latency of 24 cycles from the last IQ pair of output cell 0 to the first record beat, then 2,000 lines under stalls and register traffic in sets of 25, three sets in four of them STA lines with a random mask and shift and the rest plain lines, with the transmit latency of every line, the T0 of every STA firing against the reference model, the spacing of the firings against the timing counts and the first record beat of an STA line against that of a plain line, then 1,000 lines of compound and RF sets under stalls and register traffic with every look against the timing counts, the spacing m T of the looks and the first record beat of a compound line against P + 64, and eight compound lines whose line done is probed by crossings decided in its cycle and in the next
+     - transmit latency over 10,000 lines with random stalls and register traffic, both directions, then the transmit latency and the output latency over 10,000 lines with coded and uncoded last zones, then both over 10,000 lines with inverted zones, and the start of each shot B against the time between the shots that the specification gives, then 1,000 lines of Doppler and RF sets in both directions under stalls and register traffic, with every firing against the timing counts, the spacing m T of the members and the Doppler latency of 24 cycles from the last IQ pair of output cell 0 to the first record beat, then 2,000 lines under stalls and register traffic in sets of 25, three sets in four of them STA lines with a random mask and shift and the rest plain lines, with the transmit latency of every line, the T0 of every STA firing against the reference model, the spacing of the firings against the timing counts and the first record beat of an STA line against that of a plain line, then 1,000 lines of compound and RF sets under stalls and register traffic with every look against the timing counts, the spacing m T of the looks and the first record beat of a compound line against P + 64, and eight compound lines whose line done is probed by crossings decided in its cycle and in the next, then 13,500 lines of 1,000 sets (``latency_bmode``) whose every commit toggles BMODE, 500 of them with the scan stopped and 500 armed and applied at a frame end, with B-mode IQ, compound and STA lines between RF, IQ, Doppler and compound lines under random stalls and APB traffic, with T0 of every line, every firing against the timing counts and the first record beat against the first payload word at the line packer, then 24 crossings that probe line done (DR-54)
    * - ``make line-rate``
-     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line, the best rate of a Doppler line of eight members (N = 4,096, D = 8) at the shortest T at which no member is late, the best rate of a 4,096-sample STA line from every ring with no receive origin and no dead time, and the best rate of a compound line of 4 and of 16 looks (N = 4,096, D = 4) at the shortest T at which no look is late
+     - refusals and drops at 32 kHz with 4,096-sample lines and 60% random ready, the best rate of a Barker-13 line, of a Golay-16 pair line and of a plain inverted line, the best rate of a Doppler line of eight members (N = 4,096, D = 8) at the shortest T at which no member is late, the best rate of a 4,096-sample STA line from every ring with no receive origin and no dead time, and the best rate of a compound line of 4 and of 16 looks (N = 4,096, D = 4) at the shortest T at which no look is late, then B-mode lines of 4,096 samples at D = 2 at 32 kHz with 60% random ready, their best rate, and B-mode and IQ lines of the same set at a faster rate
    * - ``make harmonic``
      - error of the harmonic-band FIR bank against the ideal delay across its band and above it, and the fundamental cancellation and harmonic peak of a point target, still and with lateral motion between the shots, on the axis and half a beam width off it. The requirements set no figure for them.
    * - ``make doppler``
@@ -475,12 +533,70 @@ random state of ``SEED``, as the tests do.
      - lateral -6 dB width and peak sidelobe of point targets at seven depths from 500 to 3,500 samples over 29 lateral offsets out to six nominal beam widths, for an STA line of every ring, a single-zone line and a four-zone line, then the loss of the STA peak when the targets move by W/8 to 2 W between the first and the last firing (W the STA line's own width), and the lines captured with their acquisitions against the float model. The requirements set no figure for them.
    * - ``make compound``
      - coherent gain of a point target on the axis against the still line of the same M, for M = 2, 4, 8 and 16 with axial motion of 0 to a quarter wavelength a look, rotation on and off, the envelope walks at which the gain (output energy) and the peak of the target against M times look 0 fall by 1 and 3 dB, the phase words against the true displacement, the SNR gain of a still target in noise against 10 log10 M, and the loss with lateral probe motion of W/8 to 2 W over the line for 4 and 16 looks, every line against the float model. The requirements set no figure for them.
+   * - ``make bmode``
+     - lambda over every p from 1 to 2\ :sup:`35` (688,128 runs of equal lambda, both ends of each) against 1024 log2 p and its rounded value, then in each build the bytes of 198 B-mode lines over 15 IQ lines of the same echoes (random A from 0 to 4,095, F and gain tables, and A = 4,095 with gain steps of one unit) against the float mapping of the IQ line's pairs and against the integer rule, the bytes of tone lines against the float delay-and-sum chain, and the record sizes at N = 4,096 (DR-52, DR-53, DR-55). The target fails if a run fails, a figure does not parse, a byte is more than one LSB from the float mapping, fewer than 25 % of the bytes lie between the clamps, or a stated bound is exceeded
    * - ``make mutants``
      - the drawn one-line faults of ``dv/mutants/mutants.tsv`` against the unit tests named in it, in the large build, then the proofs of the waived and known rows
    * - ``make gls``
      - ``rf_single_zone`` on the synthesized netlist of each build, with the kit's cell and SRAM models, against the reference model
    * - ``make gls-reset``
      - every control output (``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``irq_o``, each ``tx_pulse_o`` bit) known in reset and in 500 cycles after it, netlist started from X
+
+The B-mode figures of release 1.6 are listed below for both builds. Over
+every p, ``make bmode`` found lambda at most 1.1047 units from
+1024 log2 p and at most one unit from its rounded value, with lambda from 0
+to 35,840. Every byte of its B-mode lines (236,544 in all) equalled the
+integer rule applied to the pairs of the IQ line, and the bound
+0.5 + 1.61 A / 2\ :sup:`16` held.
+
+.. list-table:: B-mode figures
+   :header-rows: 1
+
+   * - Figure
+     - LARGE
+     - SMALL
+   * - byte against the float mapping, largest
+     - 0.571 LSB
+     - 0.567 LSB
+   * - byte against the float delay-and-sum chain, largest, for tones at 0.03, 0.1, 0.17, 0.23 and 0.3 fs of 2,040, 700, 200, 60 and 20 LSB
+     - 0.54, 0.53, 0.63, 1.93 and 4.29 LSB
+     - 0.54, 0.55, 0.62, 1.26 and 3.32 LSB
+   * - byte against the float delay-and-sum chain, RMS
+     - 0.36 LSB
+     - 0.36 LSB
+   * - payload beats of B-mode against IQ records, N = 4,096, D = 2, 4 and 8
+     - 256, 128 and 64 against 1,152, 576 and 288
+     - the same
+   * - compound record, M = 4, D = 4, N = 4,096
+     - 1,030 bytes, 129 payload beats against 577
+     - the same
+   * - ``latency_bmode``, T0
+     - 26 cycles on every line
+     - 26 cycles on every line
+   * - ``latency_bmode``, firings on their timing counts
+     - 159,350
+     - 151,995
+   * - ``latency_bmode``, first record beat after the first payload word at the line packer (8,000 B-mode and 5,500 other lines)
+     - 4 cycles, no variation
+     - 4 cycles, no variation
+   * - ``latency_bmode``, line-done probes
+     - every probe on its count
+     - every probe on its count
+   * - B-mode lines at 32 kHz, 60% ready
+     - 16 of 16 fired, none refused or dropped
+     - 8 of 16 refused (a known issue)
+   * - cycles in flight of a B-mode line
+     - 1,158 (55.3 kHz)
+     - 2,256
+
+At 49.2 kHz in the large build ``make line-rate`` kept 32 of 32 B-mode lines,
+while 10 of 32 IQ lines of the same set were dropped. Because every record now
+passes the detector, the output latencies of ``make latency`` grew by
+16 cycles: the first record beat follows C\ :sub:`T0` + floor(``rx_origin`` / SPC)
+of the last firing by 119 cycles (uncoded) and 199 cycles (coded) in the large
+build and by 190 and 334 cycles in the small build. ``make accuracy`` and
+``make delay-accuracy`` were run again on this revision, and both passed with
+their figures unchanged.
 
 Each row of the mutant table is a one-line fault that ``dv/mutants/run.py``
 plants in a copy of the RTL, and the unit test named in the row must fail on
@@ -498,7 +614,7 @@ listed in ``dv/mutants/known.txt`` and in the known issues. It is reported as
 known and does not fail ``make mutants``, but its proof still runs.
 
 The rows are listed below by the revision that drew them, with the result of
-``make mutants`` on release 1.5. Every row runs in the large build.
+``make mutants`` on release 1.6. Every row runs in the large build.
 
 .. list-table:: Mutant rows
    :header-rows: 1
@@ -538,6 +654,30 @@ The rows are listed below by the revision that drew them, with the result of
      - 14
      - 0
      - 1 (row 83)
+   * - release 1.6, B-mode lines (rows 97 to 112)
+     - 16
+     - 15
+     - 0
+     - 1 (row 101)
+
+The table holds 104 rows, of which 98 are killed, 2 are waived (rows 11 and
+27) and 4 are known survivors (rows 62, 64, 83 and 101).
+
+For release 1.6 16 rows were drawn with the seed text ``alaotra-1.6`` on the
+lines changed since release 1.5, eight in control logic and eight in data.
+Thirteen fall in the B-mode detector, two in the packer and one in the scan
+walk. Fourteen were killed at once. Row 99 turns the bound of the phase-byte
+loop from < into <=, which fills a byte lane above the count. It survived
+until ``tb_bmode`` checked that the byte lanes above the count stay 0, as the
+Alaotra-BF Microarchitecture now states (section 5.15), and that check kills
+it. The rows drawn before follow their text to its new lines in the packer,
+the register file and the scan walk.
+
+Row 101 turns the bound ``entries_q >= 2`` of the scan walk's end-entry read
+into ``entries_q > 2``. The two differ only at a count of 2, where both
+address entry 0, so the read is unchanged. ``dv/mutants/eqy/101.eqy`` proves
+the row equivalent and fails on a change that is not, and the row is listed
+as a known survivor because both waivers stay on rows 11 and 27.
 
 For release 1.5 15 rows were drawn on the lines changed since release 1.4.
 Eight of them were drawn in the Doppler processor with the seed text
@@ -913,6 +1053,54 @@ The cover properties are listed below with the tests that hit them.
      - ``alb_scan_seq``
      - an STA line of one firing, the last firing of a line of every ring, or a later firing on the outermost ring is sent
      - ``tb_scan``, ``sta_sparse_masks``, ``sta_point_targets``, ``sta_random``
+   * - ``cov_decim_2``, ``cov_decim_4``, ``cov_decim_8``
+     - ``alb_bmode``
+     - lane 0 takes a pair at D = 2, 4 or 8
+     - ``tb_bmode``, ``bmode_decim`` (all three), ``bmode_random``
+   * - ``cov_second_lane``
+     - ``alb_bmode``
+     - the last lane takes a pair (lane 1 of the large build, at D = 2)
+     - ``tb_bmode``, ``bmode_decim``, ``bmode_gain``, ``bmode_stall_drop`` and the other B-mode tests at D = 2
+   * - ``cov_phase_bytes``, ``cov_phase_single``
+     - ``alb_bmode``
+     - the detector sends the bytes of phase words, or those of one phase word alone
+     - ``tb_bmode``, ``bmode_compound`` (both), ``bmode_alternate``, ``bmode_random``
+   * - ``cov_power_zero``, ``cov_power_max``
+     - ``alb_bmode_lane``
+     - a pair with p = 0, or with its leading one at bit 35, enters the lane
+     - ``tb_bmode`` (both), ``bmode_silent`` (p = 0)
+   * - ``cov_depth_zero``, ``cov_segment_last``
+     - ``alb_bmode_lane``
+     - the pair at depth 0, or a pair of gain segment 31, reaches the gain stage
+     - ``tb_bmode`` and every B-mode test (depth 0), ``bmode_decim``, ``bmode_gain``, ``bmode_slope`` and ``bmode_stall_drop`` (segment 31)
+   * - ``cov_slope_zero``, ``cov_slope_max``
+     - ``alb_bmode_lane``
+     - a pair reaches the byte stage with A = 0 or A = 4,095
+     - ``tb_bmode``, ``bmode_slope`` (both), ``bmode_silent`` and ``bmode_clamp`` (4,095)
+   * - ``cov_clamp_low``, ``cov_clamp_high``
+     - ``alb_bmode_lane``
+     - a pair with p > 0 is clamped at 0 or at 255
+     - ``tb_bmode``, ``bmode_clamp``
+   * - ``cov_bmode_record``, ``cov_bmode_drop``
+     - ``alb_line_packer``
+     - the record of a B-mode line that is not a compound line is admitted, or a B-mode line is dropped
+     - ``tb_packer``, ``bmode_stall_drop`` (both), every B-mode test (records)
+   * - ``cov_bmode_padded_beat``, ``cov_bmode_whole_beats``
+     - ``alb_line_packer``
+     - the record of a B-mode line is admitted whose bytes end inside a payload beat, or at the end of one
+     - ``tb_packer``, ``bmode_compound`` (inside a beat), ``bmode_decim`` and ``bmode_stall_drop`` (at the end)
+   * - ``cov_bmode_full_pairs``
+     - ``alb_line_packer``
+     - SPC / 2 bytes of a B-mode line that is not a compound line arrive in one cycle (two in the large build)
+     - ``tb_packer``, ``bmode_decim`` and the other B-mode tests at D = 2
+   * - ``cov_bmode_compound_record``, ``cov_bmode_compound_odd_end``
+     - ``alb_line_packer``
+     - the record of a compound B-mode line is admitted, or the last phase word of such a line arrives alone (M even)
+     - ``tb_packer``, ``bmode_compound`` (both), ``bmode_alternate``, ``bmode_random``
+   * - ``cov_bmode_sta_record``
+     - ``alb_line_packer``
+     - the record of an STA B-mode line is admitted
+     - ``tb_packer``, ``bmode_sta``, ``bmode_alternate``, ``bmode_random``
 
 The covergroup ``cg_record`` is sampled on every record and ``cg_line`` on
 every line record except those of Doppler lines, whose word count gives no
@@ -925,7 +1113,20 @@ or drop, with the transmit mask, the mode and the flags read from the record
 and h from the model's active set. Its bins of mask size and ring are array
 bins up to the build's ring count, so the small build has no bins for rings 5
 to 7 or for more than five rings. Bin ``size[i]`` counts masks of i + 1 rings,
-``ring[i]`` ring i and ``h[i]`` the shift i. Their bins are listed below with the tests that hit them.
+``ring[i]`` ring i and ``h[i]`` the shift i.
+
+The scoreboard samples ``cg_bmode_line`` on every B-mode record, line or drop,
+with D, the kind (plain, compound or STA), the zones and their coded and
+inverted flags from the model's active set. Its lane bin counts two lanes for
+a line that is not a compound line at D = 2 in the large build, and one lane
+otherwise, so the small build has no bin for two lanes. ``cg_bmode_bytes`` and
+``cg_bmode_gain`` are sampled on every B-mode line record. A and F come from
+the active set, and the clamps, the zero powers and the gain segments come
+from the model's last record, because a byte shows none of them. A gain
+segment j is counted where a pair gives g\ :sub:`j+1` a non-zero weight, so
+segment 31 is the use of g\ :sub:`32`. ``cg_line`` skips B-mode records, as
+it skips compound records. The covergroup bins are listed below with the tests
+that hit them.
 
 .. list-table:: Covergroup bins
    :header-rows: 1
@@ -1050,3 +1251,36 @@ to 7 or for more than five rings. Bin ``size[i]`` counts masks of i + 1 rings,
    * - ``cg_sta_line.cp_drop``
      - an STA line dropped whole
      - ``sta_stall_drop``
+   * - ``cg_bmode_line.cp_decim``
+     - D = 2, 4 and 8
+     - ``bmode_decim`` (all), ``bmode_gain``, ``bmode_silent`` and ``bmode_sta`` (2 and 8), ``bmode_clamp`` (2 and 4), ``bmode_slope`` (4), ``bmode_random``
+   * - ``cg_bmode_line.cp_lanes``
+     - one lane, and two lanes in the large build
+     - ``bmode_decim`` and ``bmode_gain`` (both), ``bmode_stall_drop`` (two), ``bmode_compound`` (one)
+   * - ``cg_bmode_line.cp_kind``
+     - plain, compound and STA lines
+     - ``bmode_alternate`` (all), ``bmode_random`` (all), ``bmode_compound`` (compound), ``bmode_sta`` (STA), most B-mode tests (plain)
+   * - ``cg_bmode_line.cp_zones``
+     - one zone, and two to four zones
+     - ``bmode_gain`` and ``bmode_slope`` (one), ``bmode_zones``, ``bmode_alternate`` and ``bmode_reset`` (several), ``bmode_random``
+   * - ``cg_bmode_line.cp_coded``, ``cp_inverted``
+     - a line with a coded or paired zone, and one with an inverted zone
+     - ``bmode_zones``, ``bmode_random``
+   * - ``cg_bmode_line.cp_drop``
+     - a B-mode line dropped whole
+     - ``bmode_stall_drop``
+   * - ``cg_bmode_bytes.cp_slope``
+     - A = 0, 1 to 4,094 and 4,095
+     - ``bmode_slope`` (all), ``bmode_silent`` and ``bmode_clamp`` (4,095), most B-mode tests (1 to 4,094)
+   * - ``cg_bmode_bytes.cp_floor``
+     - F = 0, 1 to 65,534 and 65,535
+     - ``bmode_slope`` (all), ``bmode_silent`` (0), most B-mode tests (1 to 65,534)
+   * - ``cg_bmode_bytes.cp_clamp_low``, ``cp_clamp_high``
+     - a line with a pair of p > 0 clamped at 0, and one clamped at 255
+     - ``bmode_clamp``
+   * - ``cg_bmode_bytes.cp_zero_power``
+     - a line with a pair of p = 0
+     - ``bmode_silent``
+   * - ``cg_bmode_gain.cp_segment``
+     - gain segments 0 to 31, segment 31 the use of g\ :sub:`32`
+     - ``bmode_gain``, ``bmode_decim``, ``bmode_slope`` and ``bmode_stall_drop`` (all, on lines of 4,096 samples), every B-mode test (the segments of its lines)
