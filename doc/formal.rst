@@ -15,9 +15,11 @@ assertion of one expression for the proof (under ``FORMAL``), and as a
 concurrent assertion (``ALB_ASSERT``) for simulation, where a bind file
 attaches it to the unit inside its own testbench.
 
-The proofs are listed below with the results of ``make formal`` on the final
-RTL of release 1.5, with the compound properties in the packer and scan
-proofs. An unbounded result holds for every reachable state. A bounded result
+The proofs are listed below with their results. The fifo and packer rows are
+those of ``make formal`` on release 1.6, whose packer proof includes B-mode
+records. The scan and commit rows give the times of release 1.5, and on
+release 1.6 their tasks, with the new scan property of section 4, passed
+again. An unbounded result holds for every reachable state. A bounded result
 holds for the stated number of cycles after reset. The depth of a k-induction
 task is the length of its induction step, and PDR needs none.
 
@@ -26,11 +28,11 @@ task is the length of its induction step, and PDR needs none.
    ======== ================= ====== ============================= =========== ====== ============== =======
    Proof    Unit              Build  Size                          Engine      Depth  Result         Time
    ======== ================= ====== ============================= =========== ====== ============== =======
-   fifo     alb_out_fifo      (1)    1,024 words, 2,048 beats      k-induction 10     unbounded      43 s
-   packer   alb_line_packer   LARGE  N from 64 to 4,096            k-induction 8      unbounded      1 s
-   packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction 8      unbounded      1 s
-   packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14     14 cycles      23 s
-   packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18     18 cycles      42 s
+   fifo     alb_out_fifo      (1)    1,024 words, 2,048 beats      k-induction 10     unbounded      5 s
+   packer   alb_line_packer   LARGE  N from 64 to 4,096            k-induction 8      unbounded      < 1 s
+   packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction 8      unbounded      < 1 s
+   packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14     14 cycles      20 s
+   packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18     18 cycles      41 s
    scan     alb_scan_seq      LARGE  all but the member properties PDR         none   unbounded      129 s
    scan     alb_scan_seq      SMALL  all but the member properties PDR         none   unbounded      125 s
    scan     alb_scan_seq      LARGE  member properties             k-induction 4      unbounded      2 s
@@ -48,7 +50,8 @@ are explained in section 4.
 The unbounded packer rows prove ``done_in_line`` and ``done_latency`` with the
 induction lemmas, and the bounded rows cover every packer property of section
 3. Every proof also has a cover task, listed below with the depth it searches.
-Every cover property of the harnesses is reached.
+Every cover property of the harnesses is reached. On release 1.6 the fifo
+cover task took under 1 s and the packer cover tasks 2 to 3 s.
 
 .. table:: Cover tasks
 
@@ -108,7 +111,11 @@ at most 512 cells and a whole number of gates, as the commit check demands. A
 compound line is an IQ line with D of 4 or 8, 2 to 16 looks and neither the
 Doppler nor the STA flag, and its 2C + M - 1 words come two a cycle, the last
 one alone when M is even, as the Doppler processor sends them. A
-line-first strobe is given only while ``credit_o`` is high, as the sequencer
+B-mode line is an IQ line without the Doppler flag, as the commit check
+demands, and its payload is counted in bytes: C bytes from 1 to SPC / 2 a
+cycle, or on a compound line one byte a cell and then the two bytes of each
+phase word, four a cycle with the last two alone when M is even. The bytes are
+free data. A line-first strobe is given only while ``credit_o`` is high, as the sequencer
 does. ``pri_late_i`` is free, except that it is low at the last word of a line
 with neither the Doppler nor the compound flag and holds still from the last
 word to ``line_done_o``.
@@ -129,17 +136,21 @@ Strobes of other lines carry no STA flag. The properties are listed below.
    done_latency             unbounded    ``line_done_o`` exactly 4 cycles after the last word, and never
                                          otherwise, so every line gets exactly one, in order
    record_frame             bounded      the last-beat flag is set on the last beat of a record only, which
-                                         is beat 2 of a drop record and beat 3 + ceil(18 W / 64) of a line
-                                         record with W payload words
+                                         is beat 2 of a drop record, beat 3 + ceil(18 W / 64) of a line
+                                         record with W payload words and beat 3 + ceil(B / 8) of a B-mode
+                                         line record with B bytes
    record_header            bounded      header type is line or drop, the mode bits 5:4 match the line,
                                          and the word count is W or 0, with W = 2C + M - 1 on a
-                                         compound line
+                                         compound line, and B = C or C + 2 (M - 1) bytes on a B-mode
+                                         line
    record_sta               bounded      header beat 0 bit 6 is the STA flag of the line, and header beat
                                          1 bits 31:24 hold the transmit mask on an STA line and the sign
                                          of the position on a line that is neither STA nor compound
    record_compound          bounded      header beat 0 bit 7 is the compound flag of the line, and header
                                          beat 1 bits 31:24 hold M on a compound line, in line and drop
                                          records
+   record_bmode             bounded      header beat 0 bit 13 is the B-mode flag of the line, in line and
+                                         drop records
    record_trailer           bounded      the trailer of a line record carries the coded, paired and
                                          inverted masks of the line's metadata in bits 27:16, bits 31:28
                                          are zero, and bit 10 is ``pri_late_i`` at the last word
@@ -179,11 +190,20 @@ build therefore reaches the header beats, the word count and M of a compound
 record but not its end, while the depth of 18 cycles of the small build
 reaches the end of both.
 
+B-mode lines fall under the same properties. ``record_bmode`` checks bit 13,
+``record_header`` the byte count and ``record_frame`` the beat count, and
+``one_record`` and ``record_at_done`` give one record per B-mode line. Three
+covers show the record of a plain B-mode line (``bmode_line_c``), of a
+compound B-mode line of two looks (``bmode_compound_c``) and of an STA B-mode
+line (``bmode_sta_c``). They are reached between steps 10 and 15, and the
+deepest cover is still ``sta_line_c``.
+
 The bounded depth reaches no drop record, because a drop needs a full FIFO.
 The STA fields of drop records are therefore checked by ``record_sta_a`` in
 the packer testbench, which drops STA lines behind a stopped stream, and the
 compound fields by ``record_compound_a``, which sees a compound line dropped
-the same way.
+the same way. Bit 13 of a B-mode drop record is checked by ``record_bmode_a``
+in the same testbench, which drops B-mode lines behind a stopped stream.
 
 4. Scan sequencer
 =================
@@ -259,6 +279,8 @@ could start by the dead-time rule.
                             and the transmit mask of the build's rings, 0 without the flag
    compound_meta            at the line-first strobe the metadata carries the line's compound
                             flag and, on a compound line, M
+   reload_count_current     every end-entry read of the scan walk that is kept was addressed
+                            from the scan count in use
    ======================== ==================================================================
 
 The active set has no fired zone with both CODED and INVERT, a Doppler line
@@ -280,6 +302,13 @@ first strobe of look 2, the last look, of a compound line of three looks
 order of the shots and rings, not that a shot B or the next ring eventually
 comes. It holds for every PRI up to 2\ :sup:`20` - 1, and
 the cycle count of a line saturates at 2\ :sup:`24` - 1, above every due time.
+
+The end-entry reads are addressed from the scan count of the cycle before,
+which differs from the count in use only in the cycle that applies a new
+count, and a read of that cycle is dropped because the table changed. The
+harness states ``reload_count_current`` on the walk's own signals with that
+exemption. With the exemption removed the property fails in step 3, so it is
+not vacuous.
 
 The member properties relate counts of up to 24 bits, which PDR did not
 close. They are proved by k-induction at depth 4 in the tasks
@@ -328,8 +357,9 @@ design and more, so a pass carries over to the design.
                             the wrappers in the fifo, packer and commit proofs. Each stores the
                             word of one free address and reads free data at every other
                             address. The fifo harness points it at the tracked beat.
-   payload cut              the packer proof replaces the packed payload beats with free data.
-                            Beat counts and header beats are kept.
+   payload cut              the packer proof replaces the packed payload beats with free data,
+                            the bytes of B-mode lines included. Beat counts and header beats
+                            are kept.
    encoder cut              the scan proof replaces the encoder step, count and direction
                             outputs with free values.
    ======================== ====================================================================
@@ -373,7 +403,11 @@ for both proofs in both builds. On the merged RTL of release 1.5
 and every task passed, as did ``make formal-sim`` for every proof in both
 builds. The packer proof was run again on its own
 (``make formal FORMAL_PROOFS=packer``) after its ``done`` tasks were made to
-keep their assertions, and its times above are from that run.
+keep their assertions.
+
+On release 1.6 ``make formal`` ran the fifo and packer proofs, whose times
+are those of section 1, and ``make formal FORMAL_PROOFS="scan commit"`` ran
+the 8 tasks of the scan and commit proofs. Every task passed.
 
 The packer ``done`` tasks and the scan ``prove`` tasks remove some assertions
 before the proof. Each of them then counts the assertions it keeps by name
@@ -386,7 +420,8 @@ the STA properties and the packer's done properties can fail. The scan faults
 were run as a bounded check of 24 cycles on the assertions of the ``prove``
 tasks, and the packer faults in the packer tasks named in the table below. In
 the simulator the first scan fault also fails ``sta_order_a`` and the header
-fault fails ``record_sta_a`` in ``make formal-sim``.
+fault fails ``record_sta_a`` in ``make formal-sim``. A header whose bit 13
+is wrong fails ``record_bmode_a`` in ``make formal-sim``.
 
 .. table:: Planted faults
 
