@@ -112,9 +112,10 @@ compound line is an IQ line with D of 4 or 8, 2 to 16 looks and neither the
 Doppler nor the STA flag, and its 2C + M - 1 words come two a cycle, the last
 one alone when M is even, as the Doppler processor sends them. A B-mode line
 is an IQ line without the Doppler flag, as the commit check demands, and its
-payload is counted in bytes: C bytes from 1 to SPC / 2 a cycle, or on a
-compound line one byte a cell and then the two bytes of each phase word, four
-a cycle with the last two alone when M is even. The bytes are free data. A
+payload is counted in bytes. A plain B-mode line sends its C bytes 1 to
+SPC / 2 a cycle, and a compound B-mode line sends one byte a cell and then the
+two bytes of each phase word, four a cycle with the last two alone when M is
+even. The bytes are free data. A
 line-first strobe is given only while ``credit_o`` is high, as the sequencer
 does. ``pri_late_i`` is free, except that it is low at the last word of a line
 with neither the Doppler nor the compound flag and holds still from the last

@@ -592,9 +592,10 @@ integer rule applied to the pairs of the IQ line, and the bound
 At 49.2 kHz in the large build ``make line-rate`` kept 32 of 32 B-mode lines,
 while 10 of 32 IQ lines of the same set were dropped. Because every record now
 passes the detector, the output latencies of ``make latency`` grew by
-16 cycles: the first record beat follows C\ :sub:`T0` + floor(``rx_origin`` / SPC)
-of the last firing by 119 cycles (uncoded) and 199 cycles (coded) in the large
-build and by 190 and 334 cycles in the small build. ``make accuracy`` and
+16 cycles. The first record beat now follows C\ :sub:`T0` +
+floor(``rx_origin`` / SPC) of the last firing by 119 cycles (uncoded) and
+199 cycles (coded) in the large build, and by 190 and 334 cycles in the small
+build. ``make accuracy`` and
 ``make delay-accuracy`` were run again on this revision, and both passed with
 their figures unchanged.
 
