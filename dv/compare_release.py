@@ -95,9 +95,11 @@ bind tb_top alb_capture #(
 """
 
 # Names of the current packages that an older release lacks (the STA names
-# before 1.4, the compound names before 1.5). Each one the release's package
-# does not declare is given to the testbench copy from a package of its own,
-# so the release's own packages are left as they were.
+# before 1.4, the compound names before 1.5, the B-mode names before 1.6).
+# Each one the release's package does not declare is given to the testbench
+# copy from a package of its own, so the release's own packages are left as
+# they were. The struct fields added with them are not listed, because the
+# testbench reads no package struct.
 COMPAT_NAMES = {
     "alb_reg_pkg": [
         "logic [15:0] REG_LINE_STA        = 16'h0138",
@@ -112,6 +114,12 @@ COMPAT_NAMES = {
         "int          COMPOUND_W1         = 16",
         "int          COMPOUND_SHIFT      = 28",
         "int          COMPOUND_ROTATE_OFF = 31",
+        "logic [15:0] REG_BMODE           = 16'h0160",
+        "logic [15:0] TBL_GAIN            = 16'h0600",
+        "int          CAUSE_BMODE         = 11",
+        "int          BMODE_BIT           = 20",
+        "int          BMODE_SLOPE         = 0",
+        "int          BMODE_FLOOR         = 16",
     ],
     "alb_pkg": [
         "int          STA_SHIFT_W         = 2",
@@ -127,12 +135,25 @@ COMPAT_NAMES = {
         "int          ROT_FRAC            = 2",
         "int          COMPOUND_SUM_W      = 25",
         "int          COMPOUND_LATENCY    = 64",
+        "int          BMODE_SLOPE_W       = 12",
+        "int          BMODE_FLOOR_W       = 16",
+        "int          GAIN_W              = 16",
+        "int          GAIN_POINTS         = 33",
+        "int          GAIN_SEG_SHIFT      = 7",
+        "int          POWER_W             = 36",
+        "int          LOG_W               = 16",
+        "int          LOG_SEGMENTS        = 32",
+        "int          LOG_FRAC_W          = 10",
+        "int          BYTE_W              = 8",
+        "int          BMODE_BYTES         = 4",
+        "int          BMODE_LATENCY       = 16",
     ],
 }
 
 KINDS = {"S": "stream beat", "P": "pulser word", "R": "APB read", "W": "APB write", "I": "irq edge"}
 BUILD_ADDRESS = "0004"
 VERSION_MASK = 0x00FF0000
+LISTED = 8
 
 # =============================================================================
 # Trees
@@ -172,11 +193,15 @@ def make_tree(target, rtl_revision):
         (testbench / "alb_compat_pkg.sv").write_text(f"package alb_compat_pkg;\n{body}endpackage\n")
         files = files.replace("${ALB_ROOT}/dv/tb/alb_tb_pkg.sv",
                               "${ALB_ROOT}/dv/tb/alb_compat_pkg.sv\n${ALB_ROOT}/dv/tb/alb_tb_pkg.sv")
+
+        # A wildcard import is not passed on to the importers of a package, so
+        # every testbench module that imports the testbench package also
+        # imports the names itself.
         qualified = re.compile(rf"\balb_(?:reg_)?pkg::({'|'.join(missing)})\b")
-        for path, anchor in (("alb_tb_pkg.sv", "  import alb_pkg::*;\n"),
-                             ("tb_top.sv", "  import alb_tb_pkg::*;\n")):
-            source = testbench / path
+        for source in sorted([*testbench.glob("*.sv"), *testbench.glob("*.svh")]):
             text = qualified.sub(r"alb_compat_pkg::\1", source.read_text())
+            package = "alb_pkg" if source.name == "alb_tb_pkg.sv" else "alb_tb_pkg"
+            anchor = f"  import {package}::*;\n"
             source.write_text(text.replace(anchor, anchor + "  import alb_compat_pkg::*;\n", 1))
     (testbench / "files.f").write_text(files)
 
@@ -206,8 +231,11 @@ def load(path):
     return streams
 
 
-# Only the version field of the BUILD register may differ
-def same(kind, old, new):
+# Only the version field of the BUILD register may differ, and each stream
+# beat of the newer RTL must come exactly offset cycles after the older one
+def same(kind, old, new, offset):
+    if kind == "S":
+        return old[2:] == new[2:] and int(new[0]) == int(old[0]) + offset
     if old == new:
         return True
     if kind != "R" or old[2] != BUILD_ADDRESS or old[:3] != new[:3] or old[4:] != new[4:]:
@@ -215,11 +243,80 @@ def same(kind, old, new):
     return (int(old[3], 16) & ~VERSION_MASK) == (int(new[3], 16) & ~VERSION_MASK)
 
 
-def compare(old_root, new_root):
+def describe(kind, old, new, offset):
+    if old is None or new is None:
+        return "missing"
+    if kind == "S" and old[2:] != new[2:]:
+        return "data"
+    if kind == "S":
+        return f"at {int(new[0]) - int(old[0]):+d}, expected {offset:+d}"
+    if old[0] == new[0]:
+        return "value"
+    return "cycle" if old[1:] == new[1:] else "cycle and value"
+
+
+def differences(old, new, offset):
+    report = []
+    for kind, name in KINDS.items():
+        first, second = old[kind], new[kind]
+        listed = 0
+        for i in range(max(len(first), len(second))):
+            before = first[i] if i < len(first) else None
+            after = second[i] if i < len(second) else None
+            if before is not None and after is not None and same(kind, before, after, offset):
+                continue
+            reason = describe(kind, before, after, offset)
+            if listed < LISTED:
+                text = [" ".join(entry) if entry else "none" for entry in (before, after)]
+                report.append(f"  {name} {i} ({reason}): old [{text[0]}] new [{text[1]}]")
+            listed += 1
+        if listed > LISTED:
+            report.append(f"  {name}: {listed - LISTED} more")
+    return report
+
+
+def records(beats):
+    found = [[]]
+    for beat in beats:
+        found[-1].append(beat)
+        if beat[3] == "1":
+            found.append([])
+    return [record for record in found if record]
+
+
+# A record whose header timestamp moved belongs to a line fired in another
+# cycle, because the testbench waits for line done before it goes on, and its
+# samples then come from other pin values. Only a record fired in the same
+# cycle must carry the same data.
+def classify(old, new):
+    kept, moved, changed = 0, [], []
+    pairs = list(zip(records(old["S"]), records(new["S"])))
+    for number, (first, second) in enumerate(pairs):
+        if len(first) > 1 and len(second) > 1 and first[1][2][:8] != second[1][2][:8]:
+            moved.append(number)
+        elif [beat[2:] for beat in first] != [beat[2:] for beat in second]:
+            changed.append(number)
+        else:
+            kept += 1
+    text = f"  records: {kept} kept"
+    if moved:
+        pair = pairs[moved[0]]
+        text += (f", {len(moved)} fired in another cycle from record {moved[0]}"
+                 f" (timestamp 0x{pair[0][1][2][:8]}, 0x{pair[1][1][2][:8]})")
+    if changed:
+        text += f", {len(changed)} changed with the same timestamp (records {changed[:8]})"
+    counts = [len(records(old["S"])), len(records(new["S"]))]
+    if counts[0] != counts[1]:
+        text += f", {counts[0]} and {counts[1]} records"
+    return text, len(changed)
+
+
+def compare(old_root, new_root, offset):
     old_runs = {path.relative_to(old_root).parent for path in old_root.rglob("*/top/*/run.log")}
     new_runs = {path.relative_to(new_root).parent for path in new_root.rglob("*/top/*/run.log")}
     passed = 0
     failed = 0
+    changed = 0
     for run in sorted(old_runs ^ new_runs):
         print(f"MISSING {run}")
         failed += 1
@@ -236,22 +333,19 @@ def compare(old_root, new_root):
             continue
         results = [path.read_text().split()[0] for path in results]
         old, new = load(captures[0]), load(captures[1])
-        report = []
-        for kind, name in KINDS.items():
-            first, second = old[kind], new[kind]
-            for i in range(max(len(first), len(second))):
-                if i >= len(first) or i >= len(second) or not same(kind, first[i], second[i]):
-                    before = " ".join(first[i]) if i < len(first) else "none"
-                    after = " ".join(second[i]) if i < len(second) else "none"
-                    report.append(f"  {name} {i}: old [{before}] new [{after}]")
-                    break
+        report = differences(old, new, offset)
+        summary, data_changes = classify(old, new)
         counts = " ".join(f"{kind}={len(new[kind])}" for kind in KINDS)
-        print(f"{'DIFF' if report else 'SAME'} {run} {counts} tests {'/'.join(results)}")
+        verdict = "DATA" if data_changes else "DIFF" if report else "SAME"
+        print(f"{verdict} {run} {counts} tests {'/'.join(results)}")
+        if report:
+            print(summary)
         for line in report:
             print(line)
         failed += bool(report)
         passed += not report
-    print(f"{passed} passed, {failed} failed")
+        changed += bool(data_changes)
+    print(f"{passed} passed, {failed} failed, {changed} with stream data changed")
     return failed == 0 and passed > 0
 
 # =============================================================================
@@ -269,6 +363,8 @@ def main():
     parser.add_argument("--seeds", default="")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--compare-only", action="store_true")
+    parser.add_argument("--stream-offset", type=int, default=0,
+                        help="cycles by which every stream beat of the newer RTL is later")
     args = parser.parse_args()
 
     if not args.tests:
@@ -288,7 +384,8 @@ def main():
                                   args.seeds, jobs))
         for run in runs:
             run.wait()
-    sys.exit(0 if compare(build / "runs" / "old" / "test", build / "runs" / "new" / "test") else 1)
+    sys.exit(0 if compare(build / "runs" / "old" / "test", build / "runs" / "new" / "test",
+                         args.stream_offset) else 1)
 
 
 main()
