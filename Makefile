@@ -294,12 +294,16 @@ delay-accuracy:
 
 figures: delay-accuracy accuracy latency line-rate sidelobes harmonic doppler sta compound bmode
 
-# Outputs of the older release against this one, same tests and seeds
-OLD_RELEASE ?= 19f883b
+# Outputs of the older release against this one, same tests and seeds. Every
+# record of release 1.6 passes the 16 stages of the B-mode detector, so each
+# stream beat is 16 cycles later than in release 1.5.
+OLD_RELEASE   ?= 2373ab8
+STREAM_OFFSET ?= 16
 
 release-compare:
 	python3 $(ALB_ROOT)/dv/compare_release.py --old $(OLD_RELEASE) \
-	  --build-dir $(BUILD_DIR)/release-compare --builds "$(BUILDS)" --jobs $(JOBS)
+	  --build-dir $(BUILD_DIR)/release-compare --builds "$(BUILDS)" --jobs $(JOBS) \
+	  --stream-offset $(STREAM_OFFSET)
 
 # =============================================================================
 # Mutants
