@@ -92,66 +92,79 @@ took 521 s and ``make mutants`` 207 s.
 
 A new line mode must leave the older modes as they were. ``make
 release-compare`` runs every short top-level test of an older release
-(``OLD_RELEASE``, by default the last revision of release 1.4) in the
+(``OLD_RELEASE``, by default the last revision of release 1.5) in the
 simulator, in both builds and with the same seeds, once on that release's RTL
 and once on this one, with the testbench of this revision. The testbench names
-registers, fields and widths that the older packages lack (the compound names
-against release 1.4), so the script declares each missing one in a package of
+registers, fields and widths that the older packages lack (the B-mode names
+against release 1.5), so the script declares each missing one in a package of
 the testbench copy and leaves the older RTL as it was. A capture module bound
 into the testbench of both copies records every accepted stream beat, every
-non-idle pulser word and every APB transfer with its cycle, and the script
-compares the two records in order. Only the version field of the BUILD
-register may differ. The comparison was checked by planting a one-cycle pulser
-delay and a flipped stream bit in a copy, which it reported.
+non-idle pulser word, every APB transfer and every interrupt edge with its
+cycle, and the script compares the two records in order. Every record of
+release 1.6 passes the 16 stages of the B-mode detector, so the stream beats
+must carry the same data, last flag and reset bit, each one ``STREAM_OFFSET``
+cycles (16) after the older one. Pulser words, transfers and interrupt edges
+are compared cycle for cycle, and only the version field of the BUILD register
+may differ.
 
-The script was run on the RTL of this revision for the 100 short tests of
-release 1.4 at seed 1. Of the 200 test and build pairs, 196 were the same beat
-for beat and cycle for cycle. The 11 random tests of release 1.4 on seeds 11,
-23 and 37 (66 pairs) and, with ``LONG=1``, ``latency_long`` in both builds
-were all the same. The four differing pairs are listed in the table below with
-the cycle of every differing read.
+Most tests wait for line done, or poll ``STATUS`` until no line is in flight,
+before they go on. Each later commit, crossing and firing of the newer run
+therefore comes up to 16 cycles later for every line done before it, and a
+line fired later samples other pin values. The script pairs the records of the
+two runs in order to tell these apart. A record whose header timestamp moved
+belongs to a line fired in another cycle and is only counted. The timestamp
+restarts at a reset, so a record after the first moved APB write is counted
+the same way. Every other record must carry the same beats. The comparison was
+checked on a copy of the ``corner_crossfade_end`` capture of the large build,
+in which a stream beat moved by one cycle and a flipped payload bit were both
+reported, the bit as a changed record, and with an offset of 0 every beat of
+the unchanged copy was reported.
 
-.. list-table:: Differences from release 1.4
+The script was run on the RTL of this revision for the 118 short tests of
+release 1.5 at seed 1. Of the 236 test and build pairs, 7 were the same: the
+pairs without stream beats of ``regs``, ``encoder_errors`` and ``tp_ramp`` in
+both builds and ``apb_waits`` in the large build. No record fired in the same
+cycle differed in a beat, so no older mode changed its samples. The records
+of moved lines are checked only by the reference model of each test, which
+every run on release 1.6 passed. The 229 differing pairs are grouped in the
+table below.
+
+.. list-table:: Differences from release 1.5
    :header-rows: 1
 
-   * - Test
-     - Build
-     - Cycles
-     - Release 1.4
-     - Release 1.5
-   * - ``sta_reset_encoder``
-     - large
-     - 4457, 4494, 16321, 16358
-     - ``ENC_POSITION`` 1, 2, 3, 4
-     - ``ENC_POSITION`` 0, 1, 2, 3
-   * - ``sta_reset_encoder``
-     - small
-     - 4662, 4699, 15343, 15380
-     - ``ENC_POSITION`` 1, 2, 3, 4
-     - ``ENC_POSITION`` 0, 1, 2, 3
-   * - ``apb_waits``
-     - large
-     - 2695
-     - ``LINE_MODE`` 0x0000_1021
-     - ``LINE_MODE`` 0x0001_1021
-   * - ``apb_waits``
-     - small
-     - 2606
-     - ``LINE_MODE`` 0x0000_1021
-     - ``LINE_MODE`` 0x0001_1021
+   * - Pairs
+     - Tests
+     - Differences
+   * - 156
+     - every test of two or more lines that is not listed below
+     - records from the second or a later line come from lines fired up to 16 cycles later for each earlier line done, with the pulser words, transfers and interrupt edges that follow them. In ``doppler_random`` (large), ``dr6_disable_commit`` and ``sta_random`` (large) a ``STATUS`` or ``ERROR`` read also falls within 16 cycles of a line done.
+   * - 23
+     - ``compound_alternate``, ``compound_reset``, ``doppler_bmode``, ``doppler_reset``, ``dr33_record_masks``, ``reset_invert_shot_b``, ``reset_shot_b``, ``sta_alternate``, ``sta_refused``, ``sta_reset_ports``, ``sta_scan_reversal``, and ``doppler_refused`` (small)
+     - every beat 16 cycles later, and the writes and reads that follow a line done 6 to 16 cycles later
+   * - 14
+     - ``acq_timing``, ``corner_crossfade_end``, ``corner_join_mid_word``, ``corner_word_boundary``, ``dither_commit``, ``dr4_centre_ring``, ``reset_mid_line``
+     - every beat 16 cycles later, and the closing counter reads 6 to 8 cycles later
+   * - 18
+     - ``compound_stall_drop``, ``doppler_stall_drop``, ``fifo_refusal``, ``invert_stall_drop``, ``long_stall_drop``, ``pair_stall_drop``, ``sta_reset_counters``, ``sta_scan_counters``, ``sta_stall_drop``
+     - beats that wait in the output FIFO leave when the sink is ready, 0 to 27 cycles later instead of 16, with the same data
+   * - 5
+     - ``latency_constant``, ``stall_traffic``, and ``line_rate`` (small)
+     - beats as in the stall tests, ``STATUS.IN_FLIGHT`` and ``ERROR.SATURATION`` read within 16 cycles of a line done, and interrupt edges 16 cycles later
+   * - 2
+     - ``sta_scan_commit``
+     - every beat 16 cycles later, and ``STATUS.IN_FLIGHT`` read within 16 cycles of a line done
+   * - 10
+     - ``linedone_doppler``, ``linedone_iq``, ``linedone_pair``, ``linedone_sta``, ``linedone_zoned``
+     - the crossing decided in or after the cycle of line done fires on one release and is refused on the other, so ``ERROR.REFUSED``, ``CNT_FIRED`` and ``CNT_REFUSED`` read differently and one line more or less is recorded
+   * - 1
+     - ``apb_waits`` (small)
+     - ``LINE_MODE`` read back as 0x0010_1030 on release 1.6 and 0x0000_1030 on release 1.5, because bit 20 is unused in release 1.5
 
-The ``sta_reset_encoder`` differences are the encoder fix of release 1.5.
-Release 1.4 counts the step first sampled 15 cycles after the release of reset
-(round 0) and 16 cycles after it (round 1), which release 1.5 adopts, so each
-later read of ``ENC_POSITION`` in that round is one lower. Every other beat,
-pulser word and transfer of the test is the same. The ``apb_waits`` difference
-remains because ``LINE_MODE`` bit 16 is unused in release 1.4 and holds
-``LINE_MODE.COMPOUND`` now. The test writes a random word to ``LINE_MODE`` and
-reads it back to count wait states only, and no commit or line follows. The
-older RTL also fails ``regs`` and ``reset_invert_shot_b`` in both builds and
-``sta_reset_line_done`` in the small build on the version 1.5 that the
-testbench expects in BUILD, and ``sta_reset_encoder`` on the adoption. Apart
-from the version field and the reads above, their records are the same.
+The older RTL fails ``regs`` and ``reset_invert_shot_b`` in both builds on the
+version 1.6 that the testbench expects in BUILD, the five ``linedone`` tests
+and ``compound_refused`` in both builds and ``doppler_refused`` in the large
+build on a crossing that release 1.6 refuses, because line done comes 16
+cycles earlier there. No read of the ``BMODE`` register at 0x0160 differed.
 
 2. Unit testbenches
 ===================

@@ -286,25 +286,33 @@ def records(beats):
 
 # A record whose header timestamp moved belongs to a line fired in another
 # cycle, because the testbench waits for line done before it goes on, and its
-# samples then come from other pin values. Only a record fired in the same
-# cycle must carry the same data.
+# samples then come from other pin values. The timestamp restarts at a reset,
+# so a record after the first moved APB write is only counted as well. Every
+# other record must carry the same data.
 def classify(old, new):
-    kept, moved, changed = 0, [], []
+    kept, moved, later, changed = 0, [], [], []
+    writes = [first for first, second in zip(old["W"], new["W"]) if first != second]
+    writes_moved = int(writes[0][0]) if writes else None
     pairs = list(zip(records(old["S"]), records(new["S"])))
     for number, (first, second) in enumerate(pairs):
         if len(first) > 1 and len(second) > 1 and first[1][2][:8] != second[1][2][:8]:
             moved.append(number)
-        elif [beat[2:] for beat in first] != [beat[2:] for beat in second]:
-            changed.append(number)
-        else:
+        elif [beat[2:] for beat in first] == [beat[2:] for beat in second]:
             kept += 1
+        elif writes_moved is not None and int(first[0][0]) > writes_moved:
+            later.append(number)
+        else:
+            changed.append(number)
     text = f"  records: {kept} kept"
     if moved:
         pair = pairs[moved[0]]
         text += (f", {len(moved)} fired in another cycle from record {moved[0]}"
                  f" (timestamp 0x{pair[0][1][2][:8]}, 0x{pair[1][1][2][:8]})")
+    if later:
+        text += (f", {len(later)} with the same timestamp after the writes moved in cycle"
+                 f" {writes_moved} (records {later[:8]})")
     if changed:
-        text += f", {len(changed)} changed with the same timestamp (records {changed[:8]})"
+        text += f", {len(changed)} changed (records {changed[:8]})"
     counts = [len(records(old["S"])), len(records(new["S"]))]
     if counts[0] != counts[1]:
         text += f", {counts[0]} and {counts[1]} records"
