@@ -160,11 +160,13 @@ table below.
      - ``apb_waits`` (small)
      - ``LINE_MODE`` read back as 0x0010_1030 on release 1.6 and 0x0000_1030 on release 1.5, because bit 20 is unused in release 1.5
 
-The older RTL fails ``regs`` and ``reset_invert_shot_b`` in both builds on the
-version 1.6 that the testbench expects in BUILD, the five ``linedone`` tests
-and ``compound_refused`` in both builds and ``doppler_refused`` in the large
-build on a crossing that release 1.6 refuses, because line done comes 16
-cycles earlier there. No read of the ``BMODE`` register at 0x0160 differed.
+The older RTL fails 22 of the runs, and the testbench expects each failure.
+``regs``, ``reset_invert_shot_b`` in both builds and ``sta_reset_line_done``
+in the small build fail on the version 1.6 in BUILD. The five ``linedone``
+tests, ``compound_refused``, ``sta_scan_commit`` and ``sta_scan_rate`` in both
+builds and ``doppler_refused`` in the large build fail on a crossing, firing or
+``STATUS.IN_FLIGHT`` read near a line done that comes 16 cycles earlier on
+release 1.5. No read of the ``BMODE`` register at 0x0160 differed.
 
 2. Unit testbenches
 ===================
