@@ -160,7 +160,7 @@ table below.
      - ``apb_waits`` (small)
      - ``LINE_MODE`` read back as 0x0010_1030 on release 1.6 and 0x0000_1030 on release 1.5, because bit 20 is unused in release 1.5
 
-The older RTL fails 22 of the runs, and the testbench expects each failure.
+The older RTL fails 22 of the runs, each on a changed version or timing.
 ``regs``, ``reset_invert_shot_b`` in both builds and ``sta_reset_line_done``
 in the small build fail on the version 1.6 in BUILD. The five ``linedone``
 tests, ``compound_refused``, ``sta_scan_commit`` and ``sta_scan_rate`` in both
