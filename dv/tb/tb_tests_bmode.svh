@@ -1219,11 +1219,11 @@ task automatic bmode_kind_set(int kind, bit flag, int samples, int dead_time, in
   bmode_fields(slope, floor_level, flag);
 endtask
 
-// Frames switched by a commit at a frame end: a plain IQ set, the same set
-// with the flag, the plain set again, then RF, STA, Doppler and compound
-// frames around B-mode frames. The echoes never change, so the plain frames
-// must give the same words, the B-mode frames of one set the same bytes, and
-// those bytes follow from the words by the rule.
+// Frames of a short scan table, switched by a commit at a frame end: a plain
+// IQ set, the same set with the flag, the plain set again, then RF, STA,
+// Doppler and compound frames around B-mode frames. The echoes never change,
+// so the plain frames must give the same words, the B-mode frames of one set
+// the same bytes, and those bytes follow from the words by the rule.
 task automatic test_bmode_alternate();
   int kinds[10] = '{BMODE_KIND_IQ, BMODE_KIND_IQ, BMODE_KIND_IQ, BMODE_KIND_RF, BMODE_KIND_STA,
                     BMODE_KIND_DOPPLER, BMODE_KIND_COMPOUND, BMODE_KIND_COMPOUND, BMODE_KIND_STA,
@@ -1245,7 +1245,7 @@ task automatic test_bmode_alternate();
   random_deskew();
   quiet_zone(0, 0, 0, $urandom_range(40), 0);
   quiet_zone(1, 96 + $urandom_range(32), $urandom_range(32), $urandom_range(40), 0);
-  scan_table(8, 4, 32, 0);
+  scan_table(8, 4, 6, 0);
   set_reverse_distance(3);
   bmode_random_gain(gain, 2000);
   bmode_gains(gain);
