@@ -41,6 +41,11 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(ALB_MACROS),$(SRAM_DIR)/lib/$(m)_slo
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(ALB_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(ALB_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 
+# Netlist of the layout check, from the kit's own cell and macro netlists
+CELL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+
+export CDL_FILE = $(CELL_DIR)/cdl/sg13g2_stdcell.cdl $(foreach m,$(ALB_MACROS),$(SRAM_DIR)/cdl/$(m).cdl)
+
 # =============================================================================
 # Floorplan
 # =============================================================================
