@@ -2,14 +2,32 @@
 # pnr.mk : unit layout and equivalence sign-off targets
 # =============================================================================
 
-.PHONY: pnr equiv pnr-runs equiv-runs
+.PHONY: pnr equiv drc-lvs pnr-runs equiv-runs
 
 PNR_DIR    ?= $(BUILD_DIR)/pnr
 PNR_BUILDS ?= large small
 PNR_JOBS   ?= 1
-PNR_UNITS  ?= alb_tx_gen alb_adc_ingest alb_delay_mem alb_fir_bank alb_apod_sum \
-  alb_pulse_comp alb_zone_blend alb_iq_demod alb_doppler alb_line_packer alb_regfile \
-  alb_scan_seq alb_focus_law
+
+# Unit instances of alb_top, each laid out on its own
+PNR_UNITS ?= \
+  alb_tx_gen \
+  alb_adc_ingest \
+  alb_delay_mem \
+  alb_fir_bank \
+  alb_apod_sum \
+  alb_pulse_comp \
+  alb_zone_blend \
+  alb_iq_demod \
+  alb_doppler \
+  alb_line_packer \
+  alb_regfile \
+  alb_scan_seq \
+  alb_focus_law
+
+# Runs of the kit's DRC and LVS, one unit without macros and one with
+DRC_LVS_RUNS ?= small/alb_tx_gen small/alb_delay_mem
+DRC_JOBS     ?= 1
+DRC_EXTRA    ?= 1
 
 # =============================================================================
 # Run sizes
@@ -31,8 +49,9 @@ run_unit  = $(word 2,$(subst /, ,$(1)))
 run_args  = $(call run_unit,$(1)) $(call pnr_rings,$(call run_build,$(1)),$(call run_unit,$(1))) \
   $(call pnr_spc,$(call run_build,$(1))) $(PNR_DIR)/$(1)
 
-PNR_UNIT = $(ALB_ROOT)/tools/pnr_unit.sh
+PNR_UNIT  = $(ALB_ROOT)/tools/pnr_unit.sh
 PNR_CHECK = python3 $(ALB_ROOT)/tools/pnr_check.py
+DRC_LVS   = DRC_JOBS=$(DRC_JOBS) DRC_EXTRA=$(DRC_EXTRA) python3 $(ALB_ROOT)/syn/pnr/drc_lvs.py
 
 # =============================================================================
 # Targets
@@ -47,6 +66,17 @@ equiv:
 	@$(MAKE) --no-print-directory -j$(PNR_JOBS) equiv-runs
 	@$(PNR_CHECK) equiv $(PNR_DIR) $(PNR_RUNS)
 
+# The kit's decks run one unit at a time on laid-out runs of make pnr, and
+# take their cores from DRC_JOBS
+drc-lvs:
+	@status=0; \
+	for run in $(DRC_LVS_RUNS); do \
+	  echo "drc-lvs $$run"; \
+	  $(MAKE) --no-print-directory netlist-run/$$run && \
+	    $(DRC_LVS) $$(basename $$run) $(PNR_DIR)/$$run || status=1; \
+	done; \
+	exit $$status
+
 pnr-runs: $(addprefix pnr-run/,$(PNR_RUNS))
 equiv-runs: $(addprefix equiv-run/,$(PNR_RUNS))
 
@@ -56,6 +86,9 @@ pnr-run/%:
 	@echo "pnr $*"
 	@( $(PNR_UNIT) synth $(call run_args,$*) && $(PNR_UNIT) layout $(call run_args,$*) ) \
 	  || echo "pnr $*: run failed"
+
+netlist-run/%:
+	@$(PNR_UNIT) netlist $(call run_args,$*)
 
 equiv-run/%:
 	@echo "equiv $*"

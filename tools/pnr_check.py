@@ -80,11 +80,32 @@ def routing(flow_dir, unit):
     return max(int(counts[-1]), listed)
 
 
+def stream(flow_dir, unit):
+    path = one(os.path.join(flow_dir, "results", "*", unit, "*", "6_final.gds"))
+    log = read(one(os.path.join(flow_dir, "logs", "*", unit, "*", "6_1_merge.log")))
+    errors = [line for line in log.splitlines() if line.startswith("[ERROR]")]
+    if errors:
+        raise RunError(f"GDS merge: {errors[0]}")
+
+    # The merged file must hold the unit as its only top cell
+    try:
+        import klayout.db
+    except ImportError as error:
+        raise RunError(f"GDS not readable: {error}") from error
+    layout = klayout.db.Layout()
+    layout.read(path)
+    tops = [cell.name for cell in layout.top_cells()]
+    if tops != [unit]:
+        raise RunError(f"GDS top cells {tops}, expected {unit}")
+    return os.path.getsize(path) / 1e6
+
+
 def check_layout(run_dir, unit):
     figures = synthesis(run_dir)
     flow_dir = os.path.join(run_dir, "flow")
     figures.update(signoff(flow_dir, unit))
     figures["drc"] = routing(flow_dir, unit)
+    figures["gds_mb"] = stream(flow_dir, unit)
 
     faults = []
     for corner in CORNERS:
@@ -118,7 +139,7 @@ def check_equiv(run_dir):
 # =============================================================================
 
 LAYOUT_HEAD = ("run", "size", "cells", "area um2", "setup slow", "setup fast",
-               "hold slow", "hold fast", "drc", "unrouted", "result")
+               "hold slow", "hold fast", "drc", "unrouted", "gds MB", "result")
 
 
 def layout_row(run, figures, faults):
@@ -126,7 +147,7 @@ def layout_row(run, figures, faults):
             *(f"{figures[f'{kind}_slack {corner}']:.3f}"
               for kind in ("setup", "hold") for corner in CORNERS),
             str(figures["drc"]), str(int(figures["unrouted_nets"])),
-            "pass" if not faults else "FAIL")
+            f"{figures['gds_mb']:.1f}", "pass" if not faults else "FAIL")
 
 
 def main(argv):

@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # =============================================================================
-# pnr_unit.sh : synthesis, layout or equivalence run of one unit
+# pnr_unit.sh : synthesis, layout, netlist or equivalence run of one unit
 # =============================================================================
 #
-# pnr_unit.sh synth|layout|equiv UNIT RINGS SPC RUN_DIR
+# pnr_unit.sh synth|layout|netlist|equiv UNIT RINGS SPC RUN_DIR
 
 set -euo pipefail
 
@@ -108,30 +108,39 @@ flow_results() {
   echo "$run/flow/results/ihp-sg13g2/$unit/r${rings}s${spc}"
 }
 
-layout() {
-  local dir=$run/flow
+# The flow runs as a make of its own, serial, with no settings of the calling
+# make. The netlist and constraints stand in for the flow's own synthesis, so
+# make is told they are up to date.
+flow_make() {
   local results
   results=$(flow_results)
-  rm -rf "$dir"
-  mkdir -p "$results"
-
-  # The netlist and constraints stand in for the flow's own synthesis, so
-  # make is told they are up to date
-  cp "$run/synth/$unit.v" "$results/1_2_yosys.v"
-  cp "$ALB_ROOT/syn/alb.sdc" "$results/1_2_yosys.sdc"
-
-  # The flow runs as a make of its own, serial, with no settings of the
-  # calling make
-  cd "$dir"
+  cd "$run/flow"
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -j1 -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$ALB_ROOT/syn/pnr/config.mk" WORK_HOME="$dir" \
+    DESIGN_CONFIG="$ALB_ROOT/syn/pnr/config.mk" WORK_HOME="$run/flow" \
     ALB_UNIT="$unit" ALB_RINGS="$rings" ALB_SPC="$spc" \
     ALB_NETLIST="$run/synth/$unit.v" ALB_CORE="$(cat "$run/synth/core.txt")" \
     ALB_MACROS="$(tr '\n' ' ' < "$run/synth/macros.txt")" \
     OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$threads" \
-    -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
-    "$results/6_final.v" "$dir/logs/ihp-sg13g2/$unit/r${rings}s${spc}/6_report.log" \
-    > "$run/layout.log" 2>&1
+    -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$@"
+}
+
+layout() {
+  local results
+  results=$(flow_results)
+  rm -rf "$run/flow"
+  mkdir -p "$results"
+  cp "$run/synth/$unit.v" "$results/1_2_yosys.v"
+  cp "$ALB_ROOT/syn/alb.sdc" "$results/1_2_yosys.sdc"
+
+  # The last stage of the flow merges the kit's cell and macro GDS
+  flow_make "$results/6_final.v" "$results/6_final.sdc" "$results/6_final.gds" \
+    "$run/flow/logs/ihp-sg13g2/$unit/r${rings}s${spc}/6_report.log" > "$run/layout.log" 2>&1
+}
+
+# Routed netlist as CDL with the cell and macro netlists appended, for LVS
+netlist() {
+  flow_make run RUN_SCRIPT="$ALB_ROOT/syn/pnr/lvs_netlist.tcl" RUN_LOG_NAME_STEM=6_lvs_netlist \
+    > "$run/netlist.log" 2>&1
 }
 
 # =============================================================================
