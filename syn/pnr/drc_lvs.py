@@ -2,7 +2,7 @@
 # =============================================================================
 # drc_lvs.py : kit DRC and LVS of one routed unit
 # =============================================================================
-"""Usage: drc_lvs.py UNIT RUN_DIR"""
+"""Usage: drc_lvs.py [--summary] UNIT RUN_DIR"""
 
 import collections
 import glob
@@ -37,22 +37,27 @@ def run(command, log_path):
 # Waivers
 # =============================================================================
 
-# A rule name a line, with the reason in the comment block above it
+# A rule a line, optionally with the one cell where it is waived, and the
+# reason in the comment block above it
 def waivers():
     rules = {}
     reason = []
     with open(WAIVERS, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if not line:
+            words = line.split()
+            if not words:
                 reason = []
-            elif line.startswith("#"):
-                reason.append(line.lstrip("# "))
-            elif not reason:
-                sys.exit(f"{WAIVERS}:{number}: waiver without a reason")
+            elif words[0].startswith("#"):
+                reason.append(line.strip().lstrip("# "))
+            elif not reason or len(words) > 2:
+                sys.exit(f"{WAIVERS}:{number}: waiver without a reason or with extra words")
             else:
-                rules[line] = " ".join(reason)
+                rules[(words[0], words[1] if len(words) == 2 else None)] = " ".join(reason)
     return rules
+
+
+def waived(rule, cell, rules):
+    return (rule, None) in rules or (rule, cell) in rules
 
 
 # =============================================================================
@@ -70,7 +75,9 @@ def drc_counts(run_dir):
         except ET.ParseError:
             return None
         for item in items if items is not None else []:
-            counts[item.find("category").text.strip("'")] += 1
+            rule = item.find("category").text.strip("'")
+            cell = item.find("cell").text.split(":")[0]
+            counts[(rule, cell)] += 1
     return counts
 
 
@@ -107,6 +114,8 @@ def lvs_circuits(run_dir):
 # =============================================================================
 
 def main(argv):
+    summary_only = argv[:1] == ["--summary"]
+    argv = argv[1:] if summary_only else argv
     if len(argv) != 2:
         sys.exit(__doc__)
     unit, run_dir = argv[0], os.path.abspath(argv[1])
@@ -114,6 +123,8 @@ def main(argv):
     gds = one(os.path.join(run_dir, "flow", "results", "*", unit, "*", "6_final.gds"))
     cdl = one(os.path.join(run_dir, "flow", "results", "*", unit, "*", "6_lvs.cdl"))
     out = os.path.join(run_dir, "check")
+    if summary_only:
+        return summarize(unit, out)
     subprocess.check_call(["rm", "-rf", out])
     os.makedirs(out)
 
@@ -121,27 +132,43 @@ def main(argv):
            f"--topcell={unit}", f"--run_dir={out}/drc", f"--mp={DRC_JOBS}"]
     if not DRC_EXTRA:
         drc.append("--disable_extra_rules")
-    _, drc_seconds = run(drc, os.path.join(out, "drc.log"))
+    _, seconds = run(drc, os.path.join(out, "drc.log"))
+    with open(os.path.join(out, "drc_seconds"), "w", encoding="utf-8") as handle:
+        handle.write(f"{seconds:.0f}\n")
 
     lvs = [sys.executable, os.path.join(decks, "lvs", "run_lvs.py"), f"--layout={gds}",
            f"--netlist={cdl}", f"--topcell={unit}", f"--run_dir={out}/lvs", "--run_mode=deep"]
-    _, lvs_seconds = run(lvs, os.path.join(out, "lvs.log"))
+    _, seconds = run(lvs, os.path.join(out, "lvs.log"))
+    with open(os.path.join(out, "lvs_seconds"), "w", encoding="utf-8") as handle:
+        handle.write(f"{seconds:.0f}\n")
+    return summarize(unit, out)
 
+
+# =============================================================================
+# Summary
+# =============================================================================
+
+def summarize(unit, out):
+    seconds = {}
+    for check in ("drc", "lvs"):
+        path = os.path.join(out, f"{check}_seconds")
+        seconds[check] = open(path, encoding="utf-8").read().strip() if os.path.isfile(path) else "-"
     counts = drc_counts(os.path.join(out, "drc"))
     lvs = lvs_result(os.path.join(out, "lvs"))
-    waived = waivers()
+    rules = waivers()
 
     faults = []
     if counts is None:
         faults.append("DRC wrote no readable report")
         counts = {}
-    lines = [f"unit {unit}", f"drc_extra_rules {int(DRC_EXTRA)}",
-             f"drc_seconds {drc_seconds:.0f}", f"lvs_seconds {lvs_seconds:.0f}", f"lvs {lvs}"]
-    for rule in sorted(counts):
-        state = "waived" if rule in waived else "violated"
-        lines.append(f"rule {rule} {counts[rule]} {state}")
+    extra = bool(glob.glob(os.path.join(out, "drc", "*_sg13g2_maximal.log")))
+    lines = [f"unit {unit}", f"drc_extra_rules {int(extra)}", f"drc_seconds {seconds['drc']}",
+             f"lvs_seconds {seconds['lvs']}", f"lvs {lvs}"]
+    for rule, cell in sorted(counts):
+        state = "waived" if waived(rule, cell, rules) else "violated"
+        lines.append(f"rule {rule} {cell} {counts[(rule, cell)]} {state}")
         if state == "violated":
-            faults.append(f"rule {rule}: {counts[rule]}")
+            faults.append(f"rule {rule} in {cell}: {counts[(rule, cell)]}")
     if lvs != "match":
         faults.append(f"LVS {lvs}")
         for name, status in lvs_circuits(os.path.join(out, "lvs")):
