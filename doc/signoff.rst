@@ -12,12 +12,16 @@ is therefore laid out unit by unit. Each of the thirteen unit instances of
 ``alb_top`` is synthesized on its own with the parameters that ``alb_top``
 gives it for the build, placed and routed by the router under the stock
 OpenROAD-flow-scripts on IHP SG13G2, and its routed netlist is proved equal to
-the unit's RTL by the equivalence checker. Units of up to about 160,000
-cells, which one run takes in minutes, are laid out whole. The FIR bank and
-the focus-law engine of the large build are larger, and they are laid out at
-one ring and at five rings. ``make pnr`` runs synthesis and layout of every
-unit and checks the reports, and ``make equiv`` runs the equivalence checks.
-The tools behind each step are named in Alaotra-BF Tool Bindings, section 1.
+the unit's RTL by the equivalence checker. The last stage of the flow merges
+the routed unit with the kit's cell GDS and the GDS of its SRAM macros into
+one GDS file. Units of up to about 160,000 cells, which one run takes in
+minutes, are laid out whole. The FIR bank and the focus-law engine of the
+large build are larger, and they are laid out at one ring and at five rings.
+``make pnr`` runs synthesis, layout and the GDS merge of every unit and
+checks the reports, and ``make equiv`` runs the equivalence checks.
+``make drc-lvs`` runs the kit's own KLayout DRC and LVS decks on two units of
+the small build (section 4.2). The tools behind each step are named in
+Alaotra-BF Tool Bindings, section 1.
 
 Every unit is laid out from one flow configuration, ``syn/pnr/config.mk``,
 with the unit and its ring and sample counts given as make variables, and
@@ -45,6 +49,9 @@ The constraints and flow settings of every run are listed below.
    Core                            square, 100 um or more, 20 um inside the die
    Placement density               0.60
    SRAM macros                     kit macros, power grid of Metal5 stripes
+   Row fill                        kit filler and decap cells
+   GDS                             kit cell GDS and SRAM macro GDS
+   LVS netlist                     kit cell and SRAM macro CDL
    =============================== ===========================================
 
 The kit characterizes the SRAM macros at -55 C for its fast corner, so the
@@ -105,16 +112,22 @@ gives it in that build.
    alb_line_packer  small  5 x 2          whole
    ================ ====== ============== ================================================
 
-Every unit of both builds was laid out and proved again from the final RTL
-of release 1.5. The Doppler processor gained the compound mode, and the
-register file, the scan sequencer with its encoder, the line packer, the
-transmit generator and the IQ demodulator changed in their RTL. The ADC
-ingest changed only in the line configuration at its port, which gained the
-compound bit that the unit does not read. The other six units (focus-law
-engine, delay memory, FIR bank, summation, pulse compressor and zone blender)
-take neither the line configuration nor the line metadata, and no line of
-their RTL changed. Their runs gave the same cells and slacks as in
-release 1.4.
+The runs were made from the revision that adds the B-mode fields to the
+package ahead of the B-mode unit (``bmode`` in the line configuration and in
+the line metadata). The register file and the scan sequencer do not yet give
+the new field a value in their assignment patterns (the table pattern of
+``alb_regfile_tables.sv`` and the metadata pattern of ``alb_scan_seq.sv``),
+so synthesis stops on both units in both builds and these four runs end
+without a netlist. Both units were laid out and proved once more from the
+release 1.5 RTL, the revision before the package change, with the same flow,
+and those runs are the ones reported for them below.
+
+Every other unit synthesizes on this revision. The ADC ingest, the IQ
+demodulator, the Doppler processor and the line packer carry the wider line
+configuration or metadata, so their cells and slacks moved. The other seven
+units (transmit generator, focus-law engine, delay memory, FIR bank,
+summation, pulse compressor and zone blender) take neither, and they gave the
+same cells and slacks as in release 1.5.
 
 The FIR bank holds one lane of eight taps for each ring and sample, so one
 ring keeps every structure of the unit, the mid-word advance of the integer
@@ -145,54 +158,182 @@ the unit's synthesis, and the area is that of the placed cells and SRAM
 macros after layout. The slacks are the worst setup and hold slacks at each
 corner after detailed routing and extraction, the DRC count is that of the
 router's last iteration, and an unrouted net is a signal net with two or more
-pins and no wire. The equivalence column is the result of ``make equiv`` with
-the exit code of the equivalence checker in parentheses.
+pins and no wire. The GDS column gives the size of the merged GDS file. The
+equivalence column is the result of ``make equiv`` with the exit code of the
+equivalence checker in parentheses.
 
 .. table:: Layout and equivalence results
 
-   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   Unit             Build  Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
-                                    mm2    slow ns fast ns slow ns fast ns
-   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   alb_regfile      large  99,911   2.77   +2.97   +6.84   +0.17   +0.18   0    0    equal (0)
-   alb_scan_seq     large  4,730    0.11   +1.29   +2.46   +0.38   +0.18   0    0    equal (0)
-   alb_tx_gen       large  18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
-   alb_adc_ingest   large  25,175   0.67   +5.92   +7.91   +0.38   +0.17   0    0    equal (0)
-   alb_focus_law    large  191,260  2.71   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
-   alb_delay_mem    large  17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
-   alb_fir_bank     large  49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
-   alb_apod_sum     large  60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
-   alb_pulse_comp   large  141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
-   alb_zone_blend   large  13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
-   alb_iq_demod     large  67,561   1.07   +5.55   +7.82   +0.37   +0.12   0    0    equal (0)
-   alb_doppler      large  52,262   2.49   +1.35   +2.47   +0.40   +0.06   0    0    equal (0)
-   alb_line_packer  large  3,546    1.65   +4.22   +7.22   +0.38   +0.08   0    0    equal (0)
-   alb_regfile      small  96,919   2.67   +3.02   +6.89   +0.21   +0.15   0    0    equal (0)
-   alb_scan_seq     small  4,671    0.11   +0.95   +2.32   +0.47   +0.18   0    0    equal (0)
-   alb_tx_gen       small  8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
-   alb_adc_ingest   small  9,353    0.31   +5.82   +7.89   +0.28   +0.18   0    0    equal (0)
-   alb_focus_law    small  96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
-   alb_delay_mem    small  6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
-   alb_fir_bank     small  113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
-   alb_apod_sum     small  19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
-   alb_pulse_comp   small  74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
-   alb_zone_blend   small  7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
-   alb_iq_demod     small  58,302   0.93   +5.83   +7.91   +0.39   +0.13   0    0    equal (0)
-   alb_doppler      small  52,487   2.49   +1.32   +2.45   +0.38   +0.05   0    0    equal (0)
-   alb_line_packer  small  3,079    1.64   +5.43   +7.73   +0.30   +0.11   0    0    equal (0)
-   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ==============
+   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ===== ==============
+   Unit             Build  Cells    Area   Setup   Setup   Hold    Hold    DRC  Open GDS   Equivalence
+                                    mm2    slow ns fast ns slow ns fast ns           MB
+   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ===== ==============
+   alb_regfile      large  99,911   2.77   +2.97   +6.84   +0.17   +0.18   0    0    188   equal (0)
+   alb_scan_seq     large  4,730    0.11   +1.29   +2.46   +0.38   +0.18   0    0    8     equal (0)
+   alb_tx_gen       large  18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    30    equal (0)
+   alb_adc_ingest   large  25,139   0.67   +5.76   +7.85   +0.38   +0.17   0    0    41    equal (0)
+   alb_focus_law    large  191,260  2.71   +5.43   +7.76   +0.48   +0.08   0    0    250   equal (0)
+   alb_delay_mem    large  17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    41    equal (0)
+   alb_fir_bank     large  49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    80    equal (0)
+   alb_apod_sum     large  60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    77    equal (0)
+   alb_pulse_comp   large  141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    196   equal (0)
+   alb_zone_blend   large  13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    24    equal (0)
+   alb_iq_demod     large  67,530   1.07   +5.32   +7.73   +0.37   +0.15   0    0    88    equal (0)
+   alb_doppler      large  52,310   2.49   +0.80   +2.23   +0.23   +0.08   0    0    77    equal (0)
+   alb_line_packer  large  3,539    1.65   +4.78   +7.44   +0.34   +0.09   0    0    18    equal (0)
+   alb_regfile      small  96,919   2.67   +3.02   +6.89   +0.21   +0.15   0    0    181   equal (0)
+   alb_scan_seq     small  4,671    0.11   +0.95   +2.32   +0.47   +0.18   0    0    8     equal (0)
+   alb_tx_gen       small  8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    15    equal (0)
+   alb_adc_ingest   small  9,378    0.31   +5.81   +7.87   +0.28   +0.19   0    0    18    equal (0)
+   alb_focus_law    small  96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    126   equal (0)
+   alb_delay_mem    small  6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    16    equal (0)
+   alb_fir_bank     small  113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    176   equal (0)
+   alb_apod_sum     small  19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    25    equal (0)
+   alb_pulse_comp   small  74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    107   equal (0)
+   alb_zone_blend   small  7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    16    equal (0)
+   alb_iq_demod     small  58,321   0.93   +5.64   +7.79   +0.38   +0.13   0    0    76    equal (0)
+   alb_doppler      small  52,561   2.49   +1.27   +2.43   +0.44   +0.11   0    0    78    equal (0)
+   alb_line_packer  small  3,094    1.64   +5.50   +7.75   +0.41   +0.09   0    0    18    equal (0)
+   ================ ====== ======== ====== ======= ======= ======= ======= ==== ==== ===== ==============
 
-Every run ends with every net routed and no DRC violation of the router, and
-meets setup and hold at both corners. Setup slack is large at both corners
-because the unit ports carry the block's external delays of 6 ns, which leave
-most of the period inside the unit, and the synthesis target of 12 ns.
+The rows of the register file and the scan sequencer are those of the
+release 1.5 RTL (section 3). Every run ends with every net routed, no DRC
+violation of the router and a merged GDS, and meets setup and hold at both
+corners. Setup slack is large at both corners because the unit ports carry
+the block's external delays of 6 ns, which leave most of the period inside
+the unit, and the synthesis target of 12 ns.
 
-Each run was made from one revision of the RTL, taken after the last change
-of its unit. The Doppler processor was laid out and proved once more after
-its CORDIC's angle table was given a result variable, with the same cells,
-slacks and result in both builds. With two runs of two threads at a time on a shared machine,
-synthesis and layout of one unit took from 1 to 4 minutes, and its
-equivalence check from 1 s to 10 minutes (the IQ demodulator).
+With three runs of two threads at a time on a shared machine, synthesis,
+layout and GDS merge of one unit took from 1 to 4 minutes. The 26 runs of
+this revision took 40 minutes, and the four runs from the release 1.5 RTL,
+two at a time, took 8 minutes. The merge itself takes seconds. The build
+folder of the 26 runs holds about 30 GB, most of it in the flow's
+intermediate databases. The equivalence checks, two at a time, took from
+1 s to 24 minutes (the small IQ demodulator).
+
+4.1 GDS merge
+-------------
+
+The merge reads the routed DEF with the flow's layer map, replaces every
+cell by its layout from the kit's cell GDS and from the GDS of each SRAM
+macro that the unit's netlist names, and writes the unit as the only top
+cell. The placeholder cells of the macros' bit-cell kit
+(``RM_IHPSG13_*P_BITKIT_16x2_*``) are empty in the kit's GDS, and the
+platform of the flow lets them stay empty. Any other cell without a layout,
+and any cell that is not placed under the unit, stops the merge. ``make pnr``
+fails a run whose GDS is missing, whose merge log holds an error, or whose
+GDS has a top cell other than the unit.
+
+Pins and their labels are written on the kit's pin and text datatypes (2
+and 25 of each metal), which both decks read, so no layer is copied before
+the checks.
+
+4.2 Kit DRC and LVS
+-------------------
+
+``make drc-lvs`` runs the kit's own KLayout DRC and LVS decks on the merged
+GDS of two units of the small build: the transmit generator, which holds no
+macro, and the delay memory, which holds five two-port SRAM macros of
+256 x 32 bits. The DRC runs the main rules, the density rules and the extra
+rules of the deck in one process (``--mp=1``). The LVS runs in deep mode
+against the routed netlist, which the router writes as CDL, followed by the
+kit's netlists of the cells and of the unit's macros. The netlist holds every
+filler instance, because the decap cells among them contain transistors. A
+first LVS of the transmit generator without them found 9,317 decap instances
+in the layout and none in the netlist.
+
+The DRC results are listed below with the count of each rule that was hit.
+``make drc-lvs`` fails on any rule that ``syn/pnr/drc.waive`` does not list
+with its reason.
+
+.. table:: Kit DRC results
+
+   ======================== ========================== ========== ============= ===========
+   Rules                    Check                      alb_tx_gen alb_delay_mem Result
+   ======================== ========================== ========== ============= ===========
+   Main rules, every table  spacing, width, enclosure  0          0             pass
+                            and the other layout rules
+   Extra rules except M2.c1 ``sg13g2_maximal``         0          0             pass
+   M2.c1                    Metal2 endcap over Via1,   0          6             waived
+                            in the kit's SRAM macro
+   M2.j, M3.j, M4.j, M5.j   global density of Metal2   1 each     1 each        waived
+                            to Metal5, at least 35 %
+   TM1.c, TM2.c             global density of          1 each     1 each        waived
+                            TopMetal1 and TopMetal2,
+                            at least 25 %
+   M2Fil.h, M4Fil.h,        coverage of any 800 x 800  0          3 each        waived
+   M5Fil.h                  um window, at least 25 %
+   ======================== ========================== ========== ============= ===========
+
+The six M2.c1 markers lie in the row decoder cell of the kit's two-port
+macro (``RM_IHPSG13_2P_ROWDEC6``), two Via1 reported once for each of its
+three orientations, and the flow places that layout unchanged. The waiver
+names the cell, so the rule still fails anywhere else. The density rules
+hold for a whole chip, whose fill is placed after the block is integrated,
+so they are waived on a unit. The densities that the deck measured are
+listed below.
+
+.. table:: Measured densities
+
+   ========== ======== ========== =============
+   Layer      Minimum  alb_tx_gen alb_delay_mem
+   ========== ======== ========== =============
+   Activ      35 %     35.1 %     36.9 %
+   Metal1     35 %     36.6 %     36.7 %
+   Metal2     35 %     8.0 %      20.1 %
+   Metal3     35 %     9.3 %      23.4 %
+   Metal4     35 %     6.3 %      21.6 %
+   Metal5     35 %     3.6 %      15.5 %
+   TopMetal1  25 %     8.8 %      7.5 %
+   TopMetal2  25 %     8.8 %      7.5 %
+   ========== ======== ========== =============
+
+The rows keep the flow platform's decap cells among the filler cells. With
+9,317 decap cells in the transmit generator and 22,982 in the delay memory,
+the Metal1 spacing rule M1.b passed in both units. The decap cells also lift
+Activ and Metal1 above their global minimum. A trial layout of the delay
+memory with filler cells alone in the rows fell below both (rules AFil.g and
+M1.j), and its hold slack at the slow corner was 0.007 ns smaller.
+
+The LVS results are listed below.
+
+.. table:: Kit LVS results
+
+   ============== ============ ================================================
+   Unit           Result       Reason
+   ============== ============ ================================================
+   alb_tx_gen     match        every device, net and pin matches
+   alb_delay_mem  no match     three subcells of the kit's SRAM macro do not
+                               match, so the macro and the unit are skipped
+   ============== ============ ================================================
+
+The kit's deck does not match the macro ``RM_IHPSG13_2P_256x32_c2_bm_bist``
+with the kit's own CDL of it. The same three subcells fail when the macro's
+GDS is compared alone with its CDL, so the fault lies in the kit's views or
+deck and not in the unit. The subcells are ``RSC_IHPSG13_CDLYX1_DUMMY`` (its
+pins ``A`` and ``Z`` and one device), ``RSC_IHPSG13_DFPQD_MSAFFX2P`` (its
+supply pin ``VDD!`` against ``VDD`` of the netlist, and four devices of the
+sense amplifier) and ``RSC_IHPSG13_WLDRVX8`` (its pin ``VSS`` and two
+devices). A circuit above a mismatched one is skipped, so the cells of the
+delay memory around its macros are not compared. The deck's flat mode, which
+would flatten the subcells away, did not finish the macro alone within
+30 minutes. ``make drc-lvs`` reports the delay memory's LVS as a failure.
+
+The run times of the two units are listed below. Every run shared the
+machine with other work, at load averages from 10 to 60 on eight cores, so
+the times are long. The extra rules run on one core.
+
+.. table:: Kit DRC and LVS run times
+
+   ============== ========== ========= ========== ========== ==========
+   Unit           DRC main   Density   Extra      DRC total  LVS
+   ============== ========== ========= ========== ========== ==========
+   alb_tx_gen     6.6 min    0.7 min   17.0 min   24.5 min   26.7 min
+   alb_delay_mem  12.2 min   2.9 min   42.7 min   58.0 min   12.2 min
+   ============== ========== ========= ========== ========== ==========
+
+On a quieter machine, the first LVS of the transmit generator took
+5.7 minutes and the LVS of the macro alone 1.3 minutes.
 
 5. Equivalence results
 ======================
@@ -204,9 +345,9 @@ one, and every power-up state of the netlist must act as one of the RTL. A
 run passes only on exit code 0.
 
 Where the reference holds an x, the job lets it take any value. No
-reference of release 1.5 holds an x, so every run is proved with every x kept
-free. In release 1.4 the references of the register file (both builds) and
-of the large transmit generator held x. The commit state machine of the
+reference of this revision or of the release 1.5 runs holds an x, so every
+run is proved with every x kept free. In release 1.4 the references of the
+register file (both builds) and of the large transmit generator held x. The commit state machine of the
 register file now gives every arm a defined next value, and the transmit
 generator picks the chip of each sample by compares instead of an index whose
 last value never occurs.
@@ -221,6 +362,8 @@ held value, which changes no behaviour, and the reference holds no x.
 
 Full-size synthesis times ``alb_top`` at 64 MHz before any buffering or
 sizing, with ideal clocks. The figures of ``make synth`` are listed below.
+It was not run again on this revision, because ``alb_top`` holds the register
+file and the scan sequencer, whose synthesis stops on it.
 
 .. table:: Full-size synthesis
 
@@ -248,8 +391,8 @@ products and takes the sign and zero of the 36-bit total in one clock.
 ==================
 
 The gate-level targets simulate the netlists of ``make synth`` with the kit's
-cell and SRAM models, from unknown values and without timing. Their results
-are listed below.
+cell and SRAM models, from unknown values and without timing. They ran on the
+netlists of release 1.5, and their results are listed below.
 
 .. table:: Gate-level runs
 
@@ -269,26 +412,22 @@ are listed below.
 8. Failing paths
 ================
 
-No check of this release fails, and no unit layout fails a timing check. The
-smallest setup slack, +0.95 ns at the slow corner in the small scan sequencer
-and +1.29 ns in the large one, is on the combinational paths from
-``commit_scan_cfg_i`` and ``scan_cfg_i`` to ``scan_rd_addr_o``, which carry
-the 6 ns input and output delays at both ends. The Doppler processor follows
-with +1.32 ns (small, ``line_cfg_i[0]`` to ``out_tag_o[3]``) and +1.35 ns
-(large, ``line_cfg_i[78]`` to ``out_data_o[16]``). These run from the
-compound and Doppler flags of the line configuration through the output
-select to the ports, on the unregistered pass of lines without either flag,
-which carries both port delays too.
+No check of the layout fails a timing check. The smallest setup slack is in
+the large Doppler processor, +0.80 ns at the slow corner from ``in_tag_i[17]``
+to ``out_tag_o[17]``, and +1.27 ns on the same path in the small build. The
+tag passes the unit unregistered on lines without the Doppler or compound
+flag, so the path carries the 6 ns input and output delays at both ends. The
+scan sequencer of the release 1.5 RTL follows with +0.95 ns (small) and
++1.29 ns (large), on the combinational paths from ``commit_scan_cfg_i`` to
+``scan_rd_addr_o``, which also carry both port delays.
 
-The smallest hold slack is in the Doppler processor at the fast corner, on
-the compound writes to the SRAM macros of its state memory. It is +0.05 ns
-in the small build, from ``u_compound.even_cell_q[39]``, and +0.06 ns in the
-large build, from ``u_compound.pair_q[7][33]``. The small FIR bank follows
-with +0.06 ns, from
-``g_ring[1].g_lane[0].u_lane.coef_q[32]`` to ``low_q[2][0]`` of the same
-lane. In the large build the line packer follows with +0.08 ns, from
-``u_out_fifo.wr_ptr_q[0]`` to an SRAM macro of its output FIFO, and the
-focus-law engine at five rings is as close, with +0.083 ns.
+The smallest hold slack is +0.06 ns at the fast corner in the small FIR bank,
+from ``g_ring[1].g_lane[0].u_lane.coef_q[32]`` to ``low_q[2][0]`` of the
+same lane. The large Doppler processor follows with +0.08 ns, on the writes
+from ``u_acc.new_sums_q[52]`` to an SRAM macro of its state memory, and the
+large focus-law engine at five rings is as close, with +0.08 ns from
+``pair_drift_q[9]`` to ``anchor_q[1][0][9]``. The line packer of both builds
+has +0.09 ns, from ``wr_data_q`` to an SRAM macro of its output FIFO.
 
 9. Steps not run
 ================
@@ -307,8 +446,15 @@ The steps below were not run, for the reasons given.
    FIR bank at 8 rings (large)                360,239 cells, laid out at one ring
    Focus-law engine at 8 rings (large)        301,112 cells, laid out at five rings, so the
                                               transmit ring multiplexer is five ways wide
-   GDS merge, kit DRC and LVS                 the flow stops at its final report, and the
-                                              router's DRC is the check of ``make pnr``
+   Layout of the register file and the        synthesis stops at the new ``bmode`` field,
+   scan sequencer on this revision            laid out from the release 1.5 RTL instead
+   Kit DRC and LVS of the other 24 runs       run time, 25 and 58 minutes of DRC and 27
+                                              and 12 minutes of LVS for the two small units
+                                              on a shared machine (section 4.2)
+   LVS comparison of the delay memory's       the kit's deck does not match three subcells of
+   cells                                      the kit's macro with its own netlist, so the
+                                              unit is skipped (section 4.2)
+   Chip density rules                         met by the chip fill after integration
    Gate-level test of the routed units        the full-size netlists of ``make synth`` are
                                               simulated instead (section 7)
    ========================================== =====================================================
