@@ -45,6 +45,9 @@ The constraints and flow settings of every run are listed below.
    Core                            square, 100 um or more, 20 um inside the die
    Placement density               0.60
    SRAM macros                     kit macros, power grid of Metal5 stripes
+   Row fill                        kit filler and decap cells
+   GDS                             kit cell GDS and SRAM macro GDS
+   LVS netlist                     kit cell and SRAM macro CDL
    =============================== ===========================================
 
 The kit characterizes the SRAM macros at -55 C for its fast corner, so the
@@ -109,11 +112,13 @@ gives it in that build.
 
 Release 1.6 adds the B-mode detector, which is placed between the Doppler
 processor and the line packer, and changes the RTL of the line packer, the
-register file and the scan sequencer. These four units of both builds were
-laid out and proved from the RTL of release 1.6. The other ten units keep
-their runs of release 1.5, because no line of their RTL changed. The ADC
-ingest, the IQ demodulator and the Doppler processor take the line
-configuration, which gained the B-mode bit, but none of them reads that bit.
+register file and the scan sequencer. Every unit of both builds was laid
+out and proved from the RTL of release 1.6. The ten units whose own RTL did
+not change were laid out with the merged GDS of section 4.1. The ADC ingest,
+the IQ demodulator, the Doppler processor and the line packer take the line
+configuration or the line metadata, which gained the B-mode bit, so their
+cell counts moved slightly, and the other six gave the same cells and slacks
+as in release 1.5.
 
 The B-mode detector holds one detector lane for each pair of samples in a
 cycle, two in the large build and one in the small build, and no SRAM macro.
@@ -160,36 +165,42 @@ run.
    ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
    alb_regfile      large  1.6     104,208  2.88   +2.90   +6.83   +0.36   +0.14   0    0    equal (0)
    alb_scan_seq     large  1.6     4,653    0.11   +2.12   +2.79   +0.42   +0.18   0    0    equal (0)
-   alb_tx_gen       large  1.5     18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
-   alb_adc_ingest   large  1.5     25,175   0.67   +5.92   +7.91   +0.38   +0.17   0    0    equal (0)
-   alb_focus_law    large  1.5     191,260  2.71   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
-   alb_delay_mem    large  1.5     17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
-   alb_fir_bank     large  1.5     49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
-   alb_apod_sum     large  1.5     60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
-   alb_pulse_comp   large  1.5     141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
-   alb_zone_blend   large  1.5     13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
-   alb_iq_demod     large  1.5     67,561   1.07   +5.55   +7.82   +0.37   +0.12   0    0    equal (0)
-   alb_doppler      large  1.5     52,262   2.49   +1.35   +2.47   +0.40   +0.06   0    0    equal (0)
+   alb_tx_gen       large  1.6     18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
+   alb_adc_ingest   large  1.6     25,139   0.67   +5.76   +7.85   +0.38   +0.17   0    0    equal (0)
+   alb_focus_law    large  1.6     191,260  2.71   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
+   alb_delay_mem    large  1.6     17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
+   alb_fir_bank     large  1.6     49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
+   alb_apod_sum     large  1.6     60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
+   alb_pulse_comp   large  1.6     141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
+   alb_zone_blend   large  1.6     13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
+   alb_iq_demod     large  1.6     67,530   1.07   +5.32   +7.73   +0.37   +0.15   0    0    equal (0)
+   alb_doppler      large  1.6     52,310   2.49   +0.80   +2.23   +0.23   +0.08   0    0    equal (0)
    alb_bmode        large  1.6     13,282   0.35   +6.71   +8.20   +0.27   +0.17   0    0    equal (0)
    alb_line_packer  large  1.6     3,751    1.65   +4.41   +7.31   +0.38   +0.09   0    0    equal (0)
    alb_regfile      small  1.6     101,101  2.82   +2.41   +6.62   +0.27   +0.18   0    0    equal (0)
    alb_scan_seq     small  1.6     4,568    0.11   +1.89   +2.70   +0.47   +0.18   0    0    equal (0)
-   alb_tx_gen       small  1.5     8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
-   alb_adc_ingest   small  1.5     9,353    0.31   +5.82   +7.89   +0.28   +0.18   0    0    equal (0)
-   alb_focus_law    small  1.5     96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
-   alb_delay_mem    small  1.5     6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
-   alb_fir_bank     small  1.5     113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
-   alb_apod_sum     small  1.5     19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
-   alb_pulse_comp   small  1.5     74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
-   alb_zone_blend   small  1.5     7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
-   alb_iq_demod     small  1.5     58,302   0.93   +5.83   +7.91   +0.39   +0.13   0    0    equal (0)
-   alb_doppler      small  1.5     52,487   2.49   +1.32   +2.45   +0.38   +0.05   0    0    equal (0)
+   alb_tx_gen       small  1.6     8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
+   alb_adc_ingest   small  1.6     9,378    0.31   +5.81   +7.87   +0.28   +0.19   0    0    equal (0)
+   alb_focus_law    small  1.6     96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
+   alb_delay_mem    small  1.6     6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
+   alb_fir_bank     small  1.6     113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
+   alb_apod_sum     small  1.6     19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
+   alb_pulse_comp   small  1.6     74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
+   alb_zone_blend   small  1.6     7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
+   alb_iq_demod     small  1.6     58,321   0.93   +5.64   +7.79   +0.38   +0.13   0    0    equal (0)
+   alb_doppler      small  1.6     52,561   2.49   +1.27   +2.44   +0.44   +0.11   0    0    equal (0)
    alb_bmode        small  1.6     7,018    0.20   +6.92   +8.28   +0.38   +0.17   0    0    equal (0)
    alb_line_packer  small  1.6     3,301    1.64   +5.06   +7.57   +0.37   +0.10   0    0    equal (0)
    ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
 
 Every run ends with every net routed and no DRC violation of the router, and
-meets setup and hold at both corners. Setup slack is large at both corners
+meets setup and hold at both corners. The area column of the ten units whose
+own RTL did not change is that of release 1.5. The worst setup path of the
+whole table is the large Doppler processor's bypass, +0.80 ns from
+``in_tag_i`` to ``out_tag_o`` with no register between, which carries the
+block's 6 ns port delays at both ends. In the block the bypass runs from the
+IQ demodulator's output registers into the B-mode detector's input
+registers. Setup slack is large at both corners
 because the unit ports carry the block's external delays of 6 ns, which leave
 most of the period inside the unit, and the synthesis target of 12 ns.
 
@@ -207,6 +218,130 @@ synthesis and layout of one unit of release 1.6 took from 70 s to 4 minutes
 register file). On release 1.5, synthesis and layout of one unit took from 1
 to 4 minutes, and its equivalence check from 1 s to 10 minutes (the IQ
 demodulator).
+
+4.1 GDS merge
+-------------
+
+The merge reads the routed DEF with the flow's layer map, replaces every
+cell by its layout from the kit's cell GDS and from the GDS of each SRAM
+macro that the unit's netlist names, and writes the unit as the only top
+cell. The placeholder cells of the macros' bit-cell kit
+(``RM_IHPSG13_*P_BITKIT_16x2_*``) are empty in the kit's GDS, and the
+platform of the flow lets them stay empty. Any other cell without a layout,
+and any cell that is not placed under the unit, stops the merge. ``make pnr``
+fails a run whose GDS is missing, whose merge log holds an error, or whose
+GDS has a top cell other than the unit.
+
+Pins and their labels are written on the kit's pin and text datatypes (2
+and 25 of each metal), which both decks read, so no layer is copied before
+the checks.
+
+4.2 Kit DRC and LVS
+-------------------
+
+``make drc-lvs`` runs the kit's own KLayout DRC and LVS decks on the merged
+GDS of two units of the small build: the transmit generator, which holds no
+macro, and the delay memory, which holds five two-port SRAM macros of
+256 x 32 bits. The DRC runs the main rules, the density rules and the extra
+rules of the deck in one process (``--mp=1``). The LVS runs in deep mode
+against the routed netlist, which the router writes as CDL, followed by the
+kit's netlists of the cells and of the unit's macros. The netlist holds every
+filler instance, because the decap cells among them contain transistors. A
+first LVS of the transmit generator without them found 9,317 decap instances
+in the layout and none in the netlist.
+
+The DRC results are listed below with the count of each rule that was hit.
+``make drc-lvs`` fails on any rule that ``syn/pnr/drc.waive`` does not list
+with its reason.
+
+.. table:: Kit DRC results
+
+   ======================== ========================== ========== ============= ===========
+   Rules                    Check                      alb_tx_gen alb_delay_mem Result
+   ======================== ========================== ========== ============= ===========
+   Main rules, every table  spacing, width, enclosure  0          0             pass
+                            and the other layout rules
+   Extra rules except M2.c1 ``sg13g2_maximal``         0          0             pass
+   M2.c1                    Metal2 endcap over Via1,   0          6             waived
+                            in the kit's SRAM macro
+   M2.j, M3.j, M4.j, M5.j   global density of Metal2   1 each     1 each        waived
+                            to Metal5, at least 35 %
+   TM1.c, TM2.c             global density of          1 each     1 each        waived
+                            TopMetal1 and TopMetal2,
+                            at least 25 %
+   M2Fil.h, M4Fil.h,        coverage of any 800 x 800  0          3 each        waived
+   M5Fil.h                  um window, at least 25 %
+   ======================== ========================== ========== ============= ===========
+
+The six M2.c1 markers lie in the row decoder cell of the kit's two-port
+macro (``RM_IHPSG13_2P_ROWDEC6``), two Via1 reported once for each of its
+three orientations, and the flow places that layout unchanged. The waiver
+names the cell, so the rule still fails anywhere else. The density rules
+hold for a whole chip, whose fill is placed after the block is integrated,
+so they are waived on a unit. The densities that the deck measured are
+listed below.
+
+.. table:: Measured densities
+
+   ========== ======== ========== =============
+   Layer      Minimum  alb_tx_gen alb_delay_mem
+   ========== ======== ========== =============
+   Activ      35 %     35.1 %     36.9 %
+   Metal1     35 %     36.6 %     36.7 %
+   Metal2     35 %     8.0 %      20.1 %
+   Metal3     35 %     9.3 %      23.4 %
+   Metal4     35 %     6.3 %      21.6 %
+   Metal5     35 %     3.6 %      15.5 %
+   TopMetal1  25 %     8.8 %      7.5 %
+   TopMetal2  25 %     8.8 %      7.5 %
+   ========== ======== ========== =============
+
+The rows keep the flow platform's decap cells among the filler cells. With
+9,317 decap cells in the transmit generator and 22,982 in the delay memory,
+the Metal1 spacing rule M1.b passed in both units. The decap cells also lift
+Activ and Metal1 above their global minimum. A trial layout of the delay
+memory with filler cells alone in the rows fell below both (rules AFil.g and
+M1.j), and its hold slack at the slow corner was 0.007 ns smaller.
+
+The LVS results are listed below.
+
+.. table:: Kit LVS results
+
+   ============== ============ ================================================
+   Unit           Result       Reason
+   ============== ============ ================================================
+   alb_tx_gen     match        every device, net and pin matches
+   alb_delay_mem  no match     three subcells of the kit's SRAM macro do not
+                               match, so the macro and the unit are skipped
+   ============== ============ ================================================
+
+The kit's deck does not match the macro ``RM_IHPSG13_2P_256x32_c2_bm_bist``
+with the kit's own CDL of it. The same three subcells fail when the macro's
+GDS is compared alone with its CDL, so the fault lies in the kit's views or
+deck and not in the unit. The subcells are ``RSC_IHPSG13_CDLYX1_DUMMY`` (its
+pins ``A`` and ``Z`` and one device), ``RSC_IHPSG13_DFPQD_MSAFFX2P`` (its
+supply pin ``VDD!`` against ``VDD`` of the netlist, and four devices of the
+sense amplifier) and ``RSC_IHPSG13_WLDRVX8`` (its pin ``VSS`` and two
+devices). A circuit above a mismatched one is skipped, so the cells of the
+delay memory around its macros are not compared. The deck's flat mode, which
+would flatten the subcells away, did not finish the macro alone within
+30 minutes. ``make drc-lvs`` reports the delay memory's LVS as a failure.
+
+The run times of the two units are listed below. Every run shared the
+machine with other work, at load averages from 10 to 60 on eight cores, so
+the times are long. The extra rules run on one core.
+
+.. table:: Kit DRC and LVS run times
+
+   ============== ========== ========= ========== ========== ==========
+   Unit           DRC main   Density   Extra      DRC total  LVS
+   ============== ========== ========= ========== ========== ==========
+   alb_tx_gen     6.6 min    0.7 min   17.0 min   24.5 min   26.7 min
+   alb_delay_mem  12.2 min   2.9 min   42.7 min   58.0 min   12.2 min
+   ============== ========== ========= ========== ========== ==========
+
+On a quieter machine, the first LVS of the transmit generator took
+5.7 minutes and the LVS of the macro alone 1.3 minutes.
 
 5. Equivalence results
 ======================
@@ -347,10 +482,11 @@ The steps below were not run, for the reasons given.
    FIR bank at 8 rings (large)                360,239 cells, laid out at one ring
    Focus-law engine at 8 rings (large)        301,112 cells, laid out at five rings, so the
                                               transmit ring multiplexer is five ways wide
-   Layout of ten units on release 1.6         no line of their RTL changed, and the runs of
-                                              release 1.5 stand
-   GDS merge, kit DRC and LVS                 the flow stops at its final report, and the
-                                              router's DRC is the check of ``make pnr``
+   Kit DRC and LVS of 26 runs                 run time, 25 to 58 minutes of DRC and 12 to 27
+                                              minutes of LVS for one unit on the shared
+                                              machine (section 4.2)
+   LVS of the delay memory's macros           the kit's deck does not match its own SRAM
+                                              macro views (section 4.2)
    Gate-level test of the routed units        the full-size netlists of ``make synth`` are
                                               simulated instead (section 7)
    ========================================== =====================================================
