@@ -16,7 +16,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Small build misses the 32 kHz line rate with 4,096-sample lines
      - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. ``make line-rate`` measures a line in flight for 2,322 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.6 kHz. A B-mode line of 4,096 samples at D = 2 is the same (2,256 cycles in flight, 8 of 16 crossings refused).
    * - The block is laid out unit by unit
-     - ``make pnr`` lays out each of the fourteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole, and the kit's DRC and LVS decks and the GDS merge are not run.
+     - ``make pnr`` lays out each of the fourteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole. The kit's DRC and LVS decks are run on two units of the small build only (``make drc-lvs``), because one unit takes 25 to 58 minutes of DRC and 12 to 27 minutes of LVS on the shared machine.
    * - One path from the register file through the sequencer and back stays combinational
      - The end-entry reads of the scan walk now take their address from the registered scan count, so no path runs from the commit port to the scan-table RAM. ``CTRL.SCAN_ENABLE`` (a register of the register file) still reaches the scan-table read enable and address (``scan_rd_en_o``, ``scan_rd_addr_o``) through the walk's arming in the same cycle. Registering it would delay the effect of a write to ``CTRL`` by a cycle or lengthen the refill, which the timing counts and access rules fix. The unit layout of the sequencer, with 6 ns budgets at both ends, has this path at +2.12 ns (large build) and +1.89 ns (small build) at the slow corner (``make pnr``).
    * - Packer record proof is bounded
@@ -73,3 +73,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - The one-LSB target holds against the float mapping of the block's own pairs (0.57 LSB at most, ``make bmode``). Against the float delay-and-sum chain the byte error of a 20 LSB tone reaches 4.3 LSB (large build) and 3.3 LSB (small build) just above the floor, where the rounding of the 18-bit chain before the detector is a large part of a small pair. Tones of 200 LSB and more stay within 0.63 LSB. The figure is reported and has no target.
    * - The commit proof leaves the B-mode set to simulation
      - The commit proof covers the zone mask only, so the locking and apply of ``BMODE`` and the gain table rest on the register file's unit test and the top-level tests.
+   * - The kit's LVS does not match the delay memory
+     - ``make drc-lvs`` matches the transmit generator of the small build but not its delay memory. Three subcells of the kit's two-port SRAM macro (``RSC_IHPSG13_CDLYX1_DUMMY``, ``RSC_IHPSG13_DFPQD_MSAFFX2P``, ``RSC_IHPSG13_WLDRVX8``) fail against the kit's own CDL of the macro, also when the macro's GDS is checked alone, so the cells around the macros are not compared either. The deck's flat mode did not finish the macro alone within 30 minutes.
+   * - The kit's DRC is waived for chip density and one rule inside the SRAM macro
+     - The global density rules of Metal2 to TopMetal2 and the 800 um window coverage rules hold for a whole chip, whose fill is placed after integration, so ``syn/pnr/drc.waive`` waives them on a unit. Six M2.c1 markers lie inside the row decoder of the kit's two-port SRAM macro, which the flow places unchanged, and the waiver names that cell only.

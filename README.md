@@ -165,15 +165,16 @@ target named with it. The targets are the requirements' figures.
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 104 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor), 16 on the lines of the STA revision, 15 on the lines of release 1.5 (8 in the Doppler processor) and 16 on the lines of release 1.6 (13 in the B-mode detector); 98 killed, 2 waived and proved equivalent, 4 more survivors proved equivalent beyond the waivers (rows 62, 64, 83 and 101, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,173 of 1,173 line points (100.0%) and 911 of 912 branch points (99.9%) after 15 exclusions, 284 cover points and bins all hit in each build that has them | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,209,973 cells, 21.75 mm2 with SRAM macros, worst setup slack +0.28 ns (shift and add of the compound CORDIC) | 567,742 cells, 12.96 mm2, worst setup slack +0.71 ns (compare stage of the two-way law) | `make synth` |
-| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 13 of 13 units pass, worst setup +1.29 ns (sequencer), worst hold +0.06 ns (Doppler processor) | 13 of 13 units pass, worst setup +0.95 ns (sequencer), worst hold +0.05 ns (Doppler processor) | `make pnr` |
-| Routed netlist of each unit equal to its RTL | proved | 13 of 13 equal, every x of the reference kept free | 13 of 13 equal, every x kept free | `make equiv` |
+| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 units pass, worst setup +0.80 ns (Doppler processor's bypass between two 6 ns port budgets), worst hold +0.08 ns (Doppler processor and focus-law engine) | 14 of 14 units pass, worst setup +1.27 ns (Doppler processor), worst hold +0.06 ns (FIR bank) | `make pnr` |
+| Routed netlist of each unit equal to its RTL | proved | 14 of 14 equal, every x of the reference kept free | 14 of 14 equal, every x kept free | `make equiv` |
+| Kit DRC and LVS of the merged GDS, transmit generator (no macro) and delay memory (five SRAM macros) | no violation, layout matches netlist | not run in the large build | DRC clean apart from the chip's density rules and 6 M2.c1 markers inside the kit's SRAM row decoder, both waived with reasons; LVS matches for the transmit generator and fails for the delay memory on three subcells of the kit's own SRAM macro (a known issue) | `make drc-lvs` |
 | Synthesized full-size netlist, top-level tests `rf_single_zone`, and `bmode_random` and `bmode_compound` through the detector's lanes | pass | pass, 3,914, 29,344 and 4,012 checks against the reference model | pass, 3,585, 31,445 and 3,940 checks | `make gls`, `make gls GLS_TESTS="bmode_random bmode_compound"` |
 | Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after (35,535 checks) | pass (12,875 checks) | `make gls-reset` |
 
 The cycles in flight of the line-rate rows are the time for which the in-flight bit of STATUS reads high when it is polled over APB, so each is exact only to the length of one APB read. The timing counts of the interface specification (section 9) give an STA line of every ring 9,008 cycles (large) and 11,108 cycles (small) from its decision to its line done.
 
 The layout is made unit by unit, because the full-size netlists (about
-1,194,000 cells in the large build and 556,000 in the small) are far past the
+1,210,000 cells in the large build and 568,000 in the small) are far past the
 size of one run. Every unit of both builds is laid out whole from one flow
 configuration and one set of constraints, except the large build's FIR bank,
 which is laid out at one ring of eight (360,000 cells at eight rings), and its
@@ -182,8 +183,10 @@ rings). The runs and their sizes are given in Alaotra-BF Layout and
 Equivalence Sign-off, section 3, and the steps that were not run in
 section 9. The open items, the small build's line rate among them, are
 listed in Alaotra-BF Known Issues, section 1. For this revision every unit
-of both builds was laid out and proved again. The six units whose RTL did
-not change gave the same cells and slacks as in release 1.4.
+of both builds was laid out and proved again. The ten units whose own RTL did
+not change were taken to a merged GDS with the kit's cells and the SRAM
+macros' own GDS, and six of them gave the same cells and slacks as in
+release 1.5.
 
 ## 5. Folders
 
