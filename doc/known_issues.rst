@@ -77,3 +77,6 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make drc-lvs`` matches the transmit generator of the small build but not its delay memory. Three subcells of the kit's two-port SRAM macro (``RSC_IHPSG13_CDLYX1_DUMMY``, ``RSC_IHPSG13_DFPQD_MSAFFX2P``, ``RSC_IHPSG13_WLDRVX8``) fail against the kit's own CDL of the macro, also when the macro's GDS is checked alone, so the cells around the macros are not compared either. The deck's flat mode did not finish the macro alone within 30 minutes.
    * - The kit's DRC is waived for chip density and one rule inside the SRAM macro
      - The global density rules of Metal2 to TopMetal2 and the 800 um window coverage rules hold for a whole chip, whose fill is placed after integration, so ``syn/pnr/drc.waive`` waives them on a unit. Six M2.c1 markers lie inside the row decoder of the kit's two-port SRAM macro, which the flow places unchanged, and the waiver names that cell only.
+   * - The CI time of release 1.6 on an idle machine is not measured
+     - The one ``.ci/run`` of this release on a clean clone with an empty home folder ran beside layout, figure and test runs at load averages of 13 to 60 on the 8-core machine. Its ``make lint`` took 326 s, ``make mutants`` 1,270 s and ``make formal`` 2,507 s there, against 207 s and 521 s for the last two on an idle machine in release 1.5, so its times say nothing of an idle run. Release 1.6 adds 13 top-level tests in two builds and two simulators and the detector's unit test.
+

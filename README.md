@@ -205,16 +205,17 @@ The repository holds the folders below.
 ## 6. Use
 
 `make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
-`make mutants` and `make coverage` are what CI runs through `.ci/run` (23
-minutes on a clean clone with an empty home folder on an 8-core machine with
-nothing else running, 21 minutes of them in `make test` and its two top-level
-Verilator builds, which took 18 minutes side by side), which installs what
-they need. Every test starts from a random state drawn from
+`make mutants` and `make coverage` are what CI runs through `.ci/run`, which
+installs what they need. On release 1.5 the run took 23 minutes on a clean
+clone with an empty home folder on an 8-core machine with nothing else
+running. The run of this release on an idle machine has not been timed (see
+Alaotra-BF Known Issues, section 1). Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
 `make accuracy`, `make latency`, `make line-rate`, `make sidelobes`,
-`make harmonic`, `make doppler`, `make sta` and `make compound` (all of them as
-`make figures`), run outside CI. The
+`make harmonic`, `make doppler`, `make sta`, `make compound` and `make bmode`
+(all of them as `make figures`), run outside CI, and so do the kit's DRC and
+LVS on two units (`make drc-lvs`). The
 commands and versions of the team's simulator, synthesis, equivalence and
 layout tools are given in Alaotra-BF Tool Bindings, in `tools/`.
