@@ -113,8 +113,9 @@ gives it in that build.
 Release 1.6 adds the B-mode detector, which is placed between the Doppler
 processor and the line packer, and changes the RTL of the line packer, the
 register file and the scan sequencer. Every unit of both builds was laid
-out and proved from the RTL of release 1.6. The ten units whose own RTL did
-not change were laid out with the merged GDS of section 4.1. The ADC ingest,
+out and proved from the RTL of release 1.6, and every run ends in the merged
+GDS of section 4.1. The four changed units were laid out twice, before and
+after the merge was added to the flow, with the same cells and slacks. The ADC ingest,
 the IQ demodulator, the Doppler processor and the line packer take the line
 configuration or the line metadata, which gained the B-mode bit, so their
 cell counts moved slightly, and the other six gave the same cells and slacks

@@ -183,9 +183,9 @@ rings). The runs and their sizes are given in Alaotra-BF Layout and
 Equivalence Sign-off, section 3, and the steps that were not run in
 section 9. The open items, the small build's line rate among them, are
 listed in Alaotra-BF Known Issues, section 1. For this revision every unit
-of both builds was laid out and proved again. The ten units whose own RTL did
-not change were taken to a merged GDS with the kit's cells and the SRAM
-macros' own GDS, and six of them gave the same cells and slacks as in
+of both builds was laid out and proved again, and every run ends in a merged
+GDS with the kit's cells and the SRAM macros' own GDS. Six of the ten units
+whose own RTL did not change gave the same cells and slacks as in
 release 1.5.
 
 ## 5. Folders
