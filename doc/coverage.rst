@@ -5,6 +5,13 @@ Alaotra-BF Code Coverage
 1. Design
 =========
 
+The CI run of release 1.6 (``make coverage`` on the runs of ``make test``, 294
+Verilator runs) measured 1,257 of 1,259 line points (99.8 %) and 963 of 964
+branch points (99.9 %) after the same 15 exclusions, with every one of the 366
+cover points and bins hit in each build that has it. The points not reached
+are two lines of a constant function in the B-mode detector's package and one
+branch of the scan sequencer. The tables below are those of release 1.5.
+
 Line and branch coverage of the RTL is measured by Verilator, because the
 simulator counts none. Every unit testbench and every top-level test that the
 test target runs, except those tagged ``long``, is built once with

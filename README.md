@@ -163,7 +163,7 @@ target named with it. The targets are the requirements' figures.
 | Timing with commits that toggle BMODE, 13,500 lines of 1,000 configurations (B-mode IQ, compound and STA lines between RF, IQ, Doppler and compound lines), random stalls and APB traffic, then 24 line-done probes | each documented count, zero variation | T0 26 cycles on every line; 159,350 firings on their counts, 0 cycles off; first record beat 4 cycles after the first payload word at the line packer on 8,000 B-mode and 5,500 other lines, 0 variation; line done on its count on every probe | T0 26 cycles; 151,995 firings, 0 cycles off; 0 variation; every probe on its count | `make latency` |
 | 32 kHz line rate of B-mode lines, N = 4,096, D = 2, 60% random ready | no lost line | 16 of 16 fired, 0 refused, 0 dropped, 1,158 cycles in flight (55.3 kHz); at 49.2 kHz 32 of 32 B-mode lines kept against 10 of 32 IQ lines dropped | 8 of 16 refused, 0 dropped, 2,256 cycles in flight (known issue); at 26.7 kHz none dropped | `make line-rate` |
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 104 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor), 16 on the lines of the STA revision, 15 on the lines of release 1.5 (8 in the Doppler processor) and 16 on the lines of release 1.6 (13 in the B-mode detector); 98 killed, 2 waived and proved equivalent, 4 more survivors proved equivalent beyond the waivers (rows 62, 64, 83 and 101, a known issue) | | `make mutants`, `make mutant-proofs` |
-| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,173 of 1,173 line points (100.0%) and 911 of 912 branch points (99.9%) after 15 exclusions, 284 cover points and bins all hit in each build that has them | | `make coverage` |
+| RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,257 of 1,259 line points (99.8%) and 963 of 964 branch points (99.9%) after 15 exclusions, 366 cover points and bins all hit in each build that has them; not reached: two lines of a constant function of the detector's package and one sequencer branch | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,209,973 cells, 21.75 mm2 with SRAM macros, worst setup slack +0.28 ns (shift and add of the compound CORDIC) | 567,742 cells, 12.96 mm2, worst setup slack +0.71 ns (compare stage of the two-way law) | `make synth` |
 | Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 units pass, worst setup +0.80 ns (Doppler processor's bypass between two 6 ns port budgets), worst hold +0.08 ns (Doppler processor and focus-law engine) | 14 of 14 units pass, worst setup +1.27 ns (Doppler processor), worst hold +0.06 ns (FIR bank) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 14 of 14 equal, every x of the reference kept free | 14 of 14 equal, every x kept free | `make equiv` |
