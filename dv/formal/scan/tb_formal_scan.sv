@@ -267,6 +267,39 @@ module tb_formal_scan
       (u_dut.remain_q == '0 && !u_dut.shot_b_q));
 
   // ---------------------------------------------------------------------------
+  // Progress lemmas
+  // ---------------------------------------------------------------------------
+  // They tie the wait count to the dead-time count, the sequencer's waiting
+  // state and the due time, so the progress properties close by induction.
+  localparam int WIDE_W = PRI_W + MEMBER_W + 2;
+
+  logic [WIDE_W-1:0] clock_wide;
+  logic [WIDE_W-1:0] due_wide;
+  logic [WIDE_W-1:0] pri_wide;
+  logic [WIDE_W-1:0] wait_wide;
+
+  assign clock_wide = WIDE_W'(u_props.clock_q);
+  assign due_wide   = WIDE_W'(u_props.due_q);
+  assign pri_wide   = WIDE_W'(doppler_cfg.pri);
+  assign wait_wide  = WIDE_W'(u_props.wait_q);
+
+  progress_rest_l :
+  assert property (@(posedge clk_i) !rst_ni || !(u_props.step_owed_q || u_props.owed_q) ||
+      (u_props.wait_q != '0 && ((u_props.wait_q <= u_props.step_bound) ?
+       WIDE_W'(u_props.rest_q) == WIDE_W'(u_props.step_bound - u_props.wait_q) :
+       u_props.rest_q == '0)));
+  progress_step_l :
+  assert property (@(posedge clk_i) !rst_ni || !u_props.step_owed_q || fire.valid ||
+      (!u_props.owed_q && !u_props.member_end_q && u_dut.in_member && !u_dut.firing_q &&
+       in_flight && (u_props.rest_q == '0 || u_dut.waiting_q)));
+  progress_clock_l :
+  assert property (@(posedge clk_i) !rst_ni || !u_props.line_open_q || u_props.clock_q == '1 ||
+      clock_wide + pri_wide >= due_wide + 1'b1);
+  progress_member_l :
+  assert property (@(posedge clk_i) !rst_ni || !u_props.owed_q || fire.valid ||
+      u_props.clock_q == '1 || clock_wide + pri_wide >= due_wide + wait_wide + 1'b1);
+
+  // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
   // a coded shot B earlier in the line
@@ -298,6 +331,12 @@ module tb_formal_scan
   compound_last_look_c :
   cover property (@(posedge clk_i) rst_ni && fire.valid && fire.first && fire.last_member &&
       fire.member == 4'd2 && line_cfg.compound);
+  shot_b_on_bound_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && u_props.shot_b_owed &&
+      line_cfg.dead_time != '0 && u_props.wait_q == u_props.step_bound);
+  member_on_bound_c :
+  cover property (@(posedge clk_i) rst_ni && fire.valid && u_props.owed_q &&
+      u_props.member_bound > u_props.step_bound && u_props.wait_q == u_props.member_bound);
   sta_third_ring_c :
   cover property (@(posedge clk_i) rst_ni && fire.valid && fire.sta && fire.last &&
       u_props.shots_q == 4'd2 && fire.tx_ring == RING_W'(NUM_RINGS - 1));

@@ -220,6 +220,51 @@ module tb_scan_props
   end
 
   // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+  // wait_q counts the cycles since the latest firing done, from 1 in the cycle
+  // after it, until the next strobe. step_owed_q is set from the firing done
+  // of a firing that does not end its member until the next strobe. A firing
+  // inside the member is owed within D + 1 cycles, and the next member within
+  // max(T - 1, D + 1), because member m - 1 started no earlier than
+  // F0 + (m - 1) T.
+  logic              step_owed_q;
+  logic [TIME_W-1:0] wait_q;
+  logic [TIME_W-1:0] step_bound;
+  logic [TIME_W-1:0] member_bound;
+  logic              shot_b_owed;
+  logic              ring_owed;
+  logic              zone_owed;
+
+  assign step_bound = TIME_W'(line_cfg_i.dead_time) + 1'b1;
+  assign member_bound = (TIME_W'(doppler_cfg_i.pri) > step_bound + 1'b1) ?
+      TIME_W'(doppler_cfg_i.pri) - 1'b1 : step_bound;
+
+  assign shot_b_owed = step_owed_q && shot_owed_q;
+  assign ring_owed = step_owed_q && sta_line_q;
+  assign zone_owed = step_owed_q && !shot_owed_q && !sta_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_owed_q <= 1'b0;
+      wait_q      <= '0;
+    end else begin
+      if (fire_o.valid) begin
+        step_owed_q <= 1'b0;
+      end else if (firing_done_i) begin
+        step_owed_q <= !member_end_q;
+      end
+      if (firing_done_i) begin
+        wait_q <= TIME_W'(1);
+      end else if (fire_o.valid) begin
+        wait_q <= '0;
+      end else if (wait_q != '0 && wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Register file contract
   // ---------------------------------------------------------------------------
   // A ready commit stays ready until its apply and is withdrawn right after it
@@ -378,6 +423,14 @@ module tb_scan_props
   assert property (@(posedge clk_i) !rst_ni || !first_fire ||
       (meta_o.compound == line_cfg_i.compound &&
        (!line_cfg_i.compound || meta_o.ensemble == doppler_cfg_i.ensemble)));
+  progress_shot_b_f :
+  assert property (@(posedge clk_i) !rst_ni || !shot_b_owed || wait_q <= step_bound);
+  progress_ring_f :
+  assert property (@(posedge clk_i) !rst_ni || !ring_owed || wait_q <= step_bound);
+  progress_zone_f :
+  assert property (@(posedge clk_i) !rst_ni || !zone_owed || wait_q <= step_bound);
+  progress_member_f :
+  assert property (@(posedge clk_i) !rst_ni || !owed_q || wait_q <= member_bound);
 `else
   `ALB_ASSERT(first_fire_idle_a, first_fire |-> !line_open_q)
   `ALB_ASSERT(fire_per_done_a, fire_o.valid |-> !firing_q)
@@ -426,6 +479,10 @@ module tb_scan_props
   `ALB_ASSERT(
       compound_meta_a,
       first_fire |-> meta_o.compound == line_cfg_i.compound && (!line_cfg_i.compound || meta_o.ensemble == doppler_cfg_i.ensemble))
+  `ALB_ASSERT(progress_shot_b_a, shot_b_owed |-> wait_q <= step_bound)
+  `ALB_ASSERT(progress_ring_a, ring_owed |-> wait_q <= step_bound)
+  `ALB_ASSERT(progress_zone_a, zone_owed |-> wait_q <= step_bound)
+  `ALB_ASSERT(progress_member_a, owed_q |-> wait_q <= member_bound)
 `endif
 
 endmodule
