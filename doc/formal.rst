@@ -8,7 +8,8 @@ Alaotra-BF Formal Verification
 Four units carry SymbiYosys proofs of the properties that simulation finds
 hardest to hit: ordering through the output FIFO, one record and one
 ``line_done_o`` for every line, the firing and commit rules of the scan
-sequencer, and the commit of the register file. Each proof lives in
+sequencer and the bounded progress of its firings, and the commit of the
+register file. Each proof lives in
 ``dv/formal/<proof>/`` as a harness ``tb_formal_<proof>.sv``, a property module
 ``tb_<proof>_props.sv`` and a file ``<proof>.sby``. The property module holds every property twice: as a clocked
 assertion of one expression for the proof (under ``FORMAL``), and as a
@@ -17,11 +18,12 @@ attaches it to the unit inside its own testbench.
 
 The proofs are listed below with their results. The fifo and packer rows are
 those of ``make formal`` on release 1.6, whose packer proof includes B-mode
-records. The scan and commit rows give the times of release 1.5, and on
-release 1.6 their tasks, with the new scan property of section 4, passed
-again. An unbounded result holds for every reachable state. A bounded result
-holds for the stated number of cycles after reset. The depth of a k-induction
-task is the length of its induction step, and PDR needs none.
+records. The commit rows give the times of release 1.5, and on release 1.6
+its tasks passed again. The scan rows were measured with the progress tasks
+of section 4 on a lightly loaded machine. An unbounded result holds for every
+reachable state. A bounded result holds for the stated number of cycles after
+reset. The depth of a k-induction task is the length of its induction step,
+and PDR needs none.
 
 .. table:: Proofs
 
@@ -33,10 +35,12 @@ task is the length of its induction step, and PDR needs none.
    packer   alb_line_packer   SMALL  N from 64 to 4,096            k-induction 8      unbounded      < 1 s
    packer   alb_line_packer   LARGE  N = 64, FIFO of 2,048 beats   BMC         14     14 cycles      20 s
    packer   alb_line_packer   SMALL  N = 64, FIFO of 2,048 beats   BMC         18     18 cycles      41 s
-   scan     alb_scan_seq      LARGE  all but the member properties PDR         none   unbounded      129 s
-   scan     alb_scan_seq      SMALL  all but the member properties PDR         none   unbounded      125 s
+   scan     alb_scan_seq      LARGE  all but member and progress   PDR         none   unbounded      127 s
+   scan     alb_scan_seq      SMALL  all but member and progress   PDR         none   unbounded      79 s
    scan     alb_scan_seq      LARGE  member properties             k-induction 4      unbounded      2 s
    scan     alb_scan_seq      SMALL  member properties             k-induction 4      unbounded      2 s
+   scan     alb_scan_seq      LARGE  progress properties           k-induction 4      unbounded      10 s
+   scan     alb_scan_seq      SMALL  progress properties           k-induction 4      unbounded      13 s
    commit   alb_regfile       LARGE  full, four registers used     PDR         none   unbounded      180 s
    commit   alb_regfile       SMALL  full, four registers used     PDR         none   unbounded      155 s
    ======== ================= ====== ============================= =========== ====== ============== =======
@@ -44,8 +48,8 @@ task is the length of its induction step, and PDR needs none.
 (1) The FIFO has no build parameter and no depth parameter, so it is proved at
 its real size. Times are wall-clock times of one task. Those of release 1.4
 were measured with a load average of 20 to 35 on eight cores, and those of
-release 1.5 on a machine shared with other simulation jobs. The member properties of the scan proof
-are explained in section 4.
+release 1.5 on a machine shared with other simulation jobs. The member and
+progress properties of the scan proof are explained in section 4.
 
 The unbounded packer rows prove ``done_in_line`` and ``done_latency`` with the
 induction lemmas, and the bounded rows cover every packer property of section
@@ -280,6 +284,15 @@ could start by the dead-time rule.
                             and the transmit mask of the build's rings, 0 without the flag
    compound_meta            at the line-first strobe the metadata carries the line's compound
                             flag and, on a compound line, M
+   progress_shot_b          once shot A of a pair has had its firing done, shot B starts
+                            within D + 1 cycles
+   progress_ring            once a firing of an STA line that is not its last has had its
+                            firing done, the next ring of the mask starts within D + 1 cycles
+   progress_zone            once the last firing of a zone that does not end its member has
+                            had its firing done, the next zone starts within D + 1 cycles
+   progress_member          once the last firing of a member before the last has had its
+                            firing done, the next member or look starts within
+                            max(T - 1, D + 1) cycles
    reload_count_current     every end-entry read of the scan walk that is kept was addressed
                             from the scan count in use
    ======================== ==================================================================
@@ -299,10 +312,32 @@ of its mask once, in ascending order, and nothing else. A cover reaches the
 last firing of an STA line that fires three rings and ends on the top ring of
 the build (``sta_third_ring_c``, step 15 of the large build), and another the
 first strobe of look 2, the last look, of a compound line of three looks
-(``compound_last_look_c``, step 15 of the large build). The proof shows the
-order of the shots and rings, not that a shot B or the next ring eventually
-comes. It holds for every PRI up to 2\ :sup:`20` - 1, and
-the cycle count of a line saturates at 2\ :sup:`24` - 1, above every due time.
+(``compound_last_look_c``, step 15 of the large build). The proof holds for
+every PRI up to 2\ :sup:`20` - 1, and the cycle count of a line saturates at
+2\ :sup:`24` - 1, above every due time.
+
+The progress properties bound each step of a line, with D the
+``LINE_DEAD_TIME`` and T the ``DOPPLER_PRI`` of the active set. A harness
+counter starts at 1 in the cycle after a firing done and counts until the
+next strobe, and each property states that the count never passes its
+bound while a strobe is owed. D + 1 is the next-firing count of the
+Alaotra-BF Interface Specification, section 9. The member bound follows
+from the member times of section 4.17 there. Member m starts at
+max(F\ :sub:`0` + m T, R\ :sub:`m`), and member m - 1 started no earlier than
+F\ :sub:`0` + (m - 1) T and before its last firing done, so
+F\ :sub:`0` + m T lies at most T - 1 cycles after that firing done. Two covers
+reach both bounds with a strobe in the last allowed cycle, shot B with D > 0
+(``shot_b_on_bound_c``) and a member held for its due time
+(``member_on_bound_c``), each in step 14 of the large build.
+
+The progress properties count from the firing done, so they hold whatever
+time a firing takes and need no assumption beyond the datapath contract
+above (``firing_done_m`` and ``line_done_m``). The active set holds still over
+a line, because no commit is applied while a line is open (``apply_idle``). A
+firing done that never came would leave the line in flight. The datapath gives it at the last output word of
+each firing, and line done after the last one, at the counts of section 9 of
+the specification. With those counts the progress bounds also bound the time
+that every line is in flight.
 
 The end-entry reads are addressed from the scan count of the cycle before,
 which differs from the count in use only in the cycle that applies a new
@@ -317,8 +352,15 @@ close. They are proved by k-induction at depth 4 in the tasks
 an assumption. Lemmas in the harness (``member_*_l``) tie the sequencer's line
 count, due time, dead-time count and member state to the property module and
 close the induction, and ``member_rings_l`` keeps the rings left of an STA
-line apart from the zones and shots left. The PDR tasks prove the other
-properties without the member properties, so the split is not circular.
+line apart from the zones and shots left.
+
+The progress properties are proved the same way in the tasks
+``progress_large`` and ``progress_small``, which turn the member properties
+and every other property into assumptions. Their lemmas
+(``progress_*_l``) tie the wait count to the dead-time count, to the waiting
+state of the sequencer and to the due time of the next member. The PDR tasks
+prove their properties without the member and progress properties, and the
+member tasks without the progress properties, so the split is not circular.
 
 5. Register file commit
 =======================
@@ -410,19 +452,29 @@ On release 1.6 ``make formal`` ran the fifo and packer proofs, whose times
 are those of section 1, and ``make formal FORMAL_PROOFS="scan commit"`` ran
 the 8 tasks of the scan and commit proofs. Every task passed.
 
-The packer ``done`` tasks and the scan ``prove`` tasks remove some assertions
-before the proof. Each of them then counts the assertions it keeps by name
-(``done_in_line`` and ``done_latency``, and the three STA properties of the
-sequencer), so a selection that drops one of them fails the task instead of
+With the progress tasks, ``make formal FORMAL_PROOFS=scan`` ran the 6 proof
+tasks and the cover task of the scan proof in 250 s, against 220 s for the 4
+proof tasks and the cover task without them on the same machine, and every
+task passed. ``make formal-sim FORMAL_PROOFS=scan`` passed in both builds,
+with the progress assertions bound.
+
+The packer ``done`` tasks and the scan ``prove`` and ``progress`` tasks
+remove some assertions before the proof. Each of them then counts the
+assertions it keeps by name (``done_in_line`` and ``done_latency``, the three
+STA properties of the sequencer, and the four progress properties with their
+four lemmas), so a selection that drops one of them fails the task instead of
 proving less.
 
 Faults were planted in copies of the RTL outside the repository to check that
-the STA properties and the packer's done properties can fail. The scan faults
-were run as a bounded check of 24 cycles on the assertions of the ``prove``
-tasks, and the packer faults in the packer tasks named in the table below. In
-the simulator the first scan fault also fails ``sta_order_a`` and the header
-fault fails ``record_sta_a`` in ``make formal-sim``. A header whose bit 13
-is wrong fails ``record_bmode_a`` in ``make formal-sim``.
+the STA, progress and packer done properties can fail. The STA faults of the
+scan proof were run as a bounded check of 24 cycles on the assertions of the
+``prove`` tasks, the progress faults as a bounded check of 24 cycles on every
+assertion of the harness, and the packer faults in the packer tasks named in
+the table below. In the simulator the first scan fault also fails
+``sta_order_a`` and the header fault fails ``record_sta_a`` in
+``make formal-sim``. A header whose bit 13 is wrong fails ``record_bmode_a``
+in ``make formal-sim``. Each of the four progress faults fails its own
+``progress_*_a`` assertion in the scan testbench of the large build.
 
 .. table:: Planted faults
 
@@ -434,6 +486,11 @@ is wrong fails ``record_bmode_a`` in ``make formal-sim``.
    the same fault                                 scan, LARGE           no failure, because the build has all eight rings
    last STA ring never flagged as the last firing scan, SMALL           ``sta_order`` fails in step 13
    STA shift kept on a line without the STA flag  scan, LARGE           ``sta_plain`` fails in step 11
+   shot B never started when D is 0               scan, both builds     ``progress_shot_b`` fails in step 14
+   next ring of an STA line never started         scan, both builds     ``progress_ring`` fails in step 14
+   next zone of a member never started            scan, both builds     ``progress_zone`` fails in step 14
+   member held for its due time never started     scan, both builds     ``member_ready_l`` fails in step 14, and
+                                                                        ``progress_member`` checked alone in step 16
    header STA bit held at 0                       packer records, SMALL ``record_sta`` fails in step 4
    every word of an STA line opens a record       packer records, SMALL ``record_frame`` fails in step 7
    no ``line_done_o`` for an STA line             packer done, SMALL    ``done_latency`` fails in the induction step
@@ -450,3 +507,10 @@ full FIFO) is not reached in the proof and is covered only in simulation. The
 trailer masks and the PRI-late bit are checked by ``record_trailer``. The
 payload and the trailer's overrange, delay-range and saturation bits are
 checked by the unit testbench, not by a proof.
+
+The scan proof bounds the steps of a line from each firing done. The time
+from the start of a firing to its firing done, and from the last firing done
+to line done, is set by the datapath and checked by the top-level tests in
+simulation (``doppler_pri`` against the member duration, and the
+``linedone_*`` tests against the line-done counts). The packer proof covers
+the last 4 cycles of it (``done_latency``).

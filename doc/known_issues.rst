@@ -54,7 +54,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - An STA line needs a slow sweep
      - The probe moves between the firings of an STA line. With every ring transmitting ``make sta`` measures a peak loss of 1 dB when the shift over the line reaches W / 1.83 (large build) or W / 1.94 (small build) of the line's -6 dB width W, and about 3 dB at W. The specification gives the resulting sweep-speed limit, and firmware slows the sweep during STA frames.
    * - The commit and scan proofs leave parts to simulation
-     - The commit proof covers the zone mask only, and no commit is applied within a bounded cover, so the apply path rests on the unbounded proof and the register file's unit test. The scan proof shows the order of shots and rings, not that a shot B or the next ring of an STA line eventually comes, so progress is checked by simulation only.
+     - The commit proof covers the zone mask only, and no commit is applied within a bounded cover, so the apply path rests on the unbounded proof and the register file's unit test. The scan proof bounds every step of a line from the firing done before it, the next shot, ring or zone within ``LINE_DEAD_TIME`` + 1 cycles and the next member or look within max(T - 1, ``LINE_DEAD_TIME`` + 1). Firing done and line done are inputs of the sequencer, so the time from the start of a firing to its firing done and from the last firing to line done is checked by the top-level tests in simulation only, apart from the last 4 cycles to line done, which the packer proof covers.
    * - Gate-level runs are untimed and use the synthesized netlists
      - ``make gls`` and ``make gls-reset`` simulate the netlists of ``make synth`` without timing. The routed units of ``make pnr`` are proved equal to their RTL but not simulated, and the full width of the large build's transmit ring multiplexer is timed only by full-size synthesis.
    * - Simulation keeps the Doppler PRI near a member's duration
