@@ -19,8 +19,9 @@ attaches it to the unit inside its own testbench.
 The proofs are listed below with their results. The fifo and packer rows are
 those of ``make formal`` on release 1.6, whose packer proof includes B-mode
 records. The commit rows give the times of release 1.5, and on release 1.6
-its tasks passed again. The scan rows were measured with the progress tasks
-of section 4 on a lightly loaded machine. An unbounded result holds for every
+its tasks passed again. The scan rows are those of one run with the progress
+tasks of section 4 on a shared machine, where the PDR times varied by about a
+fifth between runs. An unbounded result holds for every
 reachable state. A bounded result holds for the stated number of cycles after
 reset. The depth of a k-induction task is the length of its induction step,
 and PDR needs none.
@@ -453,9 +454,10 @@ are those of section 1, and ``make formal FORMAL_PROOFS="scan commit"`` ran
 the 8 tasks of the scan and commit proofs. Every task passed.
 
 With the progress tasks, ``make formal FORMAL_PROOFS=scan`` ran the 6 proof
-tasks and the cover task of the scan proof in 250 s, against 220 s for the 4
-proof tasks and the cover task without them on the same machine, and every
-task passed. ``make formal-sim FORMAL_PROOFS=scan`` passed in both builds,
+tasks and the cover task of the scan proof in 250 s and, in a second run,
+229 s, and every task passed. The two progress tasks took 23 s and 21 s of
+that. Without them the 4 proof tasks and the cover task took 220 s on the
+same machine. ``make formal-sim FORMAL_PROOFS=scan`` passed in both builds,
 with the progress assertions bound.
 
 The packer ``done`` tasks and the scan ``prove`` and ``progress`` tasks
