@@ -1012,8 +1012,9 @@ package alb_tb_pkg;
     bit            flush_sat;
     bit            sum_overflow;
 
-    // last B-mode line: power, lambda and gain of each pair, its bytes, the
+    // last B-mode line: its pairs, power, lambda and gain of each pair, its bytes, the
     // clamps met and the gain segments used with a non-zero weight on g_(j+1)
+    longint        bmode_words [];
     longint        bmode_power [];
     longint        bmode_log   [];
     longint        bmode_depth_gain[];
@@ -1634,6 +1635,7 @@ package alb_tb_pkg;
       int cells = cfg.cells();
       int factor = cfg.factor();
       bytes = new[cfg.bytes()];
+      bmode_words      = words;
       bmode_power      = new[cells];
       bmode_log        = new[cells];
       bmode_depth_gain = new[cells];
