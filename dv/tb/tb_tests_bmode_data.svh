@@ -621,12 +621,58 @@ endtask
 // ---------------------------------------------------------------------------
 // Gain table
 // ---------------------------------------------------------------------------
+// The last segment with g_31 = -32,768 and g_32 = 32,767 over a level from
+// an inverted pair. F puts the pair at r = 96 at v = 2,048, and some byte
+// inside the displayed range must differ from the byte of g_31 alone.
+task automatic bmode_data_last_segment(int samples, int decim, int scale);
+  int factor = 2 << decim;
+  int cells = samples / factor;
+  int depth = LINE_MAX - BMODE_SEGMENT + 96;
+  int last = cells - 1;
+  int moved = 0;
+  string what = $sformatf("last segment, N = %0d, D = %0d", samples, factor);
+  int gain[GAIN_POINTS];
+  int alone[GAIN_POINTS];
+  longint planned[];
+  longint power;
+  int floor_level;
+  tb_line line;
+  int bytes[];
+  longint words[];
+  bmode_data_chain(samples, decim, scale, 0, 1);
+  foreach (bmode_data_sums[a]) bmode_data_sums[a] = BMODE_DATA_ADC_MAX * bmode_data_rings;
+  for (int j = 0; j < GAIN_POINTS; j++) gain[j] = BMODE_GAIN_MAX - 300 * j;
+  gain[GAIN_POINTS-2] = BMODE_GAIN_MIN;
+  gain[GAIN_POINTS-1] = BMODE_GAIN_MAX;
+  alone = gain;
+  alone[GAIN_POINTS-1] = gain[GAIN_POINTS-2];
+  if (depth > last * factor) depth = last * factor;
+  bmode_data_forward(samples, factor, 0, planned);
+  power = planned[2*(depth/factor)] * planned[2*(depth/factor)] +
+      planned[2*(depth/factor)+1] * planned[2*(depth/factor)+1];
+  floor_level = int'(bmode_data_lambda(power) + bmode_data_gain(gain, depth) - BMODE_DATA_CENTRE);
+  check(floor_level >= 0 && floor_level <= BMODE_FLOOR_MAX && last * factor >> GAIN_SEG_SHIFT ==
+          GAIN_POINTS - 2, $sformatf("%s: F %0d, last pair at depth %0d", what, floor_level,
+                                     last * factor));
+  bmode_data_detector(BMODE_SLOPE_MAX, floor_level, gain);
+  bmode_data_line(what, line, bytes, words);
+  if (line == null || words.size() != 2 * cells) return;
+  bmode_data_forward_check(what, line.cfg, words);
+  for (int c = (LINE_MAX - BMODE_SEGMENT) / factor + 1; c < cells; c++) begin
+    longint lambda = bmode_data_lambda(words[2*c] * words[2*c] + words[2*c+1] * words[2*c+1]);
+    if (bytes[c] > 0 && bytes[c] < RULE_BYTE_MAX &&
+        bytes[c] != bmode_data_level_byte(lambda, bmode_data_gain(alone, c * factor),
+                                          BMODE_SLOPE_MAX, floor_level))
+      moved++;
+  end
+  check(moved > 0, $sformatf("%s: no byte of the last segment shows g_32", what));
+endtask
+
 // A level of p near 2^34 from an inverted pair, at D = 2, 4 and 8. The
 // table alternates 32,767 and -32,768, so at F = 65,535 the points of
 // 32,767 and at F = 0 those of -32,768 sit inside the displayed range, on
-// the pairs at depth 128 j exactly. A third line has g_31 = -32,768 and
-// g_32 = 32,767, with F putting the pair at r = 96 of the last segment at
-// v = 2,048.
+// the pairs at depth 128 j exactly. A third line shows g_32, and so does
+// a line of 3,984 samples.
 task automatic test_bmode_data_gain_table();
   int decims[3] = '{DECIM_2, DECIM_4, DECIM_8};
   int scale = (BUILD == BUILD_LARGE) ? 4 : 6;
@@ -635,7 +681,6 @@ task automatic test_bmode_data_gain_table();
     int cells = LINE_MAX / factor;
     int floors[2] = '{BMODE_FLOOR_MAX, 0};
     int gain[GAIN_POINTS];
-    longint planned[];
     tb_line line;
     int bytes[];
     longint words[];
@@ -659,40 +704,11 @@ task automatic test_bmode_data_gain_table();
                                    shown));
     end
 
-    // the last segment, g_32 against g_31
-    begin
-      string what = $sformatf("last segment, D = %0d", factor);
-      int depth = LINE_MAX - BMODE_SEGMENT + 96;
-      int moved = 0;
-      longint power;
-      int floor_level;
-      for (int j = 0; j < GAIN_POINTS; j++) gain[j] = BMODE_GAIN_MAX - 300 * j;
-      gain[GAIN_POINTS-2] = BMODE_GAIN_MIN;
-      gain[GAIN_POINTS-1] = BMODE_GAIN_MAX;
-      bmode_data_forward(LINE_MAX, factor, 0, planned);
-      power = planned[2*(depth/factor)] * planned[2*(depth/factor)] +
-          planned[2*(depth/factor)+1] * planned[2*(depth/factor)+1];
-      floor_level = int'(sat(bmode_data_lambda(power) + bmode_data_gain(gain, depth) -
-                             BMODE_DATA_CENTRE, 17));
-      check(floor_level >= 0 && floor_level <= BMODE_FLOOR_MAX, $sformatf(
-            "%s: F %0d out of range", what, floor_level));
-      bmode_data_detector(BMODE_SLOPE_MAX, floor_level, gain);
-      bmode_data_line(what, line, bytes, words);
-      if (line == null || words.size() != 2 * cells) continue;
-      for (int c = (LINE_MAX - BMODE_SEGMENT) / factor + 1; c < cells; c++) begin
-        int alone[GAIN_POINTS] = gain;
-        alone[GAIN_POINTS-1] = gain[GAIN_POINTS-2];
-        if (bytes[c] > 0 && bytes[c] < RULE_BYTE_MAX &&
-            bmode_data_byte(words[2*c], words[2*c+1], c * factor, line.cfg) !=
-            bmode_data_level_byte(bmode_data_lambda(words[2*c] * words[2*c] +
-                                                    words[2*c+1] * words[2*c+1]),
-                                  bmode_data_gain(alone, c * factor), BMODE_SLOPE_MAX,
-                                  floor_level))
-          moved++;
-      end
-      check(moved > 0, $sformatf("%s: no byte of the last segment shows g_32", what));
-    end
+    bmode_data_last_segment(LINE_MAX, decims[d], scale);
   end
+
+  // a line of 3,984 samples, whose last pair is at r = 14
+  bmode_data_last_segment(LINE_MAX - BMODE_SEGMENT + 16, DECIM_2, scale);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -756,6 +772,10 @@ task automatic test_bmode_data_slope_floor();
   foreach (bytes[n]) if (bytes[n] != 0) count++;
   check(bytes.size() == LINE_MAX / 2 && count == 0, $sformatf(
         "v at its lowest: %0d of %0d bytes not 0", count, bytes.size()));
+  count = 0;
+  for (int c = 0; c < words.size() / 2; c++)
+    if (words[2*c] * words[2*c] + words[2*c+1] * words[2*c+1] == 1) count++;
+  check(count > 0, "v at its lowest: no pair of p = 1");
 
   // F = 0 on segment points at e = 8 and e = 16
   for (int i = 0; i < LOG_SEGMENTS; i++) begin
