@@ -21,13 +21,13 @@ localparam int BMODE_DATA_TOP_BIT   = POWER_W - 1;
 localparam int BMODE_DATA_SEG_BITS  = 5;
 localparam int BMODE_DATA_HALF_STEP = 1 << (LOG_FRAC_W - 1);
 
+localparam real BMODE_DATA_PI = 3.14159265358979;
+
 int bmode_data_log[LOG_SEGMENTS+1];
 int bmode_data_cos[NCO_STEPS];
 int bmode_data_sin[NCO_STEPS];
 
-// T from round(1024 log2(1 + i / 32)), the NCO tables from section 4.10
-localparam real BMODE_DATA_PI = 3.14159265358979;
-
+// log and NCO tables from their definitions
 initial begin
   foreach (bmode_data_log[i])
   bmode_data_log[i] = int'($floor(1024.0 * $ln(1.0 + real'(i) / 32.0) / $ln(2.0) + 0.5));
@@ -45,7 +45,7 @@ function automatic int bmode_data_lead(longint power);
   return lead;
 endfunction
 
-// segment s and position t of p, as steps 2 and 3 of the logarithm give them
+// exponent e, segment s and position t of p
 function automatic void bmode_data_split(longint power, output int lead, output int segment,
                                          output int position);
   longint mantissa;
@@ -182,7 +182,7 @@ function automatic longint bmode_data_mix(longint value, int table_value);
   return (value * table_value + (1 << (MIX_SHIFT - 1))) >>> MIX_SHIFT;
 endfunction
 
-// pairs of the planned sums, sections 4.7 to 4.10 for the chain above
+// pairs of the planned sums through the chain above
 function automatic void bmode_data_forward(int samples, int factor, int nco, output longint words[]);
   int half = 4 * factor - 1;
   longint mixed_i[] = new[samples];
