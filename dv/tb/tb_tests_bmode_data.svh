@@ -417,6 +417,15 @@ function automatic bit bmode_data_squares(longint value);
   return 1;
 endfunction
 
+// s = 31 and t = 1,023 at e, whose lambda is that of 2^(e+1)
+function automatic bmode_data_target_t bmode_data_below(int lead);
+  bmode_data_target_t target;
+  target.name = $sformatf("just below 2^%0d", lead + 1);
+  target.high = longint'(1) << (lead + 1);
+  target.low  = target.high - (longint'(1) << (lead - 15));
+  return target;
+endfunction
+
 function automatic bmode_data_target_t bmode_data_exact(string name, longint value);
   bmode_data_target_t target;
   target.name = name;
@@ -507,7 +516,8 @@ endtask
 // Logarithm segments
 // ---------------------------------------------------------------------------
 // p = 2^e for every e the quarter-rate pattern reaches, the smallest p, the
-// first point of every segment at e = 12 and e = 29, and p just below 2^e.
+// first point of every segment at e = 12 and e = 29, and p just below 2^e
+// from e = 19 up.
 // Scale 1 resolves single units of I and Q, scale 7 reaches the top.
 task automatic test_bmode_data_log_segments();
   bmode_data_target_t fine[$];
@@ -520,16 +530,12 @@ task automatic test_bmode_data_log_segments();
   for (int e = 3; e <= fine_top; e++) fine.push_back(bmode_data_boundary(e, 0));
   for (int i = 1; i < LOG_SEGMENTS; i++)
     if (bmode_data_squares(LOG_SEGMENTS + i)) fine.push_back(bmode_data_boundary(12, i));
+
+  for (int e = 18; e < fine_top; e++) fine.push_back(bmode_data_below(e));
   bmode_data_targets("fine targets", fine, 1);
 
   for (int e = fine_top + 1; e <= coarse_top; e++) coarse.push_back(bmode_data_boundary(e, 0));
-  for (int e = 26; e <= coarse_top - 1; e++) begin
-    bmode_data_target_t below;
-    below.name = $sformatf("just below 2^%0d", e + 1);
-    below.high = longint'(1) << (e + 1);
-    below.low  = below.high - (longint'(1) << (e - 15));
-    coarse.push_back(below);
-  end
+  for (int e = fine_top; e < coarse_top; e++) coarse.push_back(bmode_data_below(e));
   for (int i = 1; i < LOG_SEGMENTS; i++) coarse.push_back(bmode_data_boundary(29, i));
   bmode_data_targets("coarse targets", coarse, 7);
 endtask
