@@ -20,7 +20,8 @@ TESTS           ?=
 SEED            ?= 1
 SEEDS           ?= 11 23 37
 SEED_TESTS      ?= rf_single_zone multi_zone stall_traffic long_stall_drop iq_lines coded_random invert_random \
-                   encoder_errors dither_commit doppler_random sta_random compound_random bmode_random
+                   encoder_errors dither_commit doppler_random sta_random compound_random bmode_random \
+                   mode_mix_random
 SEED_SIM        ?= sim
 JOBS            ?= $(shell nproc)
 
