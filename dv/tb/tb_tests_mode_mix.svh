@@ -344,6 +344,32 @@ task automatic mix_wait_lines();
   #1;
 endtask
 
+// Turns the encoder so that the step of the turn crosses an entry. The turn
+// ends the frame, the armed set is applied in that step and the crossing
+// fires the first line of the new set.
+task automatic mix_turn_apply(string what, int applied, ref int turns);
+  int n = scan.active.scan_count;
+  longint count = u_encoder.position - count_offset;
+  int fired_before;
+  int entry = -1;
+  for (int i = 1; i < n - 1 && entry < 0; i++) begin
+    if (!scan.reverse && scan.active.scan[i] > count) entry = i;
+    if (scan.reverse && scan.active.scan[n-1-i] < count) entry = n - 1 - i;
+  end
+  if (entry < 0) return;
+  if (!scan.reverse) travel(scan.active.scan[entry] + 2 + count_offset, 4);
+  else travel(scan.active.scan[entry] - 3 + count_offset, 4);
+  fired_before = fired_log.size();
+  if (!scan.reverse) travel(scan.active.scan[entry] - 1 + count_offset, 4);
+  else travel(scan.active.scan[entry] + count_offset, 4);
+  check(scan.commit_applied == applied + 1 && fired_log.size() == fired_before + 1 &&
+          fired_log[$].cfg == scan.active, $sformatf(
+        "%s: turn at entry %0d applied %0d commits and fired %0d lines, the last with the %s set",
+        what, entry, scan.commit_applied - applied, fired_log.size() - fired_before,
+        (fired_log[$].cfg == scan.active) ? "new" : "old"));
+  turns++;
+endtask
+
 // lines until the model applies the armed set at a frame end
 task automatic mix_apply(string what, int applied, bit keep_room = 0);
   int tries = 0;
@@ -550,6 +576,7 @@ task automatic test_mode_mix_random();
   int long_stalls = 0;
   int reverse_applies = 0;
   int reverse_lines = 0;
+  int turns = 0;
   bit stop = 0;
   void'($value$plusargs("mix_sets=%d", sets));
   mix_setup();
@@ -573,6 +600,10 @@ task automatic test_mode_mix_random();
       string invalid = $sformatf("invalid set before set %0d", i);
       mix_set($urandom_range(MIX_CLASSES - 1), 128, 640);
       mix_break(cause);
+      if ($urandom_range(2) == 0) begin
+        int second;
+        mix_break(second);
+      end
       mix_arm(invalid);
       mix_refused(invalid, cause);
       refused_sets++;
@@ -589,6 +620,7 @@ task automatic test_mode_mix_random();
       int applied = scan.commit_applied;
       mix_set(kind, 128, 640);
       mix_arm(what);
+      if ($urandom_range(1)) mix_turn_apply(what, applied, turns);
       mix_apply(what, applied);
       if (scan.reverse) reverse_applies++;
     end
@@ -625,6 +657,7 @@ task automatic test_mode_mix_random();
           reverse_lines < fired_log.size(), $sformatf(
         "%0d of %0d sets applied in reverse travel, %0d of %0d lines fired in reverse",
         reverse_applies, sets - 1, reverse_lines, fired_log.size()));
+  check(turns > 0, "no set applied at a turn of the encoder");
   check(refused_sets > 0 && long_stalls > 0, $sformatf(
         "%0d invalid sets and %0d long stalls drawn", refused_sets, long_stalls));
   check(drops_checked > 0, "no line dropped");
@@ -818,10 +851,11 @@ task automatic mix_in_flight_at(string what, longint target, bit expected);
         expected));
 endtask
 
-// Line at scan entry `entry`, fired by a step whose first sampling edge is
-// known. Line 0 of a set reads STATUS in D + 3 and in its line done, line 1 in
+// Line at scan entry 0, fired by a step whose first sampling edge is known.
+// Line 0 of a set is fired forward and reads STATUS in D + 3 and in its line
+// done. Line 1 is fired in reverse after a turn of the encoder and reads it in
 // D + 4 and one cycle after its line done.
-task automatic mix_timed_line(string what, int entry, int index, ref longint offsets[$],
+task automatic mix_timed_line(string what, int index, ref longint offsets[$],
                               ref tb_line lines[$]);
   tb_config cfg = scan.active;
   longint sampling_edge, decision, admit, done;
@@ -829,8 +863,14 @@ task automatic mix_timed_line(string what, int entry, int index, ref longint off
   tb_line line;
   int fired_before = scan.count_fired;
   u_pulser.on_cycles.delete();
-  travel(scan.active.scan[entry] - 1 + count_offset, 20);
-  u_encoder.step(1);
+  if (index == 0) begin
+    travel(scan.active.scan[0] - 1 + count_offset, 20);
+    u_encoder.step(1);
+  end else begin
+    travel(scan.active.scan[0] + 4 + count_offset, 20);
+    travel(scan.active.scan[0] + count_offset, 20);
+    u_encoder.step(-1);
+  end
   sampling_edge = u_encoder.last_step_cycle;
   decision = sampling_edge + MIX_STEP_DECISION;
   mix_spec_times(cfg, sampling_edge + MIX_TX_LATENCY, t0s, admit, done);
@@ -841,6 +881,8 @@ task automatic mix_timed_line(string what, int entry, int index, ref longint off
   end
   line = scan.last_fired;
   lines.push_back(line);
+  check(line.reverse == (index == 1), $sformatf(
+        "%s: line %0d fired in %s travel", what, line.number, line.reverse ? "reverse" : "forward"));
   mix_in_flight_at({what, " at line done"}, done + index, index == 0);
   while (cycle < done + 40) @(posedge clk);
   #1;
@@ -878,7 +920,7 @@ task automatic test_mode_mix_timing();
   load_banks(1);
   load_patterns();
   random_deskew();
-  scan_table(8, 4, 8, 0);
+  scan_table(8, 8, 8, 1);
   set_reverse_distance(3);
   source_random();
   u_sink.ready_percent = 100;
@@ -894,7 +936,7 @@ task automatic test_mode_mix_timing();
     set_scan(1);
     u_encoder.hold(8);
     for (int index = 0; index < 2; index++)
-      mix_timed_line($sformatf("%s line %0d", what, index), index, index, offsets, lines);
+      mix_timed_line($sformatf("%s line %0d", what, index), index, offsets, lines);
   end
   wait_records();
   set_scan(0);
