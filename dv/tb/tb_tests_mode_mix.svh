@@ -33,7 +33,7 @@ localparam int MIX_BREAK_ORDER    = 8;
 localparam int MIX_BREAK_GEOMETRY = 9;
 localparam int MIX_BREAKS         = 10;
 
-// Counts of the specification's timing table, kept apart from the model's
+// timing counts, kept apart from the model's
 localparam int MIX_TX_LATENCY     = 26;
 localparam int MIX_STEP_DECISION  = 19;
 localparam int MIX_FIRING_TO_T0   = 4;
@@ -218,7 +218,7 @@ task automatic mix_set(int kind, int samples_low, int samples_high, bit large_re
         "%s set drawn as %s", mix_class_name(kind), mix_class_list(drawn)));
 endtask
 
-// breaks one rule of section 7.3 in the shadow, and returns the cause it aims at
+// breaks one commit check in the shadow, and returns the cause it aims at
 task automatic mix_break(output int cause);
   tb_config shadow = u_apb.shadow;
   logic [31:0] mode_word = shadow.line_mode_word();
@@ -516,7 +516,7 @@ task automatic mix_fast_sweep();
 endtask
 
 // ---------------------------------------------------------------------------
-// Drop records from the bits of section 5.1
+// Drop records from their own bits
 // ---------------------------------------------------------------------------
 function automatic void mix_check_drop(tb_line line, logic [63:0] head, logic [63:0] place);
   tb_config cfg = line.cfg;
@@ -545,7 +545,7 @@ function automatic int mix_check_drops();
   return k;
 endfunction
 
-// counters of section 8.3 against the test's own counts
+// counters against the test's own counts
 task automatic mix_counters(string what, int refused_low);
   int dropped = 0;
   int records = lines_checked + drops_checked;
@@ -767,10 +767,9 @@ function automatic int mix_blender_lead(bit coded);
   return coded ? 312 : 168;
 endfunction
 
-// Times of a line from the first C_T0 by the rules of sections 4.1, 4.2,
-// 4.17 to 4.19 and 9: the C_T0 of every firing, the first payload word at
-// the line packer and the line done.
-function automatic void mix_spec_times(input tb_config cfg, input longint first_t0,
+// C_T0 of every firing, first payload word at the line packer and line done,
+// from the first C_T0 of the line
+function automatic void mix_counted_times(input tb_config cfg, input longint first_t0,
                                        output longint t0s[$], output longint admit,
                                        output longint done);
   int zones[$];
@@ -873,7 +872,7 @@ task automatic mix_timed_line(string what, int index, ref longint offsets[$],
   end
   sampling_edge = u_encoder.last_step_cycle;
   decision = sampling_edge + MIX_STEP_DECISION;
-  mix_spec_times(cfg, sampling_edge + MIX_TX_LATENCY, t0s, admit, done);
+  mix_counted_times(cfg, sampling_edge + MIX_TX_LATENCY, t0s, admit, done);
   mix_in_flight_at({what, " at the start"}, decision + MIX_IN_FLIGHT_SET - 1 + index, index == 1);
   if (scan.count_fired != fired_before + 1) begin
     check(0, $sformatf("%s: the line did not fire", what));
