@@ -1917,11 +1917,12 @@ package alb_tb_pkg;
       return commit_armed && cycle >= commit_cycle + READY_BOUND;
     endfunction
 
-    // the sequencer applies or the register file refuses
+    // The register file refuses an invalid set when its check ends, whatever
+    // the line and the frame. A valid set waits for the sequencer.
     function void try_commit(longint cycle);
-      if (!commit_ready(cycle) || in_flight(cycle)) return;
-      if (enabled && !frame_ended) return;
+      if (!commit_ready(cycle)) return;
       if (pending.causes(rings) == 0) begin
+        if (in_flight(cycle) || (enabled && !frame_ended)) return;
         active = pending;
         commit_applied++;
         if (scan_written) armed = 0;
