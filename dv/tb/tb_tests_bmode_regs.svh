@@ -419,6 +419,52 @@ task automatic regs_refuse(string what, int expected, longint words[], tb_config
   u_apb.read_check(REG_CONFIG_CAUSE, 32'(expected));
 endtask
 
+task automatic regs_refuse_scanning(string what, int expected, longint words[],
+                                    tb_config active, tb_config refused_set);
+  int n = scan.active.scan_count;
+  longint low = scan.active.scan[0] - 4 + count_offset;
+  longint high = scan.active.scan[n-1] + 4 + count_offset;
+  int applied = scan.commit_applied;
+  int first;
+  check(u_apb.shadow.causes(NUM_RINGS) == expected, $sformatf(
+        "%s: model causes 0x%03h, the specification gives 0x%03h", what,
+        u_apb.shadow.causes(NUM_RINGS), expected));
+  set_scan(1);
+  travel(low, 2);
+  travel(scan.active.scan[n/2] + count_offset, 4);
+  check(scan.last_fired != null && !scan.frame_ended, $sformatf(
+        "%s: no line fired inside the sweep", what));
+  first = fired_log.size();
+  u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG) | 32'(1 << ERR_LOCKED));
+  commit_armed();
+  repeat (scan.READY_BOUND + 200) @(posedge clk);
+  #1;
+  u_apb.read_check(REG_STATUS, 32'h0, 32'(1 << STATUS_BUSY) | 32'(1 << STATUS_ARMED));
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'(expected));
+  u_apb.read_check(REG_ERROR, 32'(1 << ERR_CONFIG), 32'(1 << ERR_CONFIG));
+  check(irq === 1'b1, $sformatf("%s: irq_o low with ERROR.CONFIG enabled", what));
+  check(!scan.commit_armed && scan.commit_applied == applied, $sformatf(
+        "%s: the model still holds the commit (armed %0b, %0d applied)", what,
+        scan.commit_armed, scan.commit_applied - applied));
+
+  // shadow writes are taken again
+  bmode_write(REG_BMODE, refused_set.bmode_word());
+  bmode_write(TBL_GAIN, 32'(refused_set.gain[0]) & REGS_GAIN_BITS);
+  u_apb.read_check(REG_ERROR, 32'h0, 32'(1 << ERR_LOCKED));
+
+  travel(high, 4);
+  travel(low, 4);
+  wait_records();
+  set_scan(0);
+  check(scan.commit_applied == applied && fired_log.size() - first >= n, $sformatf(
+        "%s: %0d commits applied, %0d lines after the refusal", what,
+        scan.commit_applied - applied, fired_log.size() - first));
+  for (int i = first; i < fired_log.size(); i++)
+    regs_check_bytes($sformatf("%s, line %0d", what, i - first), fired_log[i], words, active,
+                     refused_set);
+  bmode_write(REG_LINE_MODE, active.line_mode_word());
+endtask
+
 task automatic test_bmode_regs_refused();
   int bmode_cause = 1 << CAUSE_BMODE;
   longint words[];
@@ -524,9 +570,16 @@ task automatic test_bmode_regs_refused();
   u_apb.write(REG_LINE_ZONE_MASK, 32'h1);
   u_apb.shadow.zone_mask = 1;
 
+  // Refused inside a sweep, so the frame is still open. The check refuses
+  // the set without waiting for a frame end, and the frame ends that follow
+  // have nothing to apply.
+  bmode_write(REG_LINE_MODE, regs_mode_word(MODE_RF, DECIM_4, 0, 0, 1));
+  regs_refuse_scanning("RF line armed inside a sweep", bmode_cause, words, active, refused_set);
+
   // the same detector values in a legal set are applied
   bmode_write(REG_LINE_MODE, regs_mode_word(MODE_IQ, DECIM_4, 0, 0, 1));
   check(u_apb.shadow.causes(NUM_RINGS) == 0, "the legal set is refused by the model");
+  u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
   commit_now();
   u_apb.read_check(REG_CONFIG_CAUSE, 32'h0);
   u_apb.read_check(REG_ERROR, 32'h0, 32'(1 << ERR_CONFIG));
