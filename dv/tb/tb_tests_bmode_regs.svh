@@ -410,7 +410,10 @@ task automatic regs_refuse(string what, int expected, longint words[], tb_config
   u_apb.read_check(TBL_GAIN + 16'(4 * GAIN_POINTS - 4),
                    32'(refused_set.gain[GAIN_POINTS-1]) & REGS_GAIN_BITS);
 
-  // the causes outlive the clear of ERROR.CONFIG and the next line
+  // the causes outlive a write to CONFIG_CAUSE, the clear of ERROR.CONFIG
+  // and the next line
+  u_apb.write(REG_CONFIG_CAUSE, 32'hFFFF_FFFF, 4'hF, 1);
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'(expected));
   u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
   u_apb.read_check(REG_ERROR, 32'h0, 32'(1 << ERR_CONFIG));
   check(irq === 1'b0, $sformatf("%s: irq_o high after ERROR.CONFIG was cleared", what));
@@ -498,6 +501,17 @@ task automatic test_bmode_regs_refused();
   // with causes of other kinds
   bmode_write(REG_LINE_MODE, regs_mode_word(MODE_RF, DECIM_4, 1, 0, 1));
   regs_refuse("Doppler RF line", bmode_cause | (1 << CAUSE_DOPPLER), words, active, refused_set);
+  bmode_write(REG_LINE_MODE, regs_mode_word(MODE_IQ, DECIM_2, 1, 0, 1));
+  regs_refuse("Doppler line at D = 2", bmode_cause | (1 << CAUSE_DOPPLER), words, active,
+              refused_set);
+
+  // a B-mode IQ line refused for its length alone
+  bmode_write(REG_LINE_MODE, regs_mode_word(MODE_IQ, DECIM_4, 0, 0, 1));
+  u_apb.write(REG_LINE_SAMPLES, 32'd48);
+  u_apb.shadow.samples = 48;
+  regs_refuse("IQ line, N = 48", 1 << CAUSE_LENGTH, words, active, refused_set);
+  u_apb.write(REG_LINE_SAMPLES, 32'(REGS_SAMPLES));
+  u_apb.shadow.samples = REGS_SAMPLES;
 
   bmode_write(REG_LINE_MODE, regs_mode_word(MODE_RF, DECIM_4, 0, 0, 1));
   u_apb.write(REG_LINE_ZONE_MASK, 32'h0);
@@ -666,7 +680,16 @@ task automatic regs_sweep(string what, bit reverse_sweep, int change, bit locked
   regs_change(change);
   new_values = u_apb.shadow.copy();
   commit_armed();
-  if (locked) regs_locked_writes(what, new_values);
+  if (locked) begin
+    longint commit_edge = u_apb.last_done_cycle;
+
+    // the write right behind CMD.COMMIT finds the commit armed
+    u_apb.write(TBL_GAIN + 16'(4 * $urandom_range(2)), $urandom, 4'hF, 1);
+    check(u_apb.last_setup_cycle == commit_edge + 1, $sformatf(
+          "%s: first access cycle %0d, CMD.COMMIT took effect at edge %0d", what,
+          u_apb.last_setup_cycle, commit_edge));
+    regs_locked_writes(what, new_values);
+  end
   repeat (scan.READY_BOUND + 200) @(posedge clk);
   u_apb.read_check(REG_STATUS, 32'(1 << STATUS_ARMED), 32'(1 << STATUS_ARMED));
   check(scan.commit_applied == applied, $sformatf("%s: applied inside the sweep", what));
