@@ -9,6 +9,7 @@ localparam logic [31:0] REGS_BMODE_BITS     = 32'hFFFF_0FFF;
 localparam logic [31:0] REGS_GAIN_BITS      = 32'h0000_FFFF;
 localparam logic [31:0] REGS_LINE_MODE_BITS = 32'h0011_1131;
 localparam logic [31:0] REGS_STATUS_BITS    = 32'h0000_000F;
+localparam logic [31:0] REGS_STATUS_LOW     = 32'h0000_0007;
 
 localparam int REGS_SAMPLES = 256;
 localparam int REGS_ENTRIES = 6;
@@ -916,6 +917,86 @@ task automatic test_bmode_regs_apply_cycle();
 endtask
 
 // ---------------------------------------------------------------------------
+// Commits and writes during a scan refill
+// ---------------------------------------------------------------------------
+// A swap commit that also moves the gains starts a refill. Shadow writes in
+// the refill are taken, and a commit armed in it is checked only after it.
+task automatic test_bmode_regs_refill();
+  longint words[];
+  logic [31:0] status;
+  tb_config first_set, second_set;
+  tb_line line;
+  int bytes[], index, polls, applied;
+  longint unused[];
+  longint armed_cycle, refill_seen, clear_seen;
+  bit early;
+  regs_setup(3, words);
+  regs_detector(words);
+  commit_now();
+
+  // swap and gains in one commit, polled until applied
+  scan_table(8, 4, REGS_ENTRIES, 1);
+  regs_new_gains();
+  first_set = u_apb.shadow.copy();
+  applied = scan.commit_applied;
+  u_apb.bf_commit(armed_cycle, 0);
+  scan.arm_commit(u_apb.shadow, armed_cycle, u_apb.scan_dirty);
+  u_apb.scan_dirty = 0;
+  polls = 0;
+  do begin
+    u_apb.read(REG_STATUS, status);
+    polls++;
+  end while (status[STATUS_ARMED] && polls < 2000);
+  check((status & REGS_STATUS_LOW) == (32'(1 << STATUS_BUSY) | 32'(1 << STATUS_REFILL)), $sformatf(
+        "STATUS 0x%08h after the swap commit, expected BUSY and REFILL alone", status));
+  scan.apply_now(cycle);
+  check(scan.commit_applied == applied + 1, "the model did not apply the swap commit");
+
+  // shadow writes in the refill, one wait state each
+  regs_new_slope_floor();
+  check_waits("BMODE write in the refill", REG_WAITS);
+  regs_new_gains();
+  check_waits("GAIN write in the refill", REG_WAITS);
+  second_set = u_apb.shadow.copy();
+  u_apb.read_check(TBL_GAIN + 16'(4 * (GAIN_POINTS - 1)),
+                   32'(second_set.gain[GAIN_POINTS-1]) & REGS_GAIN_BITS);
+
+  // a commit armed in the refill, locked at once, applied after the refill
+  u_apb.bf_commit(armed_cycle, 0);
+  scan.arm_commit(u_apb.shadow, armed_cycle, u_apb.scan_dirty);
+  u_apb.write(TBL_GAIN, ~(32'(second_set.gain[0])), 4'hF, 1);
+  u_apb.read_check(TBL_GAIN, 32'(second_set.gain[0]) & REGS_GAIN_BITS);
+  refill_seen = 0;
+  clear_seen = 0;
+  early = 0;
+  polls = 0;
+  do begin
+    u_apb.read(REG_STATUS, status);
+    polls++;
+    if (status[STATUS_REFILL]) begin
+      refill_seen = u_apb.last_setup_cycle;
+      if (!status[STATUS_ARMED]) early = 1;
+    end else if (!status[STATUS_ARMED] && clear_seen == 0) clear_seen = u_apb.last_setup_cycle;
+  end while (status[STATUS_BUSY] && polls < 4000);
+  if (clear_seen == 0) clear_seen = u_apb.last_setup_cycle;
+  $display("tb_top bmode_regs_refill %s: refill last seen in cycle %0d, commit applied by %0d",
+           build_name, refill_seen, clear_seen);
+  check(refill_seen > 0 && !early, $sformatf(
+        "commit armed in the refill: refill last seen in cycle %0d, applied during it %0b",
+        refill_seen, early));
+  check(clear_seen > refill_seen && clear_seen <= refill_seen + 1024 + 12, $sformatf(
+        "commit armed in the refill applied by cycle %0d, the refill last seen in cycle %0d",
+        clear_seen, refill_seen));
+  u_apb.read_check(REG_STATUS, 32'h0, REGS_STATUS_LOW);
+  scan.apply_now(cycle);
+  check(scan.commit_applied == applied + 2, "the model did not apply the commit of the refill");
+
+  // a line of the second set
+  bmode_line("after the refill", line, bytes, unused, index);
+  regs_check_bytes("after the refill", line, words, second_set, first_set);
+endtask
+
+// ---------------------------------------------------------------------------
 // LINE_MODE bit 20 without a commit
 // ---------------------------------------------------------------------------
 // Background writes that flip the shadow flag while lines fire
@@ -998,6 +1079,7 @@ endtask
 `TB_TEST("bmode_regs_locked", test_bmode_regs_locked())
 `TB_TEST("bmode_regs_frame_apply", test_bmode_regs_frame_apply())
 `TB_TEST("bmode_regs_apply_cycle", test_bmode_regs_apply_cycle())
+`TB_TEST("bmode_regs_refill", test_bmode_regs_refill())
 `TB_TEST("bmode_regs_mode_bit", test_bmode_regs_mode_bit())
 
 function automatic bit known_bmode_regs_test(string name);
@@ -1008,6 +1090,7 @@ function automatic bit known_bmode_regs_test(string name);
       "bmode_regs_locked",
       "bmode_regs_frame_apply",
       "bmode_regs_apply_cycle",
+      "bmode_regs_refill",
       "bmode_regs_mode_bit"
   };
   foreach (names[i]) if (names[i] == name) return 1;
