@@ -5,22 +5,28 @@
 // ---------------------------------------------------------------------------
 // Timing counts
 // ---------------------------------------------------------------------------
-localparam int BMODE_SCAN_STEP        = 19;
-localparam int BMODE_SCAN_START       = 3;
-localparam int BMODE_SCAN_FIRE_TO_T0  = 4;
-localparam int BMODE_SCAN_PAIR        = 13;
-localparam int BMODE_SCAN_TAIL        = 14;
-localparam int BMODE_SCAN_COMPOUND    = 64;
-localparam int BMODE_SCAN_DETECTOR    = 16;
-localparam int BMODE_SCAN_DONE_IQ     = 34;
-localparam int BMODE_SCAN_DONE_FLUSH  = 83;
-localparam int BMODE_SCAN_PERIOD      = 20;
-localparam int BMODE_SCAN_LINE_CYCLES = 2000;
+localparam int BMODE_SCAN_STEP         = 19;
+localparam int BMODE_SCAN_START        = 3;
+localparam int BMODE_SCAN_FIRE_TO_T0   = 4;
+localparam int BMODE_SCAN_RF_WORD      = 2;
+localparam int BMODE_SCAN_PAIR         = 13;
+localparam int BMODE_SCAN_TAIL         = 14;
+localparam int BMODE_SCAN_COMPOUND     = 64;
+localparam int BMODE_SCAN_DETECTOR     = 16;
+localparam int BMODE_SCAN_DONE_RF      = 22;
+localparam int BMODE_SCAN_DONE_IQ      = 34;
+localparam int BMODE_SCAN_DONE_FLUSH   = 83;
+localparam int BMODE_SCAN_PERIOD       = 20;
+localparam int BMODE_SCAN_LINE_CYCLES  = 2000;
 
-localparam int BMODE_SCAN_IQ       = 0;
+// line done of the STA example of section 4.18, from its decision
+localparam int BMODE_SCAN_STA_EXAMPLE_LARGE = 9024;
+localparam int BMODE_SCAN_STA_EXAMPLE_SMALL = 11124;
+
+localparam int BMODE_SCAN_IQ            = 0;
 localparam int BMODE_SCAN_COMPOUND_KIND = 1;
-localparam int BMODE_SCAN_STA      = 2;
-localparam int BMODE_SCAN_RF       = 3;
+localparam int BMODE_SCAN_STA           = 2;
+localparam int BMODE_SCAN_RF            = 3;
 
 // output word 0 of an uncoded firing at the blender, from C_T0 + floor(rx_origin / SPC)
 function automatic int bmode_scan_blender();
@@ -75,7 +81,7 @@ function automatic longint bmode_scan_done(tb_config cfg, longint last_word);
   if (cfg.compound)
     return last_pair + BMODE_SCAN_DONE_FLUSH + cfg.cells() + cfg.ensemble / 2;
   if (cfg.mode == MODE_IQ) return last_word + BMODE_SCAN_DONE_IQ + bmode_scan_tail(cfg);
-  return last_word + 6 + BMODE_SCAN_DETECTOR;
+  return last_word + BMODE_SCAN_DONE_RF;
 endfunction
 
 // first payload word, or byte, of the record at the line packer
@@ -85,7 +91,7 @@ function automatic longint bmode_scan_first_payload(tb_config cfg, longint last_
     return bmode_scan_last_pair(cfg, last_word) + BMODE_SCAN_COMPOUND + BMODE_SCAN_DETECTOR;
   if (cfg.mode == MODE_IQ)
     return word0 + (4 * cfg.factor() - 1) / SPC + BMODE_SCAN_PAIR + BMODE_SCAN_DETECTOR;
-  return word0 + 2 + BMODE_SCAN_DETECTOR;
+  return word0 + BMODE_SCAN_RF_WORD + BMODE_SCAN_DETECTOR;
 endfunction
 
 function automatic longint bmode_scan_line_done(tb_config cfg, longint decision);
@@ -93,6 +99,24 @@ function automatic longint bmode_scan_line_done(tb_config cfg, longint decision)
   longint last_word;
   bmode_scan_firings(cfg, decision, t0s, last_word);
   return bmode_scan_done(cfg, last_word);
+endfunction
+
+// The counts above against the STA example of section 4.18: an RF line of
+// 4,096 samples from every ring, no receive origin and no dead time
+function automatic void bmode_scan_example_check();
+  tb_config cfg = new(NUM_RINGS);
+  longint expected = (BUILD == BUILD_LARGE) ? BMODE_SCAN_STA_EXAMPLE_LARGE :
+      BMODE_SCAN_STA_EXAMPLE_SMALL;
+  cfg.samples   = LINE_MAX;
+  cfg.mode      = MODE_RF;
+  cfg.zone_mask = 1;
+  cfg.sta       = 1;
+  cfg.sta_mask  = (1 << NUM_RINGS) - 1;
+  cfg.rx_origin[0] = 0;
+  cfg.dead_time = 0;
+  check(bmode_scan_line_done(cfg, 0) == expected, $sformatf(
+        "the counts put line done of the STA example at D + %0d, the specification at D + %0d",
+        bmode_scan_line_done(cfg, 0), expected));
 endfunction
 
 // ---------------------------------------------------------------------------
@@ -199,6 +223,11 @@ task automatic bmode_scan_fire(string what, longint count, output longint decisi
   int fired_before = scan.count_fired;
   line = null;
   travel(count - 1 + count_offset, 4);
+  while (scan.last_fired != null &&
+         (cycle + TX_TO_DECODE <= scan.last_fired.done_cycle + STA_SCAN_MARGIN ||
+          cycle + TX_TO_DECODE - scan.last_fired.decode_cycle <=
+          scan.active.min_period + STA_SCAN_MARGIN))
+  @(posedge clk);
   u_encoder.step(1);
   decision = u_encoder.last_step_cycle + BMODE_SCAN_STEP;
   u_encoder.hold(TX_TO_DECODE + 4);
@@ -338,6 +367,7 @@ endtask
 // the line packer, and its last beat its line done, by one delay each for
 // every line.
 task automatic test_bmode_scan_line_done();
+  bmode_scan_example_check();
   bmode_scan_common();
   scan_table(8, 2, 8, 0);
   bmode_scan_head_delay.delete();
@@ -748,12 +778,15 @@ task automatic bmode_scan_counters(string what, logic [31:0] fired, logic [31:0]
         "%s: ERROR 0x%08h with %0d refusals", what, error, refused));
 endtask
 
+localparam int BMODE_SCAN_FIRST_TABLE[5] = '{8, 10, 12, 14, 15};
+localparam int BMODE_SCAN_SECOND_TABLE[6] = '{40, 42, 44, 45, 48, 49};
+
 // A B-mode line with LINE_MIN_PERIOD past its line done, then a compound
 // B-mode line whose minimum period ends inside its flush. Each crossing is
 // refused once, by one rule or by both.
 task automatic test_bmode_scan_refusal();
-  longint first_table[$] = '{8, 10, 12, 14, 15};
-  longint second_table[$] = '{40, 42, 44, 45, 48, 49};
+  longint first_table[$];
+  longint second_table[$];
   longint decision, decided, done, last_word, flush;
   longint t0s[$];
   int fired = 0;
@@ -762,6 +795,8 @@ task automatic test_bmode_scan_refusal();
   tb_line line;
   tb_config cfg;
   bmode_scan_common();
+  foreach (BMODE_SCAN_FIRST_TABLE[i]) first_table.push_back(BMODE_SCAN_FIRST_TABLE[i]);
+  foreach (BMODE_SCAN_SECOND_TABLE[i]) second_table.push_back(BMODE_SCAN_SECOND_TABLE[i]);
   u_apb.bf_scan(first_table, 0);
   bmode_pin_clear();
 
@@ -1079,7 +1114,7 @@ task automatic test_bmode_scan_stall_mix();
   end
   check(drop_kinds == 7, $sformatf(
         "drop records of plain, B-mode and compound B-mode lines: mask 0x%0h", drop_kinds));
-  u_apb.read_check(REG_CNT_DROPPED, 32'd3);
+  u_apb.read_check(REG_CNT_DROPPED, 32'(expected_drops.sum()));
   check(u_sink.failed == 0, $sformatf("%0d stream beats changed before tready", u_sink.failed));
 endtask
 
