@@ -107,13 +107,13 @@ function automatic void bmode_scan_example_check();
   tb_config cfg = new(NUM_RINGS);
   longint expected = (BUILD == BUILD_LARGE) ? BMODE_SCAN_STA_EXAMPLE_LARGE :
       BMODE_SCAN_STA_EXAMPLE_SMALL;
-  cfg.samples   = LINE_MAX;
-  cfg.mode      = MODE_RF;
-  cfg.zone_mask = 1;
-  cfg.sta       = 1;
-  cfg.sta_mask  = (1 << NUM_RINGS) - 1;
+  cfg.samples      = LINE_MAX;
+  cfg.mode         = MODE_RF;
+  cfg.zone_mask    = 1;
+  cfg.sta          = 1;
+  cfg.sta_mask     = (1 << NUM_RINGS) - 1;
   cfg.rx_origin[0] = 0;
-  cfg.dead_time = 0;
+  cfg.dead_time    = 0;
   check(bmode_scan_line_done(cfg, 0) == expected, $sformatf(
         "the counts put line done of the STA example at D + %0d, the specification at D + %0d",
         bmode_scan_line_done(cfg, 0), expected));
@@ -276,6 +276,7 @@ endfunction
 
 // Fires a line at count `count` and crosses count + 2 in a step decided
 // `offset` cycles after its line done by the counts: refused at 0, fired at 1.
+// STATUS.IN_FLIGHT is read in the cycle of that step.
 // The first and last record beats are kept against the first payload word
 // at the line packer and the line done.
 task automatic bmode_scan_probe(string what, longint count, int offset, bit stream_bound);
@@ -308,9 +309,14 @@ task automatic bmode_scan_probe(string what, longint count, int offset, bit stre
         "%s: %0d pulses at the pins for %0d firings", what, u_pulser.on_cycles.size(),
         t0s.size()));
 
-  // the crossing at line done
-  bmode_scan_step_at(what, done + offset - BMODE_SCAN_STEP, crossing);
-  u_encoder.hold(TX_TO_DECODE + 8);
+  // the crossing at line done, and STATUS.IN_FLIGHT read in the same cycle
+  fork
+    begin
+      bmode_scan_step_at(what, done + offset - BMODE_SCAN_STEP, crossing);
+      u_encoder.hold(TX_TO_DECODE + 8);
+    end
+    sta_scan_status_at(what, done + offset, 0, done);
+  join
   check(scan.count_fired == fired_before + offset && scan.count_refused ==
           refused_before + 1 - offset, $sformatf(
         "%s: step decided in cycle %0d, line done in %0d: the model fired %0d and refused %0d",
