@@ -94,6 +94,19 @@ function automatic longint bmode_scan_first_payload(tb_config cfg, longint last_
   return word0 + BMODE_SCAN_RF_WORD + BMODE_SCAN_DETECTOR;
 endfunction
 
+// Byte n of a B-mode record at the line packer: the cycle of its pair, or
+// of its phase word, which leaves the Doppler processor two a cycle
+function automatic longint bmode_scan_byte_cycle(tb_config cfg, longint last_word, int n);
+  longint word0 = last_word - (cfg.samples / SPC - 1);
+  int cells = cfg.cells();
+  int factor = cfg.factor();
+  longint flush = bmode_scan_last_pair(cfg, last_word) + BMODE_SCAN_COMPOUND + BMODE_SCAN_DETECTOR;
+  if (!cfg.compound)
+    return word0 + (n * factor + 4 * factor - 1) / SPC + BMODE_SCAN_PAIR + BMODE_SCAN_DETECTOR;
+  if (n < cells) return flush + n;
+  return flush + cells + (n - cells) / 4;
+endfunction
+
 function automatic longint bmode_scan_line_done(tb_config cfg, longint decision);
   longint t0s[$];
   longint last_word;
@@ -126,6 +139,8 @@ longint bmode_scan_first_beat [int];
 longint bmode_scan_last_beat  [int];
 bit     bmode_scan_open;
 int     bmode_scan_number;
+int     bmode_scan_beat_line  [$];
+longint bmode_scan_beat_cycle [$];
 
 always @(negedge clk) begin
   if (rst_n !== 1'b1) bmode_scan_open = 0;
@@ -134,6 +149,10 @@ always @(negedge clk) begin
       bmode_scan_open   = 1;
       bmode_scan_number = int'(tdata[63:32]);
       bmode_scan_first_beat[bmode_scan_number] = cycle;
+    end
+    if (tready === 1'b1) begin
+      bmode_scan_beat_line.push_back(bmode_scan_number);
+      bmode_scan_beat_cycle.push_back(cycle);
     end
     if (tready === 1'b1 && tlast === 1'b1) begin
       bmode_scan_last_beat[bmode_scan_number] = cycle;
@@ -287,6 +306,8 @@ task automatic bmode_scan_probe(string what, longint count, int offset, bit stre
   longint t0s[$];
   tb_line line;
   u_pulser.on_cycles.delete();
+  bmode_scan_beat_line.delete();
+  bmode_scan_beat_cycle.delete();
   bmode_scan_fire(what, count, decision, line);
   if (line == null) return;
   fired_before   = scan.count_fired;
@@ -346,6 +367,36 @@ task automatic bmode_scan_probe(string what, longint count, int offset, bit stre
   bmode_scan_tail_delay.push_back(stream_bound ? -1 : bmode_scan_last_beat[line.number] - done);
   bmode_scan_tail_full.push_back(bmode_scan_full_beat(cfg));
   bmode_scan_delay_what.push_back($sformatf("%s, line %0d", what, line.number));
+  if (cfg.bmode) bmode_scan_byte_beats(what, cfg, line.number, last_word);
+endtask
+
+// Every filled payload beat of a B-mode record leaves the pins one delay
+// after its last byte reaches the line packer by the counts
+longint bmode_scan_byte_delay;
+
+task automatic bmode_scan_byte_beats(string what, tb_config cfg, int number, longint last_word);
+  int count = cfg.bytes();
+  int beat = 0;
+  int full = 0;
+  foreach (bmode_scan_beat_line[i]) begin
+    int payload_beat, last_byte;
+    longint delay;
+    if (bmode_scan_beat_line[i] != number) continue;
+    payload_beat = beat - RECORD_HDR;
+    beat++;
+    if (payload_beat < 0 || 8 * (payload_beat + 1) > count) continue;
+    last_byte = 8 * payload_beat + 7;
+    delay = bmode_scan_beat_cycle[i] - bmode_scan_byte_cycle(cfg, last_word, last_byte);
+    if (bmode_scan_byte_delay < 0) bmode_scan_byte_delay = delay;
+    full++;
+    check(delay == bmode_scan_byte_delay, $sformatf(
+          "%s: line %0d payload beat %0d at the pins in cycle %0d, %0d cycles after byte %0d at the line packer, %0d for the first beat timed",
+          what, number, payload_beat, bmode_scan_beat_cycle[i], delay, last_byte,
+          bmode_scan_byte_delay));
+  end
+  check(full == count / 8, $sformatf(
+        "%s: line %0d has %0d filled payload beats at the pins for %0d bytes", what, number, full,
+        count));
 endtask
 
 task automatic bmode_scan_probe_set(string what, int kind, bit flag, int samples, int decim,
@@ -382,6 +433,7 @@ task automatic test_bmode_scan_line_done();
   bmode_scan_delay_what.delete();
   bmode_scan_first_beat.delete();
   bmode_scan_last_beat.delete();
+  bmode_scan_byte_delay = -1;
 
   bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 1, LINE_STEP * (2 * $urandom_range(8, 2)), DECIM_2, 2,
                        0, 2);
@@ -443,8 +495,8 @@ task automatic test_bmode_scan_line_done();
   end
   if (bmode_scan_head_delay.size() > 0)
     $display(
-        "tb_top bmode_scan_line_done %s: %0d records, first beat %0d cycles after the first payload word at the line packer",
-        build_name, bmode_scan_head_delay.size(), bmode_scan_head_delay[0]);
+        "tb_top bmode_scan_line_done %s: %0d records, first beat %0d cycles after the first payload word at the line packer, every filled payload beat of a B-mode record %0d cycles after its last byte",
+        build_name, bmode_scan_head_delay.size(), bmode_scan_head_delay[0], bmode_scan_byte_delay);
 endtask
 
 // ---------------------------------------------------------------------------
