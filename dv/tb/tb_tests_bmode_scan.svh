@@ -384,8 +384,8 @@ task automatic bmode_scan_byte_beats(string what, tb_config cfg, int number, lon
     if (bmode_scan_beat_line[i] != number) continue;
     payload_beat = beat - RECORD_HDR;
     beat++;
-    if (payload_beat < 0 || 8 * (payload_beat + 1) > count) continue;
-    last_byte = 8 * payload_beat + 7;
+    if (payload_beat < 0 || RECORD_BEAT_BYTES * (payload_beat + 1) > count) continue;
+    last_byte = RECORD_BEAT_BYTES * (payload_beat + 1) - 1;
     delay = bmode_scan_beat_cycle[i] - bmode_scan_byte_cycle(cfg, last_word, last_byte);
     if (bmode_scan_byte_delay < 0) bmode_scan_byte_delay = delay;
     full++;
@@ -394,7 +394,7 @@ task automatic bmode_scan_byte_beats(string what, tb_config cfg, int number, lon
           what, number, payload_beat, bmode_scan_beat_cycle[i], delay, last_byte,
           bmode_scan_byte_delay));
   end
-  check(full == count / 8, $sformatf(
+  check(full == count / RECORD_BEAT_BYTES, $sformatf(
         "%s: line %0d has %0d filled payload beats at the pins for %0d bytes", what, number, full,
         count));
 endtask
