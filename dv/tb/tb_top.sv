@@ -1326,6 +1326,7 @@ module tb_top
   `include "tb_tests_bmode_data.svh"
   `include "tb_tests_mode_mix.svh"
   `include "tb_tests_bmode_regs.svh"
+  `include "tb_tests_bmode_scan.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1352,7 +1353,7 @@ module tb_top
         known_sta_scan_test(test_name) || known_sta_data_test(test_name) ||
         known_compound_test(test_name) || known_bmode_test(test_name) ||
         known_bmode_data_test(test_name) || known_mode_mix_test(test_name) ||
-        known_bmode_regs_test(test_name)) begin
+        known_bmode_regs_test(test_name) || known_bmode_scan_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
