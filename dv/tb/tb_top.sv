@@ -1323,6 +1323,7 @@ module tb_top
   `include "tb_tests_sta_data.svh"
   `include "tb_tests_compound.svh"
   `include "tb_tests_bmode.svh"
+  `include "tb_tests_bmode_reset.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1347,7 +1348,8 @@ module tb_top
     if (known_test(test_name) || known_doppler_test(test_name) || known_sta_test(test_name) ||
         known_linedone_test(test_name) || known_sta_reset_test(test_name) ||
         known_sta_scan_test(test_name) || known_sta_data_test(test_name) ||
-        known_compound_test(test_name) || known_bmode_test(test_name)) begin
+        known_compound_test(test_name) || known_bmode_test(test_name) ||
+        known_bmode_reset_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
