@@ -598,6 +598,8 @@ task automatic test_bmode_reset_compound();
         high = line.done_cycle;
       end
     endcase
+    if (low < cycle + 4) low = cycle + 4;
+    check(high > low, $sformatf("%s: cycle %0d already past %0d", what, cycle, high));
     at = low + $urandom_range(int'(high - low) - 1);
     bmode_reset_cut(what, at);
     bmode_reset_next(what, bmode_reset_read_kind(round), BMODE_RESET_NEXT_COMPOUND);
@@ -615,17 +617,22 @@ task automatic test_bmode_reset_sta();
     string what = $sformatf("STA round %0d, mask 0x%02h, place %0d", round, mask, place);
     int firing;
     tb_line line;
-    longint at;
+    longint at, low, high;
     source_random();
     bmode_reset_sta_setup(random_samples(256, 384), mask);
     bmode_reset_fire(what, stalled, line);
     sta_reset_check_timing(what, line);
     firing = (place == 0) ? 0 : (place == 1) ? line.firings.size() / 2 : line.firings.size() - 1;
-    if (place < 3)
-      at = line.firings[firing].t0_cycle + $urandom_range(int'(
-          line.firings[firing].last_word_cycle - line.firings[firing].t0_cycle));
-    else at = line.firings[$].last_word_cycle + 1 + $urandom_range(int'(
-        line.done_cycle - line.firings[$].last_word_cycle) - 2);
+    if (place < 3) begin
+      low  = line.firings[firing].t0_cycle;
+      high = line.firings[firing].last_word_cycle;
+    end else begin
+      low  = line.firings[$].last_word_cycle + 1;
+      high = line.done_cycle - 1;
+    end
+    if (low < cycle + 4) low = cycle + 4;
+    check(high > low, $sformatf("%s: cycle %0d already past %0d", what, cycle, high));
+    at = low + $urandom_range(int'(high - low));
     bmode_reset_cut(what, at);
     bmode_reset_next(what, bmode_reset_read_kind(round + 2), BMODE_RESET_NEXT_STA);
   end
