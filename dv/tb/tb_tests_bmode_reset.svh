@@ -333,14 +333,15 @@ task automatic bmode_reset_lines(string what, int lines, int flagged, int checke
   end
 endtask
 
-// The first access, the reset values, the quiet stream and the next lines
-// with a fresh set. The unset kind writes no detector field before a line
+// The first access, unless a transfer across the reset took its place, the
+// reset values, the quiet stream and the next lines with a fresh set. The unset kind writes no detector field before a line
 // without the flag, then BMODE and the flag alone, so the B-mode line uses
 // the gains of the reset.
-task automatic bmode_reset_next(string what, int kind, int next = BMODE_RESET_NEXT_PLAIN);
+task automatic bmode_reset_next(string what, int kind, int next = BMODE_RESET_NEXT_PLAIN,
+                                bit first = 1);
   int checked = lines_checked;
   int samples = (kind == BMODE_RESET_WRITE_GAIN32) ? LINE_MAX : random_samples(256, 512);
-  bmode_reset_first_access(what, kind);
+  if (first) bmode_reset_first_access(what, kind);
   bmode_reset_values(what, kind);
   bmode_reset_quiet(what);
   bmode_pin_clear();
@@ -375,9 +376,11 @@ task automatic bmode_reset_next(string what, int kind, int next = BMODE_RESET_NE
   final_counters();
 endtask
 
-// the reset asserted after edge `at`, the ports checked in reset
+// The reset is asserted after edge `at` for 2 to 10 edges, and the ports are
+// checked in reset. It spans one falling edge at least, because the bus
+// master and the monitors see a reset only there.
 task automatic bmode_reset_cut(string what, longint at, bit traffic = 1);
-  sta_reset_cut(what, at, 4 + $urandom_range(6), traffic);
+  sta_reset_cut(what, at, 2 + $urandom_range(8), traffic);
   bmode_pin_clear();
 endtask
 
@@ -563,20 +566,64 @@ task automatic test_bmode_reset_first_access();
     bmode_reset_cut(what, at);
     bmode_reset_next(what, kind);
   end
+
+  // transfers with their setup phase in the reset
+  for (int round = 0; round < 3; round++) begin
+    int kind = (round == 0) ? BMODE_RESET_WRITE_GAIN32 : (round == 1) ?
+        BMODE_RESET_WRITE_BMODE : BMODE_RESET_READ_MODE;
+    logic [APB_ADDR_W-1:0] address = bmode_reset_address(kind);
+    logic [31:0] value = $urandom;
+    logic [31:0] data;
+    bit write = kind % 2;
+    int hold = 4 + $urandom_range(6);
+    string what = $sformatf("transfer to 0x%04h across the reset, %s", address,
+                            write ? "write" : "read");
+    int waits;
+    bit error;
+    tb_line line;
+    longint at, done;
+    if (kind == BMODE_RESET_WRITE_BMODE)
+      value[BMODE_SLOPE+:BMODE_SLOPE_W] = BMODE_SLOPE_W'(300 + $urandom_range(1000));
+    source_random();
+    bmode_reset_setup((kind == BMODE_RESET_WRITE_GAIN32) ? LINE_MAX : random_samples(256, 512),
+                      $urandom_range(DECIM_8));
+    bmode_reset_fire(what, round == 1, line);
+    at = cycle + 4 + $urandom_range(int'(line.done_cycle - cycle) - 4);
+    fork
+      sta_reset_cut(what, at, hold, 0);
+      begin
+        wait (rst_n === 1'b0);
+        sta_reset_pin_transfer(what, write, address, value, at + 2 + $urandom_range(hold - 2),
+                               waits, data, error, done);
+      end
+    join
+    bmode_pin_clear();
+    check(!error && waits == REG_WAITS + 1 && done == scan.reset_cycle + REG_WAITS + 2,
+          $sformatf("%s: %0d wait states after the release, done %0d cycles after it, pslverr %b",
+                    what, waits, done - scan.reset_cycle, error));
+    if (write) begin
+      check(u_apb.shadow.register_write(address, value), $sformatf(
+            "%s: the model takes no write to 0x%04h", what, address));
+      u_apb.read_check(address, value & bmode_reset_bits(kind));
+    end else
+      check(data == 32'h0, $sformatf("%s: read 0x%08h, reset value 0", what, data));
+    bmode_reset_next(what, kind, BMODE_RESET_NEXT_PLAIN, 0);
+  end
 endtask
 
 // ---------------------------------------------------------------------------
 // Reset in compound and STA B-mode lines
 // ---------------------------------------------------------------------------
-// The cut falls in look 0, in a later look, and between the last pair of the
-// last look and line done. The next lines carry C + 2 (M - 1) bytes.
+// The cut falls in look 0, in a later look, between the last pair of the
+// last look and line done, and while the bytes of the phase words pass the
+// detector. The next lines carry C + 2 (M - 1) bytes.
 task automatic test_bmode_reset_compound();
-  for (int round = 0; round < 6; round++) begin
+  string places[4] = '{"look 0", "later look", "flush", "phase words"};
+  for (int round = 0; round < 8; round++) begin
     int looks = (round == 0) ? 2 : (round == 1) ? MEMBERS_MAX : $urandom_range(8, 3);
-    int place = round % 3;
-    bit stalled = (round / 3) == 1;
-    string what = $sformatf("compound round %0d, M = %0d, %s", round, looks,
-                            (place == 0) ? "look 0" : (place == 1) ? "later look" : "flush");
+    int place = round % 4;
+    bit stalled = (round / 4) == 1;
+    string what = $sformatf("compound round %0d, M = %0d, %s", round, looks, places[place]);
     tb_line line;
     longint at, low, high;
     source_random();
@@ -592,6 +639,10 @@ task automatic test_bmode_reset_compound();
       1: begin
         low  = line.member_start[1];
         high = bmode_reset_last_pair(line);
+      end
+      3: begin
+        high = line.done_cycle - BMODE_RESET_LINE_DONE;
+        low  = high - BMODE_RESET_DETECTOR - looks / 2;
       end
       default: begin
         low  = bmode_reset_last_pair(line);
