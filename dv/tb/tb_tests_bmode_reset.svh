@@ -180,6 +180,10 @@ endtask
 
 // A commit refused under the BMODE cause, so that CONFIG_CAUSE, ERROR.CONFIG
 // and irq_o hold a value for the reset to clear. The shadow is put back.
+bit bmode_reset_irq_set;
+
+initial bmode_reset_irq_set = 0;
+
 task automatic bmode_reset_refused(string what);
   logic [31:0] legal = u_apb.shadow.line_mode_word();
   logic [31:0] wrong = legal;
@@ -194,6 +198,7 @@ task automatic bmode_reset_refused(string what);
   u_apb.read_check(REG_CONFIG_CAUSE, 32'(causes));
   u_apb.read_check(REG_ERROR, 32'(1 << ERR_CONFIG), 32'(1 << ERR_CONFIG));
   check(irq === 1'b1, $sformatf("%s: irq_o low with ERROR.CONFIG enabled", what));
+  bmode_reset_irq_set = 1;
   bmode_write(REG_LINE_MODE, legal);
 endtask
 
@@ -382,6 +387,9 @@ endtask
 task automatic bmode_reset_cut(string what, longint at, bit traffic = 1);
   sta_reset_cut(what, at, 2 + $urandom_range(8), traffic);
   bmode_pin_clear();
+  if (bmode_reset_irq_set)
+    check(sta_reset_before_irq, $sformatf("%s: irq_o low before the reset", what));
+  bmode_reset_irq_set = 0;
 endtask
 
 // ---------------------------------------------------------------------------
@@ -428,7 +436,8 @@ endtask
 // Reset with a B-mode record partly sent and the stream stalled
 // ---------------------------------------------------------------------------
 // The consumer stops after a random number of beats of the only record, and
-// the reset falls while the line is in flight or after its line done.
+// the reset falls while the line is in flight or after its line done. Then a
+// reset follows a drop with the FIFO full.
 task automatic test_bmode_reset_stalled();
   for (int round = 0; round < 6; round++) begin
     bit late = round % 2;
@@ -464,6 +473,36 @@ task automatic test_bmode_reset_stalled();
     bmode_reset_cut(what, at);
     check(sta_reset_before_valid, $sformatf("%s: stream not valid before the reset", what));
     bmode_reset_next(what, bmode_reset_read_kind(round + 1));
+  end
+
+  // Full lines at D = 2 are 259 beats, so seven records fill the FIFO and
+  // the eighth line is dropped. The reset follows the drop.
+  begin
+    string what = "stalled with a drop recorded";
+    logic [31:0] error;
+    tb_line line;
+    int drops = 0;
+    source_random();
+    bmode_reset_setup(LINE_MAX, DECIM_2);
+    commit_now();
+    bmode_reset_refused(what);
+    u_sink.stopped = 1;
+    set_scan(1);
+    run_lines(FIFO_BEATS / u_apb.shadow.record_beats() + 1, 3);
+    line = scan.last_fired;
+    while (cycle <= line.done_cycle + 20) @(posedge clk);
+    #1;
+    foreach (expected_lines[i]) if (expected_lines[i].dropped) drops++;
+    check(drops == 1 && line.dropped && !line.drop_unsure, $sformatf(
+          "%s: %0d drops among %0d lines, last dropped %0b", what, drops, expected_lines.size(),
+          line.dropped));
+    u_apb.read(REG_ERROR, error);
+    check(error[ERR_DROPPED] && error[ERR_CONFIG], $sformatf(
+          "%s: ERROR 0x%08h before the reset", what, error));
+    u_apb.read_check(REG_CNT_DROPPED, 32'd1);
+    bmode_reset_cut(what, cycle + 4 + $urandom_range(50));
+    check(sta_reset_before_valid, $sformatf("%s: stream not valid before the reset", what));
+    bmode_reset_next(what, BMODE_RESET_READ_CAUSE);
   end
 endtask
 
@@ -598,6 +637,8 @@ task automatic test_bmode_reset_first_access();
       end
     join
     bmode_pin_clear();
+    check(sta_reset_before_irq, $sformatf("%s: irq_o low before the reset", what));
+    bmode_reset_irq_set = 0;
     check(!error && waits == REG_WAITS + 1 && done == scan.reset_cycle + REG_WAITS + 2,
           $sformatf("%s: %0d wait states after the release, done %0d cycles after it, pslverr %b",
                     what, waits, done - scan.reset_cycle, error));
