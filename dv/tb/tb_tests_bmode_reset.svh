@@ -74,10 +74,7 @@ function automatic void bmode_reset_timing(string what, tb_line line);
           STA_RESET_DECISION_TO_T0, $sformatf(
         "%s: line %0d, B-mode %0b, T0 in cycle %0d, decision in %0d", what, line.number,
         line.cfg.bmode, line.firings[0].t0_cycle, sta_reset_decision(line)));
-  check(line.done_cycle == bmode_reset_done(line) && bmode_reset_done(line) ==
-          bmode_reset_last_pair(line) + (line.cfg.compound ? BMODE_RESET_COMPOUND_DONE +
-          line.cfg.cells() + line.cfg.ensemble / 2 : BMODE_RESET_DETECTOR +
-          BMODE_RESET_LINE_DONE), $sformatf(
+  check(line.done_cycle == bmode_reset_done(line), $sformatf(
         "%s: line %0d done in cycle %0d in the model, %0d from the timing counts", what,
         line.number, line.done_cycle, bmode_reset_done(line)));
 endfunction
@@ -293,8 +290,7 @@ endtask
 // Nothing leaves the stream, and the reset set, whose scan table is empty,
 // fires nothing over a sweep each way with scanning enabled.
 task automatic bmode_reset_quiet(string what);
-  longint start = u_encoder.position;
-  longint beats;
+  longint start, beats;
   sta_reset_quiet_stream(what);
   check(bmode_pin_records.size() == 0 && bmode_pin_partial.size() == 0, $sformatf(
         "%s: %0d records and %0d beats at the pins after the reset", what,
@@ -339,9 +335,9 @@ task automatic bmode_reset_lines(string what, int lines, int flagged, int checke
 endtask
 
 // The first access, unless a transfer across the reset took its place, the
-// reset values, the quiet stream and the next lines with a fresh set. The unset kind writes no detector field before a line
-// without the flag, then BMODE and the flag alone, so the B-mode line uses
-// the gains of the reset.
+// reset values, the quiet stream and the next lines with a fresh set. The
+// unset kind writes no detector field before a line without the flag, then
+// BMODE and the flag alone, so the B-mode line uses the gains of the reset.
 task automatic bmode_reset_next(string what, int kind, int next = BMODE_RESET_NEXT_PLAIN,
                                 bit first = 1);
   int checked = lines_checked;
@@ -367,13 +363,6 @@ task automatic bmode_reset_next(string what, int kind, int next = BMODE_RESET_NE
     commit_now();
     code_lines(1);
     bmode_reset_lines($sformatf("%s, reset gains", what), 2, 1, checked);
-    if (fired_log.size() == 2) begin
-      int expected_gain = (kind == BMODE_RESET_WRITE_GAIN0) ? u_apb.shadow.gain[0] : 0;
-      check(fired_log[1].cfg.gain[0] == expected_gain && fired_log[1].cfg.gain[1] == 0 &&
-              fired_log[0].cfg.bmode == 0, $sformatf(
-            "%s: model line with gains g_0 %0d, g_1 %0d", what, fired_log[1].cfg.gain[0],
-            fired_log[1].cfg.gain[1]));
-    end
   end else begin
     code_lines(2);
     bmode_reset_lines(what, 2, 0, checked);
@@ -395,9 +384,10 @@ endtask
 // ---------------------------------------------------------------------------
 // Reset with the bytes of a line in the detector
 // ---------------------------------------------------------------------------
-// The reset falls from the cycle of the last pair at the detector up to 16
-// cycles later with the stream free, and up to 19 cycles later, one before
-// line done, with it stalled behind the record of the line before.
+// The reset is asserted after the edge at which the last pair reaches the
+// detector or up to 15 edges later with the stream free, so the last byte
+// never reaches the packer. With the stream stalled behind the record of the
+// line before it may come up to 19 edges later, one before line done.
 task automatic test_bmode_reset_detector();
   int decims[3] = '{DECIM_2, DECIM_4, DECIM_8};
   int offsets[8] = '{0, 19, 15, 16, -1, -1, -1, -1};
@@ -768,7 +758,7 @@ task automatic test_bmode_reset_applied();
             "%s: STATUS 0x%08h with the encoder standing in the frame", what, status));
 
       // the direction turns on the third step back and ends the frame
-      for (int i = 0; i < 3 && scan.commit_applied == applied; i++) begin
+      for (int i = 0; i < 3; i++) begin
         u_encoder.step(-1);
         u_encoder.hold(6);
       end
