@@ -507,6 +507,23 @@ task automatic bmode_reset_new_fields(bit flag);
   bmode_fields(300 + $urandom_range(2000), 5000 + $urandom_range(30000), flag);
 endtask
 
+// GAIN writes back to back until a reset cuts one
+bit bmode_reset_writing;
+bit bmode_reset_writer_done;
+int bmode_reset_written;
+
+task automatic bmode_reset_gain_writer();
+  int j = $urandom_range(BMODE_RESET_GAIN_LAST);
+  bmode_reset_written = 0;
+  while (bmode_reset_writing) begin
+    u_apb.write(TBL_GAIN + 16'(4 * j), $urandom);
+    if (u_apb.last_aborted) break;
+    bmode_reset_written++;
+    j = (j + 1) % GAIN_POINTS;
+  end
+  bmode_reset_writer_done = 1;
+endtask
+
 // The armed commit changes BMODE, every GAIN entry and, in odd rounds, clears
 // the flag. It is cut in its check or while it waits for a frame end. GAIN
 // writes run back to back in the last rounds of three. After every reset the
@@ -548,27 +565,17 @@ task automatic test_bmode_reset_commit();
       end
       bmode_reset_cut(what, at);
     end else begin
-      bit writing = 1;
-      bit writer_done = 0;
-      int written = 0;
       at = cycle + 40 + $urandom_range(200);
+      bmode_reset_writing     = 1;
+      bmode_reset_writer_done = 0;
       fork
-        begin
-          int j = $urandom_range(BMODE_RESET_GAIN_LAST);
-          while (writing) begin
-            u_apb.write(TBL_GAIN + 16'(4 * j), $urandom);
-            if (u_apb.last_aborted) break;
-            written++;
-            j = (j + 1) % GAIN_POINTS;
-          end
-          writer_done = 1;
-        end
+        bmode_reset_gain_writer();
       join_none
       bmode_reset_cut(what, at, 0);
-      writing = 0;
-      wait (writer_done);
-      check(written > 10 && u_apb.last_aborted, $sformatf(
-            "%s: %0d GAIN writes before the reset, last cut %0b", what, written,
+      bmode_reset_writing = 0;
+      wait (bmode_reset_writer_done);
+      check(bmode_reset_written > 10 && u_apb.last_aborted, $sformatf(
+            "%s: %0d GAIN writes before the reset, last cut %0b", what, bmode_reset_written,
             u_apb.last_aborted));
     end
     bmode_reset_next(what, kind, BMODE_RESET_NEXT_UNSET);
