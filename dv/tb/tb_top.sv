@@ -897,7 +897,8 @@ module tb_top
     // A record whose last beat was taken at the edge before the reset is
     // whole, but the scoreboard would only see it at the next falling edge.
     while (u_sink.records.size() > 0) begin
-      automatic logic [AXIS_W-1:0] seen[$] = u_sink.records.pop_front();
+      automatic logic [AXIS_W-1:0] seen[$];
+      seen = u_sink.records.pop_front();
       check_record(seen);
     end
     rst_n = 1'b0;
