@@ -893,6 +893,14 @@ module tb_top
     if (offset >= HALF_PERIOD) offset++;
     @(posedge clk);
     #(offset);
+
+    // A record whose last beat was taken at the edge before the reset is
+    // whole, but the scoreboard would only see it at the next falling edge.
+    while (u_sink.records.size() > 0) begin
+      automatic logic [AXIS_W-1:0] seen[$];
+      seen = u_sink.records.pop_front();
+      check_record(seen);
+    end
     rst_n = 1'b0;
     expected_lines.delete();
     admit_pending.delete();
@@ -1327,6 +1335,7 @@ module tb_top
   `include "tb_tests_mode_mix.svh"
   `include "tb_tests_bmode_regs.svh"
   `include "tb_tests_bmode_scan.svh"
+  `include "tb_tests_bmode_reset.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1353,7 +1362,8 @@ module tb_top
         known_sta_scan_test(test_name) || known_sta_data_test(test_name) ||
         known_compound_test(test_name) || known_bmode_test(test_name) ||
         known_bmode_data_test(test_name) || known_mode_mix_test(test_name) ||
-        known_bmode_regs_test(test_name) || known_bmode_scan_test(test_name)) begin
+        known_bmode_regs_test(test_name) || known_bmode_scan_test(test_name) ||
+        known_bmode_reset_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));
