@@ -1668,6 +1668,7 @@ below.
    Frame end and crossing in the same step          the commit is applied first, the crossing uses the new set
    Scan-table access during a refill                held with ``pready_o`` low until the refill ends
    Shadow write around an apply decided in D        refused with PSLVERR if its first access cycle is D + 1 or earlier
+   ``CMD.COMMIT`` around an apply decided in D      no effect if its first access cycle is D or earlier, arms a new commit if D + 1 or later
    Scan-table access around a swap decided in D     held until the refill ends if its first access cycle is D + 2 or later
    Counter event in the last access cycle of clear  counter reads 1
    Error event in the last access cycle of W1C      bit stays set
