@@ -71,6 +71,10 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make synth`` of the large build measures +0.28 ns on the shift and add of the compound CORDIC, whose step count fans out to the shifters through a chain of buffers. Its RTL did not change in release 1.6, and release 1.5 measured the build's worst path at +0.98 ns elsewhere, so the margin moved with the synthesis of the larger netlist. The path meets 64 MHz, and giving each shifter a registered copy of the step count would widen the margin.
    * - B-mode bytes near the floor of weak tones differ from the float delay-and-sum chain
      - The one-LSB target holds against the float mapping of the block's own pairs (0.57 LSB at most, ``make bmode``). Against the float delay-and-sum chain the byte error of a 20 LSB tone reaches 4.3 LSB (large build) and 3.3 LSB (small build) just above the floor, where the rounding of the 18-bit chain before the detector is a large part of a small pair. Tones of 200 LSB and more stay within 0.63 LSB. The figure is reported and has no target.
+   * - The largest B-mode powers are reached only below the top level
+     - No echo gives I = Q = -131,072 at the detector, so ``bmode_data_full_scale`` reaches p = 2\ :sup:`34` at most, and v reaches 67,583 against the specification's bound of 68,607. Exponents 33 and 34 are reached only by full-scale levels, and below e = 16 the exact segment boundaries that are not a sum of two squares are left out. p = 2\ :sup:`35`, every exponent and every segment are checked in the detector's unit test and the model self-test.
+   * - Resets shorter than two clock edges are not simulated at the top level
+     - The bus master and the monitors of the testbench see a reset at the falling edge of the clock, so a reset held over a single rising edge and asserted after a falling edge would leave the bus master driving beside the first access. The top-level reset tests therefore hold ``rst_ni`` low for 2 to 10 edges. The specification gives no minimum reset width.
    * - The commit proof leaves the B-mode set to simulation
      - The commit proof covers the zone mask only, so the locking and apply of ``BMODE`` and the gain table rest on the register file's unit test and the top-level tests.
    * - The kit's LVS does not match the delay memory
