@@ -472,6 +472,22 @@ requirements and the design review as below.
      - ten frames over the same echoes switched by commits at frame ends: IQ without and with the flag and without it again, RF, STA with the flag, Doppler, compound with and without the flag, STA without it and IQ with it. The IQ line after a B-mode frame repeats the words of the one before, and the bytes of the IQ and compound B-mode frames follow the rule from the words of the frames without the flag
    * - ``bmode_random``
      - six sets of plain, coded, paired and inverted zones, STA lines and compound lines in turn, the first at D = 2, with random N, A (0 and 4,095 among them), F, gain tables up to the full range, M, windows and shift, random data or speckle, 30 to 100 % ready and a stall of up to 2,000 cycles, under APB traffic that reads ``BMODE`` and ``GAIN`` against the shadow and writes them while lines are in flight, every line with the flag and every record read from its bits, also on the extra seeds
+   * - ``bmode_data_log_segments``
+     - lines of 4,096 samples at D = 2 through a transparent chain (R = 0 and S = 0 on every ring, one FIR tap), whose planned ADC sums at the quarter-rate NCO give one power p per block of 256 samples: every power of two up to 2\ :sup:`32` (2\ :sup:`31` in the small build), p = 5, p just below 2\ :sup:`e` for e = 19 to 32 (31), the first p of every segment at e = 29 and of the segments at e = 12 that a sum of two squares reaches. With A = 4,095 and gains that put v at 2,048 at the start of each block and move it by 48, each target must be met and show a byte change for lambda + 1 and for lambda - 1, the model's pairs must equal the chain computed in the test, and every byte must follow the rule
+   * - ``bmode_data_log_halves``
+     - the lines and checks of ``bmode_data_log_segments`` for the p at which lambda's interpolation lands on an exact half, (T[s + 1] - T[s]) t = 512 modulo 1,024, in every segment that has such a t, at e = 20 (24 segments or more) and at e = 30 (29 in the small build)
+   * - ``bmode_data_gain_halves``
+     - 16 blocks of p = 2\ :sup:`20` on a line of 4,096 samples at D = 2 with A = 2,048 and gain steps of -127 to 5 units and of plus and minus 65,535, each pair at r = 64 (odd steps) or r = 32 (even steps) placed on an exact half of the rounding of G and at v = 32 m + 16, an exact half of the byte's rounding. The byte at each such pair must differ from the byte of G - 1, the two blocks at v = -16 and -48 must give 0, and every byte must follow the rule
+   * - ``bmode_data_gain_table``
+     - a full-scale level summed over the two shots of an inverted zone at D = 2, 4 and 8, with A = 4,095 and gains alternating between 32,767 and -32,768, where at least 12 of the points among g\ :sub:`1` to g\ :sub:`30` at 32,767 (F = 65,535) or at -32,768 (F = 0) must give bytes between the clamps at their own depth. Then g\ :sub:`31` = -32,768 and g\ :sub:`32` = 32,767 on lines of 4,096 samples at each D and of 3,984 samples at D = 2, where some byte of the last segment must differ from the byte of g\ :sub:`31` alone
+   * - ``bmode_data_slope_floor``
+     - A = 0 over pairs of every power of two from 1 to 2\ :sup:`15` with random gains and F, and the lowest v of -98,303 (p = 1, A = 4,095, F = 65,535, every gain at -32,768), each giving every byte 0. With A = 1, F = 1,023 and every gain at 32,767, pairs of p = 0 and 1 must give 0 and pairs of p = 2 (v = 32,768) must give 1, and segment starts at e = 8 and 16 take the lambda checks of ``bmode_data_log_segments`` at F = 0
+   * - ``bmode_data_zero_power``
+     - blocks of p = 0 between blocks of p = 1 at D = 2 and 8, with A = 4,095, F = 0 and every gain at 32,767. Every pair of p = 0 must give 0 and every other pair 255, with at least C / 4 pairs of p = 0, C / 8 pairs of p = 1 and eight places where the two sit side by side
+   * - ``bmode_data_full_scale``
+     - full-scale ADC values through two FIR taps at their largest and an inverted zone at D = 2, -2,048 on every ring with the NCO at 0 and the pattern -2,048, 0, 2,048, 0 (which the front end clips to 2,047) at the quarter-rate NCO, for (A, F) of (4,095, 0), (1, 0), (4,095, 65,535) and (818, 40,000). Every line must carry the saturation flag and a quarter of its pairs above 2\ :sup:`33` (NCO at 0) or 2\ :sup:`32`, pairs of p = 2\ :sup:`34` (I = -131,072, Q = 0) must appear with the NCO at 0 and give 255 at (4,095, 0) and 1 at (1, 0), and at F = 65,535 a quarter of the bytes must lie between the clamps
+   * - ``bmode_data_zones``
+     - lines of 1,024 samples over planned pairs of 2\ :sup:`12` to 2\ :sup:`21`: four plain zones with crossfades at D = 2, then coded, paired, inverted and plain zones at D = 4 and an inverted and a coded zone at D = 8, both in shuffled order. Each set fires without the flag and then with it, and the model's B-mode line must carry the words of the line without the flag and bytes that follow the rule on those words
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
