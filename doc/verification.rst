@@ -488,6 +488,12 @@ requirements and the design review as below.
      - full-scale ADC values through two FIR taps at their largest and an inverted zone at D = 2, -2,048 on every ring with the NCO at 0 and the pattern -2,048, 0, 2,048, 0 (which the front end clips to 2,047) at the quarter-rate NCO, for (A, F) of (4,095, 0), (1, 0), (4,095, 65,535) and (818, 40,000). Every line must carry the saturation flag and a quarter of its pairs above 2\ :sup:`33` (NCO at 0) or 2\ :sup:`32`, pairs of p = 2\ :sup:`34` (I = -131,072, Q = 0) must appear with the NCO at 0 and give 255 at (4,095, 0) and 1 at (1, 0), and at F = 65,535 a quarter of the bytes must lie between the clamps
    * - ``bmode_data_zones``
      - lines of 1,024 samples over planned pairs of 2\ :sup:`12` to 2\ :sup:`21`: four plain zones with crossfades at D = 2, then coded, paired, inverted and plain zones at D = 4 and an inverted and a coded zone at D = 8, both in shuffled order. Each set fires without the flag and then with it, and the model's B-mode line must carry the words of the line without the flag and bytes that follow the rule on those words
+   * - ``mode_mix_random``
+     - two sets of each of 12 line classes (zoned RF and IQ, coded, paired, inverted, Doppler, STA in RF and IQ, compound, and plain, STA and compound B-mode lines) in random order, each applied at a frame end, some at a turn of the encoder whose step fires the new set, and before about one set in three an invalid set breaking one or two of ten commit rules, which is refused while the old set fires on. Lines run at 20 to 100 % ready with a drop burst or a stall of up to 2,000 cycles, a fast sweep that meets lines in flight, and APB traffic that reads the counters, ``BMODE`` and ``GAIN`` and writes the last two (refused with ``ERROR.LOCKED`` while armed), and every class, every drop record read from its bits and the counters are checked, also on the extra seeds
+   * - ``mode_mix_stall``
+     - one set of each of the 12 classes, of 768 to 1,024 samples with records of 18 beats or more, behind a stopped stream. Each set fires until one of its lines is dropped, the FIFO is then given room for two records and the next two lines must be admitted, with a drop record of every class read from its bits and the counters checked
+   * - ``mode_mix_timing``
+     - two lines of each of the 12 classes, of 128 to 512 samples, the first fired forward with ``STATUS.IN_FLIGHT`` read clear at D + 3 and set at line done, and the second in reverse after a turn with it read set at D + 4 and clear one cycle after line done. Every C\ :sub:`T0` at the pulser pins and the model's admission and line done must equal the test's own timing counts, and the first beat of all 24 records must follow the first payload word at the line packer by the same number of cycles
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
