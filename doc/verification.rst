@@ -494,6 +494,22 @@ requirements and the design review as below.
      - one set of each of the 12 classes, of 768 to 1,024 samples with records of 18 beats or more, behind a stopped stream. Each set fires until one of its lines is dropped, the FIFO is then given room for two records and the next two lines must be admitted, with a drop record of every class read from its bits and the counters checked
    * - ``mode_mix_timing``
      - two lines of each of the 12 classes, of 128 to 512 samples, the first fired forward with ``STATUS.IN_FLIGHT`` read clear at D + 3 and set at line done, and the second in reverse after a turn with it read set at D + 4 and clear one cycle after line done. Every C\ :sub:`T0` at the pulser pins and the model's admission and line done must equal the test's own timing counts, and the first beat of all 24 records must follow the first payload word at the line packer by the same number of cycles
+   * - ``bmode_regs_fields``
+     - reset values of ``BMODE``, every ``GAIN`` entry, ``LINE_MODE`` and ``CONFIG_CAUSE``, then SLOPE of 0, 1, 2,048 and 4,095 with FLOOR of 0, 1, 32,768 and 65,535 and bits 15:12 set, ``GAIN`` entries of 0x0000, 0x0001, 0x7FFF, 0x8000, 0x8001 and 0xFFFF with junk in bits 31:16, every byte strobe pattern on ``BMODE``, a ``GAIN`` entry and ``LINE_MODE`` (bit 20 beside COMPOUND in byte 2) and addresses with bits 1:0 set, read back and held against the model's signed values. Unmapped neighbours and aliases (past g\ :sub:`32`, above ``BMODE`` and with high address bits set) must end with PSLVERR and change nothing, the ``BMODE``, ``GAIN`` and unmapped accesses take one wait state, and in the large build the word below ``BMODE`` is ``DESKEW[7]``
+   * - ``bmode_regs_gain_sign``
+     - ``GAIN`` entries written with junk in bits 31:16, g\ :sub:`0` = -32,768 and g\ :sub:`32` = 32,767, under an IQ line of 256 samples at D = 4. Every byte must follow the rule with the signed 16-bit values, which an unsigned reading would change, and each entry reads back as its low 16 bits
+   * - ``bmode_regs_refused``
+     - commits of new gains, SLOPE and FLOOR refused under the BMODE cause alone (RF mode, DOPPLER) and beside DOPPLER, EMPTY_MASK, ZONE_ORDER, OVERLAP, SCAN (513 entries), GEOMETRY, CODE, MODE (decimation code 3), LENGTH with COMPOUND (N = 4,112), and DOPPLER, LENGTH, EMPTY_MASK and GEOMETRY together, a B-mode IQ line refused for LENGTH alone (N = 48), and the BMODE cause armed inside a sweep, refused without a frame end. Each must set ``CONFIG_CAUSE``, ``ERROR.CONFIG`` and ``irq_o``, keep the shadow and the causes (also after a write to ``CONFIG_CAUSE`` and the clear of ``ERROR.CONFIG``) and leave the next lines with the bytes of the active set, and the same values in a legal set are then applied
+   * - ``bmode_regs_locked``
+     - two sweeps of a bidirectional table of six entries, with a commit of new gains (forward) or of SLOPE and FLOOR (reverse) armed inside the sweep. A ``GAIN`` write in the first access cycle after ``CMD.COMMIT``, ``BMODE`` writes under every strobe, every ``GAIN`` entry and ``LINE_MODE`` must end with PSLVERR after one wait state, set ``ERROR.LOCKED`` and ``irq_o`` and leave the armed set, a second ``CMD.COMMIT`` must change nothing, ``STATUS.ARMED`` must read set at line done + 2 or clear at line done + 3 of the last entry's line, and the lines before and after the frame end must carry the bytes of the old and the new set
+   * - ``bmode_regs_frame_apply``
+     - the sweeps of ``bmode_regs_locked`` without the locked writes, for new gains alone and for SLOPE and FLOOR alone, each forward and in reverse
+   * - ``bmode_regs_apply_cycle``
+     - 11 rounds of a commit of new gains or of SLOPE and FLOOR, armed after a line on an inner entry and applied in D by the step back over that entry, whose crossing fires with the new set, met by one access whose first access cycle is D, D + 1 or D + 2: a write of ``BMODE``, ``GAIN`` (g\ :sub:`0` to g\ :sub:`2`, which the line of 256 samples uses) or ``LINE_MODE``, or a read of ``STATUS`` or ``BMODE``. A write in D or D + 1 must end with PSLVERR and ``ERROR.LOCKED`` and one in D + 2 be taken, ``STATUS`` must show BUSY and ARMED in D + 1 and neither in D + 2, ``BMODE`` must read the new shadow, and the line before D and the crossing must carry the bytes of the old and the new set
+   * - ``bmode_regs_refill``
+     - a commit that swaps the scan table and moves the gains, polled until ``STATUS`` shows BUSY and REFILL alone, then ``BMODE`` and ``GAIN`` writes in the refill, taken with one wait state, and a commit armed in the refill, which locks a ``GAIN`` write at once. ``STATUS.ARMED`` must stay set while REFILL shows and clear within 1,036 cycles of the last read that shows it, and the next line must carry the bytes of the second set
+   * - ``bmode_regs_mode_bit``
+     - ``LINE_MODE`` bit 20 cleared in the shadow with new detector values and later set again, each time first without a commit, when two lines keep the active set, and then committed, which makes the lines plain or gives them the new bytes. Then the shadow bit flips every 5 to 60 cycles while eight lines fire in both directions, each with the bytes of the committed set
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
