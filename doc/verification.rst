@@ -510,6 +510,18 @@ requirements and the design review as below.
      - a commit that swaps the scan table and moves the gains, polled until ``STATUS`` shows BUSY and REFILL alone, then ``BMODE`` and ``GAIN`` writes in the refill, taken with one wait state, and a commit armed in the refill, which locks a ``GAIN`` write at once. ``STATUS.ARMED`` must stay set while REFILL shows and clear within 1,036 cycles of the last read that shows it, and the next line must carry the bytes of the second set
    * - ``bmode_regs_mode_bit``
      - ``LINE_MODE`` bit 20 cleared in the shadow with new detector values and later set again, each time first without a commit, when two lines keep the active set, and then committed, which makes the lines plain or gives them the new bytes. Then the shadow bit flips every 5 to 60 cycles while eight lines fire in both directions, each with the bytes of the committed set
+   * - ``bmode_scan_line_done``
+     - 14 sets (B-mode IQ lines at D = 2, 4 and 8, one of 4,096 samples at D = 2, compound B-mode lines of odd M, of even M and with late looks, an STA B-mode line, and four sets without the flag), each probed by a crossing decided in the cycle of line done, refused with ``STATUS.IN_FLIGHT`` set in that cycle, and by one decided in the next cycle, which fires. The firing times and the model's admission and line done must equal the timing counts, which put line done of the STA example at D + 9,024 and D + 11,124, and over the 28 records the first beat must follow the first payload word at the line packer and every filled B-mode payload beat its last byte by one delay each, and the last beat must follow line done by one delay where the last payload beat is filled and by another where it is not
+   * - ``bmode_scan_byte_stream``
+     - plain B-mode lines at D = 8 whose byte counts are 0, 2, 4 and 6 modulo 8, and compound B-mode lines of M = 2 to 5 at D = 8 and of M = 16 at D = 4, each fired without and with the flag over the same echoes at 45 % ready. Every byte must follow the rule and the count must be C + 2 (M - 1), and the 18 records are read from their own bits with no drop and no beat changed before ``m_axis_tready_i``
+   * - ``bmode_scan_reversal``
+     - ten frames on a bidirectional table of eight entries with a reversal distance of 1, over IQ, compound and STA sets with the flag in even frames and without it (some in RF) in odd ones, each armed after a line inside the sweep and applied by the last entry or by a reversal that crosses an entry with the new set. The test follows the scan rules step by step on its own, checks ``STATUS.REVERSE`` and ``STATUS.SCAN_ARMED`` after every leg and reads the type, mode, STA, compound, zone, direction, B-mode bit, count, line number and position of every record against those rules, with no refusal
+   * - ``bmode_scan_refusal``
+     - a B-mode IQ line whose ``LINE_MIN_PERIOD`` ends 151 to 401 cycles after its line done, crossed during the line, after line done and in the last refused and first allowed cycle of the period, then a compound B-mode line whose period ends inside its flush, crossed in the flush, either side of the end of the period, and in the cycle of line done and the next. Every crossing but the first allowed one and the one after line done must be refused, with ``CNT_FIRED``, ``CNT_REFUSED``, ``LINE_NUMBER`` and ``ERROR.REFUSED`` read after each step and after a counter clear, and the records must be numbered without gaps
+   * - ``bmode_scan_rate``
+     - 20 crossings 2,000 cycles apart (32 kHz) over B-mode lines of 4,096 samples at D = 2 at 60 % random ready. Whether each fires follows from the line done of the line before (all fire in the large build, some are refused in the small one), and the counters, one B-mode line record per fired line at its position, no drop and every C\ :sub:`T0` at the pulser pins must agree with that
+   * - ``bmode_scan_stall_mix``
+     - six plain IQ lines of 2,048 samples, two B-mode lines of 4,096 samples at D = 2, a plain line, a compound B-mode line and two small lines queued behind a stopped stream, which then drains at 35 % ready after a stall of 3,000 cycles, and small plain, B-mode, compound and STA B-mode sets queued behind stalls of 200 to 1,500 cycles. The model's drops must fall exactly where the FIFO had no room, the drop records of plain, B-mode and compound B-mode lines must carry bit 13, the compound bit and a count of 0, and ``CNT_DROPPED`` and the unchanged beats are checked
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
