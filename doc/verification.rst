@@ -522,6 +522,20 @@ requirements and the design review as below.
      - 20 crossings 2,000 cycles apart (32 kHz) over B-mode lines of 4,096 samples at D = 2 at 60 % random ready. Whether each fires follows from the line done of the line before (all fire in the large build, some are refused in the small one), and the counters, one B-mode line record per fired line at its position, no drop and every C\ :sub:`T0` at the pulser pins must agree with that
    * - ``bmode_scan_stall_mix``
      - six plain IQ lines of 2,048 samples, two B-mode lines of 4,096 samples at D = 2, a plain line, a compound B-mode line and two small lines queued behind a stopped stream, which then drains at 35 % ready after a stall of 3,000 cycles, and small plain, B-mode, compound and STA B-mode sets queued behind stalls of 200 to 1,500 cycles. The model's drops must fall exactly where the FIFO had no room, the drop records of plain, B-mode and compound B-mode lines must carry bit 13, the compound bit and a count of 0, and ``CNT_DROPPED`` and the unchanged beats are checked
+   * - ``bmode_reset_detector``
+     - eight rounds of a refused commit that raises ``CONFIG_CAUSE``, ``ERROR.CONFIG`` and ``irq_o``, then a reset of 2 to 10 cycles under APB traffic, encoder steps and overrange, asserted 0 to 15 cycles after the last pair of a B-mode line at D = 2, 4 or 8 reaches the detector with the stream free, or up to 19 cycles with the stream stalled behind the record before. Every port is checked in reset, the first access after the release (a read of ``BMODE``, g\ :sub:`0`, g\ :sub:`32`, ``LINE_MODE`` or ``CONFIG_CAUSE`` in turn) returns 0, the registers, counters and ``irq_o`` are at their reset values, nothing leaves the stream or fires over a sweep each way, and two B-mode lines of a fresh set, numbered from 0, equal the model
+   * - ``bmode_reset_stalled``
+     - the checks of ``bmode_reset_detector`` after a reset with a B-mode record partly sent and the stream stopped, while its line is in flight or after its line done (six rounds, lines of 1,024 to 4,096 samples at D = 2 or 4), and after the eighth full line at D = 2 is dropped behind a stopped stream, with ``ERROR.DROPPED`` and ``CNT_DROPPED`` of 1
+   * - ``bmode_reset_commit``
+     - the checks of ``bmode_reset_detector`` after a reset that cuts a commit of new ``BMODE`` and ``GAIN`` values (clearing the flag in odd rounds) in its check or while it waits for a frame end, after a ``GAIN`` write refused with ``ERROR.LOCKED``, or that cuts more than ten back-to-back ``GAIN`` writes, in six rounds with the stream free and stalled. The first access is a write of g\ :sub:`0` or g\ :sub:`32`, which must not be locked, and after a line without the flag a commit of ``BMODE`` and the flag alone gives a B-mode line on the reset gains and the entry written first
+   * - ``bmode_reset_first_access``
+     - each of ten first accesses (a read and a write of ``BMODE``, g\ :sub:`0`, g\ :sub:`32`, ``LINE_MODE`` and ``CONFIG_CAUSE``) after a reset at a random point of a B-mode line, a read returning 0, a write taking effect and a write of ``CONFIG_CAUSE`` ending with PSLVERR, each with one wait state. Then a g\ :sub:`32` write, a ``BMODE`` write and a ``LINE_MODE`` read driven at the pins with their setup phase in reset must complete with two wait states, 3 cycles after the release, and every round ends with the checks of ``bmode_reset_detector``
+   * - ``bmode_reset_compound``
+     - the checks of ``bmode_reset_detector`` after a reset in look 0, in a later look, in the flush after the last pair and while the bytes of the phase words pass the detector, in compound B-mode lines of M = 2, 16 and 3 to 8 (eight rounds, the last four stalled), followed by compound B-mode lines
+   * - ``bmode_reset_sta``
+     - the checks of ``bmode_reset_detector`` after a reset in the first, a middle and the last firing and after the last output word of STA B-mode lines of every ring and of random masks of two rings or more (eight rounds, three stalled), with every firing on its timing count, followed by STA B-mode lines of a random mask
+   * - ``bmode_reset_applied``
+     - four rounds of lines without the flag, then a commit that sets it, applied at once with scanning disabled or by the frame end of a reversal with scanning enabled, and a reset within 12 cycles of reading ``STATUS.ARMED`` clear, before any line of the new set. The checks of ``bmode_reset_detector`` follow, with a line without the flag and a B-mode line on the reset gains
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
