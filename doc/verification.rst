@@ -71,6 +71,10 @@ set. The B-mode tests fire each set once without the flag and once with it,
 over echoes that every line acquires alike, and compare every byte with their
 own evaluation of the detector rule on the pairs of the line without the flag.
 The model's byte function is held to the same rule on those pairs.
+The detector arithmetic tests (``bmode_data_*``) plan their pairs instead.
+Most of them set every ring to R = 0 and S = 0 with a single FIR tap, so the
+test computes the pairs from the ADC values it places at the pins, holds the
+model's pairs to that chain and compares every byte with the rule on them.
 
 Every record passes the detector, whether its line has the flag or not. The
 model therefore moves the admission and the line done of every record kind by
@@ -840,9 +844,11 @@ yields exactly one line record or one drop record, in firing order, which the
 top-level scoreboard checks on every test and the packer's assertions check on
 every line. Table swaps happen only between frames, which the top level
 asserts (no commit applied while a line is in flight) and the sequencer tests
-check under dither and reversals. The delay error stays within its bound,
-which ``tb_focus`` checks on every sample and every top-level record checks
-through the exact model.
+check under dither and reversals. ``bmode_regs_locked`` and
+``bmode_regs_frame_apply`` check that the detector fields of an armed commit
+reach only the lines after the frame end. The delay error stays within its
+bound, which ``tb_focus`` checks on every sample and every top-level record
+checks through the exact model.
 
 A Doppler ensemble is one line in flight and yields one record. Its members
 fire in order, each at F\ :sub:`0` + m T or, when late, as soon as the
