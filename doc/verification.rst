@@ -71,6 +71,10 @@ set. The B-mode tests fire each set once without the flag and once with it,
 over echoes that every line acquires alike, and compare every byte with their
 own evaluation of the detector rule on the pairs of the line without the flag.
 The model's byte function is held to the same rule on those pairs.
+The detector arithmetic tests (``bmode_data_*``) plan their pairs instead.
+Most of them set every ring to R = 0 and S = 0 with a single FIR tap, so the
+test computes the pairs from the ADC values it places at the pins, holds the
+model's pairs to that chain and compares every byte with the rule on them.
 
 Every record passes the detector, whether its line has the flag or not. The
 model therefore moves the admission and the line done of every record kind by
@@ -472,6 +476,70 @@ requirements and the design review as below.
      - ten frames over the same echoes switched by commits at frame ends: IQ without and with the flag and without it again, RF, STA with the flag, Doppler, compound with and without the flag, STA without it and IQ with it. The IQ line after a B-mode frame repeats the words of the one before, and the bytes of the IQ and compound B-mode frames follow the rule from the words of the frames without the flag
    * - ``bmode_random``
      - six sets of plain, coded, paired and inverted zones, STA lines and compound lines in turn, the first at D = 2, with random N, A (0 and 4,095 among them), F, gain tables up to the full range, M, windows and shift, random data or speckle, 30 to 100 % ready and a stall of up to 2,000 cycles, under APB traffic that reads ``BMODE`` and ``GAIN`` against the shadow and writes them while lines are in flight, every line with the flag and every record read from its bits, also on the extra seeds
+   * - ``bmode_data_log_segments``
+     - lines of 4,096 samples at D = 2 through a transparent chain (R = 0 and S = 0 on every ring, one FIR tap), whose planned ADC sums at the quarter-rate NCO give one power p per block of 256 samples: every power of two up to 2\ :sup:`32` (2\ :sup:`31` in the small build), p = 5, p just below 2\ :sup:`e` for e = 19 to 32 (31), the first p of every segment at e = 29 and of the segments at e = 12 that a sum of two squares reaches. With A = 4,095 and gains that put v at 2,048 at the start of each block and move it by 48, each target must be met and show a byte change for lambda + 1 and for lambda - 1, the model's pairs must equal the chain computed in the test, and every byte must follow the rule
+   * - ``bmode_data_log_halves``
+     - the lines and checks of ``bmode_data_log_segments`` for the p at which lambda's interpolation lands on an exact half, (T[s + 1] - T[s]) t = 512 modulo 1,024, in every segment that has such a t, at e = 20 (24 segments or more) and at e = 30 (29 in the small build)
+   * - ``bmode_data_gain_halves``
+     - 16 blocks of p = 2\ :sup:`20` on a line of 4,096 samples at D = 2 with A = 2,048 and gain steps of -127 to 5 units and of plus and minus 65,535, each pair at r = 64 (odd steps) or r = 32 (even steps) placed on an exact half of the rounding of G and at v = 32 m + 16, an exact half of the byte's rounding. The byte at each such pair must differ from the byte of G - 1, the two blocks at v = -16 and -48 must give 0, and every byte must follow the rule
+   * - ``bmode_data_gain_table``
+     - a full-scale level summed over the two shots of an inverted zone at D = 2, 4 and 8, with A = 4,095 and gains alternating between 32,767 and -32,768, where at least 12 of the points among g\ :sub:`1` to g\ :sub:`30` at 32,767 (F = 65,535) or at -32,768 (F = 0) must give bytes between the clamps at their own depth. Then g\ :sub:`31` = -32,768 and g\ :sub:`32` = 32,767 on lines of 4,096 samples at each D and of 3,984 samples at D = 2, where some byte of the last segment must differ from the byte of g\ :sub:`31` alone
+   * - ``bmode_data_slope_floor``
+     - A = 0 over pairs of every power of two from 1 to 2\ :sup:`15` with random gains and F, and the lowest v of -98,303 (p = 1, A = 4,095, F = 65,535, every gain at -32,768), each giving every byte 0. With A = 1, F = 1,023 and every gain at 32,767, pairs of p = 0 and 1 must give 0 and pairs of p = 2 (v = 32,768) must give 1, and segment starts at e = 8 and 16 take the lambda checks of ``bmode_data_log_segments`` at F = 0
+   * - ``bmode_data_zero_power``
+     - blocks of p = 0 between blocks of p = 1 at D = 2 and 8, with A = 4,095, F = 0 and every gain at 32,767. Every pair of p = 0 must give 0 and every other pair 255, with at least C / 4 pairs of p = 0, C / 8 pairs of p = 1 and eight places where the two sit side by side
+   * - ``bmode_data_full_scale``
+     - full-scale ADC values through two FIR taps at their largest and an inverted zone at D = 2, -2,048 on every ring with the NCO at 0 and the pattern -2,048, 0, 2,048, 0 (which the front end clips to 2,047) at the quarter-rate NCO, for (A, F) of (4,095, 0), (1, 0), (4,095, 65,535) and (818, 40,000). Every line must carry the saturation flag and a quarter of its pairs above 2\ :sup:`33` (NCO at 0) or 2\ :sup:`32`, pairs of p = 2\ :sup:`34` (I = -131,072, Q = 0) must appear with the NCO at 0 and give 255 at (4,095, 0) and 1 at (1, 0), and at F = 65,535 a quarter of the bytes must lie between the clamps
+   * - ``bmode_data_zones``
+     - lines of 1,024 samples over planned pairs of 2\ :sup:`12` to 2\ :sup:`21`: four plain zones with crossfades at D = 2, then coded, paired, inverted and plain zones at D = 4 and an inverted and a coded zone at D = 8, both in shuffled order. Each set fires without the flag and then with it, and the model's B-mode line must carry the words of the line without the flag and bytes that follow the rule on those words
+   * - ``mode_mix_random``
+     - two sets of each of 12 line classes (zoned RF and IQ, coded, paired, inverted, Doppler, STA in RF and IQ, compound, and plain, STA and compound B-mode lines) in random order, each applied at a frame end, some at a turn of the encoder whose step fires the new set, and before about one set in three an invalid set breaking one or two of ten commit rules, which is refused while the old set fires on. Lines run at 20 to 100 % ready with a drop burst or a stall of up to 2,000 cycles, a fast sweep that meets lines in flight, and APB traffic that reads the counters, ``BMODE`` and ``GAIN`` and writes the last two (refused with ``ERROR.LOCKED`` while armed), and every class, every drop record read from its bits and the counters are checked, also on the extra seeds
+   * - ``mode_mix_stall``
+     - one set of each of the 12 classes, of 768 to 1,024 samples with records of 18 beats or more, behind a stopped stream. Each set fires until one of its lines is dropped, the FIFO is then given room for two records and the next two lines must be admitted, with a drop record of every class read from its bits and the counters checked
+   * - ``mode_mix_timing``
+     - two lines of each of the 12 classes, of 128 to 512 samples, the first fired forward with ``STATUS.IN_FLIGHT`` read clear at D + 3 and set at line done, and the second in reverse after a turn with it read set at D + 4 and clear one cycle after line done. Every C\ :sub:`T0` at the pulser pins and the model's admission and line done must equal the test's own timing counts, and the first beat of all 24 records must follow the first payload word at the line packer by the same number of cycles
+   * - ``bmode_regs_fields``
+     - reset values of ``BMODE``, every ``GAIN`` entry, ``LINE_MODE`` and ``CONFIG_CAUSE``, then SLOPE of 0, 1, 2,048 and 4,095 with FLOOR of 0, 1, 32,768 and 65,535 and bits 15:12 set, ``GAIN`` entries of 0x0000, 0x0001, 0x7FFF, 0x8000, 0x8001 and 0xFFFF with junk in bits 31:16, every byte strobe pattern on ``BMODE``, a ``GAIN`` entry and ``LINE_MODE`` (bit 20 beside COMPOUND in byte 2) and addresses with bits 1:0 set, read back and held against the model's signed values. Unmapped neighbours and aliases (past g\ :sub:`32`, above ``BMODE`` and with high address bits set) must end with PSLVERR and change nothing, the ``BMODE``, ``GAIN`` and unmapped accesses take one wait state, and in the large build the word below ``BMODE`` is ``DESKEW[7]``
+   * - ``bmode_regs_gain_sign``
+     - ``GAIN`` entries written with junk in bits 31:16, g\ :sub:`0` = -32,768 and g\ :sub:`32` = 32,767, under an IQ line of 256 samples at D = 4. Every byte must follow the rule with the signed 16-bit values, which an unsigned reading would change, and each entry reads back as its low 16 bits
+   * - ``bmode_regs_refused``
+     - commits of new gains, SLOPE and FLOOR refused under the BMODE cause alone (RF mode, DOPPLER) and beside DOPPLER, EMPTY_MASK, ZONE_ORDER, OVERLAP, SCAN (513 entries), GEOMETRY, CODE, MODE (decimation code 3), LENGTH with COMPOUND (N = 4,112), and DOPPLER, LENGTH, EMPTY_MASK and GEOMETRY together, a B-mode IQ line refused for LENGTH alone (N = 48), and the BMODE cause armed inside a sweep, refused without a frame end. Each must set ``CONFIG_CAUSE``, ``ERROR.CONFIG`` and ``irq_o``, keep the shadow and the causes (also after a write to ``CONFIG_CAUSE`` and the clear of ``ERROR.CONFIG``) and leave the next lines with the bytes of the active set, and the same values in a legal set are then applied
+   * - ``bmode_regs_locked``
+     - two sweeps of a bidirectional table of six entries, with a commit of new gains (forward) or of SLOPE and FLOOR (reverse) armed inside the sweep. A ``GAIN`` write in the first access cycle after ``CMD.COMMIT``, ``BMODE`` writes under every strobe, every ``GAIN`` entry and ``LINE_MODE`` must end with PSLVERR after one wait state, set ``ERROR.LOCKED`` and ``irq_o`` and leave the armed set, a second ``CMD.COMMIT`` must change nothing, ``STATUS.ARMED`` must read set at line done + 2 or clear at line done + 3 of the last entry's line, and the lines before and after the frame end must carry the bytes of the old and the new set
+   * - ``bmode_regs_frame_apply``
+     - the sweeps of ``bmode_regs_locked`` without the locked writes, for new gains alone and for SLOPE and FLOOR alone, each forward and in reverse
+   * - ``bmode_regs_apply_cycle``
+     - 11 rounds of a commit of new gains or of SLOPE and FLOOR, armed after a line on an inner entry and applied in D by the step back over that entry, whose crossing fires with the new set, met by one access whose first access cycle is D, D + 1 or D + 2: a write of ``BMODE``, ``GAIN`` (g\ :sub:`0` to g\ :sub:`2`, which the line of 256 samples uses) or ``LINE_MODE``, or a read of ``STATUS`` or ``BMODE``. A write in D or D + 1 must end with PSLVERR and ``ERROR.LOCKED`` and one in D + 2 be taken, ``STATUS`` must show BUSY and ARMED in D + 1 and neither in D + 2, ``BMODE`` must read the new shadow, and the line before D and the crossing must carry the bytes of the old and the new set
+   * - ``bmode_regs_refill``
+     - a commit that swaps the scan table and moves the gains, polled until ``STATUS`` shows BUSY and REFILL alone, then ``BMODE`` and ``GAIN`` writes in the refill, taken with one wait state, and a commit armed in the refill, which locks a ``GAIN`` write at once. ``STATUS.ARMED`` must stay set while REFILL shows and clear within 1,036 cycles of the last read that shows it, and the next line must carry the bytes of the second set
+   * - ``bmode_regs_mode_bit``
+     - ``LINE_MODE`` bit 20 cleared in the shadow with new detector values and later set again, each time first without a commit, when two lines keep the active set, and then committed, which makes the lines plain or gives them the new bytes. Then the shadow bit flips every 5 to 60 cycles while eight lines fire in both directions, each with the bytes of the committed set
+   * - ``bmode_scan_line_done``
+     - 14 sets (B-mode IQ lines at D = 2, 4 and 8, one of 4,096 samples at D = 2, compound B-mode lines of odd M, of even M and with late looks, an STA B-mode line, and four sets without the flag), each probed by a crossing decided in the cycle of line done, refused with ``STATUS.IN_FLIGHT`` set in that cycle, and by one decided in the next cycle, which fires. The firing times and the model's admission and line done must equal the timing counts, which put line done of the STA example at D + 9,024 and D + 11,124, and over the 28 records the first beat must follow the first payload word at the line packer and every filled B-mode payload beat its last byte by one delay each, and the last beat must follow line done by one delay where the last payload beat is filled and by another where it is not
+   * - ``bmode_scan_byte_stream``
+     - plain B-mode lines at D = 8 whose byte counts are 0, 2, 4 and 6 modulo 8, and compound B-mode lines of M = 2 to 5 at D = 8 and of M = 16 at D = 4, each fired without and with the flag over the same echoes at 45 % ready. Every byte must follow the rule and the count must be C + 2 (M - 1), and the 18 records are read from their own bits with no drop and no beat changed before ``m_axis_tready_i``
+   * - ``bmode_scan_reversal``
+     - ten frames on a bidirectional table of eight entries with a reversal distance of 1, over IQ, compound and STA sets with the flag in even frames and without it (some in RF) in odd ones, each armed after a line inside the sweep and applied by the last entry or by a reversal that crosses an entry with the new set. The test follows the scan rules step by step on its own, checks ``STATUS.REVERSE`` and ``STATUS.SCAN_ARMED`` after every leg and reads the type, mode, STA, compound, zone, direction, B-mode bit, count, line number and position of every record against those rules, with no refusal
+   * - ``bmode_scan_refusal``
+     - a B-mode IQ line whose ``LINE_MIN_PERIOD`` ends 151 to 401 cycles after its line done, crossed during the line, after line done and in the last refused and first allowed cycle of the period, then a compound B-mode line whose period ends inside its flush, crossed in the flush, either side of the end of the period, and in the cycle of line done and the next. Every crossing but the first allowed one and the one after line done must be refused, with ``CNT_FIRED``, ``CNT_REFUSED``, ``LINE_NUMBER`` and ``ERROR.REFUSED`` read after each step and after a counter clear, and the records must be numbered without gaps
+   * - ``bmode_scan_rate``
+     - 20 crossings 2,000 cycles apart (32 kHz) over B-mode lines of 4,096 samples at D = 2 at 60 % random ready. Whether each fires follows from the line done of the line before (all fire in the large build, some are refused in the small one), and the counters, one B-mode line record per fired line at its position, no drop and every C\ :sub:`T0` at the pulser pins must agree with that
+   * - ``bmode_scan_stall_mix``
+     - six plain IQ lines of 2,048 samples, two B-mode lines of 4,096 samples at D = 2, a plain line, a compound B-mode line and two small lines queued behind a stopped stream, which then drains at 35 % ready after a stall of 3,000 cycles, and small plain, B-mode, compound and STA B-mode sets queued behind stalls of 200 to 1,500 cycles. The model's drops must fall exactly where the FIFO had no room, the drop records of plain, B-mode and compound B-mode lines must carry bit 13, the compound bit and a count of 0, and ``CNT_DROPPED`` and the unchanged beats are checked
+   * - ``bmode_reset_detector``
+     - eight rounds of a refused commit that raises ``CONFIG_CAUSE``, ``ERROR.CONFIG`` and ``irq_o``, then a reset of 2 to 10 cycles under APB traffic, encoder steps and overrange, asserted 0 to 15 cycles after the last pair of a B-mode line at D = 2, 4 or 8 reaches the detector with the stream free, or up to 19 cycles with the stream stalled behind the record before. Every port is checked in reset, the first access after the release (a read of ``BMODE``, g\ :sub:`0`, g\ :sub:`32`, ``LINE_MODE`` or ``CONFIG_CAUSE`` in turn) returns 0, the registers, counters and ``irq_o`` are at their reset values, nothing leaves the stream or fires over a sweep each way, and two B-mode lines of a fresh set, numbered from 0, equal the model
+   * - ``bmode_reset_stalled``
+     - the checks of ``bmode_reset_detector`` after a reset with a B-mode record partly sent and the stream stopped, while its line is in flight or after its line done (six rounds, lines of 1,024 to 4,096 samples at D = 2 or 4), and after the eighth full line at D = 2 is dropped behind a stopped stream, with ``ERROR.DROPPED`` and ``CNT_DROPPED`` of 1
+   * - ``bmode_reset_commit``
+     - the checks of ``bmode_reset_detector`` after a reset that cuts a commit of new ``BMODE`` and ``GAIN`` values (clearing the flag in odd rounds) in its check or while it waits for a frame end, after a ``GAIN`` write refused with ``ERROR.LOCKED``, or that cuts more than ten back-to-back ``GAIN`` writes, in six rounds with the stream free and stalled. The first access is a write of g\ :sub:`0` or g\ :sub:`32`, which must not be locked, and after a line without the flag a commit of ``BMODE`` and the flag alone gives a B-mode line on the reset gains and the entry written first
+   * - ``bmode_reset_first_access``
+     - each of ten first accesses (a read and a write of ``BMODE``, g\ :sub:`0`, g\ :sub:`32`, ``LINE_MODE`` and ``CONFIG_CAUSE``) after a reset at a random point of a B-mode line, a read returning 0, a write taking effect and a write of ``CONFIG_CAUSE`` ending with PSLVERR, each with one wait state. Then a g\ :sub:`32` write, a ``BMODE`` write and a ``LINE_MODE`` read driven at the pins with their setup phase in reset must complete with two wait states, 3 cycles after the release, and every round ends with the checks of ``bmode_reset_detector``
+   * - ``bmode_reset_compound``
+     - the checks of ``bmode_reset_detector`` after a reset in look 0, in a later look, in the flush after the last pair and while the bytes of the phase words pass the detector, in compound B-mode lines of M = 2, 16 and 3 to 8 (eight rounds, the last four stalled), followed by compound B-mode lines
+   * - ``bmode_reset_sta``
+     - the checks of ``bmode_reset_detector`` after a reset in the first, a middle and the last firing and after the last output word of STA B-mode lines of every ring and of random masks of two rings or more (eight rounds, three stalled), with every firing on its timing count, followed by STA B-mode lines of a random mask
+   * - ``bmode_reset_applied``
+     - four rounds of lines without the flag, then a commit that sets it, applied at once with scanning disabled or by the frame end of a reversal with scanning enabled, and a reset within 12 cycles of reading ``STATUS.ARMED`` clear, before any line of the new set. The checks of ``bmode_reset_detector`` follow, with a line without the flag and a B-mode line on the reset gains
 
 The cases of ``sta_full_scale`` are listed below. The beam of one firing is
 then 131,068 or -131,072 in the large build, the highest and lowest values that
@@ -776,9 +844,11 @@ yields exactly one line record or one drop record, in firing order, which the
 top-level scoreboard checks on every test and the packer's assertions check on
 every line. Table swaps happen only between frames, which the top level
 asserts (no commit applied while a line is in flight) and the sequencer tests
-check under dither and reversals. The delay error stays within its bound,
-which ``tb_focus`` checks on every sample and every top-level record checks
-through the exact model.
+check under dither and reversals. ``bmode_regs_locked`` and
+``bmode_regs_frame_apply`` check that the detector fields of an armed commit
+reach only the lines after the frame end. The delay error stays within its
+bound, which ``tb_focus`` checks on every sample and every top-level record
+checks through the exact model.
 
 A Doppler ensemble is one line in flight and yields one record. Its members
 fire in order, each at F\ :sub:`0` + m T or, when late, as soon as the
