@@ -18,6 +18,7 @@ localparam int REGS_SLOPE   = 700;
 
 // first access cycles after the decision D that the apply rounds probe
 localparam int REGS_APPLIED = 2;
+localparam int REGS_REARMED = 1;
 
 typedef enum int {
   REGS_WRITE_BMODE,
@@ -164,15 +165,20 @@ task automatic regs_new_gains();
   bmode_gains(gain);
 endtask
 
-// new SLOPE and FLOOR, written to BMODE alone
-task automatic regs_new_slope_floor();
-  int slope = int'(u_apb.shadow.bmode_slope);
-  int floor_level = int'(u_apb.shadow.bmode_floor);
+// BMODE word with SLOPE and FLOOR moved from those of `values`
+function automatic logic [31:0] regs_moved_bmode(tb_config values);
+  int slope = int'(values.bmode_slope);
+  int floor_level = int'(values.bmode_floor);
   int step = 150 + $urandom_range(150);
   slope = (slope + step > 1400) ? slope - step : slope + step;
   step = 300 + $urandom_range(600);
   floor_level = (floor_level + step > 65535) ? floor_level - step : floor_level + step;
-  bmode_write(REG_BMODE, bmode_word(slope, floor_level));
+  return bmode_word(slope, floor_level);
+endfunction
+
+// new SLOPE and FLOOR, written to BMODE alone
+task automatic regs_new_slope_floor();
+  bmode_write(REG_BMODE, regs_moved_bmode(u_apb.shadow));
 endtask
 
 // LINE_MODE, BMODE and GAIN of the shadow back to the active set
@@ -917,6 +923,273 @@ task automatic test_bmode_regs_apply_cycle();
 endtask
 
 // ---------------------------------------------------------------------------
+// CMD.COMMIT around an apply decided in D
+// ---------------------------------------------------------------------------
+// As in the apply rounds, the step back over `entry` applies the armed set in
+// D. A second CMD.COMMIT has its first access cycle in D + offset. From
+// D + 1 on it arms the set just applied, which the next frame end applies
+// again, and up to D it has no effect. A BMODE write right after it must then
+// be locked or be taken, and no line may ever carry the value it wrote.
+task automatic regs_commit_round(string what, bit reverse_sweep, int change, int offset,
+                                 longint words[]);
+  int n = scan.active.scan_count;
+  int entry = 2 + $urandom_range(n - 4);
+  int applied = scan.commit_applied;
+  bit rearmed = offset >= REGS_REARMED;
+  bit new_reverse = !reverse_sweep;
+  int last_entry = new_reverse ? 0 : n - 1;
+  int late = $urandom_range(1);
+  logic [31:0] armed_bits = 32'(1 << STATUS_BUSY) | 32'(1 << STATUS_ARMED);
+  longint low = scan.active.scan[0] - 4 + count_offset;
+  longint high = scan.active.scan[n-1] + 4 + count_offset;
+  longint sample_edge, decision, step_decision, armed_cycle, done;
+  logic [31:0] data, moved;
+  bit error;
+  tb_config old_values, new_values, moved_values;
+  tb_line inner, crossing, last;
+  int first, turn;
+
+  // a line of the old set inside the sweep, then the commit armed
+  regs_restore_shadow();
+  travel(reverse_sweep ? high : low, 2);
+  travel(reverse_sweep ? scan.active.scan[entry] - 1 + count_offset :
+         scan.active.scan[entry] + count_offset, 4);
+  inner = scan.last_fired;
+  check(inner != null && inner.reverse == reverse_sweep &&
+          inner.position == scan.active.scan[entry],
+        $sformatf("%s: no line fired on entry %0d", what, entry));
+  old_values = scan.active;
+  check(regs_same_detector(old_values, u_apb.shadow), $sformatf(
+        "%s: the shadow differs from the active set before the change", what));
+  regs_change(change);
+  new_values = u_apb.shadow.copy();
+  commit_armed();
+  repeat (scan.READY_BOUND + 200) @(posedge clk);
+  while (cycle <= inner.done_cycle + REGS_MARGIN) @(posedge clk);
+  u_apb.write(REG_ERROR, 32'(1 << ERR_LOCKED));
+  u_apb.read_check(REG_STATUS, armed_bits, armed_bits);
+  check(scan.commit_applied == applied, $sformatf("%s: applied before the step", what));
+
+  // the step back over the entry, and CMD.COMMIT
+  sample_edge = cycle + 40;
+  decision = sample_edge + LINEDONE_STEP;
+  fork
+    sta_scan_step(what, reverse_sweep ? 1 : -1, sample_edge, step_decision);
+    regs_access_at(what, decision + offset, 1, REG_CMD, 32'(1 << CMD_COMMIT), data, error);
+  join
+  armed_cycle = u_apb.last_done_cycle;
+  scan.arm_commit(u_apb.shadow, armed_cycle, u_apb.scan_dirty);
+  u_apb.scan_dirty = 0;
+  u_encoder.hold(TX_TO_DECODE + 4);
+  crossing = scan.last_fired;
+  first = fired_log.size() - 1;
+  check(scan.commit_applied == applied + 1 && crossing != inner && crossing != null &&
+          crossing.decode_cycle + STEP_DECISION - TX_TO_DECODE == decision,
+        $sformatf("%s: the model did not apply the set and fire the crossing in cycle %0d", what,
+                  decision));
+  check(!error && u_apb.last_wait == REG_WAITS, $sformatf(
+        "%s: CMD.COMMIT in cycle D + %0d, pslverr %0b after %0d wait states", what, offset, error,
+        u_apb.last_wait));
+  check(scan.commit_armed == rearmed, $sformatf(
+        "%s: the model holds %0s commit after CMD.COMMIT in cycle D + %0d", what,
+        scan.commit_armed ? "a" : "no", offset));
+
+  // the commit of the write, and a BMODE write behind it
+  u_apb.read_check(REG_STATUS, rearmed ? armed_bits : 32'h0, armed_bits);
+  moved = regs_moved_bmode(new_values);
+  moved_values = new_values.copy();
+  void'(moved_values.register_write(REG_BMODE, moved));
+  u_apb.write(REG_BMODE, moved, 4'hF, rearmed);
+  if (!rearmed) void'(u_apb.shadow.register_write(REG_BMODE, moved));
+  u_apb.read_check(REG_ERROR, rearmed ? 32'(1 << ERR_LOCKED) : 32'h0, 32'(1 << ERR_LOCKED));
+  u_apb.read_check(REG_BMODE, rearmed ? new_values.bmode_word() : moved);
+
+  // on to the last entry, still armed once the check has ended
+  travel(new_reverse ? scan.active.scan[0] + count_offset :
+         scan.active.scan[n-1] - 1 + count_offset, 4);
+  while (cycle < armed_cycle + scan.READY_BOUND + 200) @(posedge clk);
+  u_apb.read_check(REG_STATUS, rearmed ? armed_bits : 32'h0, armed_bits);
+  check(scan.commit_applied == applied + 1 && scan.commit_armed == rearmed, $sformatf(
+        "%s: the model applied %0d commits before the frame end, armed %0b", what,
+        scan.commit_applied - applied, scan.commit_armed));
+
+  // the frame end, and STATUS.ARMED either side of the second apply
+  sta_scan_step(what, new_reverse ? -1 : 1, 0, decision);
+  u_encoder.hold(TX_TO_DECODE + 4);
+  last = scan.last_fired;
+  check(last != null && last.position == scan.active.scan[last_entry] &&
+          last.decode_cycle + STEP_DECISION - TX_TO_DECODE == decision,
+        $sformatf("%s: no line fired on the last entry in cycle %0d", what, decision));
+  if (last == null) return;
+  done = linedone_cycle(last.cfg, 0, decision + STA_SCAN_FIRST_T0);
+  check(last.done_cycle == done, $sformatf(
+        "%s: line done of the last line in cycle %0d, the model gives %0d", what, done,
+        last.done_cycle));
+  sta_scan_status_at(what, done + 2 + late, rearmed ? done + 1 + REGS_APPLIED : 0, done);
+  sta_scan_status_at(what, done + 5 + late, rearmed ? done + 1 + REGS_APPLIED : 0, done);
+
+  // a sweep after the frame end
+  travel(new_reverse ? low : high, 4);
+  turn = fired_log.size();
+  travel(new_reverse ? high : low, 4);
+  wait_records();
+  u_apb.read_check(REG_STATUS, 32'h0, armed_bits);
+  check(scan.commit_applied == applied + 1 + int'(rearmed), $sformatf(
+        "%s: the model applied %0d commits, expected %0d", what, scan.commit_applied - applied,
+        1 + int'(rearmed)));
+  check(turn - first >= 2 && fired_log.size() - turn >= n, $sformatf(
+        "%s: %0d lines before the frame end and %0d after it", what, turn - first,
+        fired_log.size() - turn));
+
+  // every line against the set of its side
+  regs_check_bytes($sformatf("%s, line before D", what), inner, words, old_values, new_values);
+  for (int i = first; i < fired_log.size(); i++) begin
+    tb_line line = fired_log[i];
+    bit before_end = i < turn;
+    check(line.reverse == (before_end ? new_reverse : reverse_sweep), $sformatf(
+          "%s: line %0d fired %s", what, line.number, line.reverse ? "in reverse" : "forward"));
+    if (before_end)
+      regs_check_bytes($sformatf("%s, line %0d after D", what, i - first), line, words,
+                       new_values, old_values);
+    else
+      regs_check_bytes($sformatf("%s, line %0d after the frame end", what, i - turn), line,
+                       words, new_values, moved_values);
+  end
+endtask
+
+task automatic test_bmode_regs_commit_cycle();
+  longint words[];
+  regs_setup(1, words);
+  regs_detector(words);
+  commit_now();
+  set_scan(1);
+  regs_commit_round("CMD.COMMIT in D - 1, forward", 0, 0, -1, words);
+  regs_commit_round("CMD.COMMIT in D - 1, reverse", 1, 1, -1, words);
+  regs_commit_round("CMD.COMMIT in D, forward", 0, 1, 0, words);
+  regs_commit_round("CMD.COMMIT in D, reverse", 1, 0, 0, words);
+  regs_commit_round("CMD.COMMIT in D + 1, forward", 0, 0, 1, words);
+  regs_commit_round("CMD.COMMIT in D + 1, reverse", 1, 1, 1, words);
+  regs_commit_round("CMD.COMMIT in D + 2, forward", 0, 1, 2, words);
+  regs_commit_round("CMD.COMMIT in D + 2, reverse", 1, 0, 2, words);
+  set_scan(0);
+endtask
+
+// ---------------------------------------------------------------------------
+// CONFIG_CAUSE held until the next commit is armed
+// ---------------------------------------------------------------------------
+// The causes of a refused commit read 0 from the cycle in which the next
+// commit arms, because they are held only until then. A read in the first
+// access cycle after CMD.COMMIT cannot be past the end of that commit's check,
+// and a read followed by ERROR with CONFIG still clear is not either.
+task automatic regs_cause_armed(string what, int held, output longint armed_cycle);
+  logic [31:0] data;
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'(held));
+  u_apb.bf_commit(armed_cycle, 0);
+  scan.arm_commit(u_apb.shadow, armed_cycle, u_apb.scan_dirty);
+  u_apb.scan_dirty = 0;
+  u_apb.read(REG_CONFIG_CAUSE, data);
+  check(u_apb.last_setup_cycle == armed_cycle + 1 && data == 32'h0, $sformatf(
+        "%s: CONFIG_CAUSE 0x%03h in cycle %0d, the commit armed in cycle %0d, expected 0", what,
+        data, u_apb.last_setup_cycle, armed_cycle));
+endtask
+
+task automatic test_bmode_regs_cause_held();
+  int bmode_cause = 1 << CAUSE_BMODE;
+  int length_cause = 1 << CAUSE_LENGTH;
+  int n, checking, applied, turn;
+  longint words[];
+  longint armed_cycle, low, high;
+  logic [31:0] cause, error_bits;
+  tb_config active, refused_set, next_set;
+  tb_line line;
+  int bytes[], index;
+  longint unused[];
+  regs_setup(3, words);
+  regs_detector(words);
+  commit_now();
+  active = u_apb.shadow.copy();
+  u_apb.write(REG_IRQ_ENABLE, 32'(1 << ERR_CONFIG));
+
+  // first refusal, under BMODE
+  regs_new_gains();
+  regs_new_slope_floor();
+  refused_set = u_apb.shadow.copy();
+  bmode_write(REG_LINE_MODE, regs_mode_word(MODE_RF, DECIM_4, 0, 0, 1));
+  regs_refuse("RF line", bmode_cause, words, active, refused_set);
+
+  // the next commit refused under LENGTH, CONFIG_CAUSE polled through its check
+  bmode_write(REG_LINE_MODE, regs_mode_word(MODE_IQ, DECIM_4, 0, 0, 1));
+  u_apb.write(REG_LINE_SAMPLES, 32'd48);
+  u_apb.shadow.samples = 48;
+  check(u_apb.shadow.causes(NUM_RINGS) == length_cause, $sformatf(
+        "N = 48: model causes 0x%03h, the specification gives 0x%03h",
+        u_apb.shadow.causes(NUM_RINGS), length_cause));
+  applied = scan.commit_applied;
+  regs_cause_armed("N = 48", bmode_cause, armed_cycle);
+  checking = 0;
+  do begin
+    u_apb.read(REG_CONFIG_CAUSE, cause);
+    u_apb.read(REG_ERROR, error_bits);
+    if (!error_bits[ERR_CONFIG]) begin
+      checking++;
+      check(cause == 32'h0, $sformatf(
+            "N = 48: CONFIG_CAUSE 0x%03h in cycle %0d before the refusal, expected 0", cause,
+            u_apb.last_setup_cycle - 3));
+    end
+  end while (!error_bits[ERR_CONFIG] && cycle < armed_cycle + scan.READY_BOUND + 200);
+  $display("tb_top bmode_regs_cause_held %s: %0d reads before the refusal", build_name, checking);
+  check(error_bits[ERR_CONFIG] && cycle <= armed_cycle + scan.READY_BOUND + 200, $sformatf(
+        "N = 48: no refusal %0d cycles after the arm", cycle - armed_cycle));
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'(length_cause));
+  u_apb.read_check(REG_STATUS, 32'h0, 32'(1 << STATUS_BUSY) | 32'(1 << STATUS_ARMED));
+  repeat (scan.READY_BOUND + 200) @(posedge clk);
+  check(!scan.commit_armed && scan.commit_applied == applied, $sformatf(
+        "N = 48: the model still holds the commit (armed %0b, %0d applied)", scan.commit_armed,
+        scan.commit_applied - applied));
+  u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
+  bmode_line("N = 48 refused", line, bytes, unused, index);
+  regs_check_bytes("N = 48 refused", line, words, active, refused_set);
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'(length_cause));
+
+  // a legal commit armed inside a sweep, applied at the frame end
+  u_apb.write(REG_LINE_SAMPLES, 32'(REGS_SAMPLES));
+  u_apb.shadow.samples = REGS_SAMPLES;
+  regs_new_gains();
+  next_set = u_apb.shadow.copy();
+  check(next_set.causes(NUM_RINGS) == 0, "legal set: the model refuses it");
+  n = scan.active.scan_count;
+  low = scan.active.scan[0] - 4 + count_offset;
+  high = scan.active.scan[n-1] + 4 + count_offset;
+  set_scan(1);
+  travel(low, 2);
+  travel(scan.active.scan[n/2] + count_offset, 4);
+  check(scan.last_fired != null && !scan.frame_ended, "legal set: no line fired inside the sweep");
+  applied = scan.commit_applied;
+  regs_cause_armed("legal set", length_cause, armed_cycle);
+  repeat (scan.READY_BOUND + 200) @(posedge clk);
+  u_apb.read_check(REG_STATUS, 32'(1 << STATUS_BUSY) | 32'(1 << STATUS_ARMED),
+                   32'(1 << STATUS_BUSY) | 32'(1 << STATUS_ARMED));
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'h0);
+  check(scan.commit_armed && scan.commit_applied == applied,
+        "legal set: the model applied it inside the sweep");
+  travel(high, 4);
+  turn = fired_log.size();
+  travel(low, 4);
+  wait_records();
+  set_scan(0);
+  u_apb.read_check(REG_STATUS, 32'h0, 32'(1 << STATUS_BUSY) | 32'(1 << STATUS_ARMED));
+  u_apb.read_check(REG_CONFIG_CAUSE, 32'h0);
+  u_apb.read_check(REG_ERROR, 32'h0, 32'(1 << ERR_CONFIG));
+  check(scan.commit_applied == applied + 1 && fired_log.size() - turn >= n, $sformatf(
+        "legal set: %0d commits applied, %0d lines after the frame end",
+        scan.commit_applied - applied, fired_log.size() - turn));
+  for (int i = turn; i < fired_log.size(); i++)
+    regs_check_bytes($sformatf("legal set, line %0d", i - turn), fired_log[i], words, next_set,
+                     active);
+  u_apb.write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// ---------------------------------------------------------------------------
 // Commits and writes during a scan refill
 // ---------------------------------------------------------------------------
 // A swap commit that also moves the gains starts a refill. Shadow writes in
@@ -1081,6 +1354,8 @@ endtask
 `TB_TEST("bmode_regs_apply_cycle", test_bmode_regs_apply_cycle())
 `TB_TEST("bmode_regs_refill", test_bmode_regs_refill())
 `TB_TEST("bmode_regs_mode_bit", test_bmode_regs_mode_bit())
+`TB_TEST("bmode_regs_commit_cycle", test_bmode_regs_commit_cycle())
+`TB_TEST("bmode_regs_cause_held", test_bmode_regs_cause_held())
 
 function automatic bit known_bmode_regs_test(string name);
   string names[] = '{
@@ -1091,7 +1366,9 @@ function automatic bit known_bmode_regs_test(string name);
       "bmode_regs_frame_apply",
       "bmode_regs_apply_cycle",
       "bmode_regs_refill",
-      "bmode_regs_mode_bit"
+      "bmode_regs_mode_bit",
+      "bmode_regs_commit_cycle",
+      "bmode_regs_cause_held"
   };
   foreach (names[i]) if (names[i] == name) return 1;
   return 0;
