@@ -1806,6 +1806,9 @@ package alb_tb_pkg;
     // cycles an armed commit may take before it is ready, check and refill
     localparam int READY_BOUND = 1024 + 600 + 16;
 
+    // cycles from an apply decision to the clear of STATUS.ARMED
+    localparam int ARMED_CLEAR = 2;
+
     int          rings;
     int          spc;
     tb_ref_model model;
@@ -1815,6 +1818,7 @@ package alb_tb_pkg;
     longint      commit_cycle;
     bit          scan_written;
     int          commit_applied;
+    longint      applied_decision;
 
     // immediate controls
     bit          enabled;
@@ -1868,6 +1872,7 @@ package alb_tb_pkg;
       commit_armed     = 0;
       scan_written     = 0;
       commit_applied   = 0;
+      applied_decision = -longint'(ARMED_CLEAR) - 1;
       enabled          = 0;
       filter           = 0;
       reverse_distance = 1;
@@ -1907,8 +1912,11 @@ package alb_tb_pkg;
       return last_fired != null && cycle <= last_fired.done_cycle;
     endfunction
 
+    // A CMD.COMMIT that takes effect before STATUS.ARMED clears still finds
+    // the applied commit armed, so it is dropped. `cycle` is the first cycle
+    // after the write took effect.
     function void arm_commit(tb_config shadow, longint cycle, bit scan_dirty);
-      if (commit_armed) return;
+      if (commit_armed || cycle <= applied_decision + ARMED_CLEAR) return;
       pending      = shadow.copy();
       commit_armed = 1;
       commit_cycle = cycle;
@@ -1927,6 +1935,7 @@ package alb_tb_pkg;
         if (in_flight(cycle) || (enabled && !frame_ended)) return;
         active = pending;
         commit_applied++;
+        applied_decision = cycle;
         if (scan_written) armed = 0;
         scan_written = 0;
       end
