@@ -514,6 +514,10 @@ requirements and the design review as below.
      - a commit that swaps the scan table and moves the gains, polled until ``STATUS`` shows BUSY and REFILL alone, then ``BMODE`` and ``GAIN`` writes in the refill, taken with one wait state, and a commit armed in the refill, which locks a ``GAIN`` write at once. ``STATUS.ARMED`` must stay set while REFILL shows and clear within 1,036 cycles of the last read that shows it, and the next line must carry the bytes of the second set
    * - ``bmode_regs_mode_bit``
      - ``LINE_MODE`` bit 20 cleared in the shadow with new detector values and later set again, each time first without a commit, when two lines keep the active set, and then committed, which makes the lines plain or gives them the new bytes. Then the shadow bit flips every 5 to 60 cycles while eight lines fire in both directions, each with the bytes of the committed set
+   * - ``bmode_regs_commit_cycle``
+     - eight rounds in both scan directions with ``CMD.COMMIT`` first accessed in D - 1, D, D + 1 and D + 2 around an apply decided in D. ``STATUS.ARMED`` and BUSY, a ``BMODE`` write behind the command (PSLVERR and ``ERROR.LOCKED`` only after a new arm) and ``STATUS.ARMED`` around the next frame end must show a second apply only for D + 1 and later, and the bytes of every line must follow the set in effect
+   * - ``bmode_regs_cause_held``
+     - a commit refused under BMODE, then a commit refused under LENGTH, with ``CONFIG_CAUSE`` reading the BMODE cause up to the arm, 0 from the first access cycle after it until the check ends and LENGTH after it, then a legal commit armed in a sweep that reads 0 while it waits and after its apply
    * - ``bmode_scan_line_done``
      - 14 sets (B-mode IQ lines at D = 2, 4 and 8, one of 4,096 samples at D = 2, compound B-mode lines of odd M, of even M and with late looks, an STA B-mode line, and four sets without the flag), each probed by a crossing decided in the cycle of line done, refused with ``STATUS.IN_FLIGHT`` set in that cycle, and by one decided in the next cycle, which fires. The firing times and the model's admission and line done must equal the timing counts, which put line done of the STA example at D + 9,024 and D + 11,124, and over the 28 records the first beat must follow the first payload word at the line packer and every filled B-mode payload beat its last byte by one delay each, and the last beat must follow line done by one delay where the last payload beat is filled and by another where it is not
    * - ``bmode_scan_byte_stream``
