@@ -6,13 +6,15 @@ module tb_formal_commit
   import alb_pkg::*;
   import alb_reg_pkg::*;
 #(
-    parameter  build_e BUILD     = BUILD_LARGE,
-    localparam int     NUM_RINGS = rings_of(BUILD),
-    localparam int     SPC       = spc_of(BUILD)
+    parameter  build_e BUILD      = BUILD_LARGE,
+    localparam int     NUM_RINGS  = rings_of(BUILD),
+    localparam int     SPC        = spc_of(BUILD),
+    localparam int     GAIN_IDX_W = $clog2(GAIN_POINTS)
 ) (
     input logic                    clk_i,
     input logic                    start,
-    input logic [             1:0] target,
+    input logic [             2:0] target,
+    input logic [  GAIN_IDX_W-1:0] gain_entry,
     input logic                    write,
     input logic [  APB_DATA_W-1:0] wdata,
     input logic [APB_DATA_W/8-1:0] strb,
@@ -41,7 +43,8 @@ module tb_formal_commit
   // ---------------------------------------------------------------------------
   // APB master
   // ---------------------------------------------------------------------------
-  // Transfers go to the zone mask, the line length, the command and the status
+  // Transfers go to the zone mask, the line length, the line mode, the B-mode
+  // register, any gain entry, the command and the status
   bus_e                    bus_q;
   logic [  APB_ADDR_W-1:0] paddr_q;
   logic                    pwrite_q;
@@ -54,9 +57,12 @@ module tb_formal_commit
 
   always_comb begin
     unique case (target)
-      2'd0:    target_addr = REG_LINE_ZONE_MASK;
-      2'd1:    target_addr = REG_LINE_SAMPLES;
-      2'd2:    target_addr = REG_CMD;
+      3'd0:    target_addr = REG_LINE_ZONE_MASK;
+      3'd1:    target_addr = REG_LINE_SAMPLES;
+      3'd2:    target_addr = REG_CMD;
+      3'd3:    target_addr = REG_LINE_MODE;
+      3'd4:    target_addr = REG_BMODE;
+      3'd5:    target_addr = TBL_GAIN + APB_ADDR_W'({gain_entry, 2'b00});
       default: target_addr = REG_STATUS;
     endcase
   end
@@ -92,6 +98,7 @@ module tb_formal_commit
   pattern_t    [ PATTERNS-1:0]                         pattern;
   coef_t       [    BANKS-1:0][  PHASES-1:0][TAPS-1:0] fir_coef;
   logic        [NUM_RINGS-1:0][DESKEW_W-1:0]           deskew;
+  bmode_cfg_t                                          bmode_cfg;
   scan_cfg_t                                           scan_cfg;
   enc_cfg_t                                            enc_cfg;
   logic                                                scan_enable;
@@ -131,6 +138,7 @@ module tb_formal_commit
       .pattern_o        (pattern),
       .fir_coef_o       (fir_coef),
       .deskew_o         (deskew),
+      .bmode_cfg_o      (bmode_cfg),
       .scan_cfg_o       (scan_cfg),
       .enc_cfg_o        (enc_cfg),
       .scan_enable_o    (scan_enable),
@@ -177,8 +185,11 @@ module tb_formal_commit
       .commit_ready_o(commit_ready),
       .commit_apply_i(apply),
       .line_cfg_o    (line_cfg),
+      .bmode_cfg_o   (bmode_cfg),
       .armed         (u_dut.armed),
-      .line_shadow   (u_dut.line_shadow)
+      .line_shadow   (u_dut.line_shadow),
+      .bmode_shadow  (u_dut.bmode_shadow),
+      .error_flags   (u_dut.error_flags)
   );
 
   always_comb begin
@@ -196,5 +207,12 @@ module tb_formal_commit
   cover property (@(posedge clk_i) rst_ni && u_dut.armed);
   locked_c :
   cover property (@(posedge clk_i) rst_ni && u_props.locked_done_q);
+  locked_mode_c :
+  cover property (@(posedge clk_i) rst_ni && u_props.locked_done_q && paddr_q == REG_LINE_MODE);
+  locked_bmode_c :
+  cover property (@(posedge clk_i) rst_ni && u_props.locked_done_q && paddr_q == REG_BMODE);
+  locked_gain_c :
+  cover property (@(posedge clk_i)
+      rst_ni && u_props.locked_done_q && paddr_q == TBL_GAIN + APB_ADDR_W'(4 * (GAIN_POINTS - 1)));
 
 endmodule
