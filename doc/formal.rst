@@ -17,11 +17,12 @@ attaches it to the unit inside its own testbench.
 
 The proofs are listed below with their results. The fifo and packer rows are
 those of ``make formal`` on release 1.6, whose packer proof includes B-mode
-records. The scan and commit rows give the times of release 1.5, and on
-release 1.6 their tasks, with the new scan property of section 4, passed
-again. An unbounded result holds for every reachable state. A bounded result
-holds for the stated number of cycles after reset. The depth of a k-induction
-task is the length of its induction step, and PDR needs none.
+records. The scan rows give the times of release 1.5, and on release 1.6 its
+tasks, with the new scan property of section 4, passed again. The commit rows
+are those of release 1.6, whose commit proof includes the B-mode set. An
+unbounded result holds for every reachable state. A bounded result holds for
+the stated number of cycles after reset. The depth of a k-induction task is the
+length of its induction step, and PDR needs none.
 
 .. table:: Proofs
 
@@ -37,21 +38,24 @@ task is the length of its induction step, and PDR needs none.
    scan     alb_scan_seq      SMALL  all but the member properties PDR         none   unbounded      125 s
    scan     alb_scan_seq      LARGE  member properties             k-induction 4      unbounded      2 s
    scan     alb_scan_seq      SMALL  member properties             k-induction 4      unbounded      2 s
-   commit   alb_regfile       LARGE  full, four registers used     PDR         none   unbounded      180 s
-   commit   alb_regfile       SMALL  full, four registers used     PDR         none   unbounded      155 s
+   commit   alb_regfile       LARGE  full, six registers and GAIN  PDR         none   unbounded      107 s
+   commit   alb_regfile       SMALL  full, six registers and GAIN  PDR         none   unbounded      110 s
    ======== ================= ====== ============================= =========== ====== ============== =======
 
 (1) The FIFO has no build parameter and no depth parameter, so it is proved at
 its real size. Times are wall-clock times of one task. Those of release 1.4
 were measured with a load average of 20 to 35 on eight cores, and those of
-release 1.5 on a machine shared with other simulation jobs. The member properties of the scan proof
-are explained in section 4.
+release 1.5 on a machine shared with other simulation jobs. The commit rows
+were measured at a load average of 5 to 14 on eight cores, where the same
+proof without the B-mode set took 38 s (LARGE) and 33 s (SMALL). The member
+properties of the scan proof are explained in section 4.
 
 The unbounded packer rows prove ``done_in_line`` and ``done_latency`` with the
 induction lemmas, and the bounded rows cover every packer property of section
 3. Every proof also has a cover task, listed below with the depth it searches.
 Every cover property of the harnesses is reached. On release 1.6 the fifo
-cover task took under 1 s and the packer cover tasks 2 to 3 s.
+cover task took under 1 s, the packer cover tasks 2 to 3 s and the commit
+cover task 26 s.
 
 .. table:: Cover tasks
 
@@ -62,7 +66,7 @@ cover task took under 1 s and the packer cover tasks 2 to 3 s.
    packer   LARGE  20     ``sta_line_c`` in step 17
    packer   SMALL  20     ``sta_line_c`` in step 18
    scan     LARGE  20     ``member_on_due_c`` in step 19
-   commit   LARGE  16     ``locked_c`` in step 10
+   commit   LARGE  16     ``locked_c`` and the three B-mode lock covers in step 10
    ======== ====== ====== ===========================================================
 
 2. Output FIFO
@@ -324,24 +328,38 @@ properties without the member properties, so the split is not circular.
 =======================
 
 The harness is an APB master that starts transfers at free times to
-``LINE_ZONE_MASK``, ``LINE_SAMPLES``, ``CMD`` and ``STATUS`` with free data,
-direction and strobes, and holds them until ``pready_o``. ``commit_apply_i``
-is free but, as the scan proof shows for the sequencer, it is given only while
+``LINE_ZONE_MASK``, ``LINE_SAMPLES``, ``LINE_MODE``, ``BMODE``, ``CMD``,
+``STATUS`` and any of the 64 words from the base of the gain table, which hold
+entries 0 to 32 and 31 unmapped words. Data, direction and strobes are free,
+and a transfer is held until ``pready_o``. ``commit_apply_i`` is free but, as
+the scan proof shows for the sequencer, it is given only while
 ``commit_ready_o`` is high, for one cycle and with no line in flight. The
-sequencer scan port and the event inputs are idle. The properties are listed
-below, on the zone mask.
+sequencer scan port and the event inputs are idle.
+
+The properties are listed below. Each of the first four is stated three times:
+on the zone mask, on the B-mode flag of ``LINE_MODE`` (prefix ``flag_``) and on
+the B-mode set (prefix ``bmode_``), which is ``BMODE`` together with all 33
+entries of the gain table. A tracked write is a write to ``LINE_ZONE_MASK``,
+``LINE_MODE``, ``BMODE`` or a gain entry.
 
 .. table:: Commit properties
 
    ======================== ==================================================================
    Property                 Statement
    ======================== ==================================================================
-   active_after_apply       the active mask changes only in the cycle after ``commit_apply_i``
-   applied_as_committed     in that cycle the active mask equals the shadow mask
-   shadow_frozen            the shadow mask never changes while a commit is armed
-   locked_error             a mask write whose first access cycle sees an armed commit ends with PSLVERR
-   locked_no_effect         that write leaves the shadow mask unchanged
+   active_after_apply       the active value changes only in the cycle after ``commit_apply_i``
+   applied_as_committed     in that cycle the active value equals the shadow value
+   shadow_frozen            the shadow value never changes while a commit is armed
+   locked_no_effect         a tracked write whose first access cycle sees an armed commit
+                            leaves the shadow value unchanged
+   locked_error             that write ends with PSLVERR
+   locked_flag              that write sets ``ERROR.LOCKED``
    ======================== ==================================================================
+
+The gain table is compared whole in the proof as in simulation, and no entry is
+picked. PDR takes 72 s of the large task and 77 s of the small one, no longer
+than with one freely picked entry. Covers show a locked write to the zone mask,
+``LINE_MODE``, ``BMODE`` and gain entry 32, each ending in step 10.
 
 6. Abstractions
 ===============
@@ -406,9 +424,12 @@ builds. The packer proof was run again on its own
 (``make formal FORMAL_PROOFS=packer``) after its ``done`` tasks were made to
 keep their assertions.
 
-On release 1.6 ``make formal`` ran the fifo and packer proofs, whose times
-are those of section 1, and ``make formal FORMAL_PROOFS="scan commit"`` ran
-the 8 tasks of the scan and commit proofs. Every task passed.
+On release 1.6 ``make formal`` ran the fifo and packer proofs, whose times are
+those of section 1, and ``make formal FORMAL_PROOFS="scan commit"`` ran the 8
+tasks of the scan and commit proofs. Every task passed. After the commit proof
+was extended to the B-mode set, ``make formal FORMAL_PROOFS=commit`` ran its 3
+tasks in 4 minutes 5 s on a shared machine, and every task passed, as did
+``make formal-sim FORMAL_PROOFS=commit`` in both builds.
 
 The packer ``done`` tasks and the scan ``prove`` tasks remove some assertions
 before the proof. Each of them then counts the assertions it keeps by name
@@ -417,12 +438,20 @@ sequencer), so a selection that drops one of them fails the task instead of
 proving less.
 
 Faults were planted in copies of the RTL outside the repository to check that
-the STA properties and the packer's done properties can fail. The scan faults
+the STA properties, the packer's done properties and the commit properties can
+fail. The scan faults
 were run as a bounded check of 24 cycles on the assertions of the ``prove``
 tasks, and the packer faults in the packer tasks named in the table below. In
 the simulator the first scan fault also fails ``sta_order_a`` and the header
 fault fails ``record_sta_a`` in ``make formal-sim``. A header whose bit 13
 is wrong fails ``record_bmode_a`` in ``make formal-sim``.
+
+The commit faults were run as a bounded check of 20 cycles on the assertions of
+the large build, or in the ``prove`` task where the fault needs an apply. Each
+also fails in ``make formal-sim``. The two decode faults fail
+``locked_error_a``, ``bmode_shadow_frozen_a`` and ``bmode_locked_no_effect_a``,
+the third fault fails ``bmode_active_after_apply_a`` and the fourth
+``flag_applied_as_committed_a``.
 
 .. table:: Planted faults
 
@@ -437,14 +466,21 @@ is wrong fails ``record_bmode_a`` in ``make formal-sim``.
    header STA bit held at 0                       packer records, SMALL ``record_sta`` fails in step 4
    every word of an STA line opens a record       packer records, SMALL ``record_frame`` fails in step 7
    no ``line_done_o`` for an STA line             packer done, SMALL    ``done_latency`` fails in the induction step
+   gain entries decoded as not shadowed           commit BMC, LARGE     ``locked_error`` fails in step 9
+   ``BMODE`` decoded as not shadowed              commit BMC, LARGE     ``locked_error`` fails in step 9
+   active B-mode set loaded at every write        commit BMC, LARGE     ``bmode_active_after_apply`` fails in step 10
+   applied B-mode flag taken from COMPOUND        commit, LARGE         undecided after 15 minutes, because an apply
+                                                                        follows the check by hundreds of cycles
    ============================================== ===================== =================================================
 
 9. Not covered
 ==============
 
-The commit proof covers the zone mask only, and no commit is applied within a
-bounded cover because the check takes hundreds of cycles, so the apply path
-rests on the unbounded proof and on the regfile testbench. The packer record
+The commit proof covers the zone mask and the B-mode set (the B-mode flag of
+``LINE_MODE``, ``BMODE`` and the gain table). The other shadow registers and
+tables rest on the regfile testbench. No commit is applied within a bounded
+cover because the check takes hundreds of cycles, so the apply path rests on
+the unbounded proof and on the regfile testbench. The packer record
 properties are bounded, with N limited to 64, so a drop record (which needs a
 full FIFO) is not reached in the proof and is covered only in simulation. The
 trailer masks and the PRI-late bit are checked by ``record_trailer``. The

@@ -54,7 +54,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - An STA line needs a slow sweep
      - The probe moves between the firings of an STA line. With every ring transmitting ``make sta`` measures a peak loss of 1 dB when the shift over the line reaches W / 1.83 (large build) or W / 1.94 (small build) of the line's -6 dB width W, and about 3 dB at W. The specification gives the resulting sweep-speed limit, and firmware slows the sweep during STA frames.
    * - The commit and scan proofs leave parts to simulation
-     - The commit proof covers the zone mask only, and no commit is applied within a bounded cover, so the apply path rests on the unbounded proof and the register file's unit test. The scan proof shows the order of shots and rings, not that a shot B or the next ring of an STA line eventually comes, so progress is checked by simulation only.
+     - The commit proof covers the zone mask and the B-mode set only, and the other shadow registers and tables rest on the register file's unit test. No commit is applied within a bounded cover, so the apply path rests on the unbounded proof and the register file's unit test. The scan proof shows the order of shots and rings, not that a shot B or the next ring of an STA line eventually comes, so progress is checked by simulation only.
    * - Gate-level runs are untimed and use the synthesized netlists
      - ``make gls`` and ``make gls-reset`` simulate the netlists of ``make synth`` without timing. The routed units of ``make pnr`` are proved equal to their RTL but not simulated, and the full width of the large build's transmit ring multiplexer is timed only by full-size synthesis.
    * - Simulation keeps the Doppler PRI near a member's duration
@@ -71,8 +71,6 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - ``make synth`` of the large build measures +0.28 ns on the shift and add of the compound CORDIC, whose step count fans out to the shifters through a chain of buffers. Its RTL did not change in release 1.6, and release 1.5 measured the build's worst path at +0.98 ns elsewhere, so the margin moved with the synthesis of the larger netlist. The path meets 64 MHz, and giving each shifter a registered copy of the step count would widen the margin.
    * - B-mode bytes near the floor of weak tones differ from the float delay-and-sum chain
      - The one-LSB target holds against the float mapping of the block's own pairs (0.57 LSB at most, ``make bmode``). Against the float delay-and-sum chain the byte error of a 20 LSB tone reaches 4.3 LSB (large build) and 3.3 LSB (small build) just above the floor, where the rounding of the 18-bit chain before the detector is a large part of a small pair. Tones of 200 LSB and more stay within 0.63 LSB. The figure is reported and has no target.
-   * - The commit proof leaves the B-mode set to simulation
-     - The commit proof covers the zone mask only, so the locking and apply of ``BMODE`` and the gain table rest on the register file's unit test and the top-level tests.
    * - The kit's LVS does not match the delay memory
      - ``make drc-lvs`` matches the transmit generator of the small build but not its delay memory. Three subcells of the kit's two-port SRAM macro (``RSC_IHPSG13_CDLYX1_DUMMY``, ``RSC_IHPSG13_DFPQD_MSAFFX2P``, ``RSC_IHPSG13_WLDRVX8``) fail against the kit's own CDL of the macro, also when the macro's GDS is checked alone, so the cells around the macros are not compared either. The deck's flat mode did not finish the macro alone within 30 minutes.
    * - The kit's DRC is waived for chip density and one rule inside the SRAM macro
