@@ -54,7 +54,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - An STA line needs a slow sweep
      - The probe moves between the firings of an STA line. With every ring transmitting ``make sta`` measures a peak loss of 1 dB when the shift over the line reaches W / 1.83 (large build) or W / 1.94 (small build) of the line's -6 dB width W, and about 3 dB at W. The specification gives the resulting sweep-speed limit, and firmware slows the sweep during STA frames.
    * - The commit and scan proofs leave parts to simulation
-     - The commit proof covers the zone mask only, and no commit is applied within a bounded cover, so the apply path rests on the unbounded proof and the register file's unit test. The scan proof bounds every step of a line from the firing done before it, the next shot, ring or zone within ``LINE_DEAD_TIME`` + 1 cycles and the next member or look within max(T - 1, ``LINE_DEAD_TIME`` + 1). Firing done and line done are inputs of the sequencer, so the time from the start of a firing to its firing done and from the last firing to line done is checked by the top-level tests in simulation only, apart from the last 4 cycles to line done, which the packer proof covers.
+     - The commit proof covers the zone mask and the B-mode set only, and the other shadow registers and tables rest on the register file's unit test. No commit is applied within a bounded cover, so the apply path rests on the unbounded proof and the register file's unit test. The scan proof bounds every step of a line from the firing done before it, the next shot, ring or zone within ``LINE_DEAD_TIME`` + 1 cycles and the next member or look within max(T - 1, ``LINE_DEAD_TIME`` + 1). Firing done and line done are inputs of the sequencer, so the time from the start of a firing to its firing done and from the last firing to line done is checked by the top-level tests in simulation only, apart from the last 4 cycles to line done, which the packer proof covers.
    * - Gate-level runs are untimed and use the synthesized netlists
      - ``make gls`` and ``make gls-reset`` simulate the netlists of ``make synth`` without timing. The routed units of ``make pnr`` are proved equal to their RTL but not simulated, and the full width of the large build's transmit ring multiplexer is timed only by full-size synthesis.
    * - Simulation keeps the Doppler PRI near a member's duration
@@ -75,8 +75,6 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - No echo gives I = Q = -131,072 at the detector, so ``bmode_data_full_scale`` reaches p = 2\ :sup:`34` at most, and v reaches 67,583 against the specification's bound of 68,607. Exponents 33 and 34 are reached only by full-scale levels, and below e = 16 the exact segment boundaries that are not a sum of two squares are left out. p = 2\ :sup:`35`, every exponent and every segment are checked in the detector's unit test and the model self-test.
    * - Resets shorter than two clock edges are not simulated at the top level
      - The bus master and the monitors of the testbench see a reset at the falling edge of the clock, so a reset held over a single rising edge and asserted after a falling edge would leave the bus master driving beside the first access. The top-level reset tests therefore hold ``rst_ni`` low for 2 to 10 edges. The specification gives no minimum reset width.
-   * - The commit proof leaves the B-mode set to simulation
-     - The commit proof covers the zone mask only, so the locking and apply of ``BMODE`` and the gain table rest on the register file's unit test and the top-level tests.
    * - The kit's LVS does not match the delay memory
      - ``make drc-lvs`` matches the transmit generator of the small build but not its delay memory. Three subcells of the kit's two-port SRAM macro (``RSC_IHPSG13_CDLYX1_DUMMY``, ``RSC_IHPSG13_DFPQD_MSAFFX2P``, ``RSC_IHPSG13_WLDRVX8``) fail against the kit's own CDL of the macro, also when the macro's GDS is checked alone, so the cells around the macros are not compared either. The deck's flat mode did not finish the macro alone within 30 minutes.
    * - The kit's DRC is waived for chip density and one rule inside the SRAM macro
