@@ -117,11 +117,12 @@ endfunction
 // Transparent chain
 // ---------------------------------------------------------------------------
 // Every ring has R = 0 and S = 0, so n = k and the phase is 0, and bank
-// tap 3 alone is set. Ring r hears its share of a sum per acquisition
-// index, placed at the pins when the line fires.
+// taps 3 and 4 alone are set. Ring r hears its share of a sum per
+// acquisition index, placed at the pins when the line fires.
 int  bmode_data_sums   [];
 int  bmode_data_rings;
 int  bmode_data_tap;
+int  bmode_data_next_tap;
 int  bmode_data_shots;
 bit  bmode_data_on;
 int  bmode_data_placed;
@@ -161,20 +162,21 @@ always @(negedge clk) begin
     end
 end
 
-// beam sample of one acquisition sum through FIR, weights and ring sum
-function automatic longint bmode_data_beam(int total);
+// beam sample of the sums at indices n and n + 1 through FIR, weights and
+// ring sum
+function automatic longint bmode_data_beam(int total, int next_total);
   longint weighted = 0;
   for (int r = 0; r < bmode_data_rings; r++) begin
-    longint focused = sat((longint'(bmode_data_tap) * bmode_data_share(total, r, bmode_data_rings) +
-                           (1 << 10)) >>> 11, FIR_W);
-    weighted += focused * BMODE_DATA_FULL;
+    longint acc = longint'(bmode_data_tap) * bmode_data_share(total, r, bmode_data_rings) +
+        longint'(bmode_data_next_tap) * bmode_data_share(next_total, r, bmode_data_rings);
+    weighted += sat((acc + (1 << 10)) >>> 11, FIR_W) * BMODE_DATA_FULL;
   end
   return sat((weighted + (1 << 15)) >>> 16, BEAM_W);
 endfunction
 
 // line sample after the blender, one shot or the sum of an inverted pair
-function automatic longint bmode_data_sample(int total);
-  longint beam = bmode_data_beam(total);
+function automatic longint bmode_data_sample(int total, int next_total = 0);
+  longint beam = bmode_data_beam(total, next_total);
   return sat((longint'(bmode_data_shots) * 4 * beam + 2) >>> 2, BEAM_W);
 endfunction
 
@@ -189,7 +191,8 @@ function automatic void bmode_data_forward(int samples, int factor, int nco, out
   longint mixed_q[] = new[samples];
   words = new[2 * samples / factor];
   for (int k = 0; k < samples; k++) begin
-    longint value = bmode_data_sample(bmode_data_sums[k+BMODE_DATA_PREROLL]);
+    int next = (k + 1 < samples) ? bmode_data_sums[k+BMODE_DATA_PREROLL+1] : 0;
+    longint value = bmode_data_sample(bmode_data_sums[k+BMODE_DATA_PREROLL], next);
     int u = int'(((longint'(k) * nco) & 16'hFFFF) >> NCO_SHIFT);
     mixed_i[k] = bmode_data_mix(value, bmode_data_cos[u]);
     mixed_q[k] = bmode_data_mix(-value, bmode_data_sin[u]);
@@ -280,7 +283,8 @@ task automatic bmode_data_bank(int tap, int second_tap = 0);
     coef[p][4] = second_tap;
   end
   for (int b = 0; b < BANKS; b++) u_apb.bf_load_fd(b, coef);
-  bmode_data_tap = tap;
+  bmode_data_tap      = tap;
+  bmode_data_next_tap = second_tap;
 endtask
 
 // Zone z of a line: no pulse, no delays and the given crossfade
@@ -842,24 +846,47 @@ endtask
 // ---------------------------------------------------------------------------
 // Full scale
 // ---------------------------------------------------------------------------
+// Interior pair centred on depth c of a line whose samples repeat the four
+// values given, at the quarter-rate NCO
+function automatic void bmode_data_periodic(longint pattern[4], int factor, int centre,
+                                            output longint i_value, output longint q_value);
+  int half = 4 * factor - 1;
+  longint sum_i = 0;
+  longint sum_q = 0;
+  for (int t = -half; t <= half; t++) begin
+    int u = (((centre + t) % 4) + 4) % 4;
+    longint tap = model.filter_tap(factor, t + half);
+    sum_i += tap * bmode_data_mix(pattern[u], bmode_data_cos[u*NCO_STEPS/4]);
+    sum_q += tap * bmode_data_mix(-pattern[u], bmode_data_sin[u*NCO_STEPS/4]);
+  end
+  i_value = sat((sum_i + (1 << (IQ_SHIFT - 1))) >>> IQ_SHIFT, BEAM_W);
+  q_value = sat((sum_q + (1 << (IQ_SHIFT - 1))) >>> IQ_SHIFT, BEAM_W);
+endfunction
+
 // Every ring at -2,048 through taps that saturate the FIR, and an inverted
 // pair whose sum saturates the line buffer. The NCO at 0 leaves Q at 0 and
 // the filter's overshoot at the line's ends carries I to -131,072, so
-// p = 2^34 appears, and v reaches 34,816 + 32,767 - F. At the quarter-rate
-// NCO the acquisition (s, 0, -s, 0) leaves the two-tap FIR as
-// (s, -s, -s, s), which gives the largest pairs with both parts set.
+// p = 2^34 appears, and v reaches 34,816 + 32,767 - F.
+// At the quarter-rate NCO every ring plays (-2,048, 0, 2,047, 0), because
+// +2,048 is outside the ADC range. The two-tap FIR gives (s, -s, -s, s) and
+// the pair sum drives every line sample to -131,072 or 131,071, the largest
+// pairs with both parts set. The lower positive level is lost in that
+// saturation, so the corner is the same as for +2,048.
 task automatic test_bmode_data_full_scale();
   int settings[4][2] = '{'{BMODE_SLOPE_MAX, 0}, '{1, 0}, '{BMODE_SLOPE_MAX, BMODE_FLOOR_MAX},
                          '{818, 40000}};
   int ncos[2] = '{0, BMODE_DATA_QUARTER};
   longint top = longint'(1) << (POWER_W - 2);
+  longint low = -(longint'(1) << (BEAM_W - 1));
+  longint high = (longint'(1) << (BEAM_W - 1)) - 1;
+  longint corner[4] = '{low, high, high, low};
   foreach (ncos[n]) begin
     bmode_data_chain(LINE_MAX, DECIM_2, 1, ncos[n], 1);
     bmode_data_bank(BMODE_DATA_FIR_MAX, BMODE_DATA_FIR_MAX);
     for (int k = 0; k < LINE_MAX; k++)
       bmode_data_sums[k+BMODE_DATA_PREROLL] = (ncos[n] == 0 || k % 4 == 0) ?
           BMODE_DATA_ADC_MIN * bmode_data_rings : (k % 4 == 2) ?
-          -BMODE_DATA_ADC_MIN * bmode_data_rings : 0;
+          BMODE_DATA_ADC_MAX * bmode_data_rings : 0;
     foreach (settings[s]) begin
       string what = $sformatf("full scale, NCO 0x%04h, A %0d, F %0d", ncos[n], settings[s][0],
                               settings[s][1]);
@@ -867,6 +894,8 @@ task automatic test_bmode_data_full_scale();
       int largest = 0;
       int at_top = 0;
       int shown = 0;
+      int interior = 0;
+      int cornered = 0;
       tb_line line;
       int bytes[];
       longint words[];
@@ -876,10 +905,11 @@ task automatic test_bmode_data_full_scale();
       bmode_data_detector(settings[s][0], settings[s][1], gain);
       bmode_data_line(what, line, bytes, words);
       if (line == null || words.size() != LINE_MAX) continue;
+      bmode_data_forward_check(what, line.cfg, words);
       index = bmode_pin_find(line.number);
       trailer = bmode_pin_records[index][bmode_pin_records[index].size()-1];
-      check(trailer[9] == 1'b1, $sformatf("%s: trailer 0x%016h without the saturation flag",
-                                          what, trailer));
+      check(trailer[9] == 1'b1 && trailer[7:0] == 8'h00, $sformatf(
+            "%s: trailer 0x%016h, expected the saturation flag and no overrange", what, trailer));
       for (int c = 0; c < LINE_MAX / 2; c++) begin
         longint power = words[2*c] * words[2*c] + words[2*c+1] * words[2*c+1];
         if (power > ((ncos[n] == 0) ? top / 2 : top / 4)) largest++;
@@ -890,6 +920,17 @@ task automatic test_bmode_data_full_scale();
             check(bytes[c] == RULE_BYTE_MAX, $sformatf("%s: byte %0d at p = 2^34", what, bytes[c]));
           if (s == 1) check(bytes[c] == 1, $sformatf("%s: byte %0d at v = 67,583", what, bytes[c]));
         end
+
+        // pairs whose filter sees the line inside, except its last sample
+        if (ncos[n] != 0 && 2 * c >= 7 && 2 * c + 7 < LINE_MAX - 1) begin
+          longint i_value, q_value;
+          bmode_data_periodic(corner, 2, 2 * c, i_value, q_value);
+          interior++;
+          if (words[2*c] == i_value && words[2*c+1] == q_value) cornered++;
+          else if (interior - cornered <= 4)
+            check(0, $sformatf("%s: pair %0d is (%0d, %0d), the saturated line gives (%0d, %0d)",
+                               what, c, words[2*c], words[2*c+1], i_value, q_value));
+        end
       end
       check(largest >= LINE_MAX / 4, $sformatf("%s: %0d pairs above 2^%0d", what, largest,
                                                 (ncos[n] == 0) ? 33 : 32));
@@ -898,6 +939,10 @@ task automatic test_bmode_data_full_scale();
                                                shown));
       if (ncos[n] == 0)
         check(at_top > 0, $sformatf("%s: no pair at p = 2^34 (I = -131,072, Q = 0)", what));
+      else
+        check(interior > LINE_MAX / 4 && cornered == interior, $sformatf(
+              "%s: %0d of %0d interior pairs at the saturated line's pair", what, cornered,
+              interior));
     end
   end
 endtask
