@@ -727,6 +727,9 @@ endtask
 // A = 0, A = 1 at v = 32,768 (byte 1) and 32,767 (byte 0), v at -98,303
 // from p = 1 and F = 0 on targets. F = 65,535 needs p near 2^34, which the
 // full-scale test reaches.
+// For A = 1, F = 1,023 and p = 2 (lambda 1,024) give v = 32,767 under a
+// gain of 32,766 and v = 32,768 under 32,767. Blocks 3 and 11 hold the
+// lower gain, so the pairs of p = 2 meet both.
 task automatic test_bmode_data_slope_floor();
   int gain[GAIN_POINTS];
   tb_line line;
@@ -751,7 +754,7 @@ task automatic test_bmode_data_slope_floor();
   check(bytes.size() == LINE_MAX / 2 && count == 0, $sformatf(
         "A = 0: %0d of %0d bytes not 0", count, bytes.size()));
 
-  // A = 1, F = 1,023 and G = 32,767: p = 1 gives v = 31,744, p = 2 gives 32,768
+  // A = 1 and F = 1,023
   foreach (bmode_data_sums[a]) bmode_data_sums[a] = 0;
   for (int b = 0; b < BMODE_DATA_TARGETS; b++) begin
     longint power = (b % 4 == 1) ? 1 : (b % 4 == 3) ? 2 : (b % 4 == 2) ? 4 : 0;
@@ -759,19 +762,38 @@ task automatic test_bmode_data_slope_floor();
       bmode_data_block(b, sum_i, sum_q);
   end
   foreach (gain[j]) gain[j] = BMODE_GAIN_MAX;
+  foreach (gain[j]) if (j / 2 == 3 || j / 2 == 11) gain[j] = BMODE_GAIN_MAX - 1;
   bmode_data_detector(1, 1023, gain);
   bmode_data_line("A = 1", line, bytes, words);
   if (line != null && words.size() == LINE_MAX) begin
     int seen[3] = '{0, 0, 0};
+    int below = 0;
+    int above = 0;
+    int wrong = 0;
     for (int c = 0; c < LINE_MAX / 2; c++) begin
       longint power = words[2*c] * words[2*c] + words[2*c+1] * words[2*c+1];
+      longint level = bmode_data_lambda(power) + bmode_data_gain(line.cfg.gain, 2 * c) - 1023;
       if (power == 1 && bytes[c] == 0) seen[0]++;
       if (power == 2 && bytes[c] == 1) seen[1]++;
       if (power == 0 && bytes[c] == 0) seen[2]++;
+      if (power == 0 || (level != 32767 && level != 32768)) continue;
+
+      // byte = (v + 2^15) >> 16 at A = 1, 0 below the step and 1 on it
+      if (level == 32767) below++;
+      else above++;
+      if (bytes[c] != int'((level + 32768) >>> 16)) begin
+        wrong++;
+        if (wrong <= 4)
+          check(0, $sformatf("A = 1: pair %0d (p %0d) at v = %0d has byte %0d", c, power, level,
+                             bytes[c]));
+      end
     end
     check(seen[0] > 50 && seen[1] > 50 && seen[2] > 50, $sformatf(
           "A = 1: %0d pairs of p = 1 at 0, %0d of p = 2 at 1, %0d of p = 0 at 0", seen[0],
           seen[1], seen[2]));
+    check(below > 50 && above > 50 && wrong == 0, $sformatf(
+          "A = 1: %0d pairs at v = 32,767, %0d at v = 32,768, %0d of them with the wrong byte",
+          below, above, wrong));
   end
 
   // v = -98,303 at p = 1, A = 4,095
