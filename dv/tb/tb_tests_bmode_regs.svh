@@ -340,23 +340,37 @@ endtask
 // ---------------------------------------------------------------------------
 // Sign of the gain entries
 // ---------------------------------------------------------------------------
-// Entries written with junk in bits 31:16. The line must use the 16-bit
-// two's-complement value, which an unsigned reading would move by 65,536.
+// Entries written with junk in bits 31:16, every one negative, under a line
+// of 4,096 samples at D = 4 whose pairs reach g_0 to g_32. Each entry but
+// g_0 = -32,768 is placed from the line without the flag so that the pair at
+// its own depth (the last pair for g_32) lies inside the displayed range.
+// The unsigned reading, 65,536 higher, must then move some byte of the line
+// for every entry on its own.
 task automatic test_bmode_regs_gain_sign();
+  int cells = LINE_MAX / 4;
+  int span = bmode_span(REGS_SLOPE);
   longint words[];
   int gain[GAIN_POINTS];
   int unsigned_gain[GAIN_POINTS];
-  int cells = REGS_SAMPLES / 4;
   int floor_level, index, negative;
   int bytes[], wanted[], rival[];
   tb_line line;
   longint unused[];
-  regs_setup(3, words);
-  bmode_random_gain(gain, 3000);
-  gain[0] = -32768;
-  gain[GAIN_POINTS-1] = 32767;
-  floor_level = bmode_centre_floor(bmode_median_lambda(cells, words), bmode_gain_centre(gain),
+  bmode_level_line(LINE_MAX, DECIM_4, 900.0, 1);
+  bmode_plain("signed gains", words);
+  if (words.size() != 2 * cells) return;
+
+  // entries placed against the level at their depth
+  floor_level = bmode_centre_floor(bmode_median_lambda(cells, words), BMODE_GAIN_MIN / 2,
                                    REGS_SLOPE);
+  gain[0] = BMODE_GAIN_MIN;
+  for (int j = 1; j < GAIN_POINTS; j++) begin
+    int pair = (j * BMODE_SEGMENT / 4 < cells) ? j * BMODE_SEGMENT / 4 : cells - 1;
+    longint value = longint'(floor_level) + span / 2 + $urandom_range(4000) - 2000 -
+        bmode_rule_lambda(bmode_power(words, pair));
+    gain[j] = int'((value > -1) ? -1 : (value < BMODE_GAIN_MIN) ? BMODE_GAIN_MIN : value);
+  end
+
   negative = 0;
   for (int j = 0; j < GAIN_POINTS; j++) begin
     logic [31:0] value = {16'($urandom), 16'(gain[j])};
@@ -372,13 +386,24 @@ task automatic test_bmode_regs_gain_sign();
   if (line == null) return;
   bmode_rule_bytes(line.cfg, words, REGS_SLOPE, floor_level, gain, wanted);
   bmode_rule_bytes(line.cfg, words, REGS_SLOPE, floor_level, unsigned_gain, rival);
-  check(regs_differ(bytes, wanted) == 0, $sformatf(
+  check(wanted.size() == cells && regs_differ(bytes, wanted) == 0, $sformatf(
         "signed gains: %0d of %0d bytes differ from the rule", regs_differ(bytes, wanted),
         wanted.size()));
-  check(negative > 0 && regs_differ(wanted, rival) > 0, $sformatf(
+  check(negative == GAIN_POINTS && regs_differ(wanted, rival) > 0, $sformatf(
         "signed gains: %0d negative entries, the unsigned table gives the same bytes", negative));
+
+  // each entry read unsigned on its own
+  for (int j = 0; j < GAIN_POINTS; j++) begin
+    int single[GAIN_POINTS] = gain;
+    single[j] = unsigned_gain[j];
+    bmode_rule_bytes(line.cfg, words, REGS_SLOPE, floor_level, single, rival);
+    check(regs_differ(wanted, rival) > 0, $sformatf(
+          "signed gains: g_%0d = %0d read as %0d gives the same bytes", j, gain[j], single[j]));
+  end
+
   for (int j = 0; j < GAIN_POINTS; j++)
     u_apb.read_check(TBL_GAIN + 16'(4 * j), 32'(unsigned_gain[j]));
+  u_front_end.tone_amplitude = 0.0;
 endtask
 
 // ---------------------------------------------------------------------------
