@@ -485,11 +485,11 @@ requirements and the design review as below.
    * - ``bmode_data_gain_table``
      - a full-scale level summed over the two shots of an inverted zone at D = 2, 4 and 8, with A = 4,095 and gains alternating between 32,767 and -32,768, where at least 12 of the points among g\ :sub:`1` to g\ :sub:`30` at 32,767 (F = 65,535) or at -32,768 (F = 0) must give bytes between the clamps at their own depth. Then g\ :sub:`31` = -32,768 and g\ :sub:`32` = 32,767 on lines of 4,096 samples at each D and of 3,984 samples at D = 2, where some byte of the last segment must differ from the byte of g\ :sub:`31` alone
    * - ``bmode_data_slope_floor``
-     - A = 0 over pairs of every power of two from 1 to 2\ :sup:`15` with random gains and F, and the lowest v of -98,303 (p = 1, A = 4,095, F = 65,535, every gain at -32,768), each giving every byte 0. With A = 1, F = 1,023 and every gain at 32,767, pairs of p = 0 and 1 must give 0 and pairs of p = 2 (v = 32,768) must give 1, and segment starts at e = 8 and 16 take the lambda checks of ``bmode_data_log_segments`` at F = 0
+     - A = 0 over pairs of every power of two from 1 to 2\ :sup:`15` with random gains and F, and the lowest v of -98,303 (p = 1, A = 4,095, F = 65,535, every gain at -32,768), each giving every byte 0. With A = 1, F = 1,023 and every gain at 32,767 but those of two blocks at 32,766, pairs of p = 0 and 1 must give 0, and the pairs of p = 2 must meet v = 32,767 and v = 32,768 exactly, more than 50 pairs each, with byte 0 and byte 1 there. Segment starts at e = 8 and 16 take the lambda checks of ``bmode_data_log_segments`` at F = 0
    * - ``bmode_data_zero_power``
      - blocks of p = 0 between blocks of p = 1 at D = 2 and 8, with A = 4,095, F = 0 and every gain at 32,767. Every pair of p = 0 must give 0 and every other pair 255, with at least C / 4 pairs of p = 0, C / 8 pairs of p = 1 and eight places where the two sit side by side
    * - ``bmode_data_full_scale``
-     - full-scale ADC values through two FIR taps at their largest and an inverted zone at D = 2, -2,048 on every ring with the NCO at 0 and the pattern -2,048, 0, 2,048, 0 (which the front end clips to 2,047) at the quarter-rate NCO, for (A, F) of (4,095, 0), (1, 0), (4,095, 65,535) and (818, 40,000). Every line must carry the saturation flag and a quarter of its pairs above 2\ :sup:`33` (NCO at 0) or 2\ :sup:`32`, pairs of p = 2\ :sup:`34` (I = -131,072, Q = 0) must appear with the NCO at 0 and give 255 at (4,095, 0) and 1 at (1, 0), and at F = 65,535 a quarter of the bytes must lie between the clamps
+     - full-scale ADC values through two FIR taps at their largest and an inverted zone at D = 2, -2,048 on every ring with the NCO at 0 and the pattern -2,048, 0, 2,047, 0 at the quarter-rate NCO, for (A, F) of (4,095, 0), (1, 0), (4,095, 65,535) and (818, 40,000). The model's pairs must equal the chain computed in the test, and every line must carry the saturation flag, an empty overrange mask and a quarter of its pairs above 2\ :sup:`33` (NCO at 0) or 2\ :sup:`32`. Pairs of p = 2\ :sup:`34` (I = -131,072, Q = 0) must appear with the NCO at 0 and give 255 at (4,095, 0) and 1 at (1, 0). At the quarter-rate NCO every pair whose filter sees only the inside of the line must equal the pair of a line saturated at -131,072, 131,071, 131,071 and -131,072 in turn, which +2,048 would give as well, and at F = 65,535 a quarter of the bytes must lie between the clamps
    * - ``bmode_data_zones``
      - lines of 1,024 samples over planned pairs of 2\ :sup:`12` to 2\ :sup:`21`: four plain zones with crossfades at D = 2, then coded, paired, inverted and plain zones at D = 4 and an inverted and a coded zone at D = 8, both in shuffled order. Each set fires without the flag and then with it, and the model's B-mode line must carry the words of the line without the flag and bytes that follow the rule on those words
    * - ``mode_mix_random``
@@ -501,7 +501,7 @@ requirements and the design review as below.
    * - ``bmode_regs_fields``
      - reset values of ``BMODE``, every ``GAIN`` entry, ``LINE_MODE`` and ``CONFIG_CAUSE``, then SLOPE of 0, 1, 2,048 and 4,095 with FLOOR of 0, 1, 32,768 and 65,535 and bits 15:12 set, ``GAIN`` entries of 0x0000, 0x0001, 0x7FFF, 0x8000, 0x8001 and 0xFFFF with junk in bits 31:16, every byte strobe pattern on ``BMODE``, a ``GAIN`` entry and ``LINE_MODE`` (bit 20 beside COMPOUND in byte 2) and addresses with bits 1:0 set, read back and held against the model's signed values. Unmapped neighbours and aliases (past g\ :sub:`32`, above ``BMODE`` and with high address bits set) must end with PSLVERR and change nothing, the ``BMODE``, ``GAIN`` and unmapped accesses take one wait state, and in the large build the word below ``BMODE`` is ``DESKEW[7]``
    * - ``bmode_regs_gain_sign``
-     - ``GAIN`` entries written with junk in bits 31:16, g\ :sub:`0` = -32,768 and g\ :sub:`32` = 32,767, under an IQ line of 256 samples at D = 4. Every byte must follow the rule with the signed 16-bit values, which an unsigned reading would change, and each entry reads back as its low 16 bits
+     - ``GAIN`` entries written with junk in bits 31:16 under an IQ line of 4,096 samples at D = 4 over a level that the ring ramps spread, whose pairs use g\ :sub:`0` to g\ :sub:`32`. Every entry is negative, g\ :sub:`0` = -32,768 and every other entry is placed so that the pair at its depth (the last pair for g\ :sub:`32`) lies inside the displayed range. Every byte must follow the rule with the signed 16-bit values, the unsigned reading of each entry on its own must change some byte, and each entry reads back as its low 16 bits
    * - ``bmode_regs_refused``
      - commits of new gains, SLOPE and FLOOR refused under the BMODE cause alone (RF mode, DOPPLER) and beside DOPPLER, EMPTY_MASK, ZONE_ORDER, OVERLAP, SCAN (513 entries), GEOMETRY, CODE, MODE (decimation code 3), LENGTH with COMPOUND (N = 4,112), and DOPPLER, LENGTH, EMPTY_MASK and GEOMETRY together, a B-mode IQ line refused for LENGTH alone (N = 48), and the BMODE cause armed inside a sweep, refused without a frame end. Each must set ``CONFIG_CAUSE``, ``ERROR.CONFIG`` and ``irq_o``, keep the shadow and the causes (also after a write to ``CONFIG_CAUSE`` and the clear of ``ERROR.CONFIG``) and leave the next lines with the bytes of the active set, and the same values in a legal set are then applied
    * - ``bmode_regs_locked``
