@@ -868,8 +868,8 @@ endtask
 // ---------------------------------------------------------------------------
 // Full scale
 // ---------------------------------------------------------------------------
-// Interior pair centred on depth c of a line whose samples repeat the four
-// values given, at the quarter-rate NCO
+// Pair centred on the given depth inside a line whose samples repeat the
+// four values given, at the quarter-rate NCO
 function automatic void bmode_data_periodic(longint pattern[4], int factor, int centre,
                                             output longint i_value, output longint q_value);
   int half = 4 * factor - 1;
