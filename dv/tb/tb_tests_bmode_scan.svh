@@ -418,12 +418,76 @@ task automatic bmode_scan_probe_set(string what, int kind, bit flag, int samples
   bmode_scan_probe($sformatf("%s one cycle after", name), scan.active.scan[2], 1, stream_bound);
 endtask
 
+typedef struct {
+  string what;
+  int    kind;
+  bit    flag;
+  int    samples;
+  int    decim;
+  int    looks;
+  int    slack;
+  int    zone_count;
+} bmode_scan_probe_t;
+
+function automatic bmode_scan_probe_t bmode_scan_probe_entry(string what, int kind, bit flag,
+                                                             int samples, int decim, int looks = 2,
+                                                             int slack = 0, int zone_count = 1);
+  bmode_scan_probe_t entry;
+  entry.what       = what;
+  entry.kind       = kind;
+  entry.flag       = flag;
+  entry.samples    = samples;
+  entry.decim      = decim;
+  entry.looks      = looks;
+  entry.slack      = slack;
+  entry.zone_count = zone_count;
+  return entry;
+endfunction
+
+// The sets are listed first and probed from one call site, because Verilator
+// copies a task's whole body into every place that calls it, and fourteen
+// call sites made one of its C++ files take over twenty minutes to compile.
+function automatic void bmode_scan_probe_list(ref bmode_scan_probe_t sets[$]);
+  sets.delete();
+  sets.push_back(bmode_scan_probe_entry("IQ", BMODE_SCAN_IQ, 1,
+                                        LINE_STEP * (2 * $urandom_range(8, 2)), DECIM_2, 2, 0, 2));
+  sets.push_back(bmode_scan_probe_entry("IQ", BMODE_SCAN_IQ, 1,
+                                        LINE_STEP * (2 * $urandom_range(16, 4) + 1), DECIM_4));
+  sets.push_back(bmode_scan_probe_entry("IQ", BMODE_SCAN_IQ, 1, 64 * $urandom_range(8, 2), DECIM_4,
+                                        2, 0, 2));
+  sets.push_back(bmode_scan_probe_entry("IQ", BMODE_SCAN_IQ, 1,
+                                        LINE_STEP * (2 * $urandom_range(16, 4) + 1), DECIM_8));
+  sets.push_back(bmode_scan_probe_entry("IQ", BMODE_SCAN_IQ, 1,
+                                        LINE_STEP * (2 * $urandom_range(16, 4)), DECIM_8));
+  sets.push_back(bmode_scan_probe_entry("IQ", BMODE_SCAN_IQ, 1, LINE_MAX, DECIM_2));
+  sets.push_back(bmode_scan_probe_entry("compound, odd M", BMODE_SCAN_COMPOUND_KIND, 1,
+                                        random_samples(128, 256), DECIM_4, 3,
+                                        $urandom_range(60)));
+  sets.push_back(bmode_scan_probe_entry("compound, even M", BMODE_SCAN_COMPOUND_KIND, 1,
+                                        random_samples(128, 256), DECIM_8, 4,
+                                        $urandom_range(60), 2));
+  sets.push_back(bmode_scan_probe_entry("compound, late looks", BMODE_SCAN_COMPOUND_KIND, 1,
+                                        random_samples(128, 256), DECIM_4, 2, -1));
+  sets.push_back(bmode_scan_probe_entry("STA", BMODE_SCAN_STA, 1, random_samples(128, 256),
+                                        $urandom_range(DECIM_8, DECIM_2)));
+  sets.push_back(bmode_scan_probe_entry("IQ", BMODE_SCAN_IQ, 0, random_samples(128, 256),
+                                        DECIM_4));
+  sets.push_back(bmode_scan_probe_entry("IQ", BMODE_SCAN_IQ, 0, random_samples(128, 256),
+                                        DECIM_2));
+  sets.push_back(bmode_scan_probe_entry("compound", BMODE_SCAN_COMPOUND_KIND, 0,
+                                        random_samples(128, 256), DECIM_8, 3,
+                                        $urandom_range(60)));
+  sets.push_back(bmode_scan_probe_entry("STA", BMODE_SCAN_STA, 0, random_samples(128, 256),
+                                        DECIM_8));
+endfunction
+
 // B-mode IQ lines at D = 2, 4 and 8 with C / 2 odd and even, compound lines
 // of odd and even M, one with late looks, an STA line, and the same sets
 // without the flag. A record's first beat follows its first payload word at
 // the line packer, and its last beat its line done, by one delay each for
 // every line.
 task automatic test_bmode_scan_line_done();
+  bmode_scan_probe_t probe_sets[$];
   bmode_scan_example_check();
   bmode_scan_common();
   scan_table(8, 2, 8, 0);
@@ -435,27 +499,12 @@ task automatic test_bmode_scan_line_done();
   bmode_scan_last_beat.delete();
   bmode_scan_byte_delay = -1;
 
-  bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 1, LINE_STEP * (2 * $urandom_range(8, 2)), DECIM_2, 2,
-                       0, 2);
-  bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 1, LINE_STEP * (2 * $urandom_range(16, 4) + 1),
-                       DECIM_4);
-  bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 1, 64 * $urandom_range(8, 2), DECIM_4, 2, 0, 2);
-  bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 1, LINE_STEP * (2 * $urandom_range(16, 4) + 1), DECIM_8);
-  bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 1, LINE_STEP * (2 * $urandom_range(16, 4)), DECIM_8);
-  bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 1, LINE_MAX, DECIM_2);
-  bmode_scan_probe_set("compound, odd M", BMODE_SCAN_COMPOUND_KIND, 1, random_samples(128, 256),
-                       DECIM_4, 3, $urandom_range(60));
-  bmode_scan_probe_set("compound, even M", BMODE_SCAN_COMPOUND_KIND, 1, random_samples(128, 256),
-                       DECIM_8, 4, $urandom_range(60), 2);
-  bmode_scan_probe_set("compound, late looks", BMODE_SCAN_COMPOUND_KIND, 1,
-                       random_samples(128, 256), DECIM_4, 2, -1);
-  bmode_scan_probe_set("STA", BMODE_SCAN_STA, 1, random_samples(128, 256),
-                       $urandom_range(DECIM_8, DECIM_2));
-  bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 0, random_samples(128, 256), DECIM_4);
-  bmode_scan_probe_set("IQ", BMODE_SCAN_IQ, 0, random_samples(128, 256), DECIM_2);
-  bmode_scan_probe_set("compound", BMODE_SCAN_COMPOUND_KIND, 0, random_samples(128, 256), DECIM_8,
-                       3, $urandom_range(60));
-  bmode_scan_probe_set("STA", BMODE_SCAN_STA, 0, random_samples(128, 256), DECIM_8);
+  bmode_scan_probe_list(probe_sets);
+  foreach (probe_sets[i]) begin
+    bmode_scan_probe_set(probe_sets[i].what, probe_sets[i].kind, probe_sets[i].flag,
+                         probe_sets[i].samples, probe_sets[i].decim, probe_sets[i].looks,
+                         probe_sets[i].slack, probe_sets[i].zone_count);
+  end
   set_scan(0);
 
   // One delay from the first payload word for every record, B-mode or not.
