@@ -16,7 +16,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Small build misses the 32 kHz line rate with 4,096-sample lines
      - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. ``make line-rate`` measures a line in flight for 2,322 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.6 kHz. A B-mode line of 4,096 samples at D = 2 is the same (2,256 cycles in flight, 8 of 16 crossings refused).
    * - ``mode_mix_random`` fails in Verilator in the large build
-     - The testbench predicts the admission of each line from whole-record reservations and takes the block's choice for a line whose room lies within 8 beats of its record. It does not correct its reservations when that choice differs from the prediction, so with the random stream of Verilator a later line (line 435, an STA RF line of 98 beats) is predicted dropped and is admitted, and ``CNT_DROPPED`` reads one less than the testbench counts. The record itself matches the reference model of an admitted line. The test is listed in ``dv/known_failures.txt``.
+     - The testbench predicts the admission of each line from whole-record reservations and takes the block's choice for a line whose room lies within 8 beats of its record. It does not correct its reservations when that choice differs from the prediction, so with the random stream of Verilator a later line (line 435, an STA RF line of 98 beats) is predicted dropped and is admitted, and ``CNT_DROPPED`` reads one less than the testbench counts. The test is listed in ``dv/known_failures.txt``.
    * - The block is laid out unit by unit
      - ``make pnr`` lays out each of the fourteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole. The kit's DRC and LVS decks are run on two units of the small build only (``make drc-lvs``), because one unit takes 25 to 58 minutes of DRC and 12 to 27 minutes of LVS on the shared machine.
    * - One path from the register file through the sequencer and back stays combinational
