@@ -386,15 +386,18 @@ endtask
 
 // The block refuses the armed set when its check ends. The model would only
 // drop it at the next decision, so it is dropped here once the block reports it.
-task automatic mix_refused(string what, int cause);
+// A second break can undo or mask the first one (a reserved decimation hides
+// the compound check), but one of the two causes always remains.
+task automatic mix_refused(string what, int cause, int second = -1);
   logic [31:0] status, causes, error;
   int expected = u_apb.shadow.causes(NUM_RINGS);
   u_apb.read(REG_STATUS, status);
   check(!status[STATUS_ARMED] && !status[STATUS_BUSY], $sformatf(
         "%s: STATUS 0x%08h after the check of an invalid set", what, status));
   u_apb.read(REG_CONFIG_CAUSE, causes);
-  check(expected[cause] && causes == 32'(expected), $sformatf(
-        "%s: CONFIG_CAUSE 0x%03h, expected 0x%03h with bit %0d", what, causes, expected, cause));
+  check((expected[cause] || (second >= 0 && expected[second])) && causes == 32'(expected),
+        $sformatf("%s: CONFIG_CAUSE 0x%03h, expected 0x%03h with bit %0d%s", what, causes,
+                  expected, cause, (second >= 0) ? $sformatf(" or %0d", second) : ""));
   u_apb.read(REG_ERROR, error);
   check(error[ERR_CONFIG], $sformatf("%s: ERROR 0x%08h without CONFIG", what, error));
   u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
@@ -595,17 +598,15 @@ task automatic test_mode_mix_random();
     if (i > 0 && $urandom_range(2) == 0) begin
       int applied = scan.commit_applied;
       int cause;
+      int second = -1;
       int first = fired_log.size();
       tb_config old_set = scan.active;
       string invalid = $sformatf("invalid set before set %0d", i);
       mix_set($urandom_range(MIX_CLASSES - 1), 128, 640);
       mix_break(cause);
-      if ($urandom_range(2) == 0) begin
-        int second;
-        mix_break(second);
-      end
+      if ($urandom_range(2) == 0) mix_break(second);
       mix_arm(invalid);
-      mix_refused(invalid, cause);
+      mix_refused(invalid, cause, second);
       refused_sets++;
       run_lines(2, 4, 1, 3);
       check(scan.commit_applied == applied && scan.active == old_set, $sformatf(
