@@ -360,6 +360,20 @@ task automatic mix_turn_apply(string what, int applied, ref int turns);
   if (!scan.reverse) travel(scan.active.scan[entry] + 2 + count_offset, 4);
   else travel(scan.active.scan[entry] - 3 + count_offset, 4);
   fired_before = fired_log.size();
+
+  // The armed set is applied in the step of the turn, so its own minimum
+  // period already counts at the crossing, and travel only waits for the old one.
+  if (scan.pending != null)
+    while (scan.last_fired != null && cycle + TX_TO_DECODE - scan.last_fired.decode_cycle <=
+           scan.pending.min_period + 40)
+      @(posedge clk);
+  if (scan.fifo_room < RECORD_HDR) begin
+    bit stopped = u_sink.stopped;
+    int ready_percent = u_sink.ready_percent;
+    mix_fill_room(RECORD_HDR);
+    u_sink.stopped       = stopped;
+    u_sink.ready_percent = ready_percent;
+  end
   if (!scan.reverse) travel(scan.active.scan[entry] - 1 + count_offset, 4);
   else travel(scan.active.scan[entry] + count_offset, 4);
   check(scan.commit_applied == applied + 1 && fired_log.size() == fired_before + 1 &&
