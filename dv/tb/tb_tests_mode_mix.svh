@@ -424,6 +424,17 @@ endtask
 // ---------------------------------------------------------------------------
 // Stream and APB
 // ---------------------------------------------------------------------------
+// releases a stopped sink until every open admission is settled by its record
+task automatic mix_settle_admissions();
+  longint start = cycle;
+  if (unsure_lines.size() == 0) return;
+  u_sink.ready_percent = 100;
+  u_sink.stopped = 0;
+  while (unsure_lines.size() > 0 && cycle - start < 20000) @(posedge clk);
+  u_sink.stopped = 1;
+  #1;
+endtask
+
 // releases a stopped sink until the model sees the given room in the FIFO
 task automatic mix_fill_room(int beats);
   longint start = cycle;
@@ -714,9 +725,15 @@ task automatic test_mode_mix_stall();
     check(size >= 18, $sformatf("%s: records of %0d beats", what, size));
 
     // lines until one is surely dropped, an empty FIFO filled first
+    mix_settle_admissions();
     for (int tries = 0; tries < FIFO_BEATS / size + 8 && !dropped; tries++) begin
       tb_line line;
       mix_fill_room(RECORD_HDR + 4);
+
+      // A room this close to the record size leaves the admission open until
+      // the record leaves the stopped sink, and every later line with it, so
+      // the room is raised past that window first.
+      if (scan.fifo_room >= size - 8 && scan.fifo_room < size + 8) mix_fill_room(size + 8);
       run_lines(1, 4, 1, 3);
       line = scan.last_fired;
       while (cycle <= line.admit_cycle + 2) @(posedge clk);

@@ -265,6 +265,10 @@ module tb_top
   longint              reserved_beats;
   longint              popped_base;
 
+  // unsure lines not yet resolved by their record, and the room of each decision
+  tb_line              unsure_lines      [$];
+  longint              unsure_rooms      [$];
+
   // encoder count of the block is the pin position less this offset
   longint              count_offset;
   int                  pending_filter;
@@ -513,12 +517,62 @@ module tb_top
   function automatic void decide_admission();
     while (admit_pending.size() > 0 && admit_pending[0].admit_cycle <= cycle) begin
       tb_line line = admit_pending.pop_front();
-      longint used = reserved_beats - (u_sink.beats - popped_base);
-      longint room = FIFO_BEATS - used;
-      int size = line.cfg.record_beats();
-      line.dropped = room < size;
-      line.drop_unsure = (room - size < 8) && (size - room <= 8);
-      reserved_beats += line.dropped ? RECORD_HDR : size;
+      longint room = FIFO_BEATS - (reserved_beats - (u_sink.beats - popped_base));
+      predict_admission(line, room, unsure_lines.size());
+      reserved_beats += line.dropped ? RECORD_HDR : line.cfg.record_beats();
+      if (line.drop_unsure) begin
+        unsure_lines.push_back(line);
+        unsure_rooms.push_back(room);
+      end
+    end
+  endfunction
+
+  // The first `earlier` unsure lines may still go either way, so the room
+  // spans every outcome of theirs, and the line is unsure if that span
+  // reaches its window.
+  function automatic void predict_admission(tb_line line, longint room, int earlier);
+    longint low = room;
+    longint high = room;
+    int size = line.cfg.record_beats();
+    for (int i = 0; i < earlier; i++) begin
+      int flip = unsure_lines[i].cfg.record_beats() - RECORD_HDR;
+      if (unsure_lines[i].dropped) low -= flip;
+      else high += flip;
+    end
+    line.dropped = room < size;
+    line.drop_unsure = (low - size < 8) && (size - high <= 8);
+  endfunction
+
+  // Takes the outcome of the oldest unsure line from its record, moves its
+  // reservation to match, and decides again every later unsure line at its
+  // room less the reservations moved ahead of it.
+  function automatic void resolve_admission(tb_line line, bit seen_drop);
+    int flip = line.cfg.record_beats() - RECORD_HDR;
+    longint change = (line.dropped == seen_drop) ? 0 : seen_drop ? -flip : flip;
+    int i = 0;
+    check(unsure_lines.size() > 0 && unsure_lines[0] == line, $sformatf(
+          "line %0d: unsure admission resolved out of order", line.number));
+    if (unsure_lines.size() == 0 || unsure_lines[0] != line) return;
+    line.dropped = seen_drop;
+    reserved_beats += change;
+    void'(unsure_lines.pop_front());
+    void'(unsure_rooms.pop_front());
+
+    while (i < unsure_lines.size()) begin
+      tb_line later = unsure_lines[i];
+      bit dropped = later.dropped;
+      unsure_rooms[i] -= change;
+      predict_admission(later, unsure_rooms[i], i);
+      if (later.dropped != dropped) begin
+        longint own = (later.cfg.record_beats() - RECORD_HDR) * (later.dropped ? -1 : 1);
+        reserved_beats += own;
+        change += own;
+      end
+      if (later.drop_unsure) i++;
+      else begin
+        unsure_lines.delete(i);
+        unsure_rooms.delete(i);
+      end
     end
   endfunction
 
@@ -548,7 +602,7 @@ module tb_top
     seen_drop = seen.size() == RECORD_HDR && seen[0][3:0] == REC_DROP;
     if (line.drop_unsure) begin
       unsure_drops++;
-      line.dropped = seen_drop;
+      resolve_admission(line, seen_drop);
     end
     model.expected_record(line, expected, capture_on);
     if (model.history_lost)
@@ -914,6 +968,8 @@ module tb_top
     count_offset      = u_encoder.position;
     reserved_beats    = 0;
     popped_base       = u_sink.beats;
+    unsure_lines.delete();
+    unsure_rooms.delete();
     drops_since_reset = 0;
     overrange_lines   = 0;
     u_apb.shadow.reset();
