@@ -360,6 +360,20 @@ task automatic mix_turn_apply(string what, int applied, ref int turns);
   if (!scan.reverse) travel(scan.active.scan[entry] + 2 + count_offset, 4);
   else travel(scan.active.scan[entry] - 3 + count_offset, 4);
   fired_before = fired_log.size();
+
+  // The armed set is applied in the step of the turn, so its own minimum
+  // period already counts at the crossing, and travel only waits for the old one.
+  if (scan.pending != null)
+    while (scan.last_fired != null && cycle + TX_TO_DECODE - scan.last_fired.decode_cycle <=
+           scan.pending.min_period + 40)
+      @(posedge clk);
+  if (scan.fifo_room < RECORD_HDR) begin
+    bit stopped = u_sink.stopped;
+    int ready_percent = u_sink.ready_percent;
+    mix_fill_room(RECORD_HDR);
+    u_sink.stopped       = stopped;
+    u_sink.ready_percent = ready_percent;
+  end
   if (!scan.reverse) travel(scan.active.scan[entry] - 1 + count_offset, 4);
   else travel(scan.active.scan[entry] + count_offset, 4);
   check(scan.commit_applied == applied + 1 && fired_log.size() == fired_before + 1 &&
@@ -386,15 +400,18 @@ endtask
 
 // The block refuses the armed set when its check ends. The model would only
 // drop it at the next decision, so it is dropped here once the block reports it.
-task automatic mix_refused(string what, int cause);
+// A second break can undo or mask the first one (a reserved decimation hides
+// the compound check), but one of the two causes always remains.
+task automatic mix_refused(string what, int cause, int second = -1);
   logic [31:0] status, causes, error;
   int expected = u_apb.shadow.causes(NUM_RINGS);
   u_apb.read(REG_STATUS, status);
   check(!status[STATUS_ARMED] && !status[STATUS_BUSY], $sformatf(
         "%s: STATUS 0x%08h after the check of an invalid set", what, status));
   u_apb.read(REG_CONFIG_CAUSE, causes);
-  check(expected[cause] && causes == 32'(expected), $sformatf(
-        "%s: CONFIG_CAUSE 0x%03h, expected 0x%03h with bit %0d", what, causes, expected, cause));
+  check((expected[cause] || (second >= 0 && expected[second])) && causes == 32'(expected),
+        $sformatf("%s: CONFIG_CAUSE 0x%03h, expected 0x%03h with bit %0d%s", what, causes,
+                  expected, cause, (second >= 0) ? $sformatf(" or %0d", second) : ""));
   u_apb.read(REG_ERROR, error);
   check(error[ERR_CONFIG], $sformatf("%s: ERROR 0x%08h without CONFIG", what, error));
   u_apb.write(REG_ERROR, 32'(1 << ERR_CONFIG));
@@ -407,6 +424,17 @@ endtask
 // ---------------------------------------------------------------------------
 // Stream and APB
 // ---------------------------------------------------------------------------
+// releases a stopped sink until every open admission is settled by its record
+task automatic mix_settle_admissions();
+  longint start = cycle;
+  if (unsure_lines.size() == 0) return;
+  u_sink.ready_percent = 100;
+  u_sink.stopped = 0;
+  while (unsure_lines.size() > 0 && cycle - start < 20000) @(posedge clk);
+  u_sink.stopped = 1;
+  #1;
+endtask
+
 // releases a stopped sink until the model sees the given room in the FIFO
 task automatic mix_fill_room(int beats);
   longint start = cycle;
@@ -595,17 +623,15 @@ task automatic test_mode_mix_random();
     if (i > 0 && $urandom_range(2) == 0) begin
       int applied = scan.commit_applied;
       int cause;
+      int second = -1;
       int first = fired_log.size();
       tb_config old_set = scan.active;
       string invalid = $sformatf("invalid set before set %0d", i);
       mix_set($urandom_range(MIX_CLASSES - 1), 128, 640);
       mix_break(cause);
-      if ($urandom_range(2) == 0) begin
-        int second;
-        mix_break(second);
-      end
+      if ($urandom_range(2) == 0) mix_break(second);
       mix_arm(invalid);
-      mix_refused(invalid, cause);
+      mix_refused(invalid, cause, second);
       refused_sets++;
       run_lines(2, 4, 1, 3);
       check(scan.commit_applied == applied && scan.active == old_set, $sformatf(
@@ -699,9 +725,15 @@ task automatic test_mode_mix_stall();
     check(size >= 18, $sformatf("%s: records of %0d beats", what, size));
 
     // lines until one is surely dropped, an empty FIFO filled first
+    mix_settle_admissions();
     for (int tries = 0; tries < FIFO_BEATS / size + 8 && !dropped; tries++) begin
       tb_line line;
       mix_fill_room(RECORD_HDR + 4);
+
+      // A room this close to the record size leaves the admission open until
+      // the record leaves the stopped sink, and every later line with it, so
+      // the room is raised past that window first.
+      if (scan.fifo_room >= size - 8 && scan.fifo_room < size + 8) mix_fill_room(size + 8);
       run_lines(1, 4, 1, 3);
       line = scan.last_fired;
       while (cycle <= line.admit_cycle + 2) @(posedge clk);
