@@ -5,8 +5,8 @@ Alaotra-BF Code Coverage
 1. Design
 =========
 
-The CI run of release 1.6 (``make coverage`` on the runs of ``make test``, 294
-Verilator runs) measured 1,257 of 1,259 line points (99.8 %) and 963 of 964
+The last CI run of release 1.6 (``make coverage`` on the runs of ``make test``,
+362 Verilator runs) measured 1,257 of 1,259 line points (99.8 %) and 963 of 964
 branch points (99.9 %) after the same 15 exclusions, with every one of the 366
 cover points and bins hit in each build that has it. The points not reached
 are two lines of a constant function in the B-mode detector's package and one

@@ -15,8 +15,6 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - Reason and figure
    * - Small build misses the 32 kHz line rate with 4,096-sample lines
      - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. ``make line-rate`` measures a line in flight for 2,322 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.6 kHz. A B-mode line of 4,096 samples at D = 2 is the same (2,256 cycles in flight, 8 of 16 crossings refused).
-   * - ``mode_mix_random`` fails in Verilator in the large build
-     - The testbench predicts the admission of each line from whole-record reservations and takes the block's choice for a line whose room lies within 8 beats of its record. It does not correct its reservations when that choice differs from the prediction, so with the random stream of Verilator a later line (line 435, an STA RF line of 98 beats) is predicted dropped and is admitted, and ``CNT_DROPPED`` reads one less than the testbench counts. The test is listed in ``dv/known_failures.txt``.
    * - The block is laid out unit by unit
      - ``make pnr`` lays out each of the fourteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole. The kit's DRC and LVS decks are run on two units of the small build only (``make drc-lvs``), because one unit takes 25 to 58 minutes of DRC and 12 to 27 minutes of LVS on the shared machine.
    * - One path from the register file through the sequencer and back stays combinational
@@ -75,12 +73,11 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
      - The one-LSB target holds against the float mapping of the block's own pairs (0.57 LSB at most, ``make bmode``). Against the float delay-and-sum chain the byte error of a 20 LSB tone reaches 4.3 LSB (large build) and 3.3 LSB (small build) just above the floor, where the rounding of the 18-bit chain before the detector is a large part of a small pair. Tones of 200 LSB and more stay within 0.63 LSB. The figure is reported and has no target.
    * - The largest B-mode powers are reached only below the top level
      - No echo gives I = Q = -131,072 at the detector, so ``bmode_data_full_scale`` reaches p = 2\ :sup:`34` at most, and v reaches 67,583 against the specification's bound of 68,607. Exponents 33 and 34 are reached only by full-scale levels, and below e = 16 the exact segment boundaries that are not a sum of two squares are left out. p = 2\ :sup:`35`, every exponent and every segment are checked in the detector's unit test and the model self-test.
+   * - The CI run takes longer than half an hour
+     - The requirements aim the CI run at half an hour. On release 1.6 it took 2,585 s on an idle 8-core machine, and its longest lane was ``make test`` (2,418 s) followed by ``make coverage``. In ``make test`` Verilator builds the top-level testbench of both builds with coverage in about 23 minutes, because every task is copied into each place that calls it, and the testbench grew with the probe tests of B-mode lines.
    * - Resets shorter than two clock edges are not simulated at the top level
      - The bus master and the monitors of the testbench see a reset at the falling edge of the clock, so a reset held over a single rising edge and asserted after a falling edge would leave the bus master driving beside the first access. The top-level reset tests therefore hold ``rst_ni`` low for 2 to 10 edges. The specification gives no minimum reset width.
    * - The kit's LVS does not match the delay memory
      - ``make drc-lvs`` matches the transmit generator of the small build but not its delay memory. Three subcells of the kit's two-port SRAM macro (``RSC_IHPSG13_CDLYX1_DUMMY``, ``RSC_IHPSG13_DFPQD_MSAFFX2P``, ``RSC_IHPSG13_WLDRVX8``) fail against the kit's own CDL of the macro, also when the macro's GDS is checked alone, so the cells around the macros are not compared either. The deck's flat mode did not finish the macro alone within 30 minutes.
    * - The kit's DRC is waived for chip density and one rule inside the SRAM macro
      - The global density rules of Metal2 to TopMetal2 and the 800 um window coverage rules hold for a whole chip, whose fill is placed after integration, so ``syn/pnr/drc.waive`` waives them on a unit. Six M2.c1 markers lie inside the row decoder of the kit's two-port SRAM macro, which the flow places unchanged, and the waiver names that cell only.
-   * - The CI time of release 1.6 on an idle machine is not measured
-     - The one ``.ci/run`` of this release on a clean clone with an empty home folder ran beside layout, figure and test runs at load averages of 13 to 60 on the 8-core machine. Its ``make lint`` took 326 s, ``make mutants`` 1,270 s and ``make formal`` 2,507 s there, against 207 s and 521 s for the last two on an idle machine in release 1.5, so its times say nothing of an idle run. Release 1.6 adds 13 top-level tests in two builds and two simulators and the detector's unit test.
-
