@@ -536,7 +536,11 @@ module alb_regfile
   `ALB_ASSERT(apb_access_after_setup_a, psel_i && penable_i |-> $past(psel_i))
   `ALB_ASSERT(apb_end_of_access_a, psel_i && penable_i && pready_o |=> !penable_i)
   `ALB_ASSERT(apb_stable_a, psel_i && !(penable_i && pready_o) |=> $stable(paddr_i) && $stable
-                            (pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+                            (pwrite_i))
+
+  // PWDATA and PSTRB carry no meaning on a read, so only a write holds them
+  `ALB_ASSERT(apb_write_stable_a, psel_i && pwrite_i && !(penable_i && pready_o) |=> $stable
+                                  (pwdata_i) && $stable(pstrb_i))
   `ALB_ASSERT(apb_ready_in_access_a, pready_o |-> psel_i && penable_i)
   `ALB_ASSERT(apb_error_with_ready_a, pslverr_o |-> pready_o)
   `ALB_ASSERT(decode_not_ready_a, decode_q |-> !pready_o)
