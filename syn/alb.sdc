@@ -19,8 +19,11 @@ set_clock_transition  $clock_slew   [get_clocks clk]
 # Ports
 # =============================================================================
 
+# A unit's input minimum must not exceed minus the output minimum of the
+# unit that drives it, because the units are laid out one by one and each
+# is held only to its own budget.
 set input_max      6.0
-set input_min      1.0
+set input_min      0.5
 set output_max     6.0
 set output_min    -0.5
 set input_slew     0.20
