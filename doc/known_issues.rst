@@ -24,13 +24,13 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Accuracy is measured inside the delay window
      - The legal geometry range of the interface specification (section 4.5) is wider than the delay window (section 4.6). Where a weighted tap leaves the window the index is clamped and the delay-range flag is set, which no delay-and-sum can match, so ``make accuracy`` draws only geometries whose weighted taps stay inside the window.
    * - A coded pair line runs below 32 kHz
-     - The line-rate target of the requirements is measured on a single-firing line and is met in the large build. A coded line takes 256 / SPC more words per firing and a pair fires twice, so ``make line-rate`` measures a Golay-16 pair line of 4,096 samples in flight for 2,415 cycles (26.5 kHz) in the large build and 4,734 cycles (13.5 kHz) in the small build, and a Barker-13 line for 2,370 cycles (27.0 kHz) in the small build. Crossings that come earlier are refused and counted.
+     - The line-rate target of the requirements is measured on a single-firing line and is met in the large build. A coded line takes 256 / SPC more words per firing and a pair fires twice, so ``make line-rate`` measures a Golay-16 pair line of 4,096 samples in flight for 2,430 cycles (26.3 kHz) in the large build and 4,749 cycles (13.5 kHz) in the small build, and a Barker-13 line for 2,385 cycles (26.8 kHz) in the small build. Crossings that come earlier are refused and counted.
    * - Pair sidelobes do not cancel on wide apertures at shallow depth
      - Compression after dynamic focus stretches the code on outer rings (section 4.15 of the interface specification). With a ring 250 samples off axis, ``make sidelobes`` measures the peak sidelobe of a Golay-16 pair of 16-sample chips at -13.6 dB at depth 1,000 and -28.3 dB at depth 3,000 in the large build, against -44.5 dB for the unstretched code. Firmware must narrow the aperture of a coded zone through the join depths.
    * - Mutant proof 27 rests on an assumption checked by simulation
      - The k-induction proof of mutant row 27 assumes that the scan count changes only in a table-change cycle or in the end-entry reload after it. The scan walk asserts the part of that assumption that holds while the scan is armed (``count_change_seen_a``) in every simulation that contains it, which checks the simulated cases only, and the part for a disarmed scan is not checked.
    * - A plain inverted line runs below 32 kHz
-     - An inverted pair fires twice, so ``make line-rate`` measures a plain inverted 4,096-sample line in flight for 2,256 cycles (28.4 kHz) in the large build and 4,446 cycles (14.4 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
+     - An inverted pair fires twice, so ``make line-rate`` measures a plain inverted 4,096-sample line in flight for 2,271 cycles (28.2 kHz) in the large build and 4,461 cycles (14.3 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
    * - The partial products of the blender's split crossfade carry no mutant row
      - The crossfade product of the zone blender was split into two partial products to meet 64 MHz in the large build. The draw on those lines found no line that an operator of the fixed list fits, so the two partial products are covered by the blender's unit test and the top-level tests, not by a planted fault. Their sum carries row 78 (killed).
    * - Two bit-true tests keep the simplified echo model
@@ -46,7 +46,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Three of the nineteen lines changed for pulse inversion carry a mutant
      - The fixed operator list of the mutant script fits none of the other changed lines (the invert latch, the invert flag, the second-shot set, the commit term, the register bit and the trailer mask), and a fourth row left the table when the sequencer line it faulted was rewritten for STA lines. They are covered by the unit tests and the scan and packer proofs, not by a planted fault.
    * - An STA line runs far below 32 kHz
-     - An STA line fires once per ring of its transmit mask and is one line in flight, so ``make line-rate`` measures a 4,096-sample line of every ring in flight for 9,006 cycles (7.11 kHz) in the large build and 11,106 cycles (5.76 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
+     - An STA line fires once per ring of its transmit mask and is one line in flight, so ``make line-rate`` measures a 4,096-sample line of every ring in flight for 9,021 cycles (7.09 kHz) in the large build and 11,121 cycles (5.75 kHz) in the small build. The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
    * - The two-way delay of an STA line is held near the probe
      - Where the depth is shallower than the sags of the transmitting and receiving rings the two-way delay falls with depth, and the delay memory holds each ring's index at its running maximum (interface specification, section 4.18). The held samples are focused late, and they count as clamped and set the delay-range flag where both weights are non-zero. Firmware sets the join depths of rings of positive sag past the held depths.
    * - STA accuracy is measured where no index is held
@@ -60,7 +60,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Simulation keeps the Doppler PRI near a member's duration
      - The specification allows a PRI up to 2\ :sup:`20` - 1 cycles. ``doppler_random`` draws it no more than 400 cycles above a member's duration, because one 16-member line at the largest PRI would take about half an hour in the simulator. Longer PRIs are covered only by the sequencer's proof.
    * - A compound line runs far below 32 kHz
-     - A compound line fires M looks at the Doppler interval and is one line in flight until its flush has ended, so ``make line-rate`` measures a 4,096-sample line of four looks at the shortest never-late interval in flight for 5,607 cycles (11.41 kHz) in the large build and 9,990 cycles (6.41 kHz) in the small build, and one of sixteen looks for 19,113 cycles (3.35 kHz) and 36,636 cycles (1.75 kHz). The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
+     - A compound line fires M looks at the Doppler interval and is one line in flight until its flush has ended, so ``make line-rate`` measures a 4,096-sample line of four looks at the shortest never-late interval in flight for 5,625 cycles (11.38 kHz) in the large build and 10,008 cycles (6.39 kHz) in the small build, and one of sixteen looks for 19,131 cycles (3.35 kHz) and 36,654 cycles (1.75 kHz). The line-rate target of the requirements is measured on a single-firing line. Crossings that come earlier are refused and counted.
    * - A compound line needs slow axial motion and a slow sweep
      - The rotation corrects the phase of each look but not its envelope. ``make compound`` measures a loss of 1 dB of the target's peak against M times look 0 when the envelope walks by 0.56, 0.62 and 0.65 periods of f\ :sub:`0` over a line of 4, 8 and 16 looks, that is at 0.37, 0.17 and 0.086 of the aliasing velocity, and of the output energy at 0.91, 1.04 and 1.10 periods. It measures a loss of 1 dB with lateral probe motion at a shift over the line of W / 1.85 (4 looks) and W / 1.53 (16 looks) of the receive beam width in the large build. The specification gives the axial limits on both measures and the lateral limit, and firmware keeps the sweep and the look count within the axial limit on the peak and the lateral limit.
    * - The phase words read low over a wide aperture

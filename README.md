@@ -171,7 +171,7 @@ target named with it. The targets are the requirements' figures.
 | Synthesized full-size netlist, top-level tests `rf_single_zone`, and `bmode_random` and `bmode_compound` through the detector's lanes | pass | pass, 3,914, 29,344 and 4,012 checks against the reference model | pass, 3,585, 31,445 and 3,940 checks | `make gls`, `make gls GLS_TESTS="bmode_random bmode_compound"` |
 | Synthesized netlist from unknown state, control outputs after reset | all known | pass, every output known in reset and 500 cycles after (35,535 checks) | pass (12,875 checks) | `make gls-reset` |
 
-The cycles in flight of the line-rate rows are the time for which the in-flight bit of STATUS reads high when it is polled over APB, so each is exact only to the length of one APB read. The timing counts of the interface specification (section 9) give an STA line of every ring 9,008 cycles (large) and 11,108 cycles (small) from its decision to its line done.
+The cycles in flight of the line-rate rows are the time for which the in-flight bit of STATUS reads high when it is polled over APB, so each is exact only to the length of one APB read. The timing counts of the interface specification (section 9) give an STA line of every ring 9,024 cycles (large) and 11,124 cycles (small) from its decision to its line done.
 
 The layout is made unit by unit, because the full-size netlists (about
 1,210,000 cells in the large build and 568,000 in the small) are far past the
