@@ -302,8 +302,8 @@ shot B therefore carries its samples unchanged. Without a shot B the stored
 value always lies between b and v, so on a zoned line only the sum of two
 shots can saturate here. An STA line sums its firings by the rule of
 section 4.18.
-Crossfades never overlap and never run past the line, because the commit
-checks of section 7.3 refuse such a set.
+Crossfades never overlap, because the commit checks of section 7.3 refuse
+such a set, and one that runs past the line ends at N (section 4.1).
 
 4.10 IQ mode
 ------------
@@ -324,7 +324,7 @@ The mixed samples are
 
 which always fit 18 bits. Each factor has its own symmetric low-pass filter
 h\ :sub:`D` of odd length L = 8 D - 1, with Q1.15 coefficients
-h\ :sub:`D`\ [t] for t = -(L - 1) / 2 .. (L - 1) / 2, given in the table of
+h\ :sub:`D`\ [t] for t = -(L - 1) / 2 .. (L - 1) / 2, given in
 section 4.11. Pair m (m = 0 .. N / D - 1) is centred on depth m D:
 
    I\ :sub:`m` = sat18( (sum over t of h\ :sub:`D`\ [t] i\ :sub:`mD+t` + 2\ :sup:`14`) >> 15 ),
@@ -341,8 +341,18 @@ words in all.
 The NCO tables and the three filters are constants of the design, generated
 by ``dv/model/iq_tables.py`` into ``rtl/iq/alb_iq_table_pkg.sv``. The filters
 are Kaiser-windowed sinc low-pass filters with their cut-off at 0.5 / D of the
-sample rate, scaled to a DC gain of 32768 and rounded, and the generated
-package is the reference for their values.
+sample rate. With g(t) = sinc(t / D) w(t) for the L = 8 D - 1 taps
+t = -(L - 1) / 2 .. (L - 1) / 2,
+
+   h\ :sub:`D`\ [t] = round( 32768 g(t) / (sum over the L taps of g) ),
+
+where sinc(x) = sin(pi x) / (pi x), sinc(0) = 1, and w is the Kaiser window of
+beta = 6 centred on t = 0,
+
+   w(t) = I\ :sub:`0`\ ( 6 sqrt(1 - (2 t / (L - 1))\ :sup:`2`) ) / I\ :sub:`0`\ (6).
+
+No tap lies within 0.005 of a rounding tie. The taps sum to 32768, 32770 and
+32773 for D = 2, 4 and 8.
 
 4.12 Coded transmit
 -------------------
@@ -1232,7 +1242,8 @@ extreme count reached in that direction. The direction turns to reverse when
 the count falls ``ENC_REVERSE`` counts below the highest count of the forward
 travel, and back to forward when it rises ``ENC_REVERSE`` counts above the
 lowest count of the reverse travel (a value of 0 acts as 1). Smaller back-steps
-are dither and never change the direction.
+are dither and never change the direction. A load keeps the direction and makes
+the loaded count the extreme.
 
 A frame ends at a change of direction, and when the last entry in the current
 direction has been crossed (e\ :sub:`n-1` forward, e\ :sub:`0` in reverse)
@@ -1248,24 +1259,33 @@ the scan is disarmed. A commit that changes ``SCAN_CONFIG.COUNT`` disarms the
 scan as a swap does. For a commit decided in cycle D (section 6.6), the
 crossing of the step decided in D is the first to see the scan disarmed, and
 the scan can arm again no earlier than cycle D + 8, because the new end entries
-must be read first. ``STATUS.SCAN_ARMED`` then reads 1 from D + 9 on. A
-disarmed scan fires nothing. It arms in the first cycle
-in which the count is below e\ :sub:`0` or at or above e\ :sub:`n-1`, and the
-crossing of that cycle does not fire. From then on lines fire once the sweep
-enters the table from its end. Disabling scanning disarms the scan. A table
-with no entries never fires.
+must be read first. After a write with its last access cycle in W
+(section 8.1), it can arm from cycle W + 1 if the write sets
+``CTRL.SCAN_ENABLE``, and from cycle W + 4 if it writes 1 to ``CMD.ENC_PRESET``.
+``STATUS.SCAN_ARMED`` reads 1 from the cycle after the arming, that is from
+D + 9 after a commit, and a load to a count outside the table leaves it set.
+
+A disarmed scan fires nothing. It arms in the first cycle in which the count is
+below e\ :sub:`0` or at or above e\ :sub:`n-1`, which is D + 1 for the count of
+a step decided in D. The crossing of the step decided in the cycle before the
+arming neither fires nor ends a frame. From then on lines fire once the sweep
+enters the table from its end. Arming counts every entry as a candidate of the
+current sweep if the count stands beyond the table in the direction of travel,
+and none otherwise. Disabling scanning disarms the scan. A table with no
+entries never fires.
 
 6.5 Firing and refusal
 ----------------------
 
-A crossing is a candidate when scanning is enabled, the scan is armed, the
-crossing is in the current direction of travel, it is forward or
-``SCAN_CONFIG.BIDIRECTIONAL`` is set, and the entry has not been a candidate
-before in the current sweep. A dithering encoder therefore fires each entry at
-most once per sweep. A candidate is refused when a line is in flight, when
-fewer than ``LINE_MIN_PERIOD`` cycles separate the decision of its step from
-that of the previous fired line, or when the output FIFO has no room for a drop
-record. The line state and the FIFO room are those of the decision cycle. A
+The crossing of a step decided in D (section 6.6) is a candidate when scanning
+is enabled in D + 1, the scan is armed, the crossing is in the current
+direction of travel, it is forward or ``SCAN_CONFIG.BIDIRECTIONAL`` is set, and
+the entry lies beyond every entry that has been a candidate in the current
+sweep, in the direction of travel. A dithering encoder therefore fires each
+entry at most once per sweep. A candidate is refused when a line is in flight,
+when fewer than ``LINE_MIN_PERIOD`` cycles separate the decision of its step
+from that of the previous fired line, or when the output FIFO has no room for a
+drop record. The line state and the FIFO room are those of the decision cycle. A
 refused candidate fires nothing, yields no record, counts in ``CNT_REFUSED``
 and sets ``ERROR.REFUSED``. Any other candidate fires a line.
 
@@ -1276,7 +1296,7 @@ Each count step is decided in one cycle D, 19 cycles after the first edge
 that samples its encoder level (section 9), and at most one step is decided in
 a cycle. The step is evaluated in this order:
 
-1. the direction is updated, which may end a frame;
+1. the direction after the step applies, which may end a frame;
 2. an armed commit that is ready is applied if a frame has ended since the last
    fired line and no line is in flight (section 7.2);
 3. the crossing, if any, is evaluated with the configuration now active, and a
@@ -1287,18 +1307,30 @@ a cycle. The step is evaluated in this order:
 A crossing at a reversal therefore belongs to the new configuration. For the
 step decided in D, a line is in flight if a step decided before D fired it and
 its line done is not before D. The commit decision of step 2 is also made in a
-cycle without a step. The cycles that follow a decision in D are given below.
+cycle without a step.
 
-.. table:: Cycles after a decision in D
+The decoder takes the step in D - 2, and a count load taken in the same cycle
+wins over it. Such a load comes from a ``CMD.ENC_PRESET`` write with its last
+access cycle in D - 3, or from an index edge decided in D with the
+``CTRL.INDEX_PRESET`` and ``ENC_PRESET`` of D - 2. The direction is updated in
+D - 1 with the ``ENC_REVERSE`` of that cycle. The cycles around a decision in D
+are given below. A read shows an event when its first access cycle
+(section 8.1) is at or after the cycle given.
+
+.. table:: Cycles around a decision in D
 
    ========= ====================================================================
    Cycle     Event
    ========= ====================================================================
-   D         step and commit decided, with the line state and FIFO room of D
+   D - 1     ``ENC_POSITION`` shows the step
+   D         step and commit decided, with the line state and FIFO room of D,
+             ``STATUS.REVERSE`` shows the step, ``CNT_ILLEGAL`` and
+             ``ERROR.ILLEGAL`` show an illegal transition decided in D
    D + 1     first cycle in which a line fired in D counts as in flight
    D + 2     committed set in effect, ``STATUS.ARMED`` clear, refill of a swap started
-   D + 3     first firing of a line fired in D starts
-   D + 4     ``STATUS.IN_FLIGHT`` set for a line fired in D
+   D + 3     first firing of a line fired in D starts, ``LINE_NUMBER`` counts it,
+             ``CNT_REFUSED`` and ``ERROR.REFUSED`` show a refused candidate
+   D + 4     ``STATUS.IN_FLIGHT`` set for a line fired in D, ``CNT_FIRED`` counts it
    D + 7     C\ :sub:`T0` of the first firing
    D + 8     earliest arming after a commit that swapped or changed the count
    ========= ====================================================================
@@ -1332,7 +1364,9 @@ clears if a refill runs, and it ends at most 1,024 cycles later. APB accesses
 to the scan table take precedence over the reads of the check, so they keep
 their wait states of section 8.1. An invalid set is refused. ``ERROR.CONFIG``
 is then set, ``CONFIG_CAUSE`` shows every failed check, the commit is disarmed
-and the active set is unchanged. A valid set is ready.
+and the active set is unchanged. ``STATUS.ARMED`` clears in the cycle in which
+``CONFIG_CAUSE`` takes the causes, and ``ERROR.CONFIG`` is set in the next. A
+valid set is ready.
 
 A ready set is applied by a decision in cycle D, the first cycle in which the
 set is ready, no line is in flight and, with scanning enabled, a frame has
@@ -1497,8 +1531,9 @@ A pattern length above 64 is stored as written and plays 64 samples.
 8.3 Counters and flags
 ----------------------
 
-The counters saturate at their maximum. A write of 1 to a ``CNT_CLEAR`` bit
-clears that counter (bit TP clears every ``TP_ERRORS`` entry) in the last
+The counters saturate at their maximum. An event falls in the cycle before the
+first in which a read shows it (section 6.6). A write of 1 to a ``CNT_CLEAR``
+bit clears that counter (bit TP clears every ``TP_ERRORS`` entry) in the last
 access cycle of the write (section 8.1). An event in that cycle is counted
 after the clear, so the counter reads 1, and an event in an earlier cycle of
 the transfer is cleared. The ``ERROR`` bits are sticky until written with 1,
@@ -1674,6 +1709,6 @@ below.
    Error event in the last access cycle of W1C      bit stays set
    Transfer with its setup phase in reset           taken up after the release, one more wait state
    Index edge and ``CMD.ENC_PRESET`` in one cycle   the count is loaded from ``ENC_PRESET`` once
-   Encoder step and a count load in one cycle       the load wins and the step is lost
+   Step decided in D and a count load in D - 2      the load wins and the step is lost
    ``ENC_FILTER`` written during a scan             takes effect at once, latency unchanged
    ================================================ ==========================================================
