@@ -282,14 +282,26 @@ sidelobes:
 	done; \
 	exit $$status
 
-# Applied delay against the exact law over random legal geometries
+# Verdict of one figure against the real geometry in run.log
+# $(call GEOMETRY_VERDICT,figure,name)
+GEOMETRY_VERDICT = \
+  case "$$(grep -hE '^focus accuracy $(1) (LARGE|SMALL):' run.log)" in \
+    *", met") ;; \
+    *", missed") echo "delay-accuracy $$build: $(2) misses the target"; status=1 ;; \
+    *) echo "delay-accuracy $$build: no $(2)"; status=1 ;; \
+  esac;
+
+# Applied delay against the exact law over random legal geometries, then
+# receive and STA delays against the real geometry of random curved arrays
 delay-accuracy:
 	@status=0; \
 	for build in $(BUILDS); do \
 	  mkdir -p $(FIGURE_DIR)/focus/$$build && cd $(FIGURE_DIR)/focus/$$build && \
-	  timeout 1200 $(call SIM_RUN,$(ALB_ROOT)/dv/unit/focus/files.f,tb_focus,$$($(shell_param)),$(SEED),) \
-	    > run.log 2>&1 || status=1; \
+	  timeout 1200 $(call SIM_RUN,$(ALB_ROOT)/dv/unit/focus/files.f,tb_focus,$$($(shell_param)),$(SEED),+real_geometry) \
+	    > run.log 2>&1 || { echo "delay-accuracy $$build: simulation failed"; status=1; }; \
 	  grep -h "^focus accuracy" run.log || { echo "delay-accuracy $$build: no figure"; status=1; }; \
+	  $(call GEOMETRY_VERDICT,geometry,real-geometry receive figure) \
+	  $(call GEOMETRY_VERDICT,geometry sta,real-geometry STA figure) \
 	done; \
 	exit $$status
 

@@ -603,7 +603,7 @@ random state of ``SEED``, as the tests do.
    * - Make target
      - Measures
    * - ``make delay-accuracy``
-     - share of exact delays and the largest error over random legal geometries, per build, then the share of STA delays equal to the exact two-way delay rounded once and their largest error over 24 random geometries inside the far-field condition with every ring transmitting, with every STA delay also checked bit for bit against the two-way law
+     - share of exact delays and the largest error over random legal geometries, per build, then the share of STA delays equal to the exact two-way delay rounded once and their largest error over 24 random geometries inside the far-field condition with every ring transmitting, with every STA delay also checked bit for bit against the two-way law, then the share of receive and STA delays equal to the delay of the real geometry and their largest error over 24 random curved arrays per build
    * - ``make accuracy``
      - RF error of captured lines against the float delay-and-sum model over eight random legal geometries per build with ring joins (mid-word among them) and apodization ramps inside the line, 4,096-sample lines, tones 0.03, 0.1, 0.17, 0.23 and 0.3 of the sample rate, over the whole line, then compressed lines of six geometries with four codes each (Barker, Golay pairs and random codes) against the float model with the same chips and chip filters, among them coded and paired lines that peak within 1 dB of full scale, then inverted lines in the harmonic band with the harmonic-band bank and harmonic targets against the float model of the summed shots, with the residual of linear targets, then STA lines of four random geometries inside the far-field condition and the delay window with six transmit masks each (every ring, alternate rings, the outermost ring alone and a random sparse mask) against the float model of the summed firings, among them a line that gives every ring one geometry and one tone phase so that its firings add towards full scale at the smallest output shift that cannot saturate, then compound IQ lines of four random geometries with 2, 3, 8 and 16 looks whose tone moves by up to 0.9 of a quarter wavelength a look, one of them summed without rotation, and a coherent line towards full scale, against the float model of the rotated and summed looks with its own float phase estimate over the same window
    * - ``make latency``
@@ -628,6 +628,44 @@ random state of ``SEED``, as the tests do.
      - ``rf_single_zone`` on the synthesized netlist of each build, with the kit's cell and SRAM models, against the reference model
    * - ``make gls-reset``
      - every control output (``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``irq_o``, each ``tx_pulse_o`` bit) known in reset and in 500 cycles after it, netlist started from X
+
+The law figures of ``make delay-accuracy`` compare the applied delay with the
+focus law and the two-way law of the interface specification (sections 4.5
+and 4.18), evaluated on the programmed ``rho_sq`` and ``sag``. Its
+real-geometry figures compare the delay with the geometry that those values
+approximate. The testbench draws 24 spherically curved arrays per build, with
+ring 0 on the axis and ring r at radius rho = 64 + p r + u samples. The pitch
+p is an integer from 17 to 24 samples in the large build and from 20 to 31 in
+the small build, u is real and below p / 2, and the curvature radius Rc is real
+and lies between 600 and 2,000 samples. A ring's sag is s = rho\ :sup:`2` /
+(2 Rc), and the ring is programmed with ``rho_sq`` = round(256 rho\ :sup:`2`)
+and ``sag`` = round(16 s). With d(k) = sqrt(rho\ :sup:`2` + (k / 2 - s)\ :sup:`2`)
+for each ring, the references in units of 1/16 sample are given below.
+
+.. list-table:: Real-geometry references of make delay-accuracy
+   :header-rows: 1
+
+   * - Line
+     - Reference
+     - Samples counted
+   * - receive, uncoded, N = 4,096
+     - round(16 (k / 2 + d\ :sub:`r`\ (k)))
+     - k = 0 .. 4,095 of every ring
+   * - STA, every ring transmitting, N = 4,096
+     - round(16 (d\ :sub:`t`\ (k) + d\ :sub:`r`\ (k)))
+     - k = 0 .. 4,095 of every pair of transmitting ring t and receiving ring r
+
+Each figure is the share of delays equal to its reference and the largest
+error in phase steps, against the requirements' target of 99.9 % and one
+step. The real rho and s are used in double precision and rounded once. The
+arrays are drawn only under ``+real_geometry`` and after the law figures are
+taken, so the unit test of the regression does not run them and the law
+figures count the same samples in both runs. The law checks keep their own
+verdict. ``make delay-accuracy`` also fails,
+naming the figure, when a real-geometry figure misses the target. Because
+``sag`` holds the sag to 1/16 sample, its rounding moves the delay by up to
+half a phase step, and both real-geometry figures miss the target in both
+builds.
 
 The B-mode figures of release 1.6 are listed below for both builds. Over
 every p, ``make bmode`` found lambda at most 1.1047 units from
@@ -682,9 +720,10 @@ passes the detector, the output latencies of ``make latency`` grew by
 16 cycles. The first record beat now follows C\ :sub:`T0` +
 floor(``rx_origin`` / SPC) of the last firing by 119 cycles (uncoded) and
 199 cycles (coded) in the large build, and by 190 and 334 cycles in the small
-build. ``make accuracy`` and
-``make delay-accuracy`` were run again on this revision, and both passed with
-their figures unchanged.
+build. ``make accuracy`` was run again on this revision and passed with its
+figures unchanged. ``make delay-accuracy`` gives its law figures of the
+earlier releases and fails on its real-geometry figures, which miss the
+target (Alaotra-BF Known Issues, section 1).
 
 Each row of the mutant table is a one-line fault that ``dv/mutants/run.py``
 plants in a copy of the RTL, and the unit test named in the row must fail on

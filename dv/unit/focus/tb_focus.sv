@@ -23,12 +23,19 @@ module tb_focus;
   localparam int    LEGAL_GEOMETRIES = 24;
   localparam int    STA_GEOMETRIES   = 24;
   localparam int    EDGE_GEOMETRIES  = 6;
+  localparam int    REAL_GEOMETRIES  = 24;
+  localparam int    PITCH_MIN        = (BUILD == BUILD_LARGE) ? 17 : 20;
+  localparam int    PITCH_MAX        = (BUILD == BUILD_LARGE) ? 24 : 31;
+  localparam real   INNER_RADIUS     = 64.0;
+  localparam real   CURVATURE_MIN    = 600.0;
+  localparam real   CURVATURE_MAX    = 2000.0;
   localparam int    FAR_SAG_SUM      = 3536;
   localparam int    WORKED_SAMPLE    = 32;
   localparam int    WORKED_DELAY     = 2111;
   localparam int    WATCHDOG         = 2_000_000;
   localparam real   TARGET_EXACT     = 99.9;
   localparam int    TARGET_ERROR     = 1;
+  localparam int    MIN_GEOMETRIES   = 20;
   localparam string BUILD_NAME       = (BUILD == BUILD_LARGE) ? "LARGE" : "SMALL";
   // verilog_format: on
 
@@ -66,6 +73,12 @@ module tb_focus;
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
+  typedef struct {
+    longint samples;
+    longint exact;
+    int     max_error;
+  } tally_t;
+
   int     passed;
   int     failed;
   int     cycle;
@@ -95,6 +108,12 @@ module tb_focus;
   longint sta_all_samples;
   longint sta_all_exact;
   int     sta_all_max_error;
+  bit     geometry_pass;
+  int     geometries;
+  real    ring_radius       [NUM_RINGS];
+  real    ring_sag          [NUM_RINGS];
+  tally_t receive_geometry;
+  tally_t sta_geometry;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -108,6 +127,15 @@ module tb_focus;
         $fatal(1, "tb_focus: stopped after %0d failures", failed);
       end
     end
+  endtask
+
+  // One sample of a real-geometry figure
+  task automatic tally(inout tally_t figure, input int want, input int seen);
+    int error;
+    error = (want > seen) ? want - seen : seen - want;
+    figure.samples++;
+    if (error == 0) figure.exact++;
+    if (error > figure.max_error) figure.max_error = error;
   endtask
 
   // Exact law of the programmed values, with Q held exactly in a double
@@ -159,6 +187,23 @@ module tb_focus;
     return int'($floor($sqrt(real'(radicand_of(t, k))) + $sqrt(real'(radicand_of(r, k))) + 0.5));
   endfunction
 
+  // Path from ring r to the point of the axis at the given depth, in samples
+  function automatic real path(input int r, input real depth);
+    real axial;
+    axial = depth - ring_sag[r];
+    return $sqrt(ring_radius[r] * ring_radius[r] + axial * axial);
+  endfunction
+
+  // Receive delay of the real geometry, rounded to 1/16 sample
+  function automatic int geometric_delay(input int r, input int k);
+    return int'($floor(16.0 * (0.5 * k + path(r, 0.5 * k)) + 0.5));
+  endfunction
+
+  // Two-way delay of the real geometry, rounded once
+  function automatic int geometric_two_way(input int t, input int r, input int k);
+    return int'($floor(16.0 * (path(t, 0.5 * k) + path(r, 0.5 * k)) + 0.5));
+  endfunction
+
   function automatic bit legal_geometry(input int rho_sq, input int sag);
     return sag >= SAG_MIN && sag <= SAG_MAX && ((rho_sq == 0 && sag <= 0) || rho_sq >= RHO_SQ_MIN);
   endfunction
@@ -182,6 +227,7 @@ module tb_focus;
       if (error == 0) sta_exact++;
       if (error > sta_max_error) sta_max_error = error;
     end
+    if (geometry_pass) tally(sta_geometry, geometric_two_way(model_tx, r, k), seen);
     if (seen == want) begin
       passed++;
     end else begin
@@ -271,6 +317,7 @@ module tb_focus;
                     want,
                     seen
                     ));
+              if (geometry_pass) tally(receive_geometry, geometric_delay(r, k), seen);
             end
           end else if (model_legal[r] && model_legal[model_tx]) begin
             for (int l = 0; l < SPC; l++) begin
@@ -360,6 +407,31 @@ module tb_focus;
       end
     endcase
     set_ring(r, rho_sq, sag);
+  endtask
+
+  function automatic real uniform(input real low, input real high);
+    return low + (high - low) * real'(next_random()) / 4294967296.0;
+  endfunction
+
+  // Random spherically curved array
+  task automatic draw_real_geometry(input int g);
+    int  pitch;
+    real curvature;
+    pitch     = pick(PITCH_MIN, PITCH_MAX);
+    curvature = uniform(CURVATURE_MIN, CURVATURE_MAX);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (r == 0) begin
+        ring_radius[r] = 0.0;
+      end else begin
+        ring_radius[r] = INNER_RADIUS + pitch * r + uniform(0.0, 0.5 * pitch);
+      end
+      ring_sag[r] = ring_radius[r] * ring_radius[r] / (2.0 * curvature);
+      set_ring(r, int'($floor(256.0 * ring_radius[r] * ring_radius[r] + 0.5)),
+               int'($floor(16.0 * ring_sag[r] + 0.5)));
+      check(model_legal[r], $sformatf("real geometry %0d ring %0d outside the legal range", g, r));
+      $display("tb_focus: geometry %0d ring %0d radius %.17g sag %.17g RHO_SQ %0d SAG %0d", g, r,
+               ring_radius[r], ring_sag[r], model_rho_sq[r], model_sag[r]);
+    end
   endtask
 
   function automatic int pick_words();
@@ -530,6 +602,10 @@ module tb_focus;
     sta_all_samples   = 0;
     sta_all_exact     = 0;
     sta_all_max_error = 0;
+    geometry_pass     = 1'b0;
+    geometries        = 0;
+    receive_geometry  = '{default: 0};
+    sta_geometry      = '{default: 0};
     rst_n             = 1'b0;
 
     seed              = 1;
@@ -665,6 +741,53 @@ module tb_focus;
               && sta_all_max_error <= TARGET_ERROR,
           "STA accuracy below target outside the far field");
       check(worked_checks == 1, $sformatf("worked case checked %0d times", worked_checks));
+    end
+
+    // Real curved arrays, only under +real_geometry. They run after the law
+    // figures, which therefore count the same samples as the regression run.
+    if ($test$plusargs("real_geometry")) begin
+      geometry_pass = 1'b1;
+      legal_firing  = 1'b1;
+      for (int g = 0; g < REAL_GEOMETRIES; g++) begin
+        draw_real_geometry(g);
+        run_firing(MAX_WORDS, 1'b0, pick_rx_delay(), pick(0, 40));
+        for (int t = 0; t < NUM_RINGS; t++) begin
+          run_firing(MAX_WORDS, 1'b0, pick_rx_delay(), pick(0, 40), 1'b1, t);
+        end
+        geometries++;
+      end
+      geometry_pass = 1'b0;
+    end
+
+    // Accuracy against the real geometry. The figures carry their own
+    // verdict, which make delay-accuracy enforces, so the law checks above
+    // keep theirs.
+    if (geometries > 0) begin
+      real share;
+      real sta_share;
+      bit  met;
+      bit  sta_met;
+      share     = (receive_geometry.samples == 0) ? 0.0
+                  : 100.0 * real'(receive_geometry.exact) / real'(receive_geometry.samples);
+      sta_share = (sta_geometry.samples == 0) ? 0.0
+                  : 100.0 * real'(sta_geometry.exact) / real'(sta_geometry.samples);
+      met       = geometries >= MIN_GEOMETRIES && share >= TARGET_EXACT
+                  && receive_geometry.max_error <= TARGET_ERROR;
+      sta_met   = geometries >= MIN_GEOMETRIES && sta_share >= TARGET_EXACT
+                  && sta_geometry.max_error <= TARGET_ERROR;
+      $display(
+          "focus accuracy geometry %s: exact %.4f%% of %0d samples (%0d real geometries, k = 0 .. %0d), max error %0d steps, target >= 99.9%% and <= 1, %s",
+          BUILD_NAME, share, receive_geometry.samples, geometries, LINE_MAX - 1,
+          receive_geometry.max_error, met ? "met" : "missed");
+      $display(
+          "focus accuracy geometry sta %s: exact %.4f%% of %0d samples (%0d real geometries, every ring transmitting), max error %0d steps, target >= 99.9%% and <= 1, %s",
+          BUILD_NAME, sta_share, sta_geometry.samples, geometries, sta_geometry.max_error,
+          sta_met ? "met" : "missed");
+      check(receive_geometry.samples == longint'(geometries) * NUM_RINGS * LINE_MAX, $sformatf(
+            "%0d receive samples over %0d real geometries", receive_geometry.samples, geometries));
+      check(sta_geometry.samples == longint'(geometries) * NUM_RINGS * NUM_RINGS * LINE_MAX,
+            $sformatf("%0d STA samples over %0d real geometries", sta_geometry.samples,
+                      geometries));
     end
 
     $display("tb_focus: %0d passed, %0d failed", passed, failed);
