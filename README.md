@@ -124,8 +124,10 @@ target named with it. The targets are the requirements' figures.
 
 | Figure | Target | LARGE | SMALL | Make target |
 | --- | --- | --- | --- | --- |
-| Applied delay equal to the exact law, 24 random legal geometries with coded firings whose look-ahead reaches sample 4,351, and the receive firings between STA firings | >= 99.9%, never > 1 phase step off | 100.0000% of 3,219,872 samples (105,504 past sample 4,095), 0 steps | 100.0000% of 1,853,406 samples (69,612 past sample 4,095), 0 steps | `make delay-accuracy` |
-| STA delay equal to the exact two-way delay rounded once, 24 random geometries inside the far-field condition, every ring transmitting | >= 99.9%, never > 1 phase step off | 99.9993% of 5,194,624 samples, at most 1 step (99.9993% of 6,540,864 with 6 geometries past the condition) | 99.9995% of 2,068,400 samples, at most 1 step (99.9991% of 2,583,892) | `make delay-accuracy` |
+| Applied delay equal to the exact law of the interface specification (section 4.5) on the programmed `rho_sq` and `sag`, 24 random legal geometries with coded firings whose look-ahead reaches sample 4,351, and the receive firings between STA firings | >= 99.9%, never > 1 phase step off | 100.0000% of 3,219,872 samples (105,504 past sample 4,095), 0 steps | 100.0000% of 1,853,406 samples (69,612 past sample 4,095), 0 steps | `make delay-accuracy` |
+| STA delay equal to the exact two-way delay of the programmed `rho_sq` and `sag` rounded once, 24 random geometries inside the far-field condition, every ring transmitting | >= 99.9%, never > 1 phase step off | 99.9993% of 5,194,624 samples, at most 1 step (99.9993% of 6,540,864 with 6 geometries past the condition) | 99.9995% of 2,068,400 samples, at most 1 step (99.9991% of 2,583,892) | `make delay-accuracy` |
+| Receive delay equal to the delay of the real geometry rounded to 1/16 sample, 24 random spherically curved arrays (ring radius 64 + p r + u samples, curvature radius 600 to 2,000 samples), k = 0 to 4,095 on every ring | >= 99.9%, never > 1 phase step off | 79.8655% of 786,432 samples, at most 1 step (missed, known issue) | 82.5677% of 491,520 samples, at most 1 step (missed, known issue) | `make delay-accuracy` |
+| STA delay equal to the two-way delay of the real geometry rounded once, the same 24 arrays, every ring transmitting, every pair of rings | >= 99.9%, never > 1 phase step off | 69.1671% of 6,291,456 samples, at most 1 step (missed, known issue) | 73.2384% of 2,457,600 samples, at most 1 step (missed, known issue) | `make delay-accuracy` |
 | RF error against the float delay-and-sum, 8 random legal geometries with joins and ramps inside 4,096-sample lines, full-scale tones 0.03 to 0.3 fs | < -66 dBFS RMS | worst -105.5 dBFS over 40 lines | worst -106.3 dBFS over 40 lines | `make accuracy` |
 | Compressed RF error against the float model with the same chips and chip filters, 6 geometries x 4 codes (Barker-13, Golay pairs, random codes and pairs), and 12 coded and paired lines peaking within 1 dB of full scale | < -66 dBFS RMS | worst -77.6 dBFS over 36 lines, near-full-scale lines at -0.25 dB peak, none clipped | worst -85.4 dBFS over 36 lines, near-full-scale lines at -0.25 dB peak, none clipped | `make accuracy` |
 | Summed RF error of inverted lines in the harmonic band against the float model of the two shots, harmonic-band bank, 6 geometries x 2 targets (linear, harmonic) | < -66 dBFS RMS | worst -108.7 dBFS, linear residual 0 to 2 LSB (bound 0 to 5) | worst -109.6 dBFS, linear residual 0 to 2 LSB (bound 0 to 3) | `make accuracy` |
@@ -214,7 +216,7 @@ sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
 `make accuracy`, `make latency`, `make line-rate`, `make sidelobes`,
 `make harmonic`, `make doppler`, `make sta`, `make compound` and `make bmode`
-(all of them as `make figures`), run outside CI, and so do the kit's DRC and
+(all of them as `make figures`, with `-k` to run past the real-geometry miss of `make delay-accuracy`), run outside CI, and so do the kit's DRC and
 LVS on two units (`make drc-lvs`). The
 commands and versions of the team's simulator, synthesis, equivalence and
 layout tools are given in Alaotra-BF Tool Bindings, in `tools/`.
