@@ -14,7 +14,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - Issue
      - Reason and figure
    * - Small build misses the 32 kHz line rate with 4,096-sample lines
-     - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. ``make line-rate`` measures a line in flight for 2,322 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.6 kHz. A B-mode line of 4,096 samples at D = 2 is the same (2,256 cycles in flight, 8 of 16 crossings refused).
+     - Acquiring 4,096 samples at 2 samples per clock takes 2,048 clocks, more than the 2,000 clocks of a 32 kHz line, and lines never overlap. A single-firing RF line of 4,096 samples is in flight for 2,241 + floor(``rx_origin`` / 2) cycles (interface specification, section 9), 2,241 cycles (28.6 kHz) at ``rx_origin`` 0. ``make line-rate`` draws ``rx_origin`` 162 for its zone and measures the line in flight for 2,322 cycles, so every second crossing at 32 kHz is refused and the best line rate is 27.6 kHz. A B-mode line of 4,096 samples at D = 2 is the same (2,256 cycles in flight, 8 of 16 crossings refused).
    * - The applied delay misses the delay target against the real geometry
      - ``RING[r].SAG`` holds a ring's sag to 1/16 sample, so the programmed sag of a real ring is off by up to 1/32 sample, which moves the delay by up to half a phase step. Over 24 random spherically curved arrays per build, ``make delay-accuracy`` finds 79.87 % (large build) and 82.57 % (small build) of receive delays, and 69.17 % and 73.24 % of STA delays, equal to the real geometry rounded to 1/16 sample, never more than one step off, against the requirements' 99.9 %. The block applies the law of the programmed values bit for bit. A float evaluation of that law on the same arrays meets the target with the sag held to 1/4,096 sample for receive lines and 1/8,192 sample for STA lines, which needs a finer ``SAG`` field and a wider focus-law datapath.
    * - The block is laid out unit by unit

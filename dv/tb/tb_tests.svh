@@ -603,8 +603,10 @@ task automatic test_line_rate();
   end
   u_apb.bf_status(fired, dropped, overranged, refused);
   $display(
-      "tb_top line_rate %s: %0d crossings, %0d fired, %0d refused, %0d dropped, shortest fired interval %0d cycles, line in flight %0d cycles",
-      build_name, lines, fired, refused, dropped, best, busy);
+      "tb_top line_rate %s: zone %0d rx_origin %0d, dead time %0d, %0d crossings, %0d fired, %0d refused, %0d dropped, shortest fired interval %0d cycles, line in flight %0d cycles",
+      build_name, scan.last_fired.firings[0].zone,
+      scan.last_fired.cfg.rx_origin[scan.last_fired.firings[0].zone], scan.last_fired.cfg.dead_time,
+      lines, fired, refused, dropped, best, busy);
   if (BUILD == BUILD_LARGE) begin
     check(refused == 0, $sformatf("%0d refusals at 32 kHz", refused));
     check(dropped == 0, $sformatf("%0d drops at 32 kHz", dropped));

@@ -135,7 +135,7 @@ target named with it. The targets are the requirements' figures.
 | Encoder edge to T0 over 10,000 lines, both directions, random stalls and APB traffic | one cycle count, zero variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | 26 cycles on 5,008 forward and 4,992 reverse lines, 0 variation | `make latency` |
 | Encoder edge to T0 and output latency over 10,000 lines with coded and uncoded last zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles on all lines, first record beat 119 cycles (uncoded) and 199 cycles (coded) after C_T0 + floor(rx_origin / SPC) of the last firing, 0 variation | T0 26 cycles on all lines, first record beat 190 cycles (uncoded) and 334 cycles (coded), 0 variation | `make latency` |
 | Encoder edge to T0 and output latency over 10,000 lines with inverted zones, 200 configurations, random stalls and APB traffic | each documented count, zero variation | T0 26 cycles, first record beat 119 cycles (plain or inverted last zone) and 199 cycles (coded), 0 variation | T0 26 cycles, first record beat 190 and 334 cycles, 0 variation | `make latency` |
-| 32 kHz line rate, 4,096-sample lines, 60% random ready | no lost samples | 0 refused, 0 dropped | 8 of 16 crossings refused, line in flight 2,322 cycles (known issue) | `make line-rate` |
+| 32 kHz line rate, 4,096-sample lines, 60% random ready | no lost samples | 0 refused, 0 dropped, line in flight 1,215 cycles at `rx_origin` 272 | 8 of 16 crossings refused, line in flight 2,322 cycles at `rx_origin` 162, that is 2,241 + floor(162 / 2) (known issue) | `make line-rate` |
 | Best line rate of a coded line and of a coded pair line, 4,096-sample lines, 60% random ready | reported | Barker-13 line 1,227 cycles in flight (52.2 kHz), Golay-16 pair line 2,430 cycles (26.3 kHz), 0 dropped | Barker-13 line 2,385 cycles (26.8 kHz), Golay-16 pair line 4,749 cycles (13.5 kHz), 0 dropped | `make line-rate` |
 | Best line rate of a plain inverted line, 4,096-sample lines, 60% random ready | reported | 2,271 cycles in flight (28.2 kHz), 0 dropped | 4,461 cycles (14.3 kHz), 0 dropped | `make line-rate` |
 | Harmonic-band FIR bank (least squares, Q1.15) against the ideal delay | reported, no figure in the requirements | worst -32.4 dB over 0.23 to 0.39 fs, -4.2 dB over 0.39 to 0.47 fs | same bank | `make harmonic` |
