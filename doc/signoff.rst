@@ -36,7 +36,7 @@ The constraints and flow settings of every run are listed below.
    =============================== ===========================================
    Clock ``clk_i``                 15.625 ns (64 MHz)
    Clock uncertainty               0.30 ns
-   Input delay, data and reset     6.0 ns maximum, 1.0 ns minimum
+   Input delay, data and reset     6.0 ns maximum, 0.5 ns minimum
    Output delay                    6.0 ns maximum, -0.5 ns minimum
    Encoder inputs                  false path, synchronized in ``alb_sync``
    Synthesis target                12 ns, reported and laid out at 15.625 ns
@@ -49,6 +49,11 @@ The constraints and flow settings of every run are listed below.
    GDS                             kit cell GDS and SRAM macro GDS
    LVS netlist                     kit cell and SRAM macro CDL
    =============================== ===========================================
+
+The input minimum equals minus the output minimum, so the hold budget of a
+unit's outputs covers the input budget of the unit that it drives. Hold
+between laid-out units rests on these budgets alone, because ``alb_top`` is
+never laid out whole.
 
 The kit characterizes the SRAM macros at -55 C for its fast corner, so the
 fast corner of a unit with macros times them at -55 C and its cells at -40 C.
@@ -113,13 +118,13 @@ gives it in that build.
 Release 1.6 adds the B-mode detector, which is placed between the Doppler
 processor and the line packer, and changes the RTL of the line packer, the
 register file and the scan sequencer. Every unit of both builds was laid
-out and proved from the RTL of release 1.6, and every run ends in the merged
-GDS of section 4.1. The four changed units were laid out twice, before and
-after the merge was added to the flow, with the same cells and slacks. The ADC ingest,
-the IQ demodulator, the Doppler processor and the line packer take the line
-configuration or the line metadata, which gained the B-mode bit, so their
-cell counts moved slightly, and the other six gave the same cells and slacks
-as in release 1.5.
+out and proved from the current revision, which holds the RTL of
+release 1.6, with the port budgets of section 2, and every run ends in the
+merged GDS of section 4.1. The ADC ingest, the IQ demodulator, the Doppler
+processor and the line packer take the line configuration or the line
+metadata, which gained the B-mode bit, so their cell counts moved slightly
+from release 1.5, and the other six units whose RTL did not change have the
+cells of release 1.5.
 
 The B-mode detector holds one detector lane for each pair of samples in a
 cycle, two in the large build and one in the small build, and no SRAM macro.
@@ -164,61 +169,68 @@ run.
    Unit             Build  Release Cells    Area   Setup   Setup   Hold    Hold    DRC  Open Equivalence
                                             mm2    slow ns fast ns slow ns fast ns
    ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
-   alb_regfile      large  1.6     104,208  2.88   +2.90   +6.83   +0.36   +0.14   0    0    equal (0)
-   alb_scan_seq     large  1.6     4,653    0.11   +2.12   +2.79   +0.42   +0.18   0    0    equal (0)
-   alb_tx_gen       large  1.6     18,766   0.32   +5.78   +7.86   +0.44   +0.17   0    0    equal (0)
-   alb_adc_ingest   large  1.6     25,139   0.67   +5.76   +7.85   +0.38   +0.17   0    0    equal (0)
-   alb_focus_law    large  1.6     191,260  2.71   +5.43   +7.76   +0.48   +0.08   0    0    equal (0)
-   alb_delay_mem    large  1.6     17,941   1.92   +4.17   +7.23   +0.18   +0.12   0    0    equal (0)
-   alb_fir_bank     large  1.6     49,775   0.70   +6.38   +8.10   +0.41   +0.15   0    0    equal (0)
-   alb_apod_sum     large  1.6     60,951   0.84   +4.35   +7.28   +0.21   +0.16   0    0    equal (0)
-   alb_pulse_comp   large  1.6     141,675  2.27   +2.22   +2.83   +0.42   +0.12   0    0    equal (0)
-   alb_zone_blend   large  1.6     13,582   1.03   +6.05   +7.93   +0.37   +0.15   0    0    equal (0)
-   alb_iq_demod     large  1.6     67,530   1.07   +5.32   +7.73   +0.37   +0.15   0    0    equal (0)
-   alb_doppler      large  1.6     52,310   2.49   +0.80   +2.23   +0.23   +0.08   0    0    equal (0)
-   alb_bmode        large  1.6     13,282   0.35   +6.71   +8.20   +0.27   +0.17   0    0    equal (0)
-   alb_line_packer  large  1.6     3,751    1.65   +4.41   +7.31   +0.38   +0.09   0    0    equal (0)
-   alb_regfile      small  1.6     101,101  2.82   +2.41   +6.62   +0.27   +0.18   0    0    equal (0)
-   alb_scan_seq     small  1.6     4,568    0.11   +1.89   +2.70   +0.47   +0.18   0    0    equal (0)
-   alb_tx_gen       small  1.6     8,335    0.18   +6.48   +8.10   +0.44   +0.18   0    0    equal (0)
-   alb_adc_ingest   small  1.6     9,378    0.31   +5.81   +7.87   +0.28   +0.19   0    0    equal (0)
-   alb_focus_law    small  1.6     96,946   1.38   +5.78   +7.91   +0.45   +0.14   0    0    equal (0)
-   alb_delay_mem    small  1.6     6,621    0.69   +4.91   +7.56   +0.15   +0.16   0    0    equal (0)
-   alb_fir_bank     small  1.6     113,750  1.57   +4.69   +7.54   +0.40   +0.06   0    0    equal (0)
-   alb_apod_sum     small  1.6     19,198   0.28   +4.59   +7.37   +0.29   +0.18   0    0    equal (0)
-   alb_pulse_comp   small  1.6     74,570   1.41   +1.96   +2.72   +0.37   +0.15   0    0    equal (0)
-   alb_zone_blend   small  1.6     7,179    1.07   +5.68   +7.79   +0.32   +0.11   0    0    equal (0)
-   alb_iq_demod     small  1.6     58,321   0.93   +5.64   +7.79   +0.38   +0.13   0    0    equal (0)
-   alb_doppler      small  1.6     52,561   2.49   +1.27   +2.44   +0.44   +0.11   0    0    equal (0)
-   alb_bmode        small  1.6     7,018    0.20   +6.92   +8.28   +0.38   +0.17   0    0    equal (0)
-   alb_line_packer  small  1.6     3,301    1.64   +5.06   +7.57   +0.37   +0.10   0    0    equal (0)
+   alb_regfile      large  1.6     104,208  2.90   +2.98   +6.69   +0.47   +0.17   0    0    equal (0)
+   alb_scan_seq     large  1.6     4,653    0.11   +2.05   +2.76   +0.27   +0.18   0    0    equal (0)
+   alb_tx_gen       large  1.6     18,766   0.32   +5.81   +7.88   +0.27   +0.17   0    0    equal (0)
+   alb_adc_ingest   large  1.6     25,139   0.68   +5.54   +7.78   +0.36   +0.16   0    0    equal (0)
+   alb_focus_law    large  1.6     191,260  2.71   +5.20   +7.62   +0.24   +0.14   0    0    equal (0)
+   alb_delay_mem    large  1.6     17,941   1.94   +2.76   +6.66   +0.27   +0.14   0    0    equal (0)
+   alb_fir_bank     large  1.6     49,775   0.71   +6.09   +7.91   +0.36   +0.16   0    0    equal (0)
+   alb_apod_sum     large  1.6     60,951   0.85   +4.31   +7.27   +0.31   +0.15   0    0    equal (0)
+   alb_pulse_comp   large  1.6     141,675  2.28   +1.29   +2.44   +0.62   +0.13   0    0    equal (0)
+   alb_zone_blend   large  1.6     13,582   1.04   +6.20   +7.98   +0.17   +0.12   0    0    equal (0)
+   alb_iq_demod     large  1.6     67,530   1.07   +4.78   +7.45   +0.48   +0.14   0    0    equal (0)
+   alb_doppler      large  1.6     52,310   2.48   +0.65   +2.17   +0.59   +0.09   0    0    equal (0)
+   alb_bmode        large  1.6     13,282   0.35   +6.72   +8.20   +0.36   +0.17   0    0    equal (0)
+   alb_line_packer  large  1.6     3,751    1.65   +3.90   +7.09   +0.33   +0.11   0    0    equal (0)
+   alb_regfile      small  1.6     101,101  2.82   +3.06   +6.71   +0.28   +0.16   0    0    equal (0)
+   alb_scan_seq     small  1.6     4,568    0.11   +1.89   +2.70   +0.25   +0.18   0    0    equal (0)
+   alb_tx_gen       small  1.6     8,335    0.18   +5.85   +7.88   +0.39   +0.20   0    0    equal (0)
+   alb_adc_ingest   small  1.6     9,378    0.31   +5.59   +7.80   +0.29   +0.19   0    0    equal (0)
+   alb_focus_law    small  1.6     96,946   1.38   +6.05   +7.97   +0.40   +0.14   0    0    equal (0)
+   alb_delay_mem    small  1.6     6,621    0.70   +4.26   +7.20   +0.28   +0.18   0    0    equal (0)
+   alb_fir_bank     small  1.6     113,750  1.59   +4.31   +7.36   +0.44   +0.09   0    0    equal (0)
+   alb_apod_sum     small  1.6     19,198   0.28   +4.46   +7.32   +0.28   +0.17   0    0    equal (0)
+   alb_pulse_comp   small  1.6     74,570   1.41   +1.52   +2.53   +0.48   +0.14   0    0    equal (0)
+   alb_zone_blend   small  1.6     7,179    1.07   +5.29   +7.66   +0.18   +0.13   0    0    equal (0)
+   alb_iq_demod     small  1.6     58,321   0.93   +4.44   +7.27   +0.43   +0.11   0    0    equal (0)
+   alb_doppler      small  1.6     52,561   2.49   +0.28   +2.01   +0.50   +0.09   0    0    equal (0)
+   alb_bmode        small  1.6     7,018    0.20   +6.93   +8.29   +0.32   +0.17   0    0    equal (0)
+   alb_line_packer  small  1.6     3,301    1.64   +4.98   +7.53   +0.32   +0.10   0    0    equal (0)
    ================ ====== ======= ======== ====== ======= ======= ======= ======= ==== ==== ==============
 
 Every run ends with every net routed and no DRC violation of the router, and
-meets setup and hold at both corners. The area column of the ten units whose
-own RTL did not change is that of release 1.5. The worst setup path of the
-whole table is the large Doppler processor's bypass, +0.80 ns from
-``in_tag_i`` to ``out_tag_o`` with no register between, which carries the
-block's 6 ns port delays at both ends. In the block the bypass runs from the
-IQ demodulator's output registers into the B-mode detector's input
-registers. Setup slack is large at both corners
-because the unit ports carry the block's external delays of 6 ns, which leave
-most of the period inside the unit, and the synthesis target of 12 ns.
+meets setup and hold at both corners. The worst setup path of the whole table
+is the small Doppler processor's bypass, +0.28 ns from ``line_cfg_i[79]`` to
+``out_tag_o[14]`` with no register between, which carries the block's 6 ns
+port delays at both ends. In the block it runs from the line configuration of
+the register file into the B-mode detector's input registers. Setup slack is
+large at both corners elsewhere, because the unit ports carry the block's
+external delays of 6 ns, which leave most of the period inside the unit, and
+the synthesis target is 12 ns.
+
+A path from an input port straight to an output port must take at least
+0.3 ns at the fast corner to meet the output's hold budget, and 0.5 ns with
+the repair margin, so the hold repair places delay cells on such paths. They
+take 2.0 ns at the slow corner on the worst path of the small Doppler
+processor, 1.2 ns on that of the large one, and 0.9 ns (large) and 1.2 ns
+(small) on the bypass of the pulse compressor.
 
 The register file of release 1.6 grew by 4,297 cells (large) and 4,182 cells
 (small) with the B-mode register and gain table, and the line packer by 205
 and 222 cells with the byte records. The scan sequencer shrank by 77 and 103
-cells. The worst setup path of the register file runs from an SRAM macro of
-the scan table to ``scan_rd_data_o``, with +2.90 ns (large) and +2.41 ns
-(small).
+cells. The worst setup check of the register file is the recovery of
+``rst_ni`` at the registers of its tables, with +2.98 ns (large) and
++3.06 ns (small). Its worst data paths run from ``ev_illegal_i`` to the event
+counter ``u_events.cnt_q[159]`` (+3.03 ns, large) and from an SRAM macro of
+the scan table to ``scan_rd_data_o[16]`` (+3.17 ns, small).
 
-Each run was made from one revision of the RTL, taken after the last change
-of its unit. With two runs of two threads at a time on a shared machine,
-synthesis and layout of one unit of release 1.6 took from 70 s to 4 minutes
-(the register file), and its equivalence check from 2 to 47 s (the large
-register file). On release 1.5, synthesis and layout of one unit took from 1
-to 4 minutes, and its equivalence check from 1 s to 10 minutes (the IQ
-demodulator).
+Every run was made from the same revision of the RTL. With three runs of two
+threads at a time on a shared machine, beside the kit's DRC and LVS of
+section 4.2, synthesis and layout of one unit took from 30 s (the scan
+sequencer) to 3.3 minutes (the large focus-law engine), and all 28 runs took
+14 minutes. The equivalence check of one unit took from 1 s to 8.0 minutes
+(the large IQ demodulator), and ``make equiv`` took 14 minutes for all 28.
 
 4.1 GDS merge
 -------------
@@ -244,12 +256,13 @@ the checks.
 GDS of two units of the small build: the transmit generator, which holds no
 macro, and the delay memory, which holds five two-port SRAM macros of
 256 x 32 bits. The DRC runs the main rules, the density rules and the extra
-rules of the deck in one process (``--mp=1``). The LVS runs in deep mode
+rules of the deck in two processes (``--mp=2``), so the extra rules run beside
+the main rules. The LVS runs in deep mode
 against the routed netlist, which the router writes as CDL, followed by the
 kit's netlists of the cells and of the unit's macros. The netlist holds every
 filler instance, because the decap cells among them contain transistors. A
-first LVS of the transmit generator without them found 9,317 decap instances
-in the layout and none in the netlist.
+first LVS of the transmit generator without them found every decap instance
+of the layout missing from the netlist.
 
 The DRC results are listed below with the count of each rule that was hit.
 ``make drc-lvs`` fails on any rule that ``syn/pnr/drc.waive`` does not list
@@ -287,18 +300,18 @@ listed below.
    ========== ======== ========== =============
    Layer      Minimum  alb_tx_gen alb_delay_mem
    ========== ======== ========== =============
-   Activ      35 %     35.1 %     36.9 %
-   Metal1     35 %     36.6 %     36.7 %
+   Activ      35 %     35.0 %     36.8 %
+   Metal1     35 %     36.5 %     36.7 %
    Metal2     35 %     8.0 %      20.1 %
    Metal3     35 %     9.3 %      23.4 %
-   Metal4     35 %     6.3 %      21.6 %
-   Metal5     35 %     3.6 %      15.5 %
+   Metal4     35 %     6.1 %      21.6 %
+   Metal5     35 %     3.5 %      15.5 %
    TopMetal1  25 %     8.8 %      7.5 %
    TopMetal2  25 %     8.8 %      7.5 %
    ========== ======== ========== =============
 
 The rows keep the flow platform's decap cells among the filler cells. With
-9,317 decap cells in the transmit generator and 22,982 in the delay memory,
+9,190 decap cells in the transmit generator and 22,441 in the delay memory,
 the Metal1 spacing rule M1.b passed in both units. The decap cells also lift
 Activ and Metal1 above their global minimum. A trial layout of the delay
 memory with filler cells alone in the rows fell below both (rules AFil.g and
@@ -328,21 +341,21 @@ delay memory around its macros are not compared. The deck's flat mode, which
 would flatten the subcells away, did not finish the macro alone within
 30 minutes. ``make drc-lvs`` reports the delay memory's LVS as a failure.
 
-The run times of the two units are listed below. Every run shared the
-machine with other work, at load averages from 10 to 60 on eight cores, so
-the times are long. The extra rules run on one core.
+The run times of the two units are listed below. Both ran beside the layout
+and equivalence runs of section 4, at load averages from 3 to 11 on eight
+cores. The density and extra rules start together, and the main rules follow
+the density rules, so the DRC total is shorter than the sum of its parts.
+``make drc-lvs`` took 36 minutes for both units, with the routed netlists for
+LVS.
 
 .. table:: Kit DRC and LVS run times
 
    ============== ========== ========= ========== ========== ==========
    Unit           DRC main   Density   Extra      DRC total  LVS
    ============== ========== ========= ========== ========== ==========
-   alb_tx_gen     6.6 min    0.7 min   17.0 min   24.5 min   26.7 min
-   alb_delay_mem  12.2 min   2.9 min   42.7 min   58.0 min   12.2 min
+   alb_tx_gen     8.1 min    0.5 min   7.8 min    8.7 min    4.2 min
+   alb_delay_mem  13.6 min   1.6 min   16.9 min   16.9 min   5.9 min
    ============== ========== ========= ========== ========== ==========
-
-On a quieter machine, the first LVS of the transmit generator took
-5.7 minutes and the LVS of the macro alone 1.3 minutes.
 
 5. Equivalence results
 ======================
@@ -433,38 +446,37 @@ not through its lanes, so the B-mode tests ``bmode_random`` and
 
 No check of this release fails, and no unit layout fails a timing check.
 
-The end-entry reads of the scan walk are addressed from the registered scan
-count in release 1.6. The layout of the sequencer times no path from
-``commit_scan_cfg_i`` or ``scan_cfg_i`` to any output in either build, where
-release 1.5 had its worst path, +1.29 ns (large) and +0.95 ns (small), from
-those ports to ``scan_rd_addr_o``. The sequencer's worst setup path is now
-from ``scan_enable_i`` to ``scan_rd_addr_o``, through the arming of the walk
-and the address of the next window entry, with +2.12 ns (large) and +1.89 ns
-(small) at the slow corner. It carries the 6 ns input and output delays at
-both ends.
+The smallest setup slack of the block is in the Doppler processor, with
++0.28 ns (small, ``line_cfg_i[79]`` to ``out_tag_o[14]``) and +0.65 ns
+(large, ``line_cfg_i[1]`` to ``out_data_o[64]``) at the slow corner. These
+run from the Doppler flag (bit 79) and the compound flag (bit 1) of the line
+configuration through the output select to the ports, on the unregistered
+pass of lines without either flag, which carries both port delays and the
+delay cells of the hold repair (section 4). The pulse compressor's bypass
+follows with +1.29 ns (large, ``beam_data_i[6]`` to ``comp_data_o[6]``) and
++1.52 ns (small, ``beam_data_i[15]`` to ``comp_data_o[15]``), and the
+sequencer with +2.05 ns (large) and +1.89 ns (small), from ``scan_enable_i``
+to ``scan_rd_addr_o[1]`` and ``scan_rd_addr_o[5]``, through the arming of the
+walk and the address of the next window entry. The worst path of the line
+packer runs from the line metadata (``meta_i[0]`` large, ``meta_i[43]``
+small) to the record beat count ``record_beats_q``, with +3.90 ns (large) and
++4.98 ns (small). That of the B-mode detector is +6.72 ns (large, from the
+input word register ``data_q[0][1]`` to the partial squares of lane 0).
 
-The smallest setup slack of the block is then in the Doppler processor of
-release 1.5, with +1.32 ns (small, ``line_cfg_i[0]`` to ``out_tag_o[3]``)
-and +1.35 ns (large, ``line_cfg_i[78]`` to ``out_data_o[16]``). These run
-from the compound and Doppler flags of the line configuration through the
-output select to the ports, on the unregistered pass of lines without either
-flag, which carries both port delays too. Their bit numbers are those of
-release 1.5, before the B-mode bit took bit 0 of ``line_cfg_t``. The small
-sequencer and the small pulse compressor follow with +1.89 and +1.96 ns.
-The worst path of the line packer runs from the gate field of the line
-metadata (``meta_i[41]``) through the payload shift to the record beat count
-``record_beats_q``, with +4.41 ns (large) and +5.06 ns (small). That of the B-mode detector is +6.71 ns (large, from the
-input word register to the partial squares of lane 0).
-
-The smallest hold slack is in the Doppler processor at the fast corner, on
-the compound writes to the SRAM macros of its state memory. It is +0.05 ns
-in the small build, from ``u_compound.even_cell_q[39]``, and +0.06 ns in the
-large build, from ``u_compound.pair_q[7][33]``. The small FIR bank follows
-with +0.06 ns, from ``g_ring[1].g_lane[0].u_lane.coef_q[32]`` to
-``low_q[2][0]`` of the same lane. In the large build the focus-law engine at
-five rings follows with +0.083 ns and the line packer with +0.095 ns, from
-``wr_data_q[103]`` to an SRAM macro of its output FIFO. The B-mode detector
-holds +0.17 ns at the fast corner in both builds.
+The smallest hold slack is at the fast corner. In the small build it is
++0.089 ns in two units, the Doppler processor, from ``u_wall.prev_q[1][11]``
+to ``u_wall.prev_q[2][11]`` of the wall filter, and the FIR bank, from
+``g_ring[1].g_lane[0].u_lane.coef_q[32]`` to ``low_q[2][0]`` of the same
+lane. The line packer follows with +0.096 ns, from ``wr_data_q[18]`` to an
+SRAM macro of its output FIFO. In the large build it is +0.093 ns in the
+Doppler processor, from ``u_acc.history_q[2][102]`` of the accumulator to an
+SRAM macro of its state memory, followed by the line packer with
++0.112 ns, from ``wr_data_q[95]`` to an SRAM macro of its output FIFO, and
+the zone blender with +0.124 ns, from ``wr_data_q[25]`` to an SRAM macro of
+its line buffer. At the slow corner the smallest hold slack is +0.168 ns
+(large) and +0.184 ns (small), in the zone blender from ``beam_tag_i[6]`` and
+``beam_tag_i[5]`` to its line buffer. The B-mode detector holds +0.17 ns at
+the fast corner in both builds.
 
 9. Steps not run
 ================
@@ -478,12 +490,13 @@ The steps below were not run, for the reasons given.
    ========================================== =====================================================
    Layout of ``alb_top`` whole                1,209,973 cells (large) and 567,742 (small) in
                                               ``make synth``, far past the size of one run
-   Paths between units                        each unit port carries the block's 6 ns external
-                                              delays, not the delays of the neighbouring unit
+   Paths between units                        setup between units is timed only by full-size
+                                              synthesis (section 6), and hold between units is
+                                              covered only by the port budgets of section 2
    FIR bank at 8 rings (large)                360,239 cells, laid out at one ring
    Focus-law engine at 8 rings (large)        301,112 cells, laid out at five rings, so the
                                               transmit ring multiplexer is five ways wide
-   Kit DRC and LVS of 26 runs                 run time, 25 to 58 minutes of DRC and 12 to 27
+   Kit DRC and LVS of 26 runs                 run time, 9 to 17 minutes of DRC and 4 to 6
                                               minutes of LVS for one unit on the shared
                                               machine (section 4.2)
    LVS of the delay memory's macros           the kit's deck does not match its own SRAM
