@@ -18,7 +18,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - The applied delay misses the delay target against the real geometry
      - ``RING[r].SAG`` holds a ring's sag to 1/16 sample, so the programmed sag of a real ring is off by up to 1/32 sample, which moves the delay by up to half a phase step. Over 24 random spherically curved arrays per build, ``make delay-accuracy`` finds 79.87 % (large build) and 82.57 % (small build) of receive delays, and 69.17 % and 73.24 % of STA delays, equal to the real geometry rounded to 1/16 sample, never more than one step off, against the requirements' 99.9 %. The block applies the law of the programmed values bit for bit. A float evaluation of that law on the same arrays meets the target with the sag held to 1/4,096 sample for receive lines and 1/8,192 sample for STA lines, which needs a finer ``SAG`` field and a wider focus-law datapath.
    * - The block is laid out unit by unit
-     - ``make pnr`` lays out each of the fourteen units alone, with the block's 6 ns port delays on every unit port, so the paths between units are timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole. The kit's DRC and LVS decks are run on two units of the small build only (``make drc-lvs``), because one unit takes 25 to 58 minutes of DRC and 12 to 27 minutes of LVS on the shared machine.
+     - ``make pnr`` lays out each of the fourteen units alone, with the block's 6 ns port delays on every unit port, so the setup of paths between units is timed only by full-size synthesis (``make synth``), not by a layout. The large FIR bank is laid out at one ring of eight, and the large focus-law engine, which the two-way law of STA lines took past what one run takes, at five rings of eight, the fewest that keep both of its root pipelines. ``alb_top`` is not laid out whole. Hold between units is covered only by the port budgets, an input minimum delay of 0.5 ns against an output minimum delay of -0.5 ns on every unit port, with the 0.30 ns clock uncertainty as the margin of a joined path. Skew between the clock trees of two units, which are built separately, is not timed. The kit's DRC and LVS decks are run on two units of the small build only (``make drc-lvs``), because one unit takes 9 to 17 minutes of DRC and 4 to 6 minutes of LVS beside other runs.
    * - One path from the register file through the sequencer and back stays combinational
      - The end-entry reads of the scan walk now take their address from the registered scan count, so no path runs from the commit port to the scan-table RAM. ``CTRL.SCAN_ENABLE`` (a register of the register file) still reaches the scan-table read enable and address (``scan_rd_en_o``, ``scan_rd_addr_o``) through the walk's arming in the same cycle. Registering it would delay the effect of a write to ``CTRL`` by a cycle or lengthen the refill, which the timing counts and access rules fix. The unit layout of the sequencer, with 6 ns budgets at both ends, has this path at +2.12 ns (large build) and +1.89 ns (small build) at the slow corner (``make pnr``).
    * - Packer record proof is bounded

@@ -167,7 +167,7 @@ target named with it. The targets are the requirements' figures.
 | One-line RTL faults caught by the unit tests, large build | 30 drawn, at most 2 waived | 104 rows: 28 of release 1.0, 12 of release 1.1, 3 for pulse inversion, 14 on the lines of the Doppler revision (5 in the Doppler processor), 16 on the lines of the STA revision, 15 on the lines of release 1.5 (8 in the Doppler processor) and 16 on the lines of release 1.6 (13 in the B-mode detector); 98 killed, 2 waived and proved equivalent, 4 more survivors proved equivalent beyond the waivers (rows 62, 64, 83 and 101, a known issue) | | `make mutants`, `make mutant-proofs` |
 | RTL line and branch coverage and the test plan's cover points, unit and top-level tests, both builds | 90%, exclusions with reasons, every cover point hit | 1,257 of 1,259 line points (99.8%) and 963 of 964 branch points (99.9%) after 15 exclusions, 366 cover points and bins all hit in each build that has them; not reached: two lines of a constant function of the detector's package and one sequencer branch | | `make coverage` |
 | Synthesis at the slow corner (1.08 V, 125 C), aimed at 12 ns and reported at 64 MHz | no negative setup slack | 1,209,973 cells, 21.75 mm2 with SRAM macros, worst setup slack +0.28 ns (shift and add of the compound CORDIC) | 567,742 cells, 12.96 mm2, worst setup slack +0.71 ns (compare stage of the two-way law) | `make synth` |
-| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 units pass, worst setup +0.80 ns (Doppler processor's bypass between two 6 ns port budgets), worst hold +0.08 ns (Doppler processor and focus-law engine) | 14 of 14 units pass, worst setup +1.27 ns (Doppler processor), worst hold +0.06 ns (FIR bank) | `make pnr` |
+| Layout of each unit at the slow and fast corners, 64 MHz | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 units pass with input minimum delays of 0.5 ns, worst setup +0.65 ns (Doppler processor's bypass between two 6 ns port budgets), worst hold +0.09 ns (Doppler processor) | 14 of 14 units pass, worst setup +0.28 ns (Doppler processor's bypass), worst hold +0.09 ns (Doppler processor and FIR bank) | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 14 of 14 equal, every x of the reference kept free | 14 of 14 equal, every x kept free | `make equiv` |
 | Kit DRC and LVS of the merged GDS, transmit generator (no macro) and delay memory (five SRAM macros) | no violation, layout matches netlist | not run in the large build | DRC clean apart from the chip's density rules and 6 M2.c1 markers inside the kit's SRAM row decoder, both waived with reasons; LVS matches for the transmit generator and fails for the delay memory on three subcells of the kit's own SRAM macro (a known issue) | `make drc-lvs` |
 | Synthesized full-size netlist, top-level tests `rf_single_zone`, and `bmode_random` and `bmode_compound` through the detector's lanes | pass | pass, 3,914, 29,344 and 4,012 checks against the reference model | pass, 3,585, 31,445 and 3,940 checks | `make gls`, `make gls GLS_TESTS="bmode_random bmode_compound"` |
@@ -184,11 +184,14 @@ focus-law engine, which is laid out at five rings (301,000 cells at eight
 rings). The runs and their sizes are given in Alaotra-BF Layout and
 Equivalence Sign-off, section 3, and the steps that were not run in
 section 9. The open items, the small build's line rate among them, are
-listed in Alaotra-BF Known Issues, section 1. For this revision every unit
-of both builds was laid out and proved again, and every run ends in a merged
-GDS with the kit's cells and the SRAM macros' own GDS. Six of the ten units
-whose own RTL did not change gave the same cells and slacks as in
-release 1.5.
+listed in Alaotra-BF Known Issues, section 1. Every unit of both builds was
+laid out and proved again on this revision, whose minimum input delay of
+0.5 ns meets the minimum output delay of -0.5 ns, so the hold budgets of two
+units that drive each other meet. Each run ends in a merged GDS with the
+kit's cells and the SRAM macros' own GDS. The synthesized cells of every unit
+are those of the earlier layout, and the hold repair now places delay cells
+on the paths that run straight from an input port to an output port, which
+takes most of the setup slack of the Doppler processor's bypass.
 
 ## 5. Folders
 
