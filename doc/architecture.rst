@@ -581,9 +581,9 @@ line's compound flag is set. A look reads a word when its even cell arrives,
 the odd cell takes its half from the memory output, which holds until the
 next read, and the word is written once, after the odd cell. Look 0 reads
 nothing and look 1 ignores the sum it reads. A look writes a word 7 or more
-cycles after reading it, and the next look reads it at least 88 cycles later,
-so no read meets a write of the same word. An assertion checks per word that
-the look before wrote it.
+cycles after reading it, and the next look reads it at least 109 cycles later
+in the large build and 194 in the small build, so no read meets a write of the
+same word. An assertion checks per word that the look before wrote it.
 
 **Cell pipeline.** The pipeline takes one cell a cycle and serves the looks
 and the flush alike. A flush cell rotates the last look's pair by its phasor
@@ -636,7 +636,7 @@ datapath for both passes. Its steps are given below.
 
 The phasor is in use from P + 51, and a look's first cell needs it 3 cycles
 after it arrives. The next look therefore needs a gap of at least 48 cycles
-after the last pair, against the 88 (large build) and 174 (small build) that
+after the last pair, against the 102 (large build) and 174 (small build) that
 the member timing gives. An assertion checks at every rotation that the
 phasor is that of the look before and that no CORDIC pass is running. The
 applied phase and the phasor are control state, set to 0 and (65,536, 0) by
