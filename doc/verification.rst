@@ -90,6 +90,11 @@ and in Verilator, in both builds, with fixed seeds and assertions on, and ends
 with one summary line of passed and failed checks. A cycle watchdog ends every
 run that hangs. ``make test`` runs them all and ``.ci/run`` calls it.
 
+The APB master of the top-level testbench and the bus driver of the register
+file testbench drive a new random PWDATA in the setup phase and in every access
+cycle of a read, with PSTRB 0, because a read gives PWDATA no meaning. A write
+holds PWDATA and PSTRB through all of its cycles.
+
 Every run starts from a random state drawn from its seed. The simulator runs
 the design under test of the testbench (``alb_top``, or the unit under test) in
 two states from random values, and Verilator builds every testbench with unique
@@ -264,6 +269,8 @@ requirements and the design review as below.
      - register map, reset values and access rules through the top
    * - ``apb_waits``
      - the exact wait states of every access type (register, write-only, read-only, W1C, unmapped, locked shadow write, other tables, scan table), an access in the first cycle after reset, scan-table accesses held by the clear after reset and by a refill, in fixed and random order
+   * - ``apb_read_pwdata``
+     - every word of the map read with a new PWDATA in every cycle of the read, against its reset value, a random word written before, and after lines and a refused commit the testbench shadow with the model's status, counters and causes, and scan-table reads held by the clear after reset and by three refills
    * - ``rf_single_zone``, ``multi_zone``
      - RF lines through every ring, one to four zones, against the reference model
    * - ``stall_traffic``, ``long_stall_drop``, ``fifo_refusal``

@@ -177,6 +177,16 @@ def make_tree(target, rtl_revision):
         subprocess.run(["rm", "-rf", str(target / "rtl")], check=True)
         extract(rtl_revision, ["rtl"], target)
 
+        # Older register files held PWDATA and PSTRB stable through reads too,
+        # which the bus master of this testbench no longer does, so that check
+        # is limited to writes as in this revision. No logic changes.
+        regfile = target / "rtl" / "regfile" / "alb_regfile.sv"
+        text = regfile.read_text()
+        held = "(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))"
+        if held in text:
+            regfile.write_text(text.replace(
+                held, "(pwrite_i) && (!pwrite_i || $stable(pwdata_i) && $stable(pstrb_i)))"))
+
     testbench = target / "dv" / "tb"
     (testbench / "alb_capture.sv").write_text(CAPTURE)
     files = (testbench / "files.f").read_text() + "${ALB_ROOT}/dv/tb/alb_capture.sv\n"

@@ -41,14 +41,19 @@ module tb_apb_driver
   tb_config shadow;
   bit       scan_dirty;
 
+  // Access cycles of a read draw PWDATA from this generator and not from the
+  // calling test, whose random stream is left as it was.
+  logic [31:0] noise_state;
+
   initial begin
-    passed     = 0;
-    failed     = 0;
-    idle_max   = 0;
-    transfers  = 0;
-    aborted    = 0;
-    shadow     = new(NUM_RINGS);
-    scan_dirty = 0;
+    passed      = 0;
+    failed      = 0;
+    idle_max    = 0;
+    transfers   = 0;
+    aborted     = 0;
+    shadow      = new(NUM_RINGS);
+    scan_dirty  = 0;
+    noise_state = 32'(run_seed()) * 32'h9E37_79B1 | 32'h1;
     idle();
   end
 
@@ -70,6 +75,14 @@ module tb_apb_driver
     pwdata_o  = '0;
     pstrb_o   = '0;
     pprot_o   = '0;
+  endfunction
+
+  // xorshift, never 0 from a non-zero start
+  function automatic logic [31:0] read_noise();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 17;
+    noise_state ^= noise_state << 5;
+    return noise_state;
   endfunction
 
   function automatic void check(bit ok, string what);
@@ -126,8 +139,10 @@ module tb_apb_driver
       return;
     end
 
-    // access phase, one wait state for every edge that samples pready low
+    // Access phase, one wait state for every edge that samples pready low. A
+    // read gives PWDATA no meaning, so it changes in every access cycle.
     penable_o = 1'b1;
+    if (!write) pwdata_o = read_noise();
     forever begin
       @(negedge clk_i);
       if (rst_ni !== 1'b1) begin
@@ -145,6 +160,7 @@ module tb_apb_driver
       end
       @(posedge clk_i);
       #1;
+      if (!write) pwdata_o = read_noise();
     end
     read_data = prdata_i;
     error     = pslverr_i;

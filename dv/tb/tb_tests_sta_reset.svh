@@ -428,6 +428,7 @@ task automatic sta_reset_pin_transfer(string what, bit write, logic [APB_ADDR_W-
   @(posedge clk);
   #1;
   u_apb.penable_o = 1'b1;
+  if (!write) u_apb.pwdata_o = u_apb.read_noise();
   forever begin
     @(negedge clk);
     if (rst_n !== 1'b1) begin
@@ -436,6 +437,9 @@ task automatic sta_reset_pin_transfer(string what, bit write, logic [APB_ADDR_W-
     end else if (pready === 1'b1) break;
     else waits++;
     if (waits > 2000) break;
+    @(posedge clk);
+    #1;
+    if (!write) u_apb.pwdata_o = u_apb.read_noise();
   end
   read_data = prdata;
   error     = pslverr;

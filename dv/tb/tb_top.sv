@@ -1392,6 +1392,7 @@ module tb_top
   `include "tb_tests_bmode_regs.svh"
   `include "tb_tests_bmode_scan.svh"
   `include "tb_tests_bmode_reset.svh"
+  `include "tb_tests_apb.svh"
   `include "tb_figures.svh"
 
   // ---------------------------------------------------------------------------
@@ -1419,7 +1420,7 @@ module tb_top
         known_compound_test(test_name) || known_bmode_test(test_name) ||
         known_bmode_data_test(test_name) || known_mode_mix_test(test_name) ||
         known_bmode_regs_test(test_name) || known_bmode_scan_test(test_name) ||
-        known_bmode_reset_test(test_name)) begin
+        known_bmode_reset_test(test_name) || known_apb_test(test_name)) begin
       test_started = 1;
       wait (test_finished);
     end else check(0, $sformatf("unknown test %s", test_name));

@@ -895,6 +895,18 @@ module tb_regfile
   int       issued;
   int       completed;
 
+  // Access cycles of a read draw PWDATA from this generator, to leave the
+  // random streams of the sequence and the driver as they were
+  logic [31:0] noise_state = 32'h1;
+
+  // xorshift, never 0 from a non-zero start
+  function automatic logic [31:0] read_noise();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 17;
+    noise_state ^= noise_state << 5;
+    return noise_state;
+  endfunction
+
   task automatic apb_request(op_e op, int addr, logic [31:0] data, logic [3:0] strb);
     request_t request;
     request.op   = op;
@@ -961,8 +973,10 @@ module tb_regfile
       @(negedge clk);
       penable    = 1'b1;
       last_waits = 0;
+      if (request.op != OP_WRITE) pwdata = read_noise();
       while (pready !== 1'b1) begin
         @(negedge clk);
+        if (request.op != OP_WRITE) pwdata = read_noise();
         last_waits++;
         if (last_waits > APB_TIMEOUT) begin
           $fatal(1, "tb_regfile: APB access to %h never completed", request.addr);
@@ -2201,10 +2215,10 @@ module tb_regfile
         penable = 1'b0;
         pwrite  = write;
         paddr   = APB_ADDR_W'(addr);
-        pwdata  = data;
         pstrb   = write ? 4'hF : 4'h0;
       end
       if (edge_index == 1) penable = 1'b1;
+      if (edge_index >= 0) pwdata = write ? data : read_noise();
       if (edge_index >= 1 && pready === 1'b1) begin
         waits = edge_index - 1;
         rdata = prdata;
@@ -3111,6 +3125,7 @@ module tb_regfile
     cycle  = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    noise_state = 32'(seed) * 32'h9E37_79B1 | 32'h1;
     phase        = "reset";
     hook         = HOOK_NONE;
     rst_n        = 1'b0;
