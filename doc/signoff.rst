@@ -503,6 +503,11 @@ The steps below were not run, for the reasons given.
                                               macro views (section 4.2)
    Gate-level test of the routed units        the full-size netlists of ``make synth`` are
                                               simulated instead (section 7)
+   ``make synth``, ``make gls`` and           not run again on this revision, whose RTL
+   ``make gls-reset`` on this revision        differs from release 1.6 only in one assertion
+                                              of the register file, which synthesis leaves
+                                              out, and whose unit runs gave the cells of
+                                              release 1.6 (sections 6 and 7)
    ========================================== =====================================================
 
 The cell counts of the FIR bank and the focus-law engine at 8 rings come
