@@ -76,7 +76,7 @@ fails stays in the suite and is listed in ``dv/known_failures.txt`` as well.
    * - The largest B-mode powers are reached only below the top level
      - No echo gives I = Q = -131,072 at the detector, so ``bmode_data_full_scale`` reaches p = 2\ :sup:`34` at most, and v reaches 67,583 against the specification's bound of 68,607. Exponents 33 and 34 are reached only by full-scale levels, and below e = 16 the exact segment boundaries that are not a sum of two squares are left out. p = 2\ :sup:`35`, every exponent and every segment are checked in the detector's unit test and the model self-test.
    * - The CI run takes longer than half an hour
-     - The requirements aim the CI run at half an hour. On release 1.6 it took 2,585 s on an idle 8-core machine, and its longest lane was ``make test`` (2,418 s) followed by ``make coverage``. In ``make test`` Verilator builds the top-level testbench of both builds with coverage in about 23 minutes, because every task is copied into each place that calls it, and the testbench grew with the probe tests of B-mode lines.
+     - The requirements aim the CI run at half an hour. On this revision it took 2,533 s on an idle 8-core machine, and its longest lane was ``make test`` (2,347 s) followed by ``make coverage``. In ``make test`` Verilator builds the top-level testbench of both builds with coverage in about 23 minutes, because every task is copied into each place that calls it, and the testbench grew with the probe tests of B-mode lines.
    * - Resets shorter than two clock edges are not simulated at the top level
      - The bus master and the monitors of the testbench see a reset at the falling edge of the clock, so a reset held over a single rising edge and asserted after a falling edge would leave the bus master driving beside the first access. The top-level reset tests therefore hold ``rst_ni`` low for 2 to 10 edges. The specification gives no minimum reset width.
    * - The kit's LVS does not match the delay memory

@@ -116,11 +116,11 @@ coverage counters, in ``build/verilator``, and every Verilator run of ``make
 test`` writes its coverage data, which CI measures (``COV_RUNS``) instead of
 running the tests again. Verilator's lifetime optimizations are skipped, and
 files that hold coroutines are compiled without optimization. In a CI run of
-release 1.6 on a clean clone with an empty home folder, the whole run took
-2,585 s on the 8-core machine with nothing else running, and the longest lane
-was ``make test`` (2,418 s, with 808 runs passed, none failed and no known
-failure) followed by ``make coverage`` (163 s). ``make formal`` took 832 s,
-``make mutants`` 329 s and ``make lint`` 67 s.
+this revision on a clean clone with an empty home folder, the whole run took
+2,533 s on the 8-core machine with nothing else running, and the longest lane
+was ``make test`` (2,347 s, with 812 runs passed, none failed and no known
+failure) followed by ``make coverage`` (175 s). ``make formal`` took 911 s,
+``make mutants`` 401 s and ``make lint`` 86 s.
 
 A new line mode must leave the older modes as they were. ``make
 release-compare`` runs every short top-level test of an older release

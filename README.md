@@ -211,9 +211,9 @@ The repository holds the folders below.
 
 `make lint`, `make elab`, `make test`, `make formal`, `make formal-sim`,
 `make mutants` and `make coverage` are what CI runs through `.ci/run`, which
-installs what they need. On release 1.6 the run took 43 minutes (2,585 s) on
-a clean clone with an empty home folder on an 8-core machine with nothing else
-running, with 808 test runs passed and none failed. Every test starts from a random state drawn from
+installs what they need. On this revision the run took 42 minutes (2,533 s)
+on a clean clone with an empty home folder on an 8-core machine with nothing
+else running, with 812 test runs passed and none failed. Every test starts from a random state drawn from
 `SEED`, and the random top-level tests run on three more seeds. The release
 sign-off targets `make synth`, `make pnr`, `make equiv`, `make gls` and
 `make gls-reset`, and the measured targets `make delay-accuracy`,
